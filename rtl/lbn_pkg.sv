@@ -1,5 +1,8 @@
 package lbn_pkg;
 
+  // constants shared by all units, not every build uses every one
+  /* verilator lint_off UNUSEDPARAM */
+
   // build options
 `ifdef LBN_NO_LANE_REPAIR
   localparam bit LaneRepairEnDefault = 1'b0;
@@ -397,5 +400,7 @@ package lbn_pkg;
   function automatic logic [DataSlotsW-1:0] data_slots_of(input logic [LenW-1:0] length_dw);
     return DataSlotsW'((length_dw + LenW'(3)) >> 2);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

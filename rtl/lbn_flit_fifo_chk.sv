@@ -1,0 +1,122 @@
+module lbn_flit_fifo_chk #(
+    parameter int BEAT_W = 512,
+    parameter int SIDE_W = 1,
+    parameter int BEATS  = 4,
+    parameter int FLITS  = 3
+) (
+    input logic                     wr_clk,
+    input logic                     wr_rst_n,
+    input logic                     wr_valid,
+    input logic                     wr_ready,
+    input logic [       BEAT_W-1:0] wr_beat,
+    input logic [       SIDE_W-1:0] wr_side,
+    input logic                     rd_clk,
+    input logic                     rd_rst_n,
+    input logic                     rd_valid,
+    input logic                     rd_ready,
+    input logic [       BEAT_W-1:0] rd_beat,
+    input logic [       SIDE_W-1:0] rd_side,
+    input logic [$clog2(BEATS)-1:0] rd_beat_idx,
+    input logic                     wr_flit_space,
+    input logic                     rd_flit_avail
+);
+
+  int                  wr_beats_q;
+  longint              wr_flits_q;
+  logic                wr_committed_q;
+  int                  rd_beats_q;
+  longint              rd_flits_q;
+  logic   [SIDE_W-1:0] rd_first_side_q;
+  logic                wr_take;
+  logic                rd_take;
+
+  assign wr_take = wr_valid && wr_ready;
+  assign rd_take = rd_valid && rd_ready;
+
+  // whole flits written and read since reset
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_beats_q     <= 0;
+      wr_flits_q     <= 0;
+      wr_committed_q <= 1'b0;
+    end else if (wr_take) begin
+      wr_beats_q <= (wr_beats_q == BEATS - 1) ? 0 : wr_beats_q + 1;
+      wr_flits_q <= (wr_beats_q == BEATS - 1) ? wr_flits_q + 1 : wr_flits_q;
+      if (wr_beats_q == 0 && wr_flit_space) begin
+        wr_committed_q <= 1'b1;
+      end else if (wr_beats_q == BEATS - 1) begin
+        wr_committed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_beats_q <= 0;
+      rd_flits_q <= 0;
+    end else if (rd_take) begin
+      rd_beats_q <= (rd_beats_q == BEATS - 1) ? 0 : rd_beats_q + 1;
+      rd_flits_q <= (rd_beats_q == BEATS - 1) ? rd_flits_q + 1 : rd_flits_q;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_take && rd_beats_q == 0) begin
+      rd_first_side_q <= rd_side;
+    end
+  end
+
+  m_reset_together_wr :
+  assume property (@(posedge wr_clk) $fell(wr_rst_n) |-> !rd_rst_n);
+  m_reset_together_rd :
+  assume property (@(posedge rd_clk) $fell(rd_rst_n) |-> !wr_rst_n);
+
+  // write side
+  a_wr_valid_known :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown(wr_valid));
+  a_wr_no_overflow :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_flits_q - rd_flits_q + longint'(wr_beats_q != 0) <= FLITS);
+  a_wr_space_gives_ready :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      wr_beats_q == 0 && wr_flit_space |-> wr_ready);
+  a_wr_committed_flit :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_committed_q |-> wr_ready);
+  a_wr_closed_in_reset :
+  assert property (@(posedge wr_clk) !wr_rst_n |-> !wr_ready && !wr_flit_space);
+
+  // read side
+  a_rd_ready_known :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !$isunknown(rd_ready));
+  a_rd_whole_flit :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_flits_q < wr_flits_q);
+  a_rd_avail :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flit_avail == rd_valid);
+  a_rd_no_underflow :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_beats_q != 0 |-> rd_valid);
+  a_rd_beat_idx :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_valid |-> int'(rd_beat_idx) == rd_beats_q);
+  a_rd_side_per_flit :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_valid && rd_beats_q != 0 |-> rd_side == rd_first_side_q);
+  a_rd_hold :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_beat
+  ) && $stable(
+      rd_side
+  ) && $stable(
+      rd_beat_idx
+  ));
+  a_rd_quiet_after_reset :
+  assert property (@(posedge rd_clk) rd_rst_n && !$past(rd_rst_n) |-> !rd_valid);
+
+endmodule
+
+bind lbn_flit_fifo lbn_flit_fifo_chk #(
+    .BEAT_W(BEAT_W),
+    .SIDE_W(SIDE_W),
+    .BEATS (BEATS),
+    .FLITS (FLITS)
+) u_chk (.*);
