@@ -1,0 +1,666 @@
+`timescale 1ps / 1ps
+
+module lbn_host_state_tb;
+
+  import lbn_pkg::*;
+
+  localparam int CLK_PERIOD = 1875;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int STEP_LIMIT = 20000;
+  localparam int DRAIN_TIME = 300;
+  localparam int OUTSTANDING_READS = 20;
+  localparam int RANDOM_QUIESCES = 12;
+  localparam int unsigned SEED = 32'h4057_a7e1;
+  localparam int Dies = 2;
+
+  typedef struct {
+    bit        is_tlp;
+    int        host;
+    ctrl_msg_t msg;
+    longint    due;
+  } item_t;
+
+  logic                           clk;
+  logic                           rst_n;
+  longint                         cycle;
+
+  // dut connections, one set per die
+  logic                           link_up       [Dies];
+  logic                           link_reset    [Dies];
+  logic       [NumHosts-1:0]      host_link_up  [Dies];
+  logic       [NumHosts-1:0]      host_hot_reset[Dies];
+  logic       [NumHosts-1:0]      far_link_up   [Dies];
+  logic       [NumHosts-1:0]      far_hot_reset [Dies];
+  host_ctrl_t [NumHosts-1:0]      hs_ctrl       [Dies];
+  host_stat_t [NumHosts-1:0]      hs_stat       [Dies];
+  logic                           dfr_valid     [Dies];
+  ctrl_msg_t                      dfr_msg       [Dies];
+  logic                           pk_valid      [Dies];
+  logic                           pk_ready      [Dies];
+  ctrl_msg_t                      pk_msg        [Dies];
+  logic       [NumHosts-1:0]      quiesce_req   [Dies];
+  logic       [NumHosts-1:0][1:0] rg_state      [Dies];
+
+  for (genvar d = 0; d < Dies; d++) begin : g_die
+    lbn_host_state u_dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .link_up           (link_up[d]),
+        .link_reset        (link_reset[d]),
+        .cfg_drain_time    (16'(DRAIN_TIME)),
+        .host_link_up      (host_link_up[d]),
+        .host_hot_reset    (host_hot_reset[d]),
+        .host_far_link_up  (far_link_up[d]),
+        .host_far_hot_reset(far_hot_reset[d]),
+        .hs_ctrl           (hs_ctrl[d]),
+        .hs_stat           (hs_stat[d]),
+        .dfr_hs_ctrl_valid (dfr_valid[d]),
+        .dfr_hs_ctrl       (dfr_msg[d]),
+        .hs_pk_ctrl_valid  (pk_valid[d]),
+        .pk_hs_ctrl_ready  (pk_ready[d]),
+        .hs_pk_ctrl        (pk_msg[d]),
+        .rg_hs_quiesce_req (quiesce_req[d]),
+        .hs_rg_state       (rg_state[d])
+    );
+  end
+
+  // die models: ingress queue, egress ring, tracker, traffic source
+  item_t chan                [Dies][       $];
+  int    ing_q               [Dies][NumHosts];
+  int    egr_tlp             [Dies][NumHosts];
+  int    egr_ca              [Dies][NumHosts];
+  int    trk_out             [Dies][NumHosts];
+  int    ca_pending          [Dies][NumHosts];
+  int    extra_credits       [Dies][NumHosts];
+  int    traffic_pct         [Dies][NumHosts];
+  bit    drain_on            [Dies][NumHosts];
+  bit    expired_over        [Dies][NumHosts];
+  bit    granted             [Dies][NumHosts];
+  int    generated           [Dies][NumHosts];
+  int    delivered           [Dies][NumHosts];
+  int    dropped             [Dies][NumHosts];
+  int    flushed             [Dies][NumHosts];
+  int    reinits             [Dies][NumHosts];
+  int    far_losts           [Dies][NumHosts];
+  int    local_downs         [Dies][NumHosts];
+  int    sent_count          [Dies][NumHosts] [8];
+  bit    last_sent_flag      [Dies][NumHosts] [8];
+  int    max_latency;
+  bit    strict_quiesce;
+  int    inject_after_drained[Dies][NumHosts];
+
+  task automatic fail(input string reason);
+    $display("FAIL lbn_host_state_tb: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    fail("watchdog expired");
+  end
+
+  function automatic bit tlp_in_flight(input int to_die, input int host);
+    foreach (chan[1-to_die][i]) begin
+      if (chan[1-to_die][i].is_tlp && chan[1-to_die][i].host == host) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // status seen by the duts
+  always_comb begin
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        hs_stat[d][h].ing_empty        = (ing_q[d][h] == 0);
+        hs_stat[d][h].egr_empty        = (egr_tlp[d][h] == 0) && (egr_ca[d][h] == 0);
+        hs_stat[d][h].trk_sent_empty   = (trk_out[d][h] == 0) && (ca_pending[d][h] == 0);
+        hs_stat[d][h].granted          = granted[d][h];
+        hs_stat[d][h].trk_expired_over = expired_over[d][h];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < Dies; d++) begin
+        chan[d].delete();
+        dfr_valid[d] <= 1'b0;
+        pk_ready[d]  <= 1'b0;
+        for (int h = 0; h < NumHosts; h++) granted[d][h] <= 1'b0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (int d = 0; d < Dies; d++) begin
+        // ctrl message into the channel
+        if (pk_valid[d] && pk_ready[d]) begin
+          int h;
+          int t;
+          h = int'(pk_msg[d].host);
+          t = int'(pk_msg[d].payload.msg_type);
+          if (t == int'(CTRL_DOWN_ACK) && !far_hot_reset[d][h]) begin
+            fail($sformatf("die %0d host %0d sent DOWN_ACK before raising far hot reset", d, h));
+          end
+          sent_count[d][h][t]++;
+          last_sent_flag[d][h][t] = pk_msg[d].payload.flag;
+          chan[d].push_back('{is_tlp: 1'b0, host: h, msg: pk_msg[d],
+                            due: cycle + 2 + $urandom_range(max_latency)});
+          if (t == int'(CTRL_DRAINED) && inject_after_drained[d][h] > 0) begin
+            ing_q[d][h] += inject_after_drained[d][h];
+            generated[d][h] += inject_after_drained[d][h];
+            inject_after_drained[d][h] = 0;
+          end
+        end
+        pk_ready[d] <= ($urandom_range(3) != 0);
+
+        for (int h = 0; h < NumHosts; h++) begin
+          // grants go behind anything accepted in the same cycle; link credits
+          // exist only while both dies have the same epoch for the host
+          granted[d][h] <= 1'b0;
+          if (hs_ctrl[d][h].up && hs_ctrl[d][h].arb_hold == '0 && ing_q[d][h] > 0 &&
+              (reinits[d][h] % 2 == reinits[1-d][h] % 2) && $urandom_range(
+                  1
+              ) == 1) begin
+            ing_q[d][h]--;
+            granted[d][h] <= 1'b1;
+            chan[d].push_back('{is_tlp: 1'b1, host: h, msg: '0,
+                              due: cycle + 2 + $urandom_range(max_latency)});
+          end
+
+          // traffic source within released credits
+          if (hs_ctrl[d][h].ing_accept && !hs_ctrl[d][h].ing_flush && $urandom_range(
+                  99
+              ) < traffic_pct[d][h]) begin
+            if (!hs_ctrl[d][h].stop_req_credits) begin
+              ing_q[d][h]++;
+              generated[d][h]++;
+            end else if (extra_credits[d][h] > 0) begin
+              extra_credits[d][h]--;
+              ing_q[d][h]++;
+              generated[d][h]++;
+            end
+          end
+          if (hs_ctrl[d][h].ing_flush) begin
+            flushed[d][h] += ing_q[d][h];
+            ing_q[d][h] = 0;
+          end
+
+          // egress toward the local host
+          if (hs_ctrl[d][h].egr_flush) begin
+            egr_tlp[d][h] = 0;
+            egr_ca[d][h]  = 0;
+          end else if (drain_on[d][h] && $urandom_range(2) == 0) begin
+            if (egr_ca[d][h] > 0) egr_ca[d][h]--;
+            else if (egr_tlp[d][h] > 0) egr_tlp[d][h]--;
+          end
+
+          // tracker
+          if (hs_ctrl[d][h].far_lost) begin
+            far_losts[d][h]++;
+            ca_pending[d][h] += trk_out[d][h];
+            trk_out[d][h] = 0;
+          end
+          if (hs_ctrl[d][h].local_down) begin
+            local_downs[d][h]++;
+            trk_out[d][h]    = 0;
+            ca_pending[d][h] = 0;
+          end
+          if (ca_pending[d][h] > 0 && $urandom_range(1) == 1) begin
+            ca_pending[d][h]--;
+            egr_ca[d][h]++;
+          end
+
+          if (hs_ctrl[d][h].reinit) begin
+            reinits[d][h]++;
+            if (strict_quiesce) begin
+              if (egr_tlp[d][h] != 0 || tlp_in_flight(d, h)) begin
+                fail($sformatf(
+                     "die %0d host %0d reinit with TLPs left (egress %0d, in flight %0d)",
+                     d,
+                     h,
+                     egr_tlp[d][h],
+                     tlp_in_flight(
+                         d, h
+                     ),
+                     reinits[d][h],
+                     reinits[1-d][h]
+                     ));
+              end
+            end
+          end
+          if (far_hot_reset[d][h] && (egr_ca[d][h] != 0 || ca_pending[d][h] != 0) &&
+              drain_on[d][h]) begin
+            fail($sformatf("die %0d host %0d far hot reset before its aborts left", d, h));
+          end
+        end
+
+        // delivery from the far die, one item per cycle
+        dfr_valid[d] <= 1'b0;
+        if (chan[1-d].size() > 0 && chan[1-d][0].due <= cycle) begin
+          item_t it;
+          it = chan[1-d].pop_front();
+          if (it.is_tlp) begin
+            if (hs_ctrl[d][it.host].up) begin
+              egr_tlp[d][it.host]++;
+              delivered[1-d][it.host]++;
+            end else begin
+              dropped[1-d][it.host]++;
+            end
+          end else begin
+            dfr_valid[d] <= 1'b1;
+            dfr_msg[d]   <= it.msg;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic clear_model();
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        ing_q[d][h] = 0;
+        egr_tlp[d][h] = 0;
+        egr_ca[d][h] = 0;
+        trk_out[d][h] = 0;
+        ca_pending[d][h] = 0;
+        extra_credits[d][h] = 0;
+        traffic_pct[d][h] = 0;
+        drain_on[d][h] = 1'b1;
+        expired_over[d][h] = 1'b0;
+        generated[d][h] = 0;
+        delivered[d][h] = 0;
+        dropped[d][h] = 0;
+        flushed[d][h] = 0;
+        reinits[d][h] = 0;
+        far_losts[d][h] = 0;
+        local_downs[d][h] = 0;
+        inject_after_drained[d][h] = 0;
+        for (int t = 0; t < 8; t++) begin
+          sent_count[d][h][t] = 0;
+          last_sent_flag[d][h][t] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit all_up(input int host);
+    for (int d = 0; d < Dies; d++) begin
+      if (!(hs_ctrl[d][host].up && hs_ctrl[d][host].ing_accept && far_link_up[d][host] &&
+            rg_state[d][host] == 2'd1 && !far_hot_reset[d][host])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_all_up(input int host, input string what);
+    int n = 0;
+    while (!all_up(
+        host
+    )) begin
+      @(posedge clk);
+      n++;
+      if (n > STEP_LIMIT) fail($sformatf("%s: host %0d not up on both dies", what, host));
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // idle the link so that nothing is left in flight
+  task automatic settle();
+    int n = 0;
+    while (chan[0].size() != 0 || chan[1].size() != 0 || pk_valid[0] || pk_valid[1]) begin
+      @(posedge clk);
+      n++;
+      if (n > STEP_LIMIT) fail("channel does not settle");
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic check_epochs(input string what);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (reinits[0][h] != reinits[1][h]) begin
+        fail($sformatf(
+             "%s: host %0d reinit count %0d on die 0 and %0d on die 1",
+             what,
+             h,
+             reinits[0][h],
+             reinits[1][h]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_untouched(input int host, input string what);
+    for (int d = 0; d < Dies; d++) begin
+      if (reinits[d][host] != 0 || far_losts[d][host] != 0 || local_downs[d][host] != 0) begin
+        fail($sformatf(
+             "%s: host %0d on die %0d was disturbed (reinit %0d, far_lost %0d, local_down %0d)",
+             what,
+             host,
+             d,
+             reinits[d][host],
+             far_losts[d][host],
+             local_downs[d][host]
+             ));
+      end
+      if (!all_up(host)) fail($sformatf("%s: host %0d left UP", what, host));
+    end
+  endtask
+
+  task automatic reset_duts();
+    rst_n <= 1'b0;
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d]        <= 1'b0;
+      link_reset[d]     <= 1'b0;
+      host_link_up[d]   <= '0;
+      host_hot_reset[d] <= '0;
+      quiesce_req[d]    <= '0;
+    end
+    wait_cycles(4);
+    clear_model();
+    rst_n <= 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // tests
+  task automatic test_bring_up();
+    int n = 0;
+    reset_duts();
+    host_link_up[0] <= 4'b1111;
+    wait_cycles(30);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (hs_ctrl[0][h].up || hs_ctrl[0][h].ing_accept) fail("host up before the link");
+    end
+    link_up[0] <= 1'b1;
+    link_up[1] <= 1'b1;
+    wait_cycles(200);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (hs_ctrl[0][h].up || far_link_up[1][h]) fail("host up with the far host down");
+      if (sent_count[0][h][CTRL_HOST_UP] != 1)
+        fail($sformatf(
+             "HOST_UP sent %0d times for host %0d, state %0d",
+             sent_count[0][h][CTRL_HOST_UP],
+             h,
+             rg_state[0][h]
+             ));
+    end
+    host_link_up[1] <= 4'b1111;
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, "bring-up");
+    settle();
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int d = 0; d < Dies; d++) begin
+        if (sent_count[d][h][CTRL_HOST_UP] != 1) fail("HOST_UP repeated");
+        if (reinits[d][h] != 0) fail("reinit during bring-up");
+      end
+    end
+    $display("bring-up: all hosts up on both dies");
+  endtask
+
+  task automatic test_hot_reset();
+    int host = 1;
+    longint lost_cycle;
+    longint hot_cycle;
+    clear_model();
+    trk_out[1][host] = OUTSTANDING_READS;
+    for (int d = 0; d < Dies; d++) traffic_pct[d][host] = 30;
+    wait_cycles(300);
+    host_hot_reset[0][host] <= 1'b1;
+    wait_cycles(2);
+    if (hs_ctrl[0][host].ing_accept || !hs_ctrl[0][host].ing_flush ||
+        !hs_ctrl[0][host].egr_flush) begin
+      fail("hot reset: local ingress not stopped and flushed");
+    end
+    for (int d = 0; d < Dies; d++) traffic_pct[d][host] = 0;
+    while (far_losts[1][host] == 0) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) fail("no far_lost");
+    end
+    lost_cycle = cycle;
+    while (!far_hot_reset[1][host]) @(posedge clk);
+    hot_cycle = cycle;
+    if (egr_ca[1][host] != 0 || ca_pending[1][host] != 0) fail("hot reset: aborts not drained");
+    wait_cycles(300);
+    if (local_downs[0][host] != 1 || far_losts[1][host] != 1)
+      fail("hot reset: local_down or far_lost count");
+    if (rg_state[0][host] != 2'd0 || rg_state[1][host] != 2'd0)
+      fail("hot reset: not DOWN while in reset");
+    if (!far_hot_reset[1][host]) fail("hot reset: far hot reset dropped early");
+    host_hot_reset[0][host] <= 1'b0;
+    wait_all_up(host, "hot reset rejoin");
+    settle();
+    check_epochs("hot reset");
+    if (reinits[0][host] != 1) fail("hot reset: expected one reinit per die");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "hot reset");
+    end
+    $display("hot reset: %0d aborts left before far hot reset (%0d cycles after far_lost)",
+             OUTSTANDING_READS, hot_cycle - lost_cycle);
+  endtask
+
+  task automatic test_drain_timeout();
+    int host = 2;
+    longint lost_cycle;
+    clear_model();
+    egr_tlp[1][host]  = 5;
+    drain_on[1][host] = 1'b0;
+    host_link_up[0][host] <= 1'b0;
+    while (far_losts[1][host] == 0) @(posedge clk);
+    lost_cycle = cycle;
+    while (!far_hot_reset[1][host]) @(posedge clk);
+    if (cycle - lost_cycle < DRAIN_TIME || cycle - lost_cycle > DRAIN_TIME + 20) begin
+      fail($sformatf("drain timeout: far hot reset after %0d cycles", cycle - lost_cycle));
+    end
+    wait_cycles(5);
+    if (egr_tlp[1][host] != 0) fail("drain timeout: egress not flushed");
+    drain_on[1][host] = 1'b1;
+    host_link_up[0][host] <= 1'b1;
+    wait_all_up(host, "drain timeout rejoin");
+    settle();
+    check_epochs("drain timeout");
+    $display("drain timeout: egress flushed after %0d cycles", DRAIN_TIME);
+  endtask
+
+  task automatic quiesce_once(input int die, input int host, input string what);
+    int n = 0;
+    int start_count = reinits[die][host];
+    quiesce_req[die][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[die][host] <= 1'b0;
+    while (reinits[0][host] == start_count || reinits[1][host] == start_count || !all_up(
+        host
+    )) begin
+      @(posedge clk);
+      n++;
+      if (n > STEP_LIMIT) fail($sformatf("%s: quiesce of host %0d does not finish", what, host));
+    end
+  endtask
+
+  task automatic test_quiesce_crossing();
+    int host = 0;
+    clear_model();
+    strict_quiesce = 1'b1;
+    extra_credits[0][host] = 1;
+    inject_after_drained[0][host] = 1;
+    quiesce_once(0, host, "crossing");
+    settle();
+    strict_quiesce = 1'b0;
+    check_epochs("crossing");
+    if (sent_count[0][host][CTRL_DRAINED] < 2 || sent_count[1][host][CTRL_DRAINED] < 2) begin
+      fail("crossing: the TLP behind DRAINED did not force another round");
+    end
+    if (delivered[0][host] != 1 || dropped[0][host] != 0) fail("crossing: TLP lost");
+    if (reinits[0][host] != 1) fail("crossing: expected one reinit per die");
+    for (int h = 1; h < NumHosts; h++) check_untouched(h, "crossing");
+    $display("quiesce crossing: %0d rounds", sent_count[0][host][CTRL_DRAINED]);
+  endtask
+
+  task automatic test_quiesce_random();
+    int host;
+    int die;
+    for (int i = 0; i < RANDOM_QUIESCES; i++) begin
+      clear_model();
+      host = $urandom_range(NumHosts - 1);
+      die  = $urandom_range(1);
+      for (int d = 0; d < Dies; d++) begin
+        for (int h = 0; h < NumHosts; h++) begin
+          traffic_pct[d][h]   = 20 + $urandom_range(40);
+          extra_credits[d][h] = $urandom_range(3);
+        end
+      end
+      wait_cycles($urandom_range(200));
+      strict_quiesce = 1'b1;
+      if (i % 4 == 3) begin
+        quiesce_req[1-die][host] <= 1'b1;
+        @(posedge clk);
+        quiesce_req[1-die][host] <= 1'b0;
+      end
+      quiesce_once(die, host, "random");
+      strict_quiesce = 1'b0;
+      for (int d = 0; d < Dies; d++) begin
+        for (int h = 0; h < NumHosts; h++) traffic_pct[d][h] = 0;
+      end
+      for (int d = 0; d < Dies; d++) drain_on[d] = '{default: 1'b1};
+      settle();
+      check_epochs("random quiesce");
+      for (int d = 0; d < Dies; d++) begin
+        for (int h = 0; h < NumHosts; h++) begin
+          while (ing_q[d][h] != 0) @(posedge clk);
+        end
+      end
+      settle();
+      for (int d = 0; d < Dies; d++) begin
+        for (int h = 0; h < NumHosts; h++) begin
+          if (dropped[d][h] != 0 || flushed[d][h] != 0) fail("random quiesce: TLP dropped");
+          if (generated[d][h] != delivered[d][h]) begin
+            fail($sformatf(
+                 "random quiesce: die %0d host %0d generated %0d delivered %0d",
+                 d,
+                 h,
+                 generated[d][h],
+                 delivered[d][h]
+                 ));
+          end
+          if (h != host && reinits[d][h] != 0) fail("random quiesce: other host reinit");
+        end
+      end
+      if (reinits[0][host] != 1) fail("random quiesce: expected one reinit per die");
+    end
+    $display("random quiesce: %0d quiesces under traffic", RANDOM_QUIESCES);
+  endtask
+
+  task automatic test_expired_over();
+    int host = 3;
+    clear_model();
+    trk_out[1][host] = 4;
+    expired_over[1][host] = 1'b1;
+    while (!far_hot_reset[1][host]) @(posedge clk);
+    expired_over[1][host] = 1'b0;
+    wait_all_up(host, "expired limit");
+    settle();
+    check_epochs("expired limit");
+    if (far_losts[1][host] != 1 || local_downs[0][host] != 1) fail("expired limit: pulses");
+    if (sent_count[1][host][CTRL_DOWN_ACK] != 1 || !last_sent_flag[1][host][CTRL_DOWN_ACK]) begin
+      fail("expired limit: no flagged DOWN_ACK");
+    end
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 0) fail("expired limit: unexpected HOST_DOWN");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "expired limit");
+    end
+    $display("expired limit: far host declared lost and rejoined");
+  endtask
+
+  task automatic test_crossed_down();
+    int host = 2;
+    clear_model();
+    host_hot_reset[0][host] <= 1'b1;
+    host_hot_reset[1][host] <= 1'b1;
+    wait_cycles(400);
+    host_hot_reset[0][host] <= 1'b0;
+    wait_cycles(37);
+    host_hot_reset[1][host] <= 1'b0;
+    wait_all_up(host, "crossed host down");
+    settle();
+    check_epochs("crossed host down");
+    $display("crossed host down: %0d reinits per die", reinits[0][host]);
+  endtask
+
+  task automatic test_link_reset();
+    clear_model();
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) traffic_pct[d][h] = 30;
+    end
+    wait_cycles(100);
+    link_up[0]    <= 1'b0;
+    link_up[1]    <= 1'b0;
+    link_reset[0] <= 1'b1;
+    link_reset[1] <= 1'b1;
+    @(posedge clk);
+    link_reset[0] <= 1'b0;
+    link_reset[1] <= 1'b0;
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) traffic_pct[d][h] = 0;
+    end
+    // the link layer restarts empty
+    chan[0].delete();
+    chan[1].delete();
+    @(posedge clk);
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (hs_ctrl[d][h].up || rg_state[d][h] != 2'd0) fail("link reset: host not DOWN");
+        if (!far_hot_reset[d][h]) fail("link reset: far hot reset not raised");
+        ing_q[d][h]   = 0;
+        egr_tlp[d][h] = 0;
+      end
+    end
+    wait_cycles(50);
+    link_up[0] <= 1'b1;
+    link_up[1] <= 1'b1;
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, "link reset");
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (reinits[d][h] != 0) fail("link reset: reinit pulsed");
+      end
+    end
+    $display("link reset: all hosts back up");
+  endtask
+
+  initial begin
+    $display("lbn_host_state_tb seed %0d", SEED);
+    void'($urandom(SEED));
+    cycle = 0;
+    max_latency = 12;
+    strict_quiesce = 1'b0;
+    rst_n = 1'b0;
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d] = 1'b0;
+      link_reset[d] = 1'b0;
+      host_link_up[d] = '0;
+      host_hot_reset[d] = '0;
+      quiesce_req[d] = '0;
+      dfr_valid[d] = 1'b0;
+      dfr_msg[d] = '0;
+      pk_ready[d] = 1'b0;
+    end
+    clear_model();
+
+    test_bring_up();
+    test_hot_reset();
+    test_drain_timeout();
+    test_quiesce_crossing();
+    test_quiesce_random();
+    test_expired_over();
+    test_crossed_down();
+    test_link_reset();
+
+    $display("PASS lbn_host_state_tb");
+    $finish;
+  end
+
+endmodule
