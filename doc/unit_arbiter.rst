@@ -1,0 +1,175 @@
+Credit manager, arbiter and flit packer
+=======================================
+
+The transmit side between the ingress stores and the link TX is built from three
+units in ``clk_core``. The arbiter picks one TLP per cycle from the twelve class
+queue heads, the credit manager keeps the far-side credits and the local
+completion space that the arbiter checks, and the flit packer turns the granted
+TLPs and the CTRL and MGMT messages into 64-byte beats for the link TX.
+
+Credit manager
+--------------
+
+Far-side credits are cumulative counters modulo 2^12, one pair (header entries
+and 16-byte data slots) per host and class. The available credit shown to the
+arbiter is the latest accepted limit minus the consumed count. It is registered
+from the next state, so a grant is already subtracted in the cycle after the
+arbiter reports it. A received update is applied only when its epoch bit equals
+the local epoch of its host. ``hs_ctrl[h].reinit`` flips that epoch and clears
+the host's limits and consumed counts, so a channel has no credit until the far
+die sends an update with the new epoch. ``link_reset`` sets every epoch to 0 and
+clears every counter.
+
+The advertised limit of each local channel starts at the egress ring size from
+``cfg_egr_ring`` and grows by one header and the released slots for every
+release reported by the egress (``eg_cm_rel``) or the deframer (``dfr_cm_rel``).
+It is reloaded from the partition at reset, at ``link_reset`` and at the host's
+re-initialization.
+
+Each flit header carries two update fields. The 13 channels are the four hosts
+times three classes plus the MGMT channel (channel 4, header limit only). The
+fields are chosen by this rule:
+
+* The first field carries a changed channel if there is one. Otherwise it carries
+  a channel whose last update is older than half of ``cfg_credit_refresh``, and
+  otherwise the next channel of the rotation.
+* The second field always carries the rotation channel, and the rotation advances
+  past it whenever the link TX takes the fields.
+
+Every channel is therefore repeated within 13 flit headers whatever the traffic.
+A channel stays marked as changed when its value moved after the fields were
+built. The refresh period in cycles holds when the link TX takes a header at
+least every ``cfg_credit_refresh`` / 13 cycles.
+
+Completion space is tracked per host as a reservation of header entries and
+data slots against the local egress Cpl ring. It grows by one header for every
+NP written at ingress (``ing_cm_np_write``) and by the grant reservation
+(``arb_cm_resv_*``). It shrinks by ``trk_cm_unreserve_*``. The space shown to the
+arbiter is the egress free space less the reservation less two headers. The two
+headers are held back because the ingress can reserve a header in each of the
+two cycles before a grant reaches the counters. The ingress sees the free space
+less the reservation less ``ing_cm_np_promised``.
+
+The far target has two MGMT request buffers. ``cm_mg_credit_ok`` is high while
+the far MGMT limit exceeds the requests sent. Every ``mg_cm_req_freed`` pulse
+advances the local MGMT limit by one.
+
+Arbiter
+-------
+
+A head is granted when all of these hold:
+
+* the store shows it valid and eligible and it was not popped in the previous
+  cycle,
+* ``hs_ctrl[h].up`` is high and ``hs_ctrl[h].arb_hold`` is low for its class,
+* at least one header credit and ``data_slots`` data credits are available,
+* for an NP, the completion space covers its worst-case completions less the
+  header taken at ingress.
+
+Hosts are served by deficit round robin. A host with a positive deficit is served
+in turn, one TLP per turn, and is charged its header and data slots. When every
+host that can be served is in debt, each active host receives its quantum
+(``cfg_drr_quantum[h]``) and a new round starts. A host whose eligible head has
+waited ``cfg_starve_bound`` cycles is served ahead of the round (0 disables the
+bound). Classes within a host are served round robin.
+
+The decision is combinational on registered inputs and every output is
+registered. The packer sees a grant the cycle after the decision, and the popped
+ring is masked for one cycle while the store replaces its head. The output
+register holds the next grant while the packer works on the current TLP.
+
+An NP whose ``trk_arb_expired`` bit is set is popped without credits and passed
+to the packer with ``arb_pk_discard``. ``arb_trk_discard_*`` reports it to the
+tracker and ``arb_hs_granted`` stays low.
+
+Worst-case completion reservation
+---------------------------------
+
+The reservation of an NP is computed from its header one cycle ahead of the
+decision. For a memory read of length L DW at DW offset a = A[5:2] inside its
+64-byte block, with every division rounded down:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - completions n
+     - (a + L + 15) / 16
+   * - data slots, n = 1
+     - ceil(L / 4)
+   * - data slots, n > 1
+     - (4 - a / 4) + ((a + L - 1) mod 16) / 4 + 1 + 4 (n - 2)
+
+A length field of 0 means 1024 DW. Other requests take one completion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Data slots
+   * - FetchAdd, Swap
+     - ceil(L / 4)
+   * - CAS
+     - ceil(L / 8)
+   * - IO or configuration read
+     - 1
+   * - IO or configuration write
+     - 0
+
+The grant reports n - 1 headers and all the data slots to both the credit
+manager (``arb_cm_resv_*``) and the tracker (``arb_trk_grant_*``), because one
+header was reserved at ingress.
+
+Flit packer
+-----------
+
+A planner builds one beat per cycle. It continues the segment left from the
+previous beat and then starts at most one new segment (CTRL first, then MGMT,
+then the next grant). A new TLP is not started in a beat that holds a segment of
+the same host in another class, and the rest of that beat is padded with zero
+slots. The planner issues the store reads for the data slots of the beat in the
+same cycle, one read per host. The tail of one TLP and the start of the next TLP
+of the same host and class are neighbours in their ring, so a single read serves
+both. Two cycles later the read data is merged with the header, prefix and
+message slots and the beat is written to an output queue of eight beats.
+
+A flit is started only when something is pending and the output queue has room
+for all four beats, so beats 1 to 3 always follow beat 0 on consecutive cycles.
+Once started, the remaining beats are planned without waiting, and beats with
+nothing to carry are zero. ``ltx_pk_ready`` may therefore drop only at flit
+boundaries. The grant is taken through a two-entry queue that is bypassed when
+empty.
+
+Each TLP is released to its store (``pk_st_release``) one cycle after the read
+data of its last slot returned. A discarded NP is released in order with the
+other segments. A release that meets a second release of the same host in one
+beat waits one cycle.
+
+After ``link_reset`` the packer drops its planned beats, messages and pending
+releases and drains both queues. Grants offered during the drain (up to ten
+cycles) are accepted and dropped.
+
+Measured results
+----------------
+
+The results come from ``lbn_flit_packer_tb`` and ``lbn_arbiter_tb``, run by
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - grant to beat 0, idle link, header only or one data slot
+     - 3 cycles
+   * - packing efficiency, 4 hosts x 100 back-to-back 256-byte writes, 4 DW header
+     - 100.000 % (7200 slots in 480 flits, no bubble)
+   * - packing efficiency, same with 3 DW headers
+     - 99.853 % (6800 slots in 454 flits, the loss is the last flit)
+   * - DRR shares, quanta 18, 36, 54 and 72 slots
+     - 10.1 %, 20.0 %, 30.0 % and 39.9 % of granted slots
+   * - longest wait against a quantum of 4095, bound 40 cycles
+     - 44 cycles
+   * - longest interval between updates of one channel, header taken every 4 cycles
+     - 52 cycles (bound 64)

@@ -1,0 +1,788 @@
+`timescale 1ps / 1ps
+
+module lbn_flit_packer_tb;
+  import lbn_pkg::*;
+
+  localparam int ClkPeriod = 1875;
+  localparam int unsigned Seed = 32'h1b4d_57a1;
+  localparam int RingSlots = 256;
+  localparam int NumRings = NumHosts * NumClasses;
+  localparam longint WatchdogCycles = 600000;
+  localparam int StallCycles = 4000;
+  localparam int RandomTlps = 6000;
+  localparam int ResetTlps = 1500;
+  localparam int EfficiencyTlps = 100;
+  localparam int LatencyBound = 3;
+  localparam real LossBound = 0.01;
+
+  class tlp_c;
+    int           id;
+    int           host;
+    int           tlp_class;
+    bit           hdr_4dw;
+    int           length_dw;
+    int           slots;
+    int           ptr;
+    bit           discard;
+    logic [127:0] hdr;
+    logic [127:0] data      [$];
+  endclass
+
+  typedef enum int {
+    GEN_IDLE,
+    GEN_RANDOM,
+    GEN_WRITES_4DW,
+    GEN_WRITES_3DW
+  } gen_mode_e;
+
+  // dut ports
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      link_reset;
+  logic                                      arb_pk_valid;
+  logic                                      pk_arb_ready;
+  logic       [   HostW-1:0]                 arb_pk_host;
+  hdr_entry_t                                arb_pk_entry;
+  logic                                      arb_pk_discard;
+  logic       [NumHosts-1:0]                 pk_st_rd_req;
+  logic       [NumHosts-1:0][    ClassW-1:0] pk_st_rd_class;
+  logic       [NumHosts-1:0][ RingSlotW-1:0] pk_st_rd_ptr;
+  logic       [NumHosts-1:0][           2:0] pk_st_rd_count;
+  logic       [NumHosts-1:0]                 st_pk_rd_valid;
+  logic       [NumHosts-1:0][     BeatW-1:0] st_pk_rd_data;
+  logic       [NumHosts-1:0]                 pk_st_release;
+  logic       [NumHosts-1:0][    ClassW-1:0] pk_st_release_class;
+  logic       [NumHosts-1:0][DataSlotsW-1:0] pk_st_release_slots;
+  logic                                      hs_pk_ctrl_valid;
+  logic                                      pk_hs_ctrl_ready;
+  ctrl_msg_t                                 hs_pk_ctrl;
+  logic                                      mg_pk_valid;
+  logic                                      pk_mg_ready;
+  mgmt_msg_t                                 mg_pk_msg;
+  logic                                      pk_ltx_valid;
+  logic                                      ltx_pk_ready;
+  logic                                      pk_ltx_sof;
+  logic       [   BeatW-1:0]                 pk_ltx_beat;
+
+  lbn_flit_packer u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_reset         (link_reset),
+      .arb_pk_valid       (arb_pk_valid),
+      .pk_arb_ready       (pk_arb_ready),
+      .arb_pk_host        (arb_pk_host),
+      .arb_pk_entry       (arb_pk_entry),
+      .arb_pk_discard     (arb_pk_discard),
+      .pk_st_rd_req       (pk_st_rd_req),
+      .pk_st_rd_class     (pk_st_rd_class),
+      .pk_st_rd_ptr       (pk_st_rd_ptr),
+      .pk_st_rd_count     (pk_st_rd_count),
+      .st_pk_rd_valid     (st_pk_rd_valid),
+      .st_pk_rd_data      (st_pk_rd_data),
+      .pk_st_release      (pk_st_release),
+      .pk_st_release_class(pk_st_release_class),
+      .pk_st_release_slots(pk_st_release_slots),
+      .hs_pk_ctrl_valid   (hs_pk_ctrl_valid),
+      .pk_hs_ctrl_ready   (pk_hs_ctrl_ready),
+      .hs_pk_ctrl         (hs_pk_ctrl),
+      .mg_pk_valid        (mg_pk_valid),
+      .pk_mg_ready        (pk_mg_ready),
+      .mg_pk_msg          (mg_pk_msg),
+      .pk_ltx_valid       (pk_ltx_valid),
+      .ltx_pk_ready       (ltx_pk_ready),
+      .pk_ltx_sof         (pk_ltx_sof),
+      .pk_ltx_beat        (pk_ltx_beat)
+  );
+
+  // test state
+  logic                                pk_arb_ready_sampled;
+  logic                                ctrl_ready_sampled;
+  logic                                mgmt_ready_sampled;
+  longint                              cycle;
+  longint                              last_progress;
+  int                                  next_id;
+  int                                  tlps_done;
+  int                                  msgs_done;
+  int                                  tlps_made;
+  int                                  tlp_budget;
+  gen_mode_e                           gen_mode;
+  int                                  grant_gap_pct;
+  int                                  ready_low_pct;
+  int                                  ctrl_pct;
+  int                                  mgmt_pct;
+  int                                  discard_pct;
+  int                                  ctrl_budget;
+  int                                  mgmt_budget;
+  int                                  write_host;
+
+  // store model
+  logic      [       127:0]            ring_mem             [NumRings] [RingSlots];
+  int                                  ring_owner           [NumRings] [RingSlots];
+  longint                              ring_read            [NumRings] [RingSlots];
+  int                                  ring_head            [NumRings];
+  int                                  ring_tail            [NumRings];
+  tlp_c                                release_q            [NumRings] [        $];
+  logic      [NumHosts-1:0]            read_valid_s1;
+  logic      [NumHosts-1:0][BeatW-1:0] read_data_s1;
+
+  // expected streams
+  tlp_c                                grant_q              [       $];
+  tlp_c                                tlp_expect           [       $];
+  ctrl_msg_t                           ctrl_expect          [       $];
+  mgmt_msg_t                           mgmt_expect          [       $];
+  tlp_c                                seg_tlp;
+  int                                  seg_left;
+  bit                                  seg_dw3;
+  int                                  seg_data_idx;
+  int                                  beat_idx;
+  int                                  burst_left;
+
+  // measurements
+  longint                              grant_cycle;
+  longint                              latency_seen;
+  int                                  used_slots;
+  int                                  flits_seen;
+  int                                  gap_cycles;
+  bit                                  measure;
+  bit                                  measure_started;
+
+  function automatic int ring_of(input int host, input int tlp_class);
+    return host * NumClasses + tlp_class;
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("FAIL lbn_flit_packer_tb: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endtask
+
+  function automatic logic [127:0] random_slot();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  task automatic clear_models();
+    for (int r = 0; r < NumRings; r++) begin
+      ring_head[r] = 0;
+      ring_tail[r] = 0;
+      release_q[r].delete();
+      for (int s = 0; s < RingSlots; s++) begin
+        ring_owner[r][s] = -1;
+        ring_read[r][s]  = -1;
+        ring_mem[r][s]   = random_slot();
+      end
+    end
+    grant_q.delete();
+    tlp_expect.delete();
+    ctrl_expect.delete();
+    mgmt_expect.delete();
+    seg_tlp      = null;
+    seg_left     = 0;
+    seg_dw3      = 1'b0;
+    seg_data_idx = 0;
+    beat_idx     = 0;
+    burst_left   = 0;
+  endtask
+
+  // a tlp is placed in its class ring when it is made, as the ingress would
+  function automatic tlp_c make_tlp(input int host, input int tlp_class, input bit hdr_4dw,
+                                    input int length_dw, input bit with_data, input bit discard);
+    tlp_c t;
+    int   r;
+    t           = new();
+    t.id        = next_id;
+    t.host      = host;
+    t.tlp_class = tlp_class;
+    t.hdr_4dw   = hdr_4dw;
+    t.length_dw = length_dw;
+    t.slots     = with_data ? (length_dw + 3) / 4 : 0;
+    t.discard   = discard;
+    t.hdr       = random_slot();
+    if (!hdr_4dw) begin
+      t.hdr[127:96] = '0;
+    end
+    r = ring_of(host, tlp_class);
+    if (RingSlots - (ring_tail[r] - ring_head[r]) < t.slots) begin
+      return null;
+    end
+    t.ptr = ring_tail[r] % RingSlots;
+    for (int s = 0; s < t.slots; s++) begin
+      int slot;
+      slot                = (ring_tail[r] + s) % RingSlots;
+      ring_mem[r][slot]   = random_slot();
+      ring_owner[r][slot] = t.id;
+      ring_read[r][slot]  = -1;
+      t.data.push_back(ring_mem[r][slot]);
+    end
+    ring_tail[r] += t.slots;
+    next_id++;
+    return t;
+  endfunction
+
+  function automatic hdr_entry_t entry_of(input tlp_c t);
+    hdr_entry_t e;
+    e            = '0;
+    e.hdr        = t.hdr;
+    e.tlp_class  = ClassW'(t.tlp_class);
+    e.hdr_4dw    = t.hdr_4dw;
+    e.length_dw  = LenW'(t.length_dw);
+    e.data_slots = DataSlotsW'(t.slots);
+    e.data_ptr   = RingSlotW'(t.ptr);
+    e.stamp      = StampW'($urandom());
+    e.trk_idx    = TrkIdxW'($urandom());
+    return e;
+  endfunction
+
+  // tlp generator
+  task automatic generate_tlp();
+    tlp_c t;
+    int   host;
+    int   tlp_class;
+    int   length_dw;
+    bit   with_data;
+    bit   hdr_4dw;
+    bit   discard;
+    if (grant_q.size() >= 6 || tlps_made >= tlp_budget) begin
+      return;
+    end
+    discard = 1'b0;
+    case (gen_mode)
+      GEN_RANDOM: begin
+        host      = $urandom_range(NumHosts - 1);
+        tlp_class = $urandom_range(NumClasses - 1);
+        hdr_4dw   = $urandom_range(1);
+        case ($urandom_range(
+            9
+        ))
+          0, 1, 2: length_dw = $urandom_range(4, 1);
+          3, 4:    length_dw = $urandom_range(16, 5);
+          5, 6:    length_dw = $urandom_range(MaxPayloadDw, 17);
+          default: length_dw = 64;
+        endcase
+        with_data = (tlp_class == CLASS_NP) ? ($urandom_range(9) == 0) : ($urandom_range(4) != 0);
+        if (tlp_class == CLASS_NP && !with_data) begin
+          length_dw = $urandom_range(1023);
+        end
+        discard = (tlp_class == CLASS_NP) && ($urandom_range(99) < discard_pct);
+      end
+      GEN_WRITES_4DW, GEN_WRITES_3DW: begin
+        host       = write_host;
+        write_host = (write_host + 1) % NumHosts;
+        tlp_class  = CLASS_P;
+        hdr_4dw    = (gen_mode == GEN_WRITES_4DW);
+        length_dw  = 64;
+        with_data  = 1'b1;
+      end
+      default: return;
+    endcase
+    t = make_tlp(host, tlp_class, hdr_4dw, length_dw, with_data, discard);
+    if (t != null) begin
+      grant_q.push_back(t);
+      tlps_made++;
+    end
+  endtask
+
+  // clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog expired");
+    end
+    if ((tlp_expect.size() != 0 || ctrl_expect.size() != 0 || mgmt_expect.size() != 0) &&
+        (cycle - last_progress > StallCycles)) begin
+      fail("no progress on the link");
+    end
+  end
+
+  // store read port, two cycles
+  always @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      logic [BeatW-1:0] data;
+      data = {random_slot(), random_slot(), random_slot(), random_slot()};
+      if (rst_n && pk_st_rd_req[h]) begin
+        int r;
+        r = ring_of(h, int'(pk_st_rd_class[h]));
+        if (pk_st_rd_count[h] == 0 || pk_st_rd_count[h] > 4) begin
+          fail($sformatf("host %0d read count %0d", h, pk_st_rd_count[h]));
+        end
+        for (int i = 0; i < int'(pk_st_rd_count[h]); i++) begin
+          int slot;
+          slot = (int'(pk_st_rd_ptr[h]) + i) % RingSlots;
+          if (ring_owner[r][slot] < 0) begin
+            fail($sformatf("host %0d class %0d read of free slot %0d", h, pk_st_rd_class[h], slot));
+          end
+          ring_read[r][slot]   = cycle;
+          data[i*SlotW+:SlotW] = ring_mem[r][slot];
+        end
+      end
+      read_valid_s1[h]  <= rst_n && pk_st_rd_req[h];
+      read_data_s1[h]   <= data;
+      st_pk_rd_valid[h] <= read_valid_s1[h];
+      st_pk_rd_data[h]  <= read_data_s1[h];
+    end
+  end
+
+  // store release port
+  always @(posedge clk) begin
+    if (rst_n && !link_reset) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (pk_st_release[h]) begin
+          int   r;
+          tlp_c t;
+          r = ring_of(h, int'(pk_st_release_class[h]));
+          if (release_q[r].size() == 0) begin
+            fail($sformatf(
+                 "host %0d class %0d release with nothing granted", h, pk_st_release_class[h]));
+          end
+          t = release_q[r].pop_front();
+          if (int'(pk_st_release_slots[h]) != t.slots) begin
+            fail($sformatf(
+                 "tlp %0d released %0d slots, has %0d", t.id, pk_st_release_slots[h], t.slots));
+          end
+          for (int s = 0; s < t.slots; s++) begin
+            int slot;
+            slot = (t.ptr + s) % RingSlots;
+            if (!t.discard && (ring_read[r][slot] < 0 || cycle - ring_read[r][slot] < 2)) begin
+              fail($sformatf("tlp %0d released before its data was read", t.id));
+            end
+            ring_owner[r][slot] = -1;
+            ring_mem[r][slot]   = random_slot();
+          end
+          ring_head[r] += t.slots;
+        end
+      end
+    end
+  end
+
+  // input handshakes
+  always @(posedge clk) begin
+    if (rst_n && !link_reset) begin
+      if (arb_pk_valid && pk_arb_ready) begin
+        tlp_c t;
+        t = grant_q.pop_front();
+        release_q[ring_of(t.host, t.tlp_class)].push_back(t);
+        if (!t.discard) begin
+          tlp_expect.push_back(t);
+        end
+        if (grant_cycle < 0) begin
+          grant_cycle = cycle;
+        end
+      end
+      if (hs_pk_ctrl_valid && pk_hs_ctrl_ready) begin
+        ctrl_expect.push_back(hs_pk_ctrl);
+      end
+      if (mg_pk_valid && pk_mg_ready) begin
+        mgmt_expect.push_back(mg_pk_msg);
+      end
+    end
+  end
+
+  // drivers, away from the sampling edge
+  always @(negedge clk) begin
+    if (!rst_n || link_reset || gen_mode == GEN_IDLE && grant_q.size() == 0) begin
+      arb_pk_valid     <= 1'b0;
+      hs_pk_ctrl_valid <= 1'b0;
+      mg_pk_valid      <= 1'b0;
+    end else begin
+      generate_tlp();
+      if (!arb_pk_valid || pk_arb_ready_sampled) begin
+        if (grant_q.size() != 0 && $urandom_range(99) >= grant_gap_pct) begin
+          arb_pk_valid   <= 1'b1;
+          arb_pk_host    <= HostW'(grant_q[0].host);
+          arb_pk_entry   <= entry_of(grant_q[0]);
+          arb_pk_discard <= grant_q[0].discard;
+        end else begin
+          arb_pk_valid <= 1'b0;
+        end
+      end
+      if (!hs_pk_ctrl_valid || ctrl_ready_sampled) begin
+        if (ctrl_budget > 0 && $urandom_range(999) < ctrl_pct) begin
+          ctrl_msg_t m;
+          m                  = '0;
+          m.host             = HostW'($urandom());
+          m.payload.msg_type = ctrl_type_e'($urandom_range(7, 1));
+          m.payload.flag     = $urandom_range(1);
+          m.payload.rsvd     = 91'($urandom());
+          hs_pk_ctrl_valid <= 1'b1;
+          hs_pk_ctrl       <= m;
+          ctrl_budget--;
+        end else begin
+          hs_pk_ctrl_valid <= 1'b0;
+        end
+      end
+      if (!mg_pk_valid || mgmt_ready_sampled) begin
+        if (mgmt_budget > 0 && $urandom_range(999) < mgmt_pct) begin
+          mgmt_msg_t m;
+          m         = '0;
+          m.is_resp = $urandom_range(1);
+          m.payload = mgmt_payload_t'({$urandom(), $urandom(), $urandom()});
+          mg_pk_valid <= 1'b1;
+          mg_pk_msg   <= m;
+          mgmt_budget--;
+        end else begin
+          mg_pk_valid <= 1'b0;
+        end
+      end
+    end
+
+    // the link tx may refuse only at a flit boundary
+    if (burst_left > 0 || ($urandom_range(99) >= ready_low_pct)) begin
+      ltx_pk_ready <= 1'b1;
+    end else begin
+      ltx_pk_ready <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    pk_arb_ready_sampled = pk_arb_ready;
+    ctrl_ready_sampled   = pk_hs_ctrl_ready;
+    mgmt_ready_sampled   = pk_mg_ready;
+  end
+
+  // flit decoder
+  task automatic finish_tlp();
+    used_slots += (seg_tlp.hdr_4dw ? 2 : 1) + seg_tlp.slots;
+    tlps_done++;
+    seg_tlp = null;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !link_reset && measure && measure_started && !pk_ltx_valid && burst_left == 0 &&
+        tlp_expect.size() != 0) begin
+      gap_cycles++;
+    end
+    if (rst_n && !link_reset && burst_left > 0 && !pk_ltx_valid) begin
+      fail("beat missing inside a flit");
+    end
+    if (rst_n && !link_reset && pk_ltx_valid && ltx_pk_ready) begin
+      bit              has_prefix;
+      bit              cont_tlp;
+      int              cont_host;
+      int              cont_class;
+      logic    [127:0] slot;
+      prefix_t         prefix;
+
+      last_progress = cycle;
+      if (pk_ltx_sof != (beat_idx == 0)) begin
+        fail($sformatf("start of flit flag %0d at beat %0d", pk_ltx_sof, beat_idx));
+      end
+      if (pk_ltx_sof) begin
+        if (seg_tlp == null && pk_ltx_beat[BeatW-1:SlotW] == '0) begin
+          fail("flit started with nothing to send");
+        end
+        burst_left = 3;
+        flits_seen += measure ? 1 : 0;
+        if (measure) begin
+          measure_started = 1'b1;
+        end
+        if (latency_seen < 0 && grant_cycle >= 0) begin
+          latency_seen = cycle - grant_cycle;
+        end
+      end else begin
+        burst_left--;
+      end
+      beat_idx   = (beat_idx + 1) % FlitBeats;
+      has_prefix = 1'b0;
+      cont_tlp   = (seg_tlp != null);
+      cont_host  = cont_tlp ? seg_tlp.host : -1;
+      cont_class = cont_tlp ? seg_tlp.tlp_class : -1;
+
+      for (int j = 0; j < BeatSlots; j++) begin
+        slot   = pk_ltx_beat[j*SlotW+:SlotW];
+        prefix = prefix_t'(slot[31:0]);
+        if (j == 0 && pk_ltx_sof) begin
+          if (slot != '0) begin
+            fail("slot 0 of beat 0 is not left zero");
+          end
+        end else if (seg_tlp != null) begin
+          if (seg_dw3) begin
+            if (slot != {96'b0, seg_tlp.hdr[127:96]}) begin
+              fail($sformatf("tlp %0d header slot 2 wrong", seg_tlp.id));
+            end
+            seg_dw3 = 1'b0;
+          end else begin
+            if (slot != seg_tlp.data[seg_data_idx]) begin
+              fail($sformatf("tlp %0d data slot %0d wrong", seg_tlp.id, seg_data_idx));
+            end
+            seg_data_idx++;
+          end
+          seg_left--;
+          if (seg_left == 0) begin
+            finish_tlp();
+          end
+        end else if (has_prefix) begin
+          if (slot != '0) begin
+            fail($sformatf("second prefix or dirty pad in beat, slot %0d", j));
+          end
+        end else begin
+          has_prefix = 1'b1;
+          case (prefix.kind)
+            PFX_NULL: begin
+              if (slot != '0) begin
+                fail("null prefix slot not zero");
+              end
+            end
+            PFX_TLP: begin
+              tlp_c t;
+              if (tlp_expect.size() == 0) begin
+                fail("tlp on the link that was never granted");
+              end
+              t = tlp_expect.pop_front();
+              if (int'(prefix.host) != t.host || int'(prefix.tlp_class) != t.tlp_class ||
+                  prefix.hdr_4dw != t.hdr_4dw || prefix.rsvd != '0 ||
+                  int'(prefix.length_dw) != (t.slots != 0 ? t.length_dw : 0)) begin
+                fail($sformatf("tlp %0d prefix %h wrong", t.id, prefix));
+              end
+              if (slot[127:32] != t.hdr[95:0]) begin
+                fail($sformatf("tlp %0d header slot wrong", t.id));
+              end
+              if (cont_tlp && cont_host == t.host && cont_class != t.tlp_class) begin
+                fail($sformatf("host %0d has two classes in one beat", t.host));
+              end
+              seg_tlp      = t;
+              seg_dw3      = t.hdr_4dw;
+              seg_data_idx = 0;
+              seg_left     = (t.hdr_4dw ? 1 : 0) + t.slots;
+              if (seg_left == 0) begin
+                finish_tlp();
+              end
+            end
+            PFX_CTRL: begin
+              ctrl_msg_t m;
+              if (ctrl_expect.size() == 0) begin
+                fail("ctrl slot never requested");
+              end
+              m = ctrl_expect.pop_front();
+              if (prefix != prefix_t'({15'b0, 10'b0, 1'b0, 2'b0, m.host, PFX_CTRL}) ||
+                  slot[127:32] != m.payload) begin
+                fail("ctrl slot wrong");
+              end
+              msgs_done++;
+            end
+            default: begin
+              mgmt_msg_t m;
+              if (mgmt_expect.size() == 0) begin
+                fail("mgmt slot never requested");
+              end
+              m = mgmt_expect.pop_front();
+              if (prefix != prefix_t'({15'b0, 10'b0, 1'b0, 1'b0, m.is_resp, 2'b0, PFX_MGMT}) ||
+                  slot[127:32] != m.payload) begin
+                fail("mgmt slot wrong");
+              end
+              msgs_done++;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // phases
+  task automatic run_until_drained(input string phase);
+    longint start;
+    start = cycle;
+    while (tlps_made < tlp_budget || grant_q.size() != 0 || tlp_expect.size() != 0 ||
+           ctrl_budget > 0 || mgmt_budget > 0 || ctrl_expect.size() != 0 ||
+           mgmt_expect.size() != 0 || hs_pk_ctrl_valid || mg_pk_valid || arb_pk_valid) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    for (int r = 0; r < NumRings; r++) begin
+      if (release_q[r].size() != 0) begin
+        fail($sformatf("%s: ring %0d has %0d tlps never released", phase, r, release_q[r].size()));
+      end
+    end
+    $display("%s: %0d tlps and %0d messages in %0d cycles", phase, tlps_done, msgs_done,
+             cycle - start);
+  endtask
+
+  task automatic start_phase(input gen_mode_e mode, input int tlps);
+    tlp_budget = tlps;
+    tlps_made  = 0;
+    tlps_done  = 0;
+    msgs_done  = 0;
+    gen_mode   = mode;
+  endtask
+
+  // grants offered while the packer drains after a link reset are dropped, so the sources
+  // stay quiet for a while as the arbiter would
+  task automatic apply_reset(input bit whole);
+    @(negedge clk);
+    gen_mode    = GEN_IDLE;
+    ctrl_budget = 0;
+    mgmt_budget = 0;
+    if (whole) begin
+      rst_n = 1'b0;
+    end else begin
+      link_reset = 1'b1;
+    end
+    @(negedge clk);
+    link_reset = 1'b0;
+    clear_models();
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (16) @(negedge clk);
+  endtask
+
+  task automatic latency_case(input bit with_data);
+    tlp_c t;
+    repeat (30) @(posedge clk);
+    grant_cycle = -1;
+    latency_seen = -1;
+    t = make_tlp(1, CLASS_P, 1'b0, 1, with_data, 1'b0);
+    grant_q.push_back(t);
+    while (latency_seen < 0) begin
+      @(posedge clk);
+    end
+    $display("latency grant to beat 0 (%s): %0d cycles",
+             with_data ? "one data slot" : "header only", latency_seen);
+    if (latency_seen > LatencyBound) begin
+      fail($sformatf("grant to beat 0 took %0d cycles", latency_seen));
+    end
+    repeat (10) @(posedge clk);
+    if (tlp_expect.size() != 0) begin
+      fail("idle flit was not closed at once");
+    end
+  endtask
+
+  // a discarded request between two of the same host leaves a hole in the ring that the
+  // second one must not be read across
+  task automatic discard_gap_case();
+    int length_dw;
+    start_phase(GEN_IDLE, 0);
+    for (int k = 0; k < 40; k++) begin
+      length_dw = 4 * $urandom_range(6, 1) + $urandom_range(3);
+      grant_q.push_back(make_tlp(2, CLASS_NP, k % 2, length_dw, 1'b1, 1'b0));
+      grant_q.push_back(make_tlp(2, CLASS_NP, 1'b0, $urandom_range(8, 1), 1'b1, 1'b1));
+      grant_q.push_back(make_tlp(2, CLASS_NP, 1'b1, $urandom_range(16, 1), 1'b1, 1'b0));
+      while (grant_q.size() != 0) begin
+        @(posedge clk);
+      end
+    end
+    run_until_drained("discard gaps");
+  endtask
+
+  task automatic efficiency_case(input gen_mode_e mode);
+    real loss;
+    used_slots      = 0;
+    flits_seen      = 0;
+    gap_cycles      = 0;
+    measure         = 1'b1;
+    measure_started = 1'b0;
+    write_host      = 0;
+    grant_gap_pct   = 0;
+    ready_low_pct   = 0;
+    start_phase(mode, NumHosts * EfficiencyTlps);
+    run_until_drained(mode == GEN_WRITES_4DW ? "writes 4dw" : "writes 3dw");
+    measure = 1'b0;
+    loss = 1.0 - real'(used_slots) / real'(flits_seen * (FlitSlots - 1));
+    $display(
+        "packing %s: %0d slots in %0d flits, efficiency %0.3f%%, loss %0.3f%%, bubbles %0d",
+        mode == GEN_WRITES_4DW ? "256-byte writes, 4 dw header" : "256-byte writes, 3 dw header",
+        used_slots, flits_seen, 100.0 * (1.0 - loss), 100.0 * loss, gap_cycles);
+    if (loss > LossBound) begin
+      fail($sformatf("packing loss %0.3f%% above %0.1f%%", 100.0 * loss, 100.0 * LossBound));
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    $display("lbn_flit_packer_tb seed 0x%08h", Seed);
+    cycle            = 0;
+    last_progress    = 0;
+    next_id          = 0;
+    tlps_done        = 0;
+    msgs_done        = 0;
+    tlps_made        = 0;
+    tlp_budget       = 0;
+    gen_mode         = GEN_IDLE;
+    grant_gap_pct    = 0;
+    ready_low_pct    = 0;
+    ctrl_pct         = 0;
+    mgmt_pct         = 0;
+    discard_pct      = 0;
+    ctrl_budget      = 0;
+    mgmt_budget      = 0;
+    write_host       = 0;
+    grant_cycle      = -1;
+    latency_seen     = 0;
+    used_slots       = 0;
+    flits_seen       = 0;
+    gap_cycles       = 0;
+    measure          = 1'b0;
+    measure_started  = 1'b0;
+    rst_n            = 1'b0;
+    link_reset       = 1'b0;
+    arb_pk_valid     = 1'b0;
+    arb_pk_host      = '0;
+    arb_pk_entry     = '0;
+    arb_pk_discard   = 1'b0;
+    hs_pk_ctrl_valid = 1'b0;
+    hs_pk_ctrl       = '0;
+    mg_pk_valid      = 1'b0;
+    mg_pk_msg        = '0;
+    ltx_pk_ready     = 1'b1;
+    st_pk_rd_valid   = '0;
+    st_pk_rd_data    = '0;
+    read_valid_s1    = '0;
+    read_data_s1     = '0;
+    clear_models();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // idle latency
+    start_phase(GEN_IDLE, 0);
+    latency_case(1'b0);
+    latency_case(1'b1);
+
+    // random mix with backpressure and messages
+    grant_gap_pct = 30;
+    ready_low_pct = 40;
+    ctrl_pct      = 20;
+    mgmt_pct      = 20;
+    discard_pct   = 5;
+    ctrl_budget   = 300;
+    mgmt_budget   = 300;
+    start_phase(GEN_RANDOM, RandomTlps);
+    run_until_drained("random mix");
+
+    // dense random mix, no gaps
+    grant_gap_pct = 0;
+    ready_low_pct = 10;
+    ctrl_budget   = 200;
+    mgmt_budget   = 200;
+    start_phase(GEN_RANDOM, RandomTlps);
+    run_until_drained("dense mix");
+
+    grant_gap_pct = 0;
+    ready_low_pct = 0;
+    discard_gap_case();
+
+    // link reset and core reset in mid-traffic
+    for (int k = 0; k < 4; k++) begin
+      ctrl_budget = 50;
+      mgmt_budget = 50;
+      start_phase(GEN_RANDOM, ResetTlps);
+      repeat ($urandom_range(900, 200)) @(posedge clk);
+      apply_reset(k % 2 == 1);
+      ctrl_budget = 0;
+      mgmt_budget = 0;
+      start_phase(GEN_RANDOM, 400);
+      run_until_drained(k % 2 == 1 ? "after core reset" : "after link reset");
+    end
+
+    // back-to-back 256-byte writes from four hosts
+    ctrl_budget = 0;
+    mgmt_budget = 0;
+    discard_pct = 0;
+    efficiency_case(GEN_WRITES_4DW);
+    efficiency_case(GEN_WRITES_3DW);
+
+    $display("PASS lbn_flit_packer_tb");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+module lbn_arbiter_chk
+  import lbn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       [NumHosts-1:0][11:0] cfg_drr_quantum,
+    input logic       [        15:0]       cfg_starve_bound,
+    input host_ctrl_t [NumHosts-1:0]       hs_ctrl,
+
+    input logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid,
+    input logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible,
+    input hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head,
+    input logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop,
+
+    input logic [NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail,
+    input logic [NumHosts-1:0][NumClasses-1:0][CredDataW-1:0] cm_arb_data_avail,
+    input logic [NumHosts-1:0][  RingHdrW-1:0]                cm_arb_cpl_hdr_avail,
+    input logic [NumHosts-1:0][   RingSlotW:0]                cm_arb_cpl_data_avail,
+
+    input logic                  arb_cm_grant_valid,
+    input logic [     HostW-1:0] arb_cm_grant_host,
+    input logic [    ClassW-1:0] arb_cm_grant_class,
+    input logic [DataSlotsW-1:0] arb_cm_grant_slots,
+    input logic [  RingHdrW-1:0] arb_cm_resv_hdr,
+    input logic [   RingSlotW:0] arb_cm_resv_slots,
+
+    input logic [NumHosts-1:0][TrkEntries-1:0] trk_arb_expired,
+    input logic                                arb_trk_grant_valid,
+    input logic [   HostW-1:0]                 arb_trk_grant_host,
+    input logic [ TrkIdxW-1:0]                 arb_trk_grant_idx,
+    input logic [RingHdrW-1:0]                 arb_trk_grant_hdr,
+    input logic [ RingSlotW:0]                 arb_trk_grant_slots,
+    input logic                                arb_trk_discard_valid,
+    input logic [   HostW-1:0]                 arb_trk_discard_host,
+    input logic [ TrkIdxW-1:0]                 arb_trk_discard_idx,
+
+    input logic                      arb_pk_valid,
+    input logic                      pk_arb_ready,
+    input logic       [   HostW-1:0] arb_pk_host,
+    input hdr_entry_t                arb_pk_entry,
+    input logic                      arb_pk_discard,
+    input logic       [NumHosts-1:0] arb_hs_granted
+);
+
+  // inputs as the decision saw them, one cycle before the grant outputs
+  logic       [NumHosts-1:0][NumClasses-1:0]                valid_q;
+  logic       [NumHosts-1:0][NumClasses-1:0]                eligible_q;
+  hdr_entry_t [NumHosts-1:0][NumClasses-1:0]                head_q;
+  logic       [NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] hdr_avail_q;
+  logic       [NumHosts-1:0][NumClasses-1:0][CredDataW-1:0] data_avail_q;
+  logic       [NumHosts-1:0][  RingHdrW-1:0]                cpl_hdr_avail_q;
+  logic       [NumHosts-1:0][   RingSlotW:0]                cpl_data_avail_q;
+  host_ctrl_t [NumHosts-1:0]                                ctrl_q;
+  logic       [NumHosts-1:0][TrkEntries-1:0]                expired_q;
+  logic                                                     rst_seen_q;
+
+  always_ff @(posedge clk) begin
+    valid_q          <= st_arb_head_valid;
+    eligible_q       <= st_arb_head_eligible;
+    head_q           <= st_arb_head;
+    hdr_avail_q      <= cm_arb_hdr_avail;
+    data_avail_q     <= cm_arb_data_avail;
+    cpl_hdr_avail_q  <= cm_arb_cpl_hdr_avail;
+    cpl_data_avail_q <= cm_arb_cpl_data_avail;
+    ctrl_q           <= hs_ctrl;
+    expired_q        <= trk_arb_expired;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_seen_q <= 1'b0;
+    end else begin
+      rst_seen_q <= 1'b1;
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_st_pop));
+  a_pop_with_output :
+  assert property (@(posedge clk) disable iff (!rst_n) (arb_st_pop != '0) |-> arb_pk_valid);
+  a_pop_matches_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_st_pop != '0) |-> arb_st_pop[arb_pk_host][arb_pk_entry.tlp_class]);
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_pk_valid && !pk_arb_ready |=> arb_pk_valid && $stable(
+      arb_pk_entry
+  ) && $stable(
+      arb_pk_host
+  ) && $stable(
+      arb_pk_discard
+  ));
+  a_new_output_pops :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(arb_pk_valid) |-> (arb_st_pop != '0));
+
+  a_grant_has_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+      arb_cm_grant_valid |->
+      (hdr_avail_q[arb_cm_grant_host][arb_cm_grant_class] != '0) &&
+      (data_avail_q[arb_cm_grant_host][arb_cm_grant_class] >= CredDataW'(arb_cm_grant_slots)));
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+      arb_cm_grant_valid |->
+      valid_q[arb_cm_grant_host][arb_cm_grant_class] &&
+      eligible_q[arb_cm_grant_host][arb_cm_grant_class] &&
+      ctrl_q[arb_cm_grant_host].up && !ctrl_q[arb_cm_grant_host].arb_hold[arb_cm_grant_class]);
+  a_grant_matches_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_cm_grant_valid |-> arb_st_pop[arb_cm_grant_host][arb_cm_grant_class] && !arb_pk_discard &&
+      (arb_cm_grant_slots == arb_pk_entry.data_slots));
+  a_np_has_cpl_space :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+      arb_trk_grant_valid |->
+      (cpl_hdr_avail_q[arb_trk_grant_host] >= arb_trk_grant_hdr) &&
+      (cpl_data_avail_q[arb_trk_grant_host] >= arb_trk_grant_slots));
+  a_np_grant_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_trk_grant_valid |-> arb_cm_grant_valid && (arb_cm_grant_class == ClassW'(CLASS_NP)) &&
+      (arb_trk_grant_hdr == arb_cm_resv_hdr) && (arb_trk_grant_slots == arb_cm_resv_slots));
+  a_reservation_np_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_cm_grant_valid && (arb_cm_grant_class != ClassW'(CLASS_NP)) |->
+      (arb_cm_resv_hdr == '0) && (arb_cm_resv_slots == '0));
+  a_discard_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_trk_discard_valid |-> arb_pk_discard && !arb_cm_grant_valid && (arb_hs_granted == '0) &&
+      arb_st_pop[arb_trk_discard_host][CLASS_NP]);
+  a_discard_was_expired :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+      arb_trk_discard_valid |-> expired_q[arb_trk_discard_host][arb_trk_discard_idx]);
+  a_granted_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_hs_granted != '0) |-> arb_cm_grant_valid &&
+      (arb_hs_granted == (NumHosts'(1) << arb_cm_grant_host)));
+
+endmodule
+
+bind lbn_arbiter lbn_arbiter_chk u_chk (.*);

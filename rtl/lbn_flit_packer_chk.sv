@@ -1,0 +1,185 @@
+module lbn_flit_packer_chk
+  import lbn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_reset,
+
+    input logic                   arb_pk_valid,
+    input logic                   pk_arb_ready,
+    input logic       [HostW-1:0] arb_pk_host,
+    input hdr_entry_t             arb_pk_entry,
+    input logic                   arb_pk_discard,
+
+    input logic [NumHosts-1:0]                 pk_st_rd_req,
+    input logic [NumHosts-1:0][    ClassW-1:0] pk_st_rd_class,
+    input logic [NumHosts-1:0][ RingSlotW-1:0] pk_st_rd_ptr,
+    input logic [NumHosts-1:0][           2:0] pk_st_rd_count,
+    input logic [NumHosts-1:0]                 st_pk_rd_valid,
+    input logic [NumHosts-1:0][     BeatW-1:0] st_pk_rd_data,
+    input logic [NumHosts-1:0]                 pk_st_release,
+    input logic [NumHosts-1:0][    ClassW-1:0] pk_st_release_class,
+    input logic [NumHosts-1:0][DataSlotsW-1:0] pk_st_release_slots,
+
+    input logic      hs_pk_ctrl_valid,
+    input logic      pk_hs_ctrl_ready,
+    input ctrl_msg_t hs_pk_ctrl,
+    input logic      mg_pk_valid,
+    input logic      pk_mg_ready,
+    input mgmt_msg_t mg_pk_msg,
+
+    input logic             pk_ltx_valid,
+    input logic             ltx_pk_ready,
+    input logic             pk_ltx_sof,
+    input logic [BeatW-1:0] pk_ltx_beat
+);
+
+  localparam int SegW = 8;
+
+  logic                beat_fire;
+  logic [BeatIdxW-1:0] beat_idx_q;
+  logic [    SegW-1:0] seg_left_q;
+  logic [    SegW-1:0] seg_left;
+  logic                seg_tlp_q;
+  logic                seg_tlp;
+  logic [   HostW-1:0] seg_host_q;
+  logic [   HostW-1:0] seg_host;
+  logic [  ClassW-1:0] seg_class_q;
+  logic [  ClassW-1:0] seg_class;
+  logic                bad_slot0;
+  logic                bad_second_prefix;
+  logic                bad_null;
+  logic                bad_class;
+
+  assign beat_fire = pk_ltx_valid && ltx_pk_ready;
+
+  // decode the slot stream the way the deframer does
+  always_comb begin
+    logic    has_prefix;
+    logic    cont_tlp;
+    prefix_t prefix;
+    logic [SlotW-1:0] slot;
+    seg_left          = seg_left_q;
+    seg_tlp           = seg_tlp_q;
+    seg_host          = seg_host_q;
+    seg_class         = seg_class_q;
+    has_prefix        = 1'b0;
+    cont_tlp          = seg_tlp_q && (seg_left_q != '0);
+    bad_slot0         = 1'b0;
+    bad_second_prefix = 1'b0;
+    bad_null          = 1'b0;
+    bad_class         = 1'b0;
+    for (int j = 0; j < BeatSlots; j++) begin
+      slot   = pk_ltx_beat[j*SlotW+:SlotW];
+      prefix = prefix_t'(slot[PrefixW-1:0]);
+      if ((j == 0) && pk_ltx_sof) begin
+        bad_slot0 = (slot != '0);
+      end else if (seg_left != '0) begin
+        seg_left = seg_left - 1'b1;
+      end else if (has_prefix) begin
+        bad_second_prefix = bad_second_prefix || (slot != '0);
+      end else begin
+        has_prefix = 1'b1;
+        seg_tlp    = 1'b0;
+        if (prefix.kind == PFX_NULL) begin
+          bad_null = (slot != '0);
+        end else if (prefix.kind == PFX_TLP) begin
+          seg_tlp   = 1'b1;
+          seg_left  = SegW'(prefix.hdr_4dw) + SegW'(data_slots_of(prefix.length_dw));
+          bad_class = cont_tlp && (seg_host_q == prefix.host) && (seg_class_q != prefix.tlp_class);
+          seg_host  = prefix.host;
+          seg_class = prefix.tlp_class;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_idx_q  <= '0;
+      seg_left_q  <= '0;
+      seg_tlp_q   <= 1'b0;
+      seg_host_q  <= '0;
+      seg_class_q <= '0;
+    end else if (link_reset) begin
+      beat_idx_q  <= '0;
+      seg_left_q  <= '0;
+      seg_tlp_q   <= 1'b0;
+      seg_host_q  <= '0;
+      seg_class_q <= '0;
+    end else if (beat_fire) begin
+      beat_idx_q  <= beat_idx_q + 1'b1;
+      seg_left_q  <= seg_left;
+      seg_tlp_q   <= seg_tlp;
+      seg_host_q  <= seg_host;
+      seg_class_q <= seg_class;
+    end
+  end
+
+  // output framing
+  a_slot0_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) beat_fire |-> !bad_slot0);
+  a_one_prefix_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      beat_fire |-> !bad_second_prefix && !bad_null);
+  a_one_class_per_host_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) beat_fire |-> !bad_class);
+  a_sof_position :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      beat_fire |-> (pk_ltx_sof == (beat_idx_q == '0)));
+  a_flit_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      beat_fire && pk_ltx_sof |=> pk_ltx_valid && !pk_ltx_sof ##1 pk_ltx_valid && !pk_ltx_sof
+      ##1 pk_ltx_valid && !pk_ltx_sof);
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      pk_ltx_valid && !ltx_pk_ready |=> pk_ltx_valid && $stable(
+      pk_ltx_beat
+  ) && $stable(
+      pk_ltx_sof
+  ));
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pk_ltx_valid, pk_arb_ready, pk_hs_ctrl_ready, pk_mg_ready, pk_st_rd_req, pk_st_release}
+  ));
+
+  // store reads and releases
+  for (genvar h = 0; h < NumHosts; h++) begin : g_host
+    a_read_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pk_st_rd_req[h] |-> (pk_st_rd_count[h] != '0) && (pk_st_rd_count[h] <= 3'(BeatSlots)));
+    m_read_latency :
+    assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+        pk_st_rd_req[h] |-> ##2 st_pk_rd_valid[h]);
+  end
+
+  // neighbours
+  m_ltx_burst :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      beat_fire && pk_ltx_sof |=> ltx_pk_ready ##1 ltx_pk_ready ##1 ltx_pk_ready);
+  m_grant_held :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      arb_pk_valid && !pk_arb_ready |=> arb_pk_valid &&
+      $stable(
+      {arb_pk_host, arb_pk_entry, arb_pk_discard}
+  ));
+  m_ctrl_held :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      hs_pk_ctrl_valid && !pk_hs_ctrl_ready |=> hs_pk_ctrl_valid && $stable(
+      hs_pk_ctrl
+  ));
+  m_mgmt_held :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      mg_pk_valid && !pk_mg_ready |=> mg_pk_valid && $stable(
+      mg_pk_msg
+  ));
+  m_entry_shape :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      arb_pk_valid |-> (arb_pk_entry.data_slots == ((arb_pk_entry.data_slots == '0) ? '0 :
+      data_slots_of(
+      arb_pk_entry.length_dw
+  ))));
+
+endmodule
+
+bind lbn_flit_packer lbn_flit_packer_chk u_chk (.*);
