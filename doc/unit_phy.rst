@@ -1,0 +1,116 @@
+PHY side and training units
+===========================
+
+The PHY side is four modules. ``lbn_phy_tx`` runs in ``clk_tx`` and sends
+training words, idle flits and flits. ``lbn_phy_rx`` runs in ``clk_rx`` and
+aligns, deskews and maps the lanes, frames flits, folds their CRC and writes
+them to the RX FIFO. ``lbn_train_ctrl`` runs in ``clk_core`` and sequences
+training, decides the lane maps and raises ``tc_link_up``. ``lbn_lane_map``
+is the combinational lane map used in both directions. Inside the receiver,
+``lbn_lane_align`` aligns one lane and ``lbn_phy_rx_watch`` watches the
+framed link for parity errors, lost lane valids and far training sets. Their shared types are in
+``lbn_phy_pkg``. Patterns, sequence and rules are given in "PHY interface and
+link training".
+
+Transmitter
+-----------
+
+The transmitter reads beat 0 of a flit only at a flit boundary and only when
+``fifo_ptx_flit_avail`` is high, then takes one beat per word clock (one per
+two word clocks in x8). A beat missing in the middle of a flit, which happens
+only when a core reset empties the FIFO, goes out as zeros. The stripe, lane
+map and spare parity are computed in one word clock and registered at the
+output, so a beat reaches the lanes one word clock after it is read.
+
+Receiver
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Word clocks
+   * - input word and two-word window
+     - 1
+   * - aligned word (bit offset applied)
+     - 1
+   * - deskew and lane map into logical lanes
+     - 1
+   * - CRC fold and FIFO write
+     - 1
+
+The CRC verdict (``prx_fifo_crc_ok``) is written with the last beat of the
+flit, one word clock after that beat left the lane map. The kind field of
+beat 0 decides whether a flit is dropped as idle. A flit that finds no room
+in the RX FIFO is dropped, which cannot happen in normal operation because
+the core reads faster than the link writes.
+
+Status
+------
+
+``tc_rg_status`` reports the receive side of this die:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``link_up``
+     - both directions carry flits
+   * - ``training``
+     - the link is not up
+   * - ``width_x8``, ``x8_upper``
+     - receive map width and half
+   * - ``spare_used``, ``spare_for``
+     - receive map spare substitution
+   * - ``lane_good``
+     - good-lane mask of the last accepted lane check
+   * - ``retrain_count``
+     - times the link left the up state, saturating
+   * - ``lane_err``
+     - per-lane errors (pattern errors in lane checks and parity errors),
+       16 bits saturating, cleared by a receive domain reset
+
+Verification
+------------
+
+``dv/unit/lbn_phy_tb.sv`` connects two dies (transmitter, receiver, training
+control and both flit FIFOs each) through a serial lane model with per-lane
+delay, bit errors, stuck lanes and dropped valids. A simple link layer model
+sends numbered flits with zlib CRCs and checks that every flit arrives whole,
+in order and with the right verdict. It replays from the far receiver's
+expected sequence number after a retrain or a bad flit. The test runs the
+lane-repair build and, in parallel, a build without lane repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - bring-up, random skew, 400 flits each way
+     - up in 398 core cycles, no flit lost
+   * - bit offsets 0 to 31 on every lane, skew 0 to 16 UI
+     - all 32 trainings clean
+   * - lane 5 stuck, spare substitution
+     - link stalled 585 core cycles
+   * - lane 11 valid dropped
+     - spare substitution
+   * - spare lane stuck
+     - x16 with the spare marked bad and parity off, no further retrain
+   * - lanes 2 and 6 stuck, lanes 9 and 14 stuck
+     - x8 upper, x8 lower
+   * - transmit domain reset, receive domain reset
+     - retrain without link reset, replay
+   * - core reset on one die
+     - link reset on both dies
+   * - random bit errors
+     - bad flits recovered in order, lane error counts move
+   * - no lane repair, lane stuck then released
+     - link stays down, then returns without link reset
+
+The stall is counted from the fault to both dies being up again and must stay
+under 4,000 core cycles. Run the test with::
+
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+    -LDFLAGS -lz --top-module lbn_phy_tb -Mdir build/lbn_phy_tb -o sim \
+    -f dv/unit/lbn_phy_tb.f && build/lbn_phy_tb/sim
