@@ -21,7 +21,7 @@ module lbn_sync_bit_chk #(
   end
 
   a_reset_value :
-  assert property (@(posedge clk) !rst_n || live_cycles_q < STAGES |-> q == RESET_VALUE);
+  assert property (@(posedge clk) disable iff (!rst_n) live_cycles_q < STAGES |-> q == RESET_VALUE);
   a_delay :
   assert property (@(posedge clk) disable iff (!rst_n) live_cycles_q == STAGES |-> q == $past(
       d, STAGES

@@ -1,0 +1,219 @@
+Link layer units
+================
+
+The link layer is three modules in ``clk_core``. ``lbn_link_tx`` numbers the
+DATA flits from the packer, keeps them in the replay buffer, fills slot 0,
+computes the CRC and writes whole flits to the TX FIFO. ``lbn_replay_buf``
+places the 64-flit replay buffer on one ``lbn_ram_1rw`` of 256 x 512 bits.
+``lbn_link_rx`` reads flits from the RX FIFO, checks their sequence numbers,
+passes accepted flits to the deframer and hands the far ACK, NAK, credit and
+retrain fields to the rest of the core. The protocol and the slot 0 layout are
+those of the flit format (sections "Flit header" and "Link layer").
+
+Link TX
+-------
+
+A flit is launched from one of three sources, one flit at a time: a new DATA
+flit from the packer, a replayed DATA flit read from the replay buffer, or a
+NOP flit. A launched flit occupies four consecutive cycles. Its beats pass a
+source multiplexer, where slot 0 of beat 0 is built from the state of that
+cycle, and a register stage that feeds both the ``lbn_crc32`` engine and an
+eight-beat ``lbn_sync_fifo``. The CRC value goes into a two-entry FIFO. A flit
+is written to the TX FIFO once its CRC is known and ``fifo_ltx_flit_space`` is
+high, beat 0 first with the CRC in bytes 12 to 15 and beats 1 to 3 on the next
+three cycles. At most two launched flits wait for the TX FIFO, which is enough
+for one flit every four cycles while the TX FIFO drains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - packer beat 0 to slot 0 built (register stage)
+     - 1
+   * - CRC over beats 0 to 3 and CRC FIFO
+     - 5
+   * - packer beat 0 to TX FIFO write of beat 0, idle link
+     - 6
+
+New flits take the next sequence number and are written to the replay buffer
+at beats ``4*(seq%64)`` to ``4*(seq%64)+3`` as they arrive, with slot 0 left as
+the packer sent it. ``ltx_pk_ready`` is high for beat 0 when the link is up, no
+replay is running, fewer than 64 flits are unacknowledged and the output has
+room, and it stays high for beats 1 to 3. A replayed flit reads its four beats
+one cycle ahead of the multiplexer. One idle cycle is left after a replayed
+flit, because the next packer beat would meet the last replay read in the
+multiplexer.
+
+Slot 0 takes ``local_ack_seq``, ``local_nak`` and ``local_nak_id`` from the link
+RX, both credit fields from ``cm_ltx_upd`` (``ltx_cm_upd_taken`` pulses in the
+same cycle) and the retrain bit, which is held from an ``rg_retrain_req`` pulse
+until a flit carries it. A NOP flit has kind NOP, the next DATA sequence number
+and zero payload. It is not numbered or stored.
+
+When no DATA flit can be launched, a NOP is launched if any of these holds:
+
+* the link RX pulsed ``ack_due`` or ``nak_due`` since the last flit,
+* at least ``cfg_ack_coalesce`` accepted flits have not been acknowledged in a
+  flit header yet,
+* ``cfg_ack_timer`` cycles passed without a flit (0 disables this),
+* a retrain request waits.
+
+``ltx_flit_boundary`` is high in every launch cycle and in every cycle in which
+the link is down and no flit is being launched. ``ltx_rg_replay`` pulses once
+per replay started.
+
+Replay
+------
+
+A far ACK is applied when it releases between 1 and the number of
+unacknowledged flits, and ignored otherwise. Flits are released in sequence
+order. A replay starts from the oldest unacknowledged flit when a far NAK
+carries an identifier other than the last one acted on, when the replay timer
+expires, or when ``tc_ltx_replay_req`` pulses, in each case only if flits are
+unacknowledged after the ACK of the same cycle. A NAK that finds nothing
+unacknowledged only updates the identifier. A new start during a replay
+restarts it from the oldest flit after the flit being launched has finished.
+An ACK that releases flits the replay has not reached yet moves the replay on
+to the oldest unacknowledged flit. The replay ends when it reaches the next new
+sequence number.
+
+The replay timer counts cycles while the link is up and flits are
+unacknowledged. It clears on ACK progress, on a replay start and when nothing
+is unacknowledged.
+
+Nothing is launched while ``tc_link_up`` is low. Flits already launched still
+go to the TX FIFO, and the PHY side drops them while the link trains. A
+``link_reset`` clears the sequence numbers, the window, the replay state, the
+NAK identifier and the NOP triggers. The flit being launched is completed with
+zero beats if the packer stops, and it is dropped at the output together with
+every other launched flit that has not started into the TX FIFO. If the TX FIFO
+stops taking beats in the middle of a flit, which only a FIFO reset can cause,
+the rest of that flit is dropped so the next flit starts at beat 0.
+
+Link RX
+-------
+
+``lrx_fifo_ready`` is always high, so a published flit is read in four
+consecutive cycles. Beat 0 is classified in the cycle it is read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat 0
+     - Action
+   * - CRC good, DATA, sequence number equal to the expected one
+     - accept, deliver beats 0 to 3 one cycle later, advance ``local_ack_seq``,
+       clear the outstanding NAK
+   * - CRC good, DATA, sequence number 1 to 511 ahead
+     - gap (``seq_error``), NAK event
+   * - CRC good, DATA, sequence number behind
+     - ``duplicate``, dropped
+   * - CRC bad
+     - ``crc_error``, NAK event
+   * - CRC good, NOP
+     - header fields only
+
+A NAK event with no NAK outstanding sets ``local_nak``, increments
+``local_nak_id`` and pulses ``nak_due`` and the ``nak_sent`` event. From every
+flit with a good CRC and kind DATA or NOP (duplicates included) the link RX
+pulses ``lrx_ltx.ack_valid``, ``lrx_cm_upd_valid`` with both credit fields and,
+if the NAK bit is set, ``lrx_ltx.nak_valid``. ``ack_seq`` and ``nak_id`` hold
+their last values. The retrain bit of a good flit pulses
+``lrx_tc_far_retrain``. ``ack_due`` pulses each time ``cfg_ack_coalesce`` more
+flits have been accepted. ``cfg_crc_retrain_limit`` consecutive bad flits pulse
+``lrx_tc_retrain_req`` (0 disables it). The ``replay`` bit of ``lrx_rg_event``
+is always zero.
+
+Timers and limits
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+     - Unit
+     - Use
+   * - ACK_COALESCE
+     - 8
+     - flits
+     - NOP when this many accepted flits are unacknowledged
+   * - ACK_TIMER
+     - 64
+     - core cycles
+     - longest gap between two flits while the link is up
+   * - REPLAY_TIMER
+     - 512
+     - core cycles
+     - replay when this long without ACK progress
+   * - CRC_RETRAIN_LIMIT
+     - 16
+     - flits
+     - consecutive bad flits that request a retrain
+
+REPLAY_TIMER must exceed the ACK round trip including the coalescing delay,
+or a clean link will replay. The testbench sees no replay on a clean link at
+the reset values with a 200 ns wire round trip.
+
+Verification
+------------
+
+``lbn_link_tx_tb`` connects two link TX and RX pairs through two pairs of
+``lbn_flit_fifo`` (core at 1.875 ns, word clock at 2 ns) and a behavioral PHY
+that sends one flit or idle slot every four word clocks over a wire of 100 ns
+each way. It can corrupt (CRC bad), drop, block or delay flits per direction
+and inject forged NOP flits with a good CRC. Every flit leaving a die is checked
+against zlib's ``crc32`` over DPI and its slot 0 is checked. Every delivered flit
+must be the next one sent, and at the end of each phase every sent flit must be
+delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
+``lbn_link_rx_chk`` and ``lbn_replay_buf_chk`` are bound. Run it with
+``make test``. The phases and the scenarios each must reach are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Checked
+   * - clean traffic with random gaps
+     - delivery, NOP flits while idle
+   * - retrain bit
+     - exactly one ``lrx_tc_far_retrain`` at the far die
+   * - 1 % corrupted and 0.2 % dropped flits
+     - CRC error count equals corrupted flits, NAK during a replay, duplicates
+   * - one dropped flit
+     - one sequence error and exactly one NAK replay, no timer replay
+   * - far flits blocked for 3,000 cycles
+     - window full at 64, timer replay, ACK releasing flits ahead of a replay
+   * - lost NAK
+     - recovery
+   * - ACKs delayed by a further 1.2 µs
+     - sequence wrap with 64 flits unacknowledged
+   * - forged ACKs outside the window
+     - ignored
+   * - 100 % corruption for 200 cycles
+     - ``lrx_tc_retrain_req``
+   * - 12 retrains, some with FIFO resets and a TX FIFO reset inside a flit
+     - replay after retrain, flit cut at the TX FIFO
+   * - link restarts and core resets of one die
+     - delivery restarts with the first new flit
+   * - goodput, both directions saturated
+     - loss under 2 % at a flit error rate of 1e-4
+
+Measured with seed ``0x1b5a0d2d``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit error rate
+     - Flits delivered
+     - Goodput (fraction of link flit slots)
+   * - 0
+     - 200,016
+     - 1.000
+   * - 1e-4 (15 corrupted flits)
+     - 200,008
+     - 0.997 (loss 0.28 %)
+
+Each error costs about 38 flits, one round trip of replayed flits. The
+shortest time from packer beat 0 to the TX FIFO write of beat 0 is 6 cycles.

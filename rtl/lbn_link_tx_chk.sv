@@ -1,0 +1,124 @@
+module lbn_link_tx_chk
+  import lbn_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    link_reset,
+    input logic        [     15:0] cfg_ack_coalesce,
+    input logic        [     15:0] cfg_ack_timer,
+    input logic        [     15:0] cfg_replay_timer,
+    input logic                    tc_link_up,
+    input logic                    tc_ltx_replay_req,
+    input logic                    rg_retrain_req,
+    input logic                    pk_ltx_valid,
+    input logic                    ltx_pk_ready,
+    input logic                    pk_ltx_sof,
+    input logic        [BeatW-1:0] pk_ltx_beat,
+    input lrx_ltx_t                lrx_ltx,
+    input credit_upd_t [      1:0] cm_ltx_upd,
+    input logic                    ltx_cm_upd_taken,
+    input logic                    ltx_fifo_valid,
+    input logic                    fifo_ltx_ready,
+    input logic                    fifo_ltx_flit_space,
+    input logic        [BeatW-1:0] ltx_fifo_beat,
+    input logic                    ltx_flit_boundary,
+    input logic                    ltx_rg_replay,
+
+    // internal state
+    input logic [SeqW-1:0] acked_seq_q,
+    input logic [     6:0] outstanding_q,
+    input logic            buf_wr_valid,
+    input logic            buf_rd_valid,
+    input logic            issue_active_q,
+    input logic            issue_packer,
+    input logic            issue_flush_q,
+    input logic            built_valid_q,
+    input logic            beat_fifo_ready,
+    input logic            beat_fifo_valid,
+    input logic            crc_valid,
+    input logic            crc_fifo_ready,
+    input logic            out_active_q,
+    input logic [     1:0] out_idx_q,
+    input logic            out_start,
+    input logic [     3:0] beat_fifo_count,
+    input logic [     1:0] crc_fifo_count,
+    input logic [     1:0] ahead_q
+);
+
+  localparam logic [1:0] LastBeat = 2'd3;
+
+  logic [SeqW-1:0] acked_prev_q;
+  logic [     6:0] outstanding_prev_q;
+  logic            link_reset_prev_q;
+  logic [SeqW-1:0] acked_step;
+
+  always_ff @(posedge clk) begin
+    acked_prev_q       <= acked_seq_q;
+    outstanding_prev_q <= outstanding_q;
+    link_reset_prev_q  <= link_reset;
+  end
+
+  assign acked_step = acked_seq_q - acked_prev_q;
+
+  // packer side
+  m_packer_beats_follow :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      issue_packer && !issue_flush_q |-> pk_ltx_valid && !pk_ltx_sof);
+  m_packer_starts_with_sof :
+  assume property (@(posedge clk) disable iff (!rst_n || link_reset)
+      pk_ltx_valid && ltx_pk_ready && !issue_active_q |-> pk_ltx_sof);
+  m_inputs_known :
+  assume property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {link_reset, tc_link_up, tc_ltx_replay_req, pk_ltx_valid, fifo_ltx_flit_space}
+  ));
+
+  // window and ack release
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 7'(ReplayFlits));
+  a_ack_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_reset_prev_q && (acked_seq_q != acked_prev_q) |->
+      (acked_step <= SeqW'(outstanding_prev_q)) &&
+      (outstanding_q <= outstanding_prev_q - 7'(acked_step) + 7'd1));
+  a_ready_held_in_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_packer |-> ltx_pk_ready);
+
+  // replay buffer port
+  a_ram_single_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(buf_wr_valid && buf_rd_valid));
+
+  // internal fifos
+  a_beat_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) built_valid_q |-> beat_fifo_ready);
+  a_crc_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> crc_fifo_ready);
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ahead_q <= 2'd2) && (crc_fifo_count <= ahead_q));
+  a_whole_flit_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> beat_fifo_count >= 4'd4);
+  a_beat_ready_for_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_active_q |-> beat_fifo_valid);
+
+  // output beats 1 to 3 follow beat 0 on the next cycles
+  a_output_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_start |=> out_active_q && (out_idx_q == 2'd1) ##1 out_active_q && (out_idx_q == 2'd2)
+      ##1 out_active_q && (out_idx_q == LastBeat));
+  a_output_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ltx_fifo_valid && !out_active_q |-> fifo_ltx_flit_space);
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ltx_fifo_valid, ltx_pk_ready}));
+  a_header_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ltx_fifo_valid && !out_active_q |-> !$isunknown(
+      ltx_fifo_beat[SlotW-1:0]
+  ));
+  a_nothing_sent_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tc_link_up |-> !(pk_ltx_valid && ltx_pk_ready && !issue_active_q));
+
+endmodule
+
+bind lbn_link_tx lbn_link_tx_chk u_chk (.*);
