@@ -1,0 +1,273 @@
+Host ingress and TLP stores
+===========================
+
+Each host port feeds one ``lbn_ingress``, which parses the TLP, applies the
+malformed and firewall checks and writes the TLP into that host's ingress
+``lbn_tlp_store``. The store keeps one ring per class (P, NP, Cpl) in a header
+RAM and a slot-granular data bank, and presents the head of every ring to the
+arbiter with its ordering eligibility. ``lbn_egress`` uses the same store with
+the egress sizes.
+
+Ingress
+-------
+
+The ingress is store-and-forward per TLP. A header accepted on the header
+channel is decoded in the next cycle and then moves to the write stage, which
+owns the data channel until the TLP is complete. Data beats are written to the
+store as they arrive, two slots per 256-bit beat and one or two for the last
+beat. The header entry is committed in the cycle of the last data write, or at
+once for a header-only TLP, so a header-only TLP reaches the store write three
+cycles after it is accepted. The port takes one data beat per cycle and one
+header every other cycle. Both ready outputs are flops that reset low and are
+low while ``hs_ctrl.ing_accept`` is low.
+
+Classes follow PCIe. MWr, Msg and MsgD are posted. MRd, IORd, IOWr, CfgRd0/1,
+CfgWr0/1, FetchAdd, Swap and CAS are non-posted. Cpl and CplD are completions.
+An NP that is written to the store takes the free-list head of the tracker
+(``trk_ing_alloc_idx``) and its tag is rewritten to 256 plus that index, with
+Tag[9:8] in DW0 bits 23 and 19 and Tag[7:0] in DW1[15:8]. The original tag,
+requester ID, attributes, expected byte count and lower address go to the
+tracker in ``ing_trk_alloc``. The index is used whenever
+``trk_ing_free_count`` is nonzero, so the tracker must present a valid head
+then. Because the index only moves on after the allocation edge, two NP
+commits are always at least one cycle apart.
+
+The entry carries ``ro`` for a completion with RO set and ``ido`` for an NP or
+completion with IDO set. The store ignores either when its ``RO_EN`` or
+``IDO_EN`` parameter is 0. ``ido_hash`` is the XOR of the four nibbles of the
+requester ID of a request or the completer ID of a completion.
+
+Malformed, unsupported and filtered TLPs
+----------------------------------------
+
+A TLP that fails a check is dropped. Data already written is removed with
+``ing_st_abort``, the event is counted, the header is placed in
+``ing_rg_log_hdr`` and the TLP's header and data credits go back to the
+controller. A dropped NP receives an Unsupported Request completion through
+``ing_eg_ur_*`` (3 DW, status UR, completer ID 0, the request's requester ID,
+tag, traffic class and attributes). Its byte count is that of the request for
+memory reads, the operand size for FetchAdd and Swap, half the operand size
+for CAS and 4 otherwise, and its lower address is taken from the request for
+memory reads and is 0 otherwise. When several checks fail, only the first of
+unsupported, malformed and firewall is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Counter
+     - Completion
+   * - Fmt 1xxb, MRdLk, CplLk or a reserved type
+     - drop
+     - ``unsupported``
+     - UR if MRdLk
+   * - data beats fewer or more than the header length (seen at the last beat)
+     - drop
+     - ``malformed``
+     - UR if NP
+   * - length above Max_Payload_Size (``cfg_max_payload`` 0, 1, 2 = 128, 256, 512 bytes) with data
+     - drop
+     - ``malformed``
+     - UR if NP
+   * - MRd or MWr crossing a 4 KB boundary
+     - drop
+     - ``malformed``
+     - UR if MRd
+   * - IO or Cfg request with a length other than 1
+     - drop
+     - ``malformed``
+     - UR
+   * - IO, Cfg or completion with a 4 DW header, message with a 3 DW header
+     - drop
+     - ``malformed``
+     - UR if NP
+   * - atomic without data, FetchAdd or Swap operand other than 4 or 8 bytes, CAS operand other than 8, 16 or 32 bytes
+     - drop
+     - ``malformed``
+     - UR
+   * - firewall enabled and requester ID outside [``rid_lo``, ``rid_hi``]
+     - drop
+     - ``firewall``
+     - UR if NP
+   * - firewall enabled and a memory request (MRd, MWr, atomics) not inside one enabled window
+     - drop
+     - ``firewall``
+     - UR if NP
+   * - EP set on an otherwise good TLP
+     - forward with EP
+     - ``poisoned``
+     - none
+
+Credits of a dropped TLP are returned to the class the controller charged:
+NP for MRdLk, Cpl for CplLk and P for any other unsupported TLP.
+
+Firewall
+--------
+
+``lbn_firewall`` is present when ``FIREWALL_EN`` is 1 and checks requests
+only. The address range is taken at DW granularity, from the address with
+bits [1:0] cleared to that address plus four times the length, less one, and
+must lie inside ``[base, limit]`` of an enabled window (both inclusive). The
+check runs in two register stages that line up with the decode and write
+stages, so it adds no latency.
+
+Credits to the controller
+-------------------------
+
+The initial credits are loaded from ``cfg_ring`` at reset and at
+``hs_ctrl.reinit``, the same moments at which the store takes its partition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``host_ing_cred_hdr_init`` P, Cpl
+     - header ring size (at most 255)
+   * - ``host_ing_cred_hdr_init`` NP
+     - smaller of 32 and the NP header ring size
+   * - ``host_ing_cred_data_init``
+     - data ring size in slots, rounded down to a multiple of 4
+
+P and Cpl header credits and all data credits are released when the store
+reports a release (``st_ing_rel_*``) and when a TLP is dropped. While
+``hs_ctrl.stop_req_credits`` is high, P and NP releases are counted and held,
+and Cpl releases continue.
+
+NP header credits follow the promise count ``ing_cm_np_promised``, which is
+the number of NP header credits released and not yet used. It starts at the NP
+initial credit. One more NP header credit is released only when promised + 1
+is no more than each of the free tracker entries, the free NP header entries of
+the store, and ``cm_ing_cpl_hdr_free`` + promised. A committed NP uses its
+promise at the tracker allocation edge. A dropped NP keeps it until its UR
+completion enters the egress, which then holds the egress Cpl header. At most
+one NP header credit leaves every other cycle, so a free count that the tracker
+or credit manager registers one cycle late cannot be spent twice. No NP header
+credit leaves while ``hs_ctrl.ing_accept`` is low. The initial promise assumes
+that the tracker and the egress Cpl ring have at least that many free entries
+when the host comes up.
+
+``hs_ctrl.ing_flush`` clears the decode and write stages and the pending UR
+completions.
+
+TLP store
+---------
+
+The data bank is four ``lbn_ram_1r1w`` of 128-bit slots, DATA_SLOTS/4 deep,
+and slot j of the bank is in RAM j mod 4. Any four consecutive slots of a ring
+are written or read in one cycle at any alignment. The header RAM is one
+``lbn_ram_1r1w`` of ``hdr_entry_t`` width and HDR_DEPTH deep. HDR_DEPTH need
+not be a power of two.
+
+Rings are placed in class order P, NP, Cpl, each starting where the previous
+one ends. The sizes are taken from ``cfg_ring`` in the first cycle after reset
+and when ``cfg_apply`` pulses. Both events, and ``flush``, empty every ring,
+and any write in that cycle is lost. Data ring sizes are rounded down to a
+multiple of 4 so that every ring starts in bank 0. The sum of the sizes must
+not exceed HDR_DEPTH and DATA_SLOTS, and every ring used for traffic must be
+larger than zero.
+
+.. list-table:: Default partitions
+   :header-rows: 1
+
+   * - Store
+     - Header P / NP / Cpl
+     - Data slots P / NP / Cpl
+   * - ingress (128 headers, 512 slots)
+     - 48 / 32 / 48
+     - 256 / 64 / 192
+   * - egress (640 headers, 1024 slots)
+     - 64 / 32 / 544
+     - 256 / 64 / 704
+
+Write side
+~~~~~~~~~~
+
+``wr_data_valid`` appends ``wr_data_count`` slots, packed from slot 0 of
+``wr_data``, at the speculative tail of ``wr_data_class``. ``wr_hdr_valid``
+commits one entry. The store fills in ``data_ptr`` (the committed data tail of
+the class, as a slot index inside the ring) and ``stamp``, and the committed
+tail advances by ``data_slots``. A data write and a commit in the same cycle
+are applied in that order, so the last beat of a TLP and its header can be
+written together. ``wr_abort`` drops all speculative data, including a write
+in the same cycle. ``free_hdr`` and ``free_data`` count committed and
+speculative use until ``rd_release``.
+
+Read side
+~~~~~~~~~
+
+Each ring prefetches up to two entries into flops. ``rd_head`` is the oldest,
+with ``rd_head_valid`` and ``rd_head_eligible``. A commit to an empty ring is
+visible as head in the next cycle. After ``rd_pop`` the next head is valid one
+cycle later when it was already prefetched, and otherwise once the shared
+header read port serves the ring (round robin over the rings). The header RAM
+is not read for an entry that bypasses it.
+
+``rd_data_req`` reads ``rd_data_count`` slots from slot ``rd_data_ptr`` of the
+ring of ``rd_data_class``. The pointer may run up to one TLP past the ring end
+and the store wraps it. The slots arrive two cycles later with
+``rd_data_valid``, slot 0 of the read in ``rd_data[127:0]`` and unread slots
+zero. One request can be issued every cycle. ``rd_release`` frees one header
+entry and ``rd_release_slots`` data slots of a class, in pop order within the
+class, and is reported on ``rel_*`` one cycle later. A TLP popped before a
+flush or a partition change must not be released after it. ``empty`` is high
+when no ring holds committed or speculative content.
+
+Ordering
+~~~~~~~~
+
+The store counts P commits and P pops modulo 2^11. An NP or Cpl entry is
+stamped with the P commit count. Its head is eligible when every P committed
+before it has been popped, that is when the stamp minus the pop count is zero
+or larger than the number of P entries still queued. It is also eligible when
+``RO_EN`` and ``ro`` are set on a completion, or when ``IDO_EN`` and ``ido``
+are set and the IDO filter counter at ``ido_hash`` is zero. The filter has 16
+counters of queued P entries, indexed by the P entry's ``ido_hash``. P heads
+are always eligible and each ring is FIFO.
+
+Once a head has been found in order, it stays eligible until popped. If more
+than about a thousand P TLPs pass an entry that is still behind the head of its
+ring, the modulo stamp can make that entry look blocked when it reaches the
+head. It then waits for further P pops or for the P ring to drain. Order is
+never violated by this, only delayed.
+
+Verification
+------------
+
+The store testbench (``dv/unit/lbn_tlp_store_tb.sv``) runs four stores at once:
+ingress sizes, egress sizes (640 and 1024) with two seeds, and a build without
+RO and IDO. A reference model written from the rules above checks every head,
+its eligibility, the free counts, the empty flag, every data read and every
+release report. Traffic has random classes and sizes, aborts (alone and with a
+write), commits with the last write, random partitions including sizes that
+are not multiples of 4, flushes, partition changes and resets in mid-traffic,
+and a phase that holds NP and Cpl while more than 2,048 P TLPs pass.
+
+The ingress testbench (``dv/unit/lbn_ingress_tb.sv``) drives two ingress
+ports, with and without the firewall, each into a real store. A controller
+model sends every TLP type and every malformed and unsupported case within its
+credits, with backpressure on all channels. Small tracker and egress Cpl models
+answer the NP side and check the promise rule against their real occupancy.
+Phases change Max_Payload_Size, firewall windows and partitions, hold credits
+for quiesce, close the port, and reset the port or the whole unit in
+mid-traffic. At the end of every phase all credits must be back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Command
+     - Result
+   * - store
+     - ``build/lbn_tlp_store_tb/sim`` (built as for ``make test``)
+     - PASS
+   * - ingress
+     - ``build/lbn_ingress_tb/sim`` (built as for ``make test``)
+     - PASS
+
+The bound checkers ``lbn_tlp_store_chk`` and ``lbn_ingress_chk`` assert the
+pop and order rules against a shadow of the posted count, write and commit
+space, read latency, port readiness in reset and while closed, tracker
+allocation and tag rewrite, the promise count and the backing of every NP
+header credit, and the credit hold.

@@ -1,0 +1,1109 @@
+module lbn_ingress_harness
+  import lbn_pkg::*;
+#(
+    parameter string NAME = "firewall",
+    parameter bit FIREWALL_EN = 1'b1,
+    parameter int unsigned SEED = 1,
+    parameter int PHASES = 12,
+    parameter int PHASE_CYCLES = 6000
+) (
+    input  logic clk,
+    output logic done
+);
+
+  localparam int TrkTotal = 40;
+  localparam int CplHdrTotal = 44;
+  localparam int StallLimit = 3000;
+
+  typedef enum int {
+    OUT_ACCEPT,
+    OUT_MALFORMED,
+    OUT_UNSUPPORTED,
+    OUT_FIREWALL
+  } outcome_e;
+
+  typedef enum int {
+    K_MWR,
+    K_MRD,
+    K_IORD,
+    K_IOWR,
+    K_CFGRD,
+    K_CFGWR,
+    K_FETCHADD,
+    K_SWAP,
+    K_CAS,
+    K_MSG,
+    K_MSGD,
+    K_CPL,
+    K_CPLD,
+    K_MRDLK,
+    K_CPLLK,
+    K_PREFIX,
+    K_RESERVED,
+    K_KINDS
+  } kind_e;
+
+  class tlp_c;
+    kind_e           kind;
+    tlp_hdr_t        hdr;
+    int              length;
+    bit              with_data;
+    logic     [31:0] payload       [$];
+    int              beats_to_send;
+    outcome_e        outcome;
+    int              cls;
+    int              credit_cls;
+    int              credit_slots;
+    bit              poisoned;
+    int              trk_idx;
+    int              byte_count;
+    int              lower_addr;
+    bit              cpl_data;
+    int              data_ptr;
+    string           fault;
+  endclass
+
+  // dut and store
+  logic                                           rst_n;
+  logic                                           host_ing_hdr_valid;
+  logic                                           host_ing_hdr_ready;
+  tlp_hdr_t                                       host_ing_hdr;
+  logic                                           host_ing_data_valid;
+  logic                                           host_ing_data_ready;
+  logic       [ PortDataW-1:0]                    host_ing_data;
+  logic                                           host_ing_data_last;
+  logic       [NumClasses-1:0]                    host_ing_cred_hdr_inc;
+  logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc;
+  logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init;
+  logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init;
+  logic       [           2:0]                    cfg_max_payload;
+  fw_cfg_t                                        cfg_firewall;
+  ring_cfg_t                                      cfg_ring;
+  host_ctrl_t                                     hs_ctrl;
+  logic                                           ing_st_data_valid;
+  logic       [    ClassW-1:0]                    ing_st_data_class;
+  logic       [           2:0]                    ing_st_data_count;
+  logic       [     BeatW-1:0]                    ing_st_data;
+  logic                                           ing_st_hdr_valid;
+  hdr_entry_t                                     ing_st_hdr;
+  logic                                           ing_st_abort;
+  logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr;
+  logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data;
+  logic                                           st_ing_rel_valid;
+  logic       [    ClassW-1:0]                    st_ing_rel_class;
+  logic       [DataSlotsW-1:0]                    st_ing_rel_slots;
+  logic                                           st_ing_empty;
+  logic                                           ing_trk_alloc_valid;
+  trk_alloc_t                                     ing_trk_alloc;
+  logic       [   TrkIdxW-1:0]                    trk_ing_alloc_idx;
+  logic       [     TrkIdxW:0]                    trk_ing_free_count;
+  logic       [           7:0]                    ing_cm_np_promised;
+  logic                                           ing_cm_np_write;
+  logic       [  RingHdrW-1:0]                    cm_ing_cpl_hdr_free;
+  logic                                           ing_eg_ur_valid;
+  logic                                           eg_ing_ur_ready;
+  tlp_hdr_t                                       ing_eg_ur_hdr;
+  logic                                           ing_hs_empty;
+  ing_event_t                                     ing_rg_event;
+  tlp_hdr_t                                       ing_rg_log_hdr;
+  logic       [NumClasses-1:0]                    rd_head_valid;
+  logic       [NumClasses-1:0]                    rd_head_eligible;
+  hdr_entry_t [NumClasses-1:0]                    rd_head;
+  logic       [NumClasses-1:0]                    rd_pop;
+  logic                                           rd_data_req;
+  logic       [    ClassW-1:0]                    rd_data_class;
+  logic       [ RingSlotW-1:0]                    rd_data_ptr;
+  logic       [           2:0]                    rd_data_count;
+  logic                                           rd_data_valid;
+  logic       [     BeatW-1:0]                    rd_data;
+  logic                                           rd_release;
+  logic       [    ClassW-1:0]                    rd_release_class;
+  logic       [DataSlotsW-1:0]                    rd_release_slots;
+
+  lbn_ingress #(
+      .HOST_ID    (1),
+      .FIREWALL_EN(FIREWALL_EN)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .host_ing_hdr_valid     (host_ing_hdr_valid),
+      .host_ing_hdr_ready     (host_ing_hdr_ready),
+      .host_ing_hdr           (host_ing_hdr),
+      .host_ing_data_valid    (host_ing_data_valid),
+      .host_ing_data_ready    (host_ing_data_ready),
+      .host_ing_data          (host_ing_data),
+      .host_ing_data_last     (host_ing_data_last),
+      .host_ing_cred_hdr_inc  (host_ing_cred_hdr_inc),
+      .host_ing_cred_data_inc (host_ing_cred_data_inc),
+      .host_ing_cred_hdr_init (host_ing_cred_hdr_init),
+      .host_ing_cred_data_init(host_ing_cred_data_init),
+      .cfg_max_payload        (cfg_max_payload),
+      .cfg_firewall           (cfg_firewall),
+      .cfg_ring               (cfg_ring),
+      .hs_ctrl                (hs_ctrl),
+      .ing_st_data_valid      (ing_st_data_valid),
+      .ing_st_data_class      (ing_st_data_class),
+      .ing_st_data_count      (ing_st_data_count),
+      .ing_st_data            (ing_st_data),
+      .ing_st_hdr_valid       (ing_st_hdr_valid),
+      .ing_st_hdr             (ing_st_hdr),
+      .ing_st_abort           (ing_st_abort),
+      .st_ing_free_hdr        (st_ing_free_hdr),
+      .st_ing_free_data       (st_ing_free_data),
+      .st_ing_rel_valid       (st_ing_rel_valid),
+      .st_ing_rel_class       (st_ing_rel_class),
+      .st_ing_rel_slots       (st_ing_rel_slots),
+      .st_ing_empty           (st_ing_empty),
+      .ing_trk_alloc_valid    (ing_trk_alloc_valid),
+      .ing_trk_alloc          (ing_trk_alloc),
+      .trk_ing_alloc_idx      (trk_ing_alloc_idx),
+      .trk_ing_free_count     (trk_ing_free_count),
+      .ing_cm_np_promised     (ing_cm_np_promised),
+      .ing_cm_np_write        (ing_cm_np_write),
+      .cm_ing_cpl_hdr_free    (cm_ing_cpl_hdr_free),
+      .ing_eg_ur_valid        (ing_eg_ur_valid),
+      .eg_ing_ur_ready        (eg_ing_ur_ready),
+      .ing_eg_ur_hdr          (ing_eg_ur_hdr),
+      .ing_hs_empty           (ing_hs_empty),
+      .ing_rg_event           (ing_rg_event),
+      .ing_rg_log_hdr         (ing_rg_log_hdr)
+  );
+
+  lbn_tlp_store #(
+      .HDR_DEPTH (IngHdrDepth),
+      .DATA_SLOTS(IngDataSlots),
+      .RO_EN     (1'b1),
+      .IDO_EN    (1'b1)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_ring        (cfg_ring),
+      .cfg_apply       (hs_ctrl.reinit),
+      .flush           (hs_ctrl.ing_flush),
+      .wr_data_valid   (ing_st_data_valid),
+      .wr_data_class   (ing_st_data_class),
+      .wr_data_count   (ing_st_data_count),
+      .wr_data         (ing_st_data),
+      .wr_hdr_valid    (ing_st_hdr_valid),
+      .wr_hdr          (ing_st_hdr),
+      .wr_abort        (ing_st_abort),
+      .free_hdr        (st_ing_free_hdr),
+      .free_data       (st_ing_free_data),
+      .rd_head_valid   (rd_head_valid),
+      .rd_head_eligible(rd_head_eligible),
+      .rd_head         (rd_head),
+      .rd_pop          (rd_pop),
+      .rd_data_req     (rd_data_req),
+      .rd_data_class   (rd_data_class),
+      .rd_data_ptr     (rd_data_ptr),
+      .rd_data_count   (rd_data_count),
+      .rd_data_valid   (rd_data_valid),
+      .rd_data         (rd_data),
+      .rd_release      (rd_release),
+      .rd_release_class(rd_release_class),
+      .rd_release_slots(rd_release_slots),
+      .rel_valid       (st_ing_rel_valid),
+      .rel_class       (st_ing_rel_class),
+      .rel_slots       (st_ing_rel_slots),
+      .empty           (st_ing_empty)
+  );
+
+  // test state
+  longint   cycle;
+  int       max_payload_dw;
+  bit       fw_on;
+
+  // controller model
+  tlp_c     to_send         [         $];
+  tlp_c     hdr_pending     [         $];
+  tlp_c     data_pending    [         $];
+  int       data_beat;
+  int       cred_hdr        [NumClasses];
+  int       cred_data       [NumClasses];
+  int       init_hdr        [NumClasses];
+  int       init_data       [NumClasses];
+  bit       hdr_driven;
+  bit       data_driven;
+
+  // expected results
+  tlp_c     expect_class    [NumClasses] [$];
+  tlp_c     expect_np       [         $];
+  tlp_c     expect_drop     [         $];
+  tlp_hdr_t expect_ur       [         $];
+  int       expect_poisoned;
+  int       seen_poisoned;
+
+  // tracker and completion space models
+  int       trk_free        [         $];
+  int       trk_used;
+  int       cpl_used;
+  longint   trk_return      [         $];
+  int       trk_return_idx  [         $];
+  longint   cpl_return      [         $];
+
+  // arbiter model
+  tlp_c     popped          [NumClasses] [$];
+  int       read_next       [NumClasses];
+  typedef struct {
+    longint due;
+    tlp_c   t;
+    int     offset;
+    int     count;
+  } read_expect_t;
+  read_expect_t reads            [      $];
+  bit           stop_prev;
+
+  // statistics
+  int           kinds_accepted   [K_KINDS];
+  int           outcomes         [      4];
+  int           faults_seen      [string];
+  int           urs;
+  int           allocs;
+  int           max_promised;
+  int           promise_limited;
+  int           held_cycles;
+  int           resets;
+  int           host_resets;
+  int           data_checks;
+  int           ready_low_checks;
+  longint       last_progress;
+
+  task automatic fail(input string reason);
+    $display(
+        "queues: expect %0d/%0d/%0d send %0d hdr %0d data %0d beat %0d cred %0d/%0d %0d/%0d %0d/%0d",
+        expect_class[0].size(), expect_class[1].size(), expect_class[2].size(), to_send.size(),
+        hdr_pending.size(), data_pending.size(), data_beat, cred_hdr[0], cred_data[0], cred_hdr[1],
+        cred_data[1], cred_hdr[2], cred_data[2]);
+    $display("dut: state %0d decode %0d hv %b dv %b hr %b dr %b heads %b elig %b", u_dut.state_q,
+             u_dut.decode_valid_q, host_ing_hdr_valid, host_ing_data_valid, host_ing_hdr_ready,
+             host_ing_data_ready, rd_head_valid, rd_head_eligible);
+    $display("FAIL lbn_ingress_tb: %s: cycle %0d: %s", NAME, cycle, reason);
+    $fatal(1, reason);
+  endtask
+
+  function automatic int pick(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic logic [3:0] id_hash(input logic [15:0] id);
+    return id[3:0] ^ id[7:4] ^ id[11:8] ^ id[15:12];
+  endfunction
+
+  // first and last enabled byte positions of a request, from the byte enables
+  function automatic void byte_span(input int length, input logic [3:0] first_be,
+                                    input logic [3:0] last_be, output int first, output int last);
+    first = 0;
+    for (int i = 3; i >= 0; i--) if (first_be[i]) first = i;
+    if (length == 1) begin
+      last = 0;
+      for (int i = 0; i < 4; i++) if (first_be[i]) last = i;
+      if (first_be == 0) last = 0;
+    end else begin
+      last = 4 * (length - 1);
+      for (int i = 0; i < 4; i++) if (last_be[i]) last = 4 * (length - 1) + i;
+    end
+  endfunction
+
+  // firewall rule: requester id range, memory range inside one enabled window
+  function automatic bit fw_rejects(input tlp_c t);
+    logic [15:0] rid;
+    logic [63:0] start;
+    logic [63:0] stop;
+    bit memory;
+    bit request;
+    bit covered;
+    if (!FIREWALL_EN || !cfg_firewall.enable) return 0;
+    memory  = t.kind inside {K_MWR, K_MRD, K_FETCHADD, K_SWAP, K_CAS};
+    request = memory || (t.kind inside {K_IORD, K_IOWR, K_CFGRD, K_CFGWR, K_MSG, K_MSGD});
+    if (!request) return 0;
+    rid = t.hdr[63:48];
+    if (rid < cfg_firewall.rid_lo || rid > cfg_firewall.rid_hi) return 1;
+    if (!memory) return 0;
+    start = t.hdr[29] ? {t.hdr[95:64], t.hdr[127:98], 2'b00} : {32'h0, t.hdr[95:66], 2'b00};
+    stop = start + 64'(t.length * 4) - 1;
+    covered = 0;
+    for (int i = 0; i < FwWindows; i++) begin
+      if (cfg_firewall.window[i].enable && start >= cfg_firewall.window[i].base
+          && stop <= cfg_firewall.window[i].limit) begin
+        covered = 1;
+      end
+    end
+    return !covered;
+  endfunction
+
+  function automatic logic [63:0] pick_address(input int bytes, input bit wide);
+    logic [63:0] addr;
+    int offset;
+    int w;
+    // mostly near a window edge, so that both outcomes come up
+    w = pick(0, FwWindows - 1);
+    if (chance(60)) begin
+      addr = chance(50) ? cfg_firewall.window[w].base : cfg_firewall.window[w].limit;
+      addr = addr + 64'(pick(-600, 600));
+    end else begin
+      addr = {$urandom, $urandom};
+    end
+    if (!wide) addr[63:32] = '0;
+    addr[1:0] = '0;
+    // keep inside one 4 KB page unless a crossing is wanted
+    offset = int'(addr[11:0]);
+    if (offset + bytes > 4096) addr[11:0] = 12'(4096 - bytes) & 12'hffc;
+    return addr;
+  endfunction
+
+  function automatic tlp_c make_tlp();
+    tlp_c t;
+    tlp_dw0_t dw0;
+    logic [15:0] rid;
+    logic [9:0] tag;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    logic [63:0] addr;
+    bit wide;
+    int fault;
+    int first;
+    int last;
+
+    t = new();
+    t.kind = kind_e'(pick(0, K_KINDS - 1));
+    if (chance(50)) t.kind = kind_e'(pick(0, K_CPLD));
+    t.fault = "";
+    dw0 = '0;
+    dw0.tc = 3'($urandom);
+    dw0.attr_ido = chance(40);
+    dw0.attr_ro = chance(40);
+    dw0.attr_ns = chance(20);
+    t.poisoned = chance(8);
+    dw0.ep = t.poisoned;
+    rid = chance(50) ? 16'(pick(int'(cfg_firewall.rid_lo) - 3, int'(cfg_firewall.rid_hi) + 3)) :
+        16'($urandom);
+    tag = 10'($urandom);
+    dw0.tag9 = tag[9];
+    dw0.tag8 = tag[8];
+    wide = chance(50);
+    t.length = 1;
+    first_be = 4'hf;
+    last_be = 4'h0;
+
+    case (t.kind)
+      K_MWR, K_MRD: begin
+        t.length = chance(20) ? pick(1, 2) : pick(1, (t.kind == K_MWR) ? max_payload_dw : 256);
+        dw0.fmt = {1'b0, t.kind == K_MWR, wide};
+        dw0.tlp_type = TypeMem;
+      end
+      K_IORD, K_IOWR: begin
+        dw0.fmt = {1'b0, t.kind == K_IOWR, 1'b0};
+        dw0.tlp_type = TypeIo;
+        wide = 0;
+      end
+      K_CFGRD, K_CFGWR: begin
+        dw0.fmt = {1'b0, t.kind == K_CFGWR, 1'b0};
+        dw0.tlp_type = chance(50) ? TypeCfg0 : TypeCfg1;
+        wide = 0;
+      end
+      K_FETCHADD, K_SWAP: begin
+        t.length = pick(1, 2);
+        dw0.fmt = {1'b0, 1'b1, wide};
+        dw0.tlp_type = (t.kind == K_FETCHADD) ? TypeFetchAdd : TypeSwap;
+      end
+      K_CAS: begin
+        t.length = 2 << pick(0, 2);
+        dw0.fmt = {1'b0, 1'b1, wide};
+        dw0.tlp_type = TypeCas;
+      end
+      K_MSG, K_MSGD: begin
+        t.length = (t.kind == K_MSGD) ? pick(1, max_payload_dw) : 1;
+        dw0.fmt = {1'b0, t.kind == K_MSGD, 1'b1};
+        dw0.tlp_type = {2'b10, 3'($urandom)};
+        wide = 1;
+      end
+      K_CPL, K_CPLD: begin
+        t.length = (t.kind == K_CPLD) ? pick(1, max_payload_dw) : 1;
+        dw0.fmt = {1'b0, t.kind == K_CPLD, 1'b0};
+        dw0.tlp_type = TypeCpl;
+        wide = 0;
+      end
+      K_MRDLK: begin
+        t.length = pick(1, 8);
+        dw0.fmt = FmtNoData3Dw;
+        dw0.tlp_type = TypeMemLk;
+        wide = 0;
+      end
+      K_CPLLK: begin
+        dw0.fmt = FmtData3Dw;
+        dw0.tlp_type = TypeCplLk;
+        wide = 0;
+      end
+      K_PREFIX: begin
+        dw0.fmt = FmtPrefix;
+        dw0.tlp_type = 5'($urandom);
+      end
+      default: begin
+        dw0.fmt = {1'b0, 2'($urandom)};
+        dw0.tlp_type = chance(50) ? 5'b00011 : {2'b11, 3'($urandom)};
+      end
+    endcase
+
+    // at most one fault per tlp
+    fault = chance(30) ? pick(0, 9) : -1;
+    if (fault == 0 && dw0.fmt[1]) begin
+      t.length = max_payload_dw + pick(1, 8);
+      t.fault  = "payload";
+    end else if (fault == 1 && t.kind inside {K_MWR, K_MRD}) begin
+      if (t.length == 1) t.length = 2;
+      t.fault = "4k";
+    end else if (fault == 2 && t.kind inside {K_IORD, K_IOWR, K_CFGRD, K_CFGWR}) begin
+      t.length = 2;
+      t.fault  = "iolen";
+    end else if (fault == 3 && t.kind inside {K_FETCHADD, K_SWAP, K_CAS}) begin
+      t.length = (t.kind == K_CAS) ? (chance(50) ? 1 : 16) : 4;
+      t.fault  = "atomic size";
+    end else if (fault == 4 && t.kind inside {K_FETCHADD, K_SWAP, K_CAS}) begin
+      dw0.fmt[1] = 1'b0;
+      t.fault = "atomic no data";
+    end else if (fault == 5 && dw0.fmt[1] && t.length > 8) begin
+      t.fault = "few beats";
+    end else if (fault == 6 && dw0.fmt[1]) begin
+      t.fault = "many beats";
+    end else if (fault == 7
+                 && t.kind inside {K_IORD, K_IOWR, K_CFGRD, K_CFGWR, K_CPL, K_CPLD}) begin
+      dw0.fmt[0] = 1'b1;
+      wide = 1;
+      t.fault = "4dw";
+    end else if (fault == 8 && t.kind inside {K_MSG, K_MSGD}) begin
+      dw0.fmt[0] = 1'b0;
+      wide = 0;
+      t.fault = "3dw message";
+    end
+    dw0.length = LenW'(t.length);
+
+    // dw1 onwards
+    if (t.length == 1) begin
+      first_be = chance(80) ? 4'($urandom) : 4'hf;
+      last_be  = 4'h0;
+    end else begin
+      first_be = 4'($urandom) | 4'b1000;
+      last_be  = 4'($urandom) | 4'b0001;
+    end
+    t.hdr = '0;
+    t.hdr[31:0] = dw0;
+    if (t.kind inside {K_CPL, K_CPLD, K_CPLLK}) begin
+      t.hdr[63:32] = {16'($urandom), 3'($urandom), 1'b0, 12'($urandom)};
+      t.hdr[95:64] = {rid, tag[7:0], 1'b0, 7'($urandom)};
+    end else begin
+      t.hdr[63:32] = {rid, tag[7:0], last_be, first_be};
+      addr = pick_address(t.length * 4, wide);
+      if (t.fault == "4k") addr[11:0] = 12'(4096 - 4 * pick(1, t.length - 1));
+      if (dw0.fmt[0]) begin
+        t.hdr[95:64]  = addr[63:32];
+        t.hdr[127:96] = {addr[31:2], 2'b00};
+      end else begin
+        t.hdr[95:64] = {addr[31:2], 2'b00};
+      end
+      if (t.kind inside {K_CFGRD, K_CFGWR, K_MSG, K_MSGD}) begin
+        t.hdr[127:64] = {$urandom, $urandom};
+        if (!dw0.fmt[0]) t.hdr[127:96] = '0;
+      end
+    end
+
+    // payload and beats
+    t.with_data = dw0.fmt[1];
+    if (t.with_data) begin
+      for (int i = 0; i < t.length; i++) t.payload.push_back($urandom);
+      t.beats_to_send = (t.length + 7) / 8;
+      if (t.fault == "few beats") t.beats_to_send -= pick(1, t.beats_to_send - 1);
+      if (t.fault == "many beats") t.beats_to_send += pick(1, 2);
+    end else begin
+      t.beats_to_send = 0;
+    end
+
+    // classes for credits and the store
+    if (t.kind inside {K_CPL, K_CPLD, K_CPLLK}) t.credit_cls = CLASS_CPL;
+    else if (t.kind inside {K_MRD, K_IORD, K_IOWR, K_CFGRD, K_CFGWR, K_FETCHADD, K_SWAP, K_CAS,
+                            K_MRDLK})
+      t.credit_cls = CLASS_NP;
+    else t.credit_cls = CLASS_P;
+    t.cls = t.credit_cls;
+    t.credit_slots = t.with_data ? (t.length + 3) / 4 : 0;
+
+    // expected outcome
+    if (t.kind inside {K_MRDLK, K_CPLLK, K_PREFIX, K_RESERVED}) t.outcome = OUT_UNSUPPORTED;
+    else if (t.fault != "") t.outcome = OUT_MALFORMED;
+    else if (fw_rejects(t)) t.outcome = OUT_FIREWALL;
+    else t.outcome = OUT_ACCEPT;
+
+    // completion the requester expects
+    byte_span(t.length, first_be, last_be, first, last);
+    t.cpl_data   = !(t.kind inside {K_IOWR, K_CFGWR});
+    t.lower_addr = 0;
+    if (t.kind inside {K_MRD, K_MRDLK}) begin
+      t.byte_count = last - first + 1;
+      addr = dw0.fmt[0] ? {32'h0, t.hdr[127:96]} : {32'h0, t.hdr[95:64]};
+      t.lower_addr = int'(addr[6:2]) * 4 + first;
+    end else if (t.kind inside {K_FETCHADD, K_SWAP}) begin
+      t.byte_count = t.length * 4;
+    end else if (t.kind == K_CAS) begin
+      t.byte_count = t.length * 2;
+    end else begin
+      t.byte_count = 4;
+    end
+    return t;
+  endfunction
+
+  function automatic tlp_hdr_t ur_of(input tlp_c t);
+    tlp_hdr_t h;
+    h = '0;
+    h[31:29] = 3'b000;
+    h[28:24] = 5'b01010;
+    h[23] = t.hdr[23];
+    h[22:20] = t.hdr[22:20];
+    h[19] = t.hdr[19];
+    h[18] = t.hdr[18];
+    h[13:12] = t.hdr[13:12];
+    h[63:48] = 16'h0000;
+    h[47:45] = 3'b001;
+    h[43:32] = 12'(t.byte_count);
+    h[95:80] = t.hdr[63:48];
+    h[79:72] = t.hdr[47:40];
+    h[70:64] = 7'(t.lower_addr);
+    return h;
+  endfunction
+
+  function automatic hdr_entry_t entry_of(input tlp_c t);
+    hdr_entry_t e;
+    logic [9:0] tag;
+    e = '0;
+    e.hdr = t.hdr;
+    e.tlp_class = 2'(t.cls);
+    e.hdr_4dw = t.hdr[29];
+    e.length_dw = t.with_data ? LenW'(t.length) : '0;
+    e.data_slots = t.with_data ? DataSlotsW'((t.length + 3) / 4) : '0;
+    e.ro = (t.cls == CLASS_CPL) && t.hdr[13];
+    e.ido = (t.cls != CLASS_P) && t.hdr[18];
+    e.ido_hash = (t.cls == CLASS_CPL) ? id_hash(t.hdr[63:48]) : id_hash(t.hdr[63:48]);
+    if (t.cls == CLASS_NP) begin
+      tag = 10'(256 + t.trk_idx);
+      e.hdr[23] = tag[9];
+      e.hdr[19] = tag[8];
+      e.hdr[47:40] = tag[7:0];
+      e.trk_idx = TrkIdxW'(t.trk_idx);
+    end
+    return e;
+  endfunction
+
+  function automatic void models_reset();
+    int pool[$];
+    to_send.delete();
+    hdr_pending.delete();
+    data_pending.delete();
+    data_beat = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      expect_class[c].delete();
+      popped[c].delete();
+      read_next[c] = 0;
+    end
+    expect_np.delete();
+    expect_drop.delete();
+    expect_ur.delete();
+    expect_poisoned = 0;
+    seen_poisoned   = 0;
+    reads.delete();
+    // a small tracker with indices spread over the whole range
+    trk_free.delete();
+    for (int i = 0; i < TrkEntries; i++) pool.push_back(i);
+    pool.shuffle();
+    for (int i = 0; i < TrkTotal; i++) trk_free.push_back(pool[i]);
+    trk_used = 0;
+    cpl_used = 0;
+    trk_return.delete();
+    trk_return_idx.delete();
+    cpl_return.delete();
+    hdr_driven  = 0;
+    data_driven = 0;
+  endfunction
+
+  task automatic drive_idle();
+    host_ing_hdr_valid  <= 1'b0;
+    host_ing_data_valid <= 1'b0;
+    host_ing_data_last  <= 1'b0;
+    rd_pop              <= '0;
+    rd_data_req         <= 1'b0;
+    rd_release          <= 1'b0;
+    eg_ing_ur_ready     <= 1'b0;
+    hs_ctrl.ing_flush   <= 1'b0;
+    hs_ctrl.reinit      <= 1'b0;
+  endtask
+
+  // the controller takes its initial credits at link-up
+  task automatic sample_init();
+    for (int c = 0; c < NumClasses; c++) begin
+      int want_hdr;
+      int want_data;
+      init_hdr[c] = int'(host_ing_cred_hdr_init[c]);
+      init_data[c] = int'(host_ing_cred_data_init[c]);
+      want_hdr = int'(cfg_ring.hdr_size[c]);
+      if (c == CLASS_NP && want_hdr > 32) want_hdr = 32;
+      want_data = int'(cfg_ring.data_size[c]) & ~3;
+      if (init_hdr[c] != want_hdr || init_data[c] != want_data) begin
+        fail($sformatf(
+             "class %0d initial credits %0d/%0d, expected %0d/%0d",
+             c,
+             init_hdr[c],
+             init_data[c],
+             want_hdr,
+             want_data
+             ));
+      end
+      cred_hdr[c]  = init_hdr[c];
+      cred_data[c] = init_data[c];
+    end
+  endtask
+
+  task automatic hard_reset();
+    rst_n <= 1'b0;
+    drive_idle();
+    models_reset();
+    @(negedge clk);
+    cycle++;
+    if (host_ing_hdr_ready || host_ing_data_ready) fail("port ready during reset");
+    ready_low_checks++;
+    @(negedge clk);
+    cycle++;
+    rst_n <= 1'b1;
+    @(negedge clk);
+    cycle++;
+    sample_init();
+    last_progress = cycle;
+  endtask
+
+  // host down: the port stops, queued tlps are flushed and credits start over
+  task automatic host_reset();
+    hs_ctrl.ing_accept <= 1'b0;
+    drive_idle();
+    repeat (2) @(negedge clk);
+    cycle += 2;
+    models_reset();
+    hs_ctrl.ing_flush <= 1'b1;
+    hs_ctrl.reinit    <= 1'b1;
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    @(negedge clk);
+    cycle++;
+    sample_init();
+    hs_ctrl.ing_accept <= 1'b1;
+    last_progress = cycle;
+  endtask
+
+  task automatic tracker_step();
+    int promised;
+    promised = int'(ing_cm_np_promised);
+    if (promised > max_promised) max_promised = promised;
+
+    // the promise rule against the real occupancy
+    if (promised + trk_used > TrkTotal) fail("NP credits promised beyond free tracker entries");
+    if (promised + cpl_used > CplHdrTotal) fail("NP credits promised beyond egress Cpl headers");
+    if (promised > int'(st_ing_free_hdr[CLASS_NP])) fail("NP credits promised beyond the NP ring");
+    if (promised == TrkTotal - trk_used || promised == CplHdrTotal - cpl_used) promise_limited++;
+
+    if (ing_trk_alloc_valid) begin
+      tlp_c t;
+      trk_alloc_t want;
+      if (!ing_cm_np_write) fail("tracker allocation without np write");
+      if (trk_free.size() == 0) fail("tracker allocation with no free entry");
+      if (expect_np.size() == 0) fail("unexpected tracker allocation");
+      t = expect_np.pop_front();
+      t.trk_idx = trk_free.pop_front();
+      if (!ing_st_hdr_valid || ing_st_hdr.tlp_class != CLASS_NP)
+        fail("allocation without NP write");
+      if (int'(ing_st_hdr.trk_idx) != t.trk_idx) fail("tracker index not the free-list head");
+      want.orig_tag = {t.hdr[23], t.hdr[19], t.hdr[47:40]};
+      want.requester_id = t.hdr[63:48];
+      want.tc = t.hdr[22:20];
+      want.attr_ido = t.hdr[18];
+      want.attr_ro = t.hdr[13];
+      want.attr_ns = t.hdr[12];
+      want.byte_count = ByteCountW'(t.byte_count);
+      want.lower_addr = 7'(t.lower_addr);
+      want.with_data = t.cpl_data;
+      if (ing_trk_alloc !== want)
+        fail($sformatf("allocation %h, expected %h", ing_trk_alloc, want));
+      trk_used++;
+      cpl_used++;
+      allocs++;
+    end else if (ing_cm_np_write) begin
+      fail("np write without allocation");
+    end
+
+    // completions return tracker entries and completion space
+    while (trk_return.size() != 0 && trk_return[0] <= cycle) begin
+      void'(trk_return.pop_front());
+      trk_free.push_back(trk_return_idx.pop_front());
+      trk_used--;
+      cpl_used--;
+    end
+    while (cpl_return.size() != 0 && cpl_return[0] <= cycle) begin
+      void'(cpl_return.pop_front());
+      cpl_used--;
+    end
+
+    // unsupported request completions into the egress
+    eg_ing_ur_ready <= 1'b0;
+    if (chance(70)) begin
+      eg_ing_ur_ready <= 1'b1;
+      if (ing_eg_ur_valid) begin
+        tlp_hdr_t want;
+        if (expect_ur.size() == 0) fail("unexpected UR completion");
+        want = expect_ur.pop_front();
+        if (ing_eg_ur_hdr !== want) fail($sformatf("UR %h, expected %h", ing_eg_ur_hdr, want));
+        cpl_used++;
+        cpl_return.push_back(cycle + pick(5, 60));
+        urs++;
+      end
+    end
+  endtask
+
+  // tracker outputs as registered values
+  task automatic drive_tracker();
+    int free;
+    trk_ing_free_count <= (TrkIdxW + 1)'(trk_free.size());
+    trk_ing_alloc_idx  <= (trk_free.size() != 0) ? TrkIdxW'(trk_free[0]) : '0;
+    free = CplHdrTotal - cpl_used - int'(ing_cm_np_promised);
+    cm_ing_cpl_hdr_free <= (free > 0) ? RingHdrW'(free) : '0;
+  endtask
+
+  task automatic event_step();
+    int pulses;
+    pulses = int'(ing_rg_event.malformed) + int'(ing_rg_event.unsupported)
+        + int'(ing_rg_event.firewall);
+    if (pulses > 1) fail("more than one drop event in a cycle");
+    if (pulses == 1) begin
+      tlp_c t;
+      outcome_e kind;
+      if (expect_drop.size() == 0) fail("unexpected drop event");
+      t = expect_drop.pop_front();
+      kind = ing_rg_event.malformed ? OUT_MALFORMED :
+             ing_rg_event.unsupported ? OUT_UNSUPPORTED : OUT_FIREWALL;
+      if (kind != t.outcome)
+        fail($sformatf("drop event %s for a %s tlp (%s)", kind.name(), t.outcome.name(), t.fault));
+      if (ing_rg_log_hdr !== t.hdr) fail("logged header");
+      last_progress = cycle;
+    end
+    if (ing_rg_event.poisoned) begin
+      seen_poisoned++;
+      if (seen_poisoned > expect_poisoned) fail("unexpected poisoned event");
+    end
+  endtask
+
+  task automatic credit_step(input bit stop);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (stop_prev && c != CLASS_CPL
+          && (host_ing_cred_hdr_inc[c] || host_ing_cred_data_inc[c] != '0)) begin
+        fail("P or NP credit released while stopped");
+      end
+      cred_hdr[c] += int'(host_ing_cred_hdr_inc[c]);
+      cred_data[c] += int'(host_ing_cred_data_inc[c]);
+      if (cred_hdr[c] > init_hdr[c] && c != CLASS_NP)
+        fail("header credits above the initial value");
+      if (cred_data[c] > init_data[c]) fail("data credits above the initial value");
+    end
+    stop_prev = stop;
+  endtask
+
+  task automatic controller_step(input bit generate_more);
+    // new tlps
+    // a tlp larger than the whole ring could never be sent
+    if (generate_more && to_send.size() < 4) begin
+      tlp_c t;
+      t = make_tlp();
+      if (t.credit_slots <= init_data[t.credit_cls]) to_send.push_back(t);
+    end
+
+    // header channel, credits taken when the header is offered
+    // a transfer happens at the next edge when valid is driven and ready is high now
+    host_ing_hdr_valid <= 1'b0;
+    if (!hdr_driven && to_send.size() != 0 && hdr_pending.size() == 0) begin
+      tlp_c t;
+      t = to_send[0];
+      if (cred_hdr[t.credit_cls] >= 1 && cred_data[t.credit_cls] >= t.credit_slots) begin
+        void'(to_send.pop_front());
+        cred_hdr[t.credit_cls]--;
+        cred_data[t.credit_cls] -= t.credit_slots;
+        hdr_pending.push_back(t);
+        if (t.outcome == OUT_ACCEPT) begin
+          expect_class[t.cls].push_back(t);
+          if (t.cls == CLASS_NP) expect_np.push_back(t);
+          if (t.poisoned) expect_poisoned++;
+          kinds_accepted[t.kind]++;
+        end else begin
+          expect_drop.push_back(t);
+          if (t.credit_cls == CLASS_NP) expect_ur.push_back(ur_of(t));
+          if (t.fault != "") faults_seen[t.fault]++;
+        end
+        outcomes[t.outcome]++;
+      end
+    end
+    host_ing_hdr <= {$urandom, $urandom, $urandom, $urandom};
+    if (hdr_pending.size() != 0 && (hdr_driven || chance(80))) begin
+      tlp_c t;
+      t = hdr_pending[0];
+      host_ing_hdr_valid <= 1'b1;
+      host_ing_hdr <= t.hdr;
+      hdr_driven = 1;
+      if (host_ing_hdr_ready) begin
+        void'(hdr_pending.pop_front());
+        hdr_driven = 0;
+        if (t.with_data) data_pending.push_back(t);
+        last_progress = cycle;
+      end
+    end
+
+    // data channel, beats in tlp order
+    host_ing_data_valid <= 1'b0;
+    host_ing_data_last  <= 1'b0;
+    if (data_pending.size() != 0 && (data_driven || chance(85))) begin
+      tlp_c t;
+      logic [255:0] beat;
+      t = data_pending[0];
+      for (int j = 0; j < 8; j++) begin
+        beat[32*j+:32] = (data_beat * 8 + j < t.length) ? t.payload[data_beat*8+j] :
+                                                          32'hdead_0000 + 32'(data_beat * 8 + j);
+      end
+      host_ing_data_valid <= 1'b1;
+      host_ing_data_last <= (data_beat + 1 == t.beats_to_send);
+      host_ing_data <= beat;
+      data_driven = 1;
+      if (host_ing_data_ready) begin
+        data_driven = 0;
+        data_beat++;
+        if (data_beat == t.beats_to_send) begin
+          void'(data_pending.pop_front());
+          data_beat = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic arbiter_step(input int pop_percent);
+    int candidates[$];
+    // data read results
+    if (reads.size() != 0 && reads[0].due == cycle) begin
+      read_expect_t r;
+      r = reads.pop_front();
+      if (!rd_data_valid) fail("store read missing");
+      for (int k = 0; k < r.count; k++) begin
+        for (int i = 0; i < 4; i++) begin
+          int dw;
+          dw = 4 * (r.offset + k) + i;
+          if (dw < r.t.length && rd_data[128*k+32*i+:32] !== r.t.payload[dw]) begin
+            fail($sformatf("payload dw %0d of %s", dw, r.t.kind.name()));
+          end
+        end
+      end
+      data_checks++;
+    end
+
+    for (int c = 0; c < NumClasses; c++) begin
+      if (rd_head_valid[c] && rd_head_eligible[c]) candidates.push_back(c);
+    end
+    if (candidates.size() != 0 && chance(pop_percent)) begin
+      int c;
+      tlp_c t;
+      hdr_entry_t want;
+      hdr_entry_t got;
+      c = candidates[pick(0, candidates.size()-1)];
+      if (expect_class[c].size() == 0) fail($sformatf("class %0d tlp not expected", c));
+      t = expect_class[c].pop_front();
+      want = entry_of(t);
+      got = rd_head[c];
+      got.data_ptr = '0;
+      got.stamp = '0;
+      if (c != CLASS_NP) got.trk_idx = '0;
+      if (got !== want)
+        fail($sformatf("class %0d entry %h, expected %h (%s)", c, got, want, t.kind.name()));
+      rd_pop[c] <= 1'b1;
+      t.data_ptr = int'(rd_head[c].data_ptr);
+      popped[c].push_back(t);
+      if (c == CLASS_NP) begin
+        trk_return.push_back(cycle + pick(10, 200));
+        trk_return_idx.push_back(t.trk_idx);
+      end
+      last_progress = cycle;
+    end
+
+    // read the data of the oldest popped tlp of one class, then release it
+    begin
+      int c;
+      c = pick(0, 2);
+      if (popped[c].size() != 0) begin
+        tlp_c t;
+        int   slots;
+        t = popped[c][0];
+        slots = t.with_data ? (t.length + 3) / 4 : 0;
+        if (read_next[c] < slots) begin
+          int n;
+          n = pick(1, 4);
+          if (n > slots - read_next[c]) n = slots - read_next[c];
+          rd_data_req   <= 1'b1;
+          rd_data_class <= 2'(c);
+          rd_data_ptr   <= RingSlotW'(t.data_ptr + read_next[c]);
+          rd_data_count <= 3'(n);
+          reads.push_back('{due: cycle + 2, t: t, offset: read_next[c], count: n});
+          read_next[c] += n;
+        end else if (chance(70)) begin
+          void'(popped[c].pop_front());
+          read_next[c] = 0;
+          rd_release       <= 1'b1;
+          rd_release_class <= 2'(c);
+          rd_release_slots <= DataSlotsW'(slots);
+        end
+      end
+    end
+  endtask
+
+  function automatic fw_cfg_t random_firewall(input bit enable);
+    fw_cfg_t f;
+    f.enable = enable;
+    f.rid_lo = 16'($urandom);
+    f.rid_hi = f.rid_lo + 16'(pick(0, 4000));
+    if (f.rid_hi < f.rid_lo) f.rid_hi = 16'hffff;
+    for (int i = 0; i < FwWindows; i++) begin
+      f.window[i].enable = chance(85);
+      f.window[i].base   = {(i == 0) ? 32'h0 : $urandom, $urandom & 32'hffff_f000};
+      f.window[i].limit  = f.window[i].base + 64'(pick(4096, 1 << 20)) - 1;
+    end
+    return f;
+  endfunction
+
+  function automatic ring_cfg_t random_partition(input bit shrink);
+    ring_cfg_t r;
+    if (!shrink) begin
+      r.hdr_size  = {10'd48, 10'd32, 10'd48};
+      r.data_size = {11'd192, 11'd64, 11'd256};
+    end else begin
+      r.hdr_size  = {10'(pick(2, 10)), 10'(pick(2, 40)), 10'(pick(2, 10))};
+      r.data_size = {11'(pick(32, 64)), 11'(pick(8, 64)), 11'(pick(32, 64))};
+    end
+    return r;
+  endfunction
+
+  initial begin
+    void'($urandom(SEED));
+    $display("lbn_ingress_tb: %s seed %0d", NAME, SEED);
+    done = 1'b0;
+    cycle = 0;
+    stop_prev = 0;
+    max_promised = 0;
+    hs_ctrl = '0;
+    hs_ctrl.up = 1'b1;
+    hs_ctrl.ing_accept = 1'b1;
+    cfg_max_payload = 3'd2;
+    max_payload_dw = 128;
+    cfg_firewall = random_firewall(FIREWALL_EN);
+    cfg_ring = random_partition(0);
+    trk_ing_alloc_idx = '0;
+    trk_ing_free_count = '0;
+    cm_ing_cpl_hdr_free = '0;
+    rd_data_class = '0;
+    rd_data_ptr = '0;
+    rd_data_count = '0;
+    rd_release_class = '0;
+    rd_release_slots = '0;
+    host_ing_hdr = '0;
+    host_ing_data = '0;
+    // start released so that the first reset is an edge
+    rst_n = 1'b1;
+    #1;
+    hard_reset();
+
+    for (int phase = 0; phase < PHASES; phase++) begin
+      int pop_percent;
+      bit abrupt;
+      bit stop;
+      bit accept_off;
+      pop_percent = (phase % 3 == 1) ? 15 : 60;
+      abrupt = (phase % 4 == 3);
+      for (int n = 0; n < PHASE_CYCLES; n++) begin
+        @(negedge clk);
+        cycle++;
+        drive_idle();
+        drive_tracker();
+        stop = (phase % 4 == 2) && (n % 1500 > 800);
+        accept_off = (phase % 5 == 4) && (n % 700 > 550);
+        hs_ctrl.stop_req_credits <= stop;
+        if (stop) held_cycles++;
+        hs_ctrl.ing_accept <= !accept_off;
+        if (accept_off && n % 700 > 552 && (host_ing_hdr_ready || host_ing_data_ready)) begin
+          fail("port ready while ingress accept is low");
+        end
+        tracker_step();
+        event_step();
+        credit_step(stop);
+        controller_step(n < PHASE_CYCLES - 1500);
+        arbiter_step(n < PHASE_CYCLES - 1500 ? pop_percent : 70);
+        if (cycle - last_progress > StallLimit) fail("no progress");
+        if (abrupt && n == PHASE_CYCLES / 2) begin
+          // reset in mid-traffic
+          if (phase % 8 == 3) begin
+            hard_reset();
+            resets++;
+          end else begin
+            host_reset();
+            host_resets++;
+          end
+          stop_prev = 0;
+        end
+      end
+
+      // drained: every credit is back and nothing is left
+      for (int c = 0; c < NumClasses; c++) begin
+        if (expect_class[c].size() != 0)
+          fail($sformatf("class %0d tlps never reached the store", c));
+        if (c != CLASS_NP && cred_hdr[c] != init_hdr[c])
+          fail($sformatf("class %0d header credits", c));
+        if (cred_data[c] != init_data[c])
+          fail($sformatf("class %0d data credits %0d of %0d", c, cred_data[c], init_data[c]));
+      end
+      if (cred_hdr[CLASS_NP] != int'(ing_cm_np_promised))
+        fail($sformatf(
+             "NP header credits %0d differ from promise %0d", cred_hdr[CLASS_NP], ing_cm_np_promised
+             ));
+      if (expect_drop.size() != 0 || expect_ur.size() != 0 || expect_np.size() != 0) begin
+        fail("drops or UR completions missing");
+      end
+      if (seen_poisoned != expect_poisoned) fail("poisoned count");
+      if (!ing_hs_empty) fail("ingress not empty when drained");
+
+      // next phase settings, applied while idle through a host reset
+      cfg_max_payload = 3'(pick(0, 2));
+      max_payload_dw = 32 << cfg_max_payload;
+      cfg_firewall = random_firewall(FIREWALL_EN && chance(80));
+      fw_on = cfg_firewall.enable;
+      cfg_ring = random_partition(phase % 3 == 1);
+      host_reset();
+      host_resets++;
+    end
+
+    foreach (kinds_accepted[k]) begin
+      if (k < K_MRDLK && kinds_accepted[k] == 0) fail($sformatf("no %s accepted", kind_e'(k)));
+    end
+    if (outcomes[OUT_MALFORMED] < 50 || outcomes[OUT_UNSUPPORTED] < 20) fail("too few drops");
+    if (FIREWALL_EN && outcomes[OUT_FIREWALL] < 20) fail("too few firewall drops");
+    if (!FIREWALL_EN && outcomes[OUT_FIREWALL] != 0) fail("firewall drop without a firewall");
+    if (faults_seen.size() < 9) fail("a malformed case was never sent");
+    if (promise_limited < 100) fail("the NP promise limit was never reached");
+    if (urs < 20 || data_checks < 1000) fail("too little traffic");
+    if (held_cycles < 100 || ready_low_checks == 0)
+      fail("credit hold or reset ready never checked");
+    $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
+             outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
+    $display("%s: allocs %0d urs %0d reads %0d max promised %0d at limit %0d resets %0d/%0d", NAME,
+             allocs, urs, data_checks, max_promised, promise_limited, resets, host_resets);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/lbn_pkg.sv
+rtl/lbn_ram_1r1w.sv
+rtl/lbn_sync_fifo.sv
+rtl/lbn_firewall.sv
+rtl/lbn_ingress.sv
+rtl/lbn_order_queue.sv
+rtl/lbn_tlp_store.sv
+rtl/lbn_ram_1r1w_chk.sv
+rtl/lbn_sync_fifo_chk.sv
+rtl/lbn_ingress_chk.sv
+rtl/lbn_tlp_store_chk.sv
+dv/unit/lbn_ingress_harness.sv
+dv/unit/lbn_ingress_tb.sv

@@ -1,0 +1,660 @@
+module lbn_ingress
+  import lbn_pkg::*;
+#(
+    // the host number only labels the instance
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int HOST_ID = 0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter bit FIREWALL_EN = FirewallEnDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // host port
+    input  logic                                         host_ing_hdr_valid,
+    output logic                                         host_ing_hdr_ready,
+    input  tlp_hdr_t                                     host_ing_hdr,
+    input  logic                                         host_ing_data_valid,
+    output logic                                         host_ing_data_ready,
+    input  logic     [ PortDataW-1:0]                    host_ing_data,
+    input  logic                                         host_ing_data_last,
+    output logic     [NumClasses-1:0]                    host_ing_cred_hdr_inc,
+    output logic     [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
+    output logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
+    output logic     [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
+
+    // configuration and control
+    input logic       [2:0] cfg_max_payload,
+    input fw_cfg_t          cfg_firewall,
+    input ring_cfg_t        cfg_ring,
+    // only the ingress fields of the control word and the NP ring space are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input host_ctrl_t       hs_ctrl,
+
+    // store
+    output logic                                      ing_st_data_valid,
+    output logic       [    ClassW-1:0]               ing_st_data_class,
+    output logic       [           2:0]               ing_st_data_count,
+    output logic       [     BeatW-1:0]               ing_st_data,
+    output logic                                      ing_st_hdr_valid,
+    output hdr_entry_t                                ing_st_hdr,
+    output logic                                      ing_st_abort,
+    input  logic       [NumClasses-1:0][RingHdrW-1:0] st_ing_free_hdr,
+    input  logic       [NumClasses-1:0][ RingSlotW:0] st_ing_free_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      st_ing_rel_valid,
+    input  logic       [    ClassW-1:0]               st_ing_rel_class,
+    input  logic       [DataSlotsW-1:0]               st_ing_rel_slots,
+    input  logic                                      st_ing_empty,
+
+    // tracker and completion space
+    output logic                      ing_trk_alloc_valid,
+    output trk_alloc_t                ing_trk_alloc,
+    input  logic       [ TrkIdxW-1:0] trk_ing_alloc_idx,
+    input  logic       [   TrkIdxW:0] trk_ing_free_count,
+    output logic       [         7:0] ing_cm_np_promised,
+    output logic                      ing_cm_np_write,
+    input  logic       [RingHdrW-1:0] cm_ing_cpl_hdr_free,
+
+    // unsupported request completions to the local egress
+    output logic     ing_eg_ur_valid,
+    input  logic     eg_ing_ur_ready,
+    output tlp_hdr_t ing_eg_ur_hdr,
+
+    // status and events
+    output logic       ing_hs_empty,
+    output ing_event_t ing_rg_event,
+    output tlp_hdr_t   ing_rg_log_hdr
+);
+
+  localparam int BeatCountW = 8;
+  localparam int CreditSlotW = 9;
+  localparam int PendHdrW = 11;
+  localparam int PendDataW = 13;
+  localparam int NpInitMax = 32;
+  localparam int PromiseMax = 255;
+  localparam int MaxCreditInc = (1 << PortCredIncW) - 1;
+
+  typedef struct packed {
+    tlp_hdr_t               hdr;
+    logic [ClassW-1:0]      tlp_class;
+    logic                   unsupported;
+    logic                   malformed;
+    logic                   with_data;
+    logic [BeatCountW-1:0]  beats;
+    logic [CreditSlotW-1:0] credit_slots;
+    logic [DataSlotsW-1:0]  data_slots;
+    logic [LenW-1:0]        length_dw;
+    logic                   poisoned;
+    logic [IdoHashW-1:0]    ido_hash;
+    logic [ByteCountW-1:0]  byte_count;
+    logic [6:0]             lower_addr;
+    logic                   cpl_with_data;
+  } tlp_info_t;
+
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_RECV,
+    W_FINISH
+  } write_state_e;
+
+  // headers are decoded in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IdoHashW-1:0] id_hash(input logic [15:0] id);
+    return id[15:12] ^ id[11:8] ^ id[7:4] ^ id[3:0];
+  endfunction
+
+  function automatic logic [1:0] low_zeros(input logic [3:0] be);
+    if (be[0]) return 2'd0;
+    if (be[1]) return 2'd1;
+    if (be[2]) return 2'd2;
+    return be[3] ? 2'd3 : 2'd0;
+  endfunction
+
+  function automatic logic [1:0] high_zeros(input logic [3:0] be);
+    if (be[3]) return 2'd0;
+    if (be[2]) return 2'd1;
+    if (be[1]) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  // byte count of a memory read as a completer reports it
+  function automatic logic [ByteCountW-1:0] read_bytes(
+      input logic [LenW-1:0] length, input logic [3:0] first_be, input logic [3:0] last_be);
+    logic [ByteCountW-1:0] total;
+    if (length == LenW'(1)) begin
+      if (first_be[3] && first_be[0]) return ByteCountW'(4);
+      if ((first_be[2] && first_be[0]) || (first_be[3] && first_be[1])) return ByteCountW'(3);
+      if (first_be == 4'b0011 || first_be == 4'b0110 || first_be == 4'b1100) begin
+        return ByteCountW'(2);
+      end
+      return ByteCountW'(1);
+    end
+    total = (length == '0) ? ByteCountW'(4096) : {1'b0, length, 2'b00};
+    return total - ByteCountW'(low_zeros(first_be)) - ByteCountW'(high_zeros(last_be));
+  endfunction
+
+  function automatic tlp_info_t decode(input tlp_hdr_t hdr, input logic [2:0] max_payload);
+    tlp_info_t info;
+    tlp_dw0_t dw0;
+    tlp_req_dw1_t req;
+    tlp_cpl_dw1_t cpl;
+    logic [LenW:0] length;
+    logic [LenW:0] payload_limit;
+    logic is_mem;
+    logic is_io;
+    logic is_cfg;
+    logic is_msg;
+    logic is_cpl;
+    logic is_fetch_swap;
+    logic is_cas;
+    logic [6:0] addr_low;
+    logic [11:0] page_offset;
+
+    dw0 = tlp_dw0_t'(hdr[31:0]);
+    req = tlp_req_dw1_t'(hdr[63:32]);
+    cpl = tlp_cpl_dw1_t'(hdr[63:32]);
+    length = (dw0.length == '0) ? (LenW + 1)'(1024) : {1'b0, dw0.length};
+    case (max_payload)
+      3'd0: payload_limit = (LenW + 1)'(32);
+      3'd1: payload_limit = (LenW + 1)'(64);
+      default: payload_limit = (LenW + 1)'(MaxPayloadDw);
+    endcase
+    addr_low = dw0.fmt[0] ? hdr[102:96] : hdr[70:64];
+    page_offset = dw0.fmt[0] ? hdr[107:96] : hdr[75:64];
+
+    is_mem = (dw0.tlp_type == TypeMem);
+    is_io = (dw0.tlp_type == TypeIo);
+    is_cfg = (dw0.tlp_type == TypeCfg0) || (dw0.tlp_type == TypeCfg1);
+    is_msg = (dw0.tlp_type[4:3] == TypeMsgHi);
+    is_cpl = (dw0.tlp_type == TypeCpl);
+    is_fetch_swap = (dw0.tlp_type == TypeFetchAdd) || (dw0.tlp_type == TypeSwap);
+    is_cas = (dw0.tlp_type == TypeCas);
+
+    info = '0;
+    info.hdr = hdr;
+    info.with_data = dw0.fmt[1];
+    info.unsupported = dw0.fmt[2]
+        || !(is_mem || is_io || is_cfg || is_msg || is_cpl || is_fetch_swap || is_cas);
+
+    // class, also for unsupported types so that their credits go back to the right pool
+    if (dw0.fmt[2]) begin
+      info.tlp_class = CLASS_P;
+    end else if (is_cpl || (dw0.tlp_type == TypeCplLk)) begin
+      info.tlp_class = CLASS_CPL;
+    end else if ((is_mem && !dw0.fmt[1]) || is_io || is_cfg || is_fetch_swap || is_cas
+                 || (dw0.tlp_type == TypeMemLk)) begin
+      info.tlp_class = CLASS_NP;
+    end else begin
+      info.tlp_class = CLASS_P;
+    end
+
+    // malformed header
+    info.malformed = (dw0.fmt[1] && (length > payload_limit))
+        || (is_mem && ({2'b00, page_offset[11:2]} + {1'b0, length} > 12'd1024))
+        || ((is_io || is_cfg) && (length != (LenW + 1)'(1)))
+        || ((is_io || is_cfg || is_cpl) && dw0.fmt[0])
+        || (is_msg && !dw0.fmt[0])
+        || ((is_fetch_swap || is_cas) && !dw0.fmt[1])
+        || (is_fetch_swap && (length != (LenW + 1)'(1)) && (length != (LenW + 1)'(2)))
+        || (is_cas && (length != (LenW + 1)'(2)) && (length != (LenW + 1)'(4))
+            && (length != (LenW + 1)'(8)));
+
+    // data geometry as the controller counted it
+    if (dw0.fmt[1]) begin
+      info.beats = BeatCountW'((length + (LenW + 1)'(7)) >> 3);
+      info.credit_slots = CreditSlotW'((length + (LenW + 1)'(3)) >> 2);
+      info.data_slots = data_slots_of(dw0.length);
+      info.length_dw = dw0.length;
+    end
+    info.poisoned = dw0.ep;
+    info.ido_hash = is_cpl ? id_hash(cpl.completer_id) : id_hash(req.requester_id);
+
+    // completion expected for a non-posted request
+    info.cpl_with_data = !(dw0.fmt[1] && (is_io || is_cfg));
+    if (is_mem || (dw0.tlp_type == TypeMemLk)) begin
+      info.byte_count = read_bytes(dw0.length, req.first_be, req.last_be);
+      info.lower_addr = {addr_low[6:2], low_zeros(req.first_be)};
+    end else if (is_fetch_swap) begin
+      info.byte_count = ByteCountW'({length, 2'b00});
+    end else if (is_cas) begin
+      info.byte_count = ByteCountW'({length, 1'b0});
+    end else begin
+      info.byte_count = ByteCountW'(4);
+    end
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // header pipeline: decode, then the write stage
+  logic                                              load_pending_q;
+  logic                                              hdr_ready_q;
+  logic                                              data_ready_q;
+  logic                                              hdr_fire;
+  logic                                              data_fire;
+  logic                                              decode_valid_q;
+  tlp_info_t                                         decode_q;
+  write_state_e                                      state_q;
+  write_state_e                                      state_next;
+  tlp_info_t                                         tlp_q;
+  logic                                              fw_reject;
+  logic         [ BeatCountW-1:0]                    beats_seen_q;
+  logic         [ DataSlotsW-1:0]                    slots_left_q;
+  logic                                              count_bad_q;
+  logic                                              decode_advance;
+  logic                                              last_beat;
+  logic                                              beat_bad;
+  logic                                              count_bad;
+  logic                                              drop;
+  logic                                              needs_ur;
+  logic                                              finish_ready;
+  logic                                              finish;
+  logic                                              decode_valid_next;
+  logic                                              flush;
+
+  // outputs to the store, tracker and egress
+  logic                                              st_data_valid_q;
+  logic         [     ClassW-1:0]                    st_data_class_q;
+  logic         [            2:0]                    st_data_count_q;
+  logic         [  PortDataW-1:0]                    st_data_q;
+  logic                                              st_hdr_valid_q;
+  hdr_entry_t                                        st_hdr_q;
+  logic                                              st_abort_q;
+  logic                                              alloc_valid_q;
+  trk_alloc_t                                        alloc_q;
+  ing_event_t                                        event_q;
+  tlp_hdr_t                                          log_hdr_q;
+  logic                                              ur_push;
+  logic                                              ur_push_ready;
+  tlp_hdr_t                                          ur_hdr;
+  logic                                              ur_pop;
+  logic         [            1:0]                    ur_count;
+  logic                                              ur_fifo_valid;
+  logic                                              ur_valid;
+  logic                                              ur_drain_q;
+
+  // credits
+  logic         [ NumClasses-1:0][     PendHdrW-1:0] pend_hdr_q;
+  logic         [ NumClasses-1:0][    PendDataW-1:0] pend_data_q;
+  logic         [ NumClasses-1:0]                    hdr_inc_q;
+  logic         [ NumClasses-1:0][ PortCredIncW-1:0] data_inc_q;
+  logic         [ NumClasses-1:0][ PortCredHdrW-1:0] hdr_init_q;
+  logic         [ NumClasses-1:0][PortCredDataW-1:0] data_init_q;
+  logic         [            7:0]                    promised_q;
+  logic                                              np_release;
+  logic         [ NumClasses-1:0][     PendHdrW-1:0] pend_hdr_next;
+  logic         [ NumClasses-1:0][    PendDataW-1:0] pend_data_next;
+  logic         [ NumClasses-1:0]                    hdr_out;
+  logic         [ NumClasses-1:0][ PortCredIncW-1:0] data_out;
+  logic                                              np_release_q;
+  logic                                              drop_credit_q;
+  logic         [     ClassW-1:0]                    drop_class_q;
+  logic         [CreditSlotW-1:0]                    drop_slots_q;
+  logic                                              credit_load;
+  logic         [       TagW-1:0]                    new_tag;
+
+  assign flush = hs_ctrl.ing_flush;
+  assign credit_load = load_pending_q || hs_ctrl.reinit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b1;
+    end else begin
+      load_pending_q <= 1'b0;
+    end
+  end
+
+  // port handshakes
+  assign hdr_fire = host_ing_hdr_valid && hdr_ready_q;
+  assign data_fire = host_ing_data_valid && data_ready_q;
+  assign host_ing_hdr_ready = hdr_ready_q;
+  assign host_ing_data_ready = data_ready_q;
+
+  // decode stage
+  assign decode_advance = decode_valid_q && ((state_q == W_IDLE) || finish);
+  assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid_q <= 1'b0;
+    end else if (flush) begin
+      decode_valid_q <= 1'b0;
+    end else begin
+      decode_valid_q <= decode_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_fire) begin
+      decode_q <= decode(host_ing_hdr, cfg_max_payload);
+    end
+  end
+
+  if (FIREWALL_EN) begin : g_firewall
+    lbn_firewall u_firewall (
+        .clk         (clk),
+        .cfg         (cfg_firewall),
+        .hdr_load    (hdr_fire),
+        .hdr         (host_ing_hdr),
+        .verdict_load(decode_advance),
+        .reject      (fw_reject)
+    );
+  end else begin : g_no_firewall
+    assign fw_reject = 1'b0;
+  end
+
+  // write stage
+  // Beats past the header length are taken but not stored, and a last beat that does not
+  // match the header length turns the tlp into a malformed drop.
+  assign last_beat = data_fire && host_ing_data_last;
+  assign beat_bad = data_fire && (slots_left_q == '0);
+  assign count_bad = count_bad_q || beat_bad || (last_beat && (beats_seen_q + 1'b1 != tlp_q.beats));
+  assign drop = tlp_q.unsupported || tlp_q.malformed || count_bad || fw_reject;
+  assign needs_ur = drop && (tlp_q.tlp_class == CLASS_NP);
+
+  // an np needs the tracker index of the previous allocation to have moved on
+  assign finish_ready = (needs_ur ? ur_push_ready : 1'b1)
+      && !(!drop && (tlp_q.tlp_class == CLASS_NP) && alloc_valid_q);
+  assign finish = finish_ready && (((state_q == W_RECV) && last_beat) || (state_q == W_FINISH));
+
+  always_comb begin
+    state_next = state_q;
+    if (decode_advance) begin
+      state_next = decode_q.with_data ? W_RECV : W_FINISH;
+    end else if (finish) begin
+      state_next = W_IDLE;
+    end else if ((state_q == W_RECV) && last_beat) begin
+      state_next = W_FINISH;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= W_IDLE;
+      count_bad_q  <= 1'b0;
+      beats_seen_q <= '0;
+      slots_left_q <= '0;
+    end else if (flush) begin
+      state_q      <= W_IDLE;
+      count_bad_q  <= 1'b0;
+      beats_seen_q <= '0;
+      slots_left_q <= '0;
+    end else begin
+      state_q <= state_next;
+      if (decode_advance) begin
+        count_bad_q  <= 1'b0;
+        beats_seen_q <= '0;
+        slots_left_q <= decode_q.data_slots;
+      end else if (data_fire) begin
+        count_bad_q <= count_bad;
+        beats_seen_q <= (beats_seen_q == '1) ? beats_seen_q : beats_seen_q + 1'b1;
+        slots_left_q <= (slots_left_q > DataSlotsW'(PortSlots)) ?
+            slots_left_q - DataSlotsW'(PortSlots) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_advance) begin
+      tlp_q <= decode_q;
+    end
+  end
+
+  assign new_tag = TagW'(TagBase) + TagW'(trk_ing_alloc_idx);
+
+  // ready for the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_ready_q  <= 1'b0;
+      data_ready_q <= 1'b0;
+    end else begin
+      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next;
+      data_ready_q <= hs_ctrl.ing_accept && !flush && (state_next == W_RECV);
+    end
+  end
+
+  // store writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_data_valid_q <= 1'b0;
+      st_hdr_valid_q  <= 1'b0;
+      st_abort_q      <= 1'b0;
+      alloc_valid_q   <= 1'b0;
+      event_q         <= '0;
+      drop_credit_q   <= 1'b0;
+    end else begin
+      st_data_valid_q <= !flush && data_fire && !beat_bad && !tlp_q.unsupported
+          && !tlp_q.malformed && !fw_reject;
+      st_hdr_valid_q <= !flush && finish && !drop;
+      st_abort_q <= flush || (finish && drop);
+      alloc_valid_q <= !flush && finish && !drop && (tlp_q.tlp_class == CLASS_NP);
+      event_q.unsupported <= !flush && finish && tlp_q.unsupported;
+      event_q.malformed <= !flush && finish && !tlp_q.unsupported && (tlp_q.malformed || count_bad);
+      event_q.firewall <= !flush && finish && !tlp_q.unsupported && !tlp_q.malformed
+          && !count_bad && fw_reject;
+      event_q.poisoned <= !flush && finish && !drop && tlp_q.poisoned;
+      drop_credit_q <= !flush && finish && drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_fire) begin
+      st_data_class_q <= tlp_q.tlp_class;
+      st_data_count_q <= (slots_left_q >= DataSlotsW'(PortSlots)) ? 3'(PortSlots) : 3'd1;
+      st_data_q       <= host_ing_data;
+    end
+    if (finish) begin
+      st_hdr_q <= '{
+          hdr: tlp_q.hdr,
+          tlp_class: tlp_q.tlp_class,
+          hdr_4dw: tlp_q.hdr[29],
+          length_dw: tlp_q.length_dw,
+          data_slots: tlp_q.data_slots,
+          data_ptr: '0,
+          stamp: '0,
+          ro: (tlp_q.tlp_class == CLASS_CPL) && tlp_q.hdr[13],
+          ido: (tlp_q.tlp_class != CLASS_P) && tlp_q.hdr[18],
+          ido_hash: tlp_q.ido_hash,
+          trk_idx: trk_ing_alloc_idx,
+          local_cpl: 1'b0
+      };
+      if (tlp_q.tlp_class == CLASS_NP) begin
+        st_hdr_q.hdr[23] <= new_tag[9];
+        st_hdr_q.hdr[19] <= new_tag[8];
+        st_hdr_q.hdr[47:40] <= new_tag[7:0];
+      end
+      alloc_q <= '{
+          orig_tag: {tlp_q.hdr[23], tlp_q.hdr[19], tlp_q.hdr[47:40]},
+          requester_id: tlp_q.hdr[63:48],
+          tc: tlp_q.hdr[22:20],
+          attr_ido: tlp_q.hdr[18],
+          attr_ro: tlp_q.hdr[13],
+          attr_ns: tlp_q.hdr[12],
+          byte_count: tlp_q.byte_count,
+          lower_addr: tlp_q.lower_addr,
+          with_data: tlp_q.cpl_with_data
+      };
+      drop_class_q <= tlp_q.tlp_class;
+      drop_slots_q <= tlp_q.with_data ? tlp_q.credit_slots : '0;
+    end
+    if (finish && drop) begin
+      log_hdr_q <= tlp_q.hdr;
+    end
+  end
+
+  assign ing_st_data_valid   = st_data_valid_q;
+  assign ing_st_data_class   = st_data_class_q;
+  assign ing_st_data_count   = st_data_count_q;
+  assign ing_st_data         = {(BeatW - PortDataW)'(0), st_data_q};
+  assign ing_st_hdr_valid    = st_hdr_valid_q;
+  assign ing_st_hdr          = st_hdr_q;
+  assign ing_st_abort        = st_abort_q;
+  assign ing_trk_alloc_valid = alloc_valid_q;
+  assign ing_trk_alloc       = alloc_q;
+  assign ing_cm_np_write     = alloc_valid_q;
+  assign ing_rg_event        = event_q;
+  assign ing_rg_log_hdr      = log_hdr_q;
+
+  // unsupported request completion, status UR, completer id 0, no data
+  always_comb begin
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw0 = '0;
+    dw0.fmt = FmtNoData3Dw;
+    dw0.tlp_type = TypeCpl;
+    dw0.tag9 = tlp_q.hdr[23];
+    dw0.tc = tlp_q.hdr[22:20];
+    dw0.tag8 = tlp_q.hdr[19];
+    dw0.attr_ido = tlp_q.hdr[18];
+    dw0.attr_ro = tlp_q.hdr[13];
+    dw0.attr_ns = tlp_q.hdr[12];
+    dw1 = '0;
+    dw1.status = CplStatusUr;
+    dw1.byte_count = tlp_q.byte_count[11:0];
+    dw2 = '0;
+    dw2.requester_id = tlp_q.hdr[63:48];
+    dw2.tag = tlp_q.hdr[47:40];
+    dw2.lower_addr = tlp_q.lower_addr;
+    ur_hdr = {32'h0, dw2, dw1, dw0};
+  end
+
+  assign ur_push = finish && needs_ur && !flush;
+
+  // a flush also empties the completions still waiting for the egress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_drain_q <= 1'b0;
+    end else if (flush) begin
+      ur_drain_q <= 1'b1;
+    end else if (ur_count == '0) begin
+      ur_drain_q <= 1'b0;
+    end
+  end
+
+  assign ur_valid = ur_fifo_valid && !ur_drain_q && !flush;
+  assign ing_eg_ur_valid = ur_valid;
+
+  lbn_sync_fifo #(
+      .WIDTH(HdrW),
+      .DEPTH(2)
+  ) u_ur_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ur_push),
+      .wr_ready(ur_push_ready),
+      .wr_data (ur_hdr),
+      .rd_valid(ur_fifo_valid),
+      .rd_ready(eg_ing_ur_ready || ur_drain_q || flush),
+      .rd_data (ing_eg_ur_hdr),
+      .count   (ur_count)
+  );
+
+  assign ur_pop = ur_valid && eg_ing_ur_ready;
+
+  // initial credits follow the partition the store takes at the same moment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_init_q  <= '0;
+      data_init_q <= '0;
+    end else if (credit_load) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        hdr_init_q[c] <= (cfg_ring.hdr_size[c] > RingHdrW'(PromiseMax)) ?
+            PortCredHdrW'(PromiseMax) : PortCredHdrW'(cfg_ring.hdr_size[c]);
+        data_init_q[c] <= PortCredDataW'({cfg_ring.data_size[c][RingSlotW:2], 2'b00});
+      end
+      hdr_init_q[CLASS_NP] <= (cfg_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ?
+          PortCredHdrW'(NpInitMax) : PortCredHdrW'(cfg_ring.hdr_size[CLASS_NP]);
+    end
+  end
+
+  assign host_ing_cred_hdr_init  = hdr_init_q;
+  assign host_ing_cred_data_init = data_init_q;
+
+  // credit release, p and np held back while the host is quiesced
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic held;
+      logic rel_here;
+      logic drop_here;
+      held = hs_ctrl.stop_req_credits && (ClassW'(c) != CLASS_CPL);
+      rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
+      drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
+
+      data_out[c] = (pend_data_q[c] > PendDataW'(MaxCreditInc)) ? PortCredIncW'(MaxCreditInc) :
+          PortCredIncW'(pend_data_q[c]);
+      if (held) begin
+        data_out[c] = '0;
+      end
+      pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
+          + (drop_here ? PendDataW'(drop_slots_q) : '0) - PendDataW'(data_out[c]);
+
+      // np header credits follow the promise rule instead
+      hdr_out[c] = !held && (pend_hdr_q[c] != '0);
+      pend_hdr_next[c] = pend_hdr_q[c] + PendHdrW'(rel_here) + PendHdrW'(drop_here)
+          - PendHdrW'(hdr_out[c]);
+      if (ClassW'(c) == CLASS_NP) begin
+        hdr_out[c] = np_release;
+        pend_hdr_next[c] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_hdr_q  <= '0;
+      pend_data_q <= '0;
+      hdr_inc_q   <= '0;
+      data_inc_q  <= '0;
+    end else if (credit_load) begin
+      pend_hdr_q  <= '0;
+      pend_data_q <= '0;
+      hdr_inc_q   <= '0;
+      data_inc_q  <= '0;
+    end else begin
+      pend_hdr_q  <= pend_hdr_next;
+      pend_data_q <= pend_data_next;
+      hdr_inc_q   <= hdr_out;
+      data_inc_q  <= data_out;
+    end
+  end
+
+  assign host_ing_cred_hdr_inc  = hdr_inc_q;
+  assign host_ing_cred_data_inc = data_inc_q;
+
+  // np header credits
+  // A credit goes out only with a tracker entry, an egress Cpl header and an NP ring entry
+  // set aside for it. At most one leaves every other cycle, so that free counts registered
+  // one cycle late in the tracker or credit manager cannot release the same space twice.
+  // None leaves while the port is closed, because a controller that is not up would lose it.
+  always_comb begin
+    logic [RingHdrW+1:0] wanted;
+    wanted = (RingHdrW + 2)'(promised_q) + 1'b1;
+    np_release = !credit_load && hs_ctrl.ing_accept && !hs_ctrl.stop_req_credits && !np_release_q
+        && (promised_q != 8'(PromiseMax))
+        && (wanted <= (RingHdrW + 2)'(st_ing_free_hdr[CLASS_NP]))
+        && (wanted <= (RingHdrW + 2)'(trk_ing_free_count))
+        && (cm_ing_cpl_hdr_free != '0);
+  end
+
+  // a dropped np keeps its promise until its UR completion enters the egress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promised_q   <= '0;
+      np_release_q <= 1'b0;
+    end else if (credit_load) begin
+      promised_q   <= (cfg_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ? 8'(NpInitMax) :
+          8'(cfg_ring.hdr_size[CLASS_NP]);
+      np_release_q <= 1'b0;
+    end else begin
+      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop);
+      np_release_q <= np_release;
+    end
+  end
+
+  assign ing_cm_np_promised = promised_q;
+
+  assign ing_hs_empty = !decode_valid_q && (state_q == W_IDLE) && !st_data_valid_q
+      && !st_hdr_valid_q && (ur_count == '0) && st_ing_empty;
+
+endmodule

@@ -1,0 +1,145 @@
+module lbn_ingress_chk
+  import lbn_pkg::*;
+#(
+    parameter int HOST_ID = 0,
+    parameter bit FIREWALL_EN = FirewallEnDefault
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           host_ing_hdr_valid,
+    input logic                                           host_ing_hdr_ready,
+    input tlp_hdr_t                                       host_ing_hdr,
+    input logic                                           host_ing_data_valid,
+    input logic                                           host_ing_data_ready,
+    input logic       [ PortDataW-1:0]                    host_ing_data,
+    input logic                                           host_ing_data_last,
+    input logic       [NumClasses-1:0]                    host_ing_cred_hdr_inc,
+    input logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
+    input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
+    input logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
+    input logic       [           2:0]                    cfg_max_payload,
+    input fw_cfg_t                                        cfg_firewall,
+    input ring_cfg_t                                      cfg_ring,
+    input host_ctrl_t                                     hs_ctrl,
+    input logic                                           ing_st_data_valid,
+    input logic       [    ClassW-1:0]                    ing_st_data_class,
+    input logic       [           2:0]                    ing_st_data_count,
+    input logic       [     BeatW-1:0]                    ing_st_data,
+    input logic                                           ing_st_hdr_valid,
+    input hdr_entry_t                                     ing_st_hdr,
+    input logic                                           ing_st_abort,
+    input logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr,
+    input logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data,
+    input logic                                           st_ing_rel_valid,
+    input logic       [    ClassW-1:0]                    st_ing_rel_class,
+    input logic       [DataSlotsW-1:0]                    st_ing_rel_slots,
+    input logic                                           st_ing_empty,
+    input logic                                           ing_trk_alloc_valid,
+    input trk_alloc_t                                     ing_trk_alloc,
+    input logic       [   TrkIdxW-1:0]                    trk_ing_alloc_idx,
+    input logic       [     TrkIdxW:0]                    trk_ing_free_count,
+    input logic       [           7:0]                    ing_cm_np_promised,
+    input logic                                           ing_cm_np_write,
+    input logic       [  RingHdrW-1:0]                    cm_ing_cpl_hdr_free,
+    input logic                                           ing_eg_ur_valid,
+    input logic                                           eg_ing_ur_ready,
+    input tlp_hdr_t                                       ing_eg_ur_hdr,
+    input logic                                           ing_hs_empty,
+    input ing_event_t                                     ing_rg_event,
+    input tlp_hdr_t                                       ing_rg_log_hdr
+);
+
+  logic ur_pop;
+  logic np_credit;
+  logic [TagW-1:0] np_tag;
+
+  assign ur_pop = ing_eg_ur_valid && eg_ing_ur_ready;
+  assign np_credit = host_ing_cred_hdr_inc[CLASS_NP];
+  assign np_tag = {ing_st_hdr.hdr[23], ing_st_hdr.hdr[19], ing_st_hdr.hdr[47:40]};
+
+  // port
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
+  a_ready_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      hs_ctrl.ing_accept
+  ) |-> !host_ing_hdr_ready && !host_ing_data_ready);
+
+  // store writes
+  a_data_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_st_data_valid |-> (ing_st_data_count == 3'd1) || (ing_st_data_count == 3'd2));
+  a_data_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_st_data_valid |-> ing_st_data[BeatW-1:PortDataW] == '0);
+  a_commit_not_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_st_hdr_valid && ing_st_abort));
+
+  // tracker allocation and tag rewrite
+  a_alloc_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_alloc_valid == ing_cm_np_write);
+  a_alloc_np :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_alloc_valid |-> ing_st_hdr_valid && (ing_st_hdr.tlp_class == CLASS_NP)
+                              && (np_tag == TagW'(TagBase) + TagW'(ing_st_hdr.trk_idx)));
+  a_np_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ing_st_hdr_valid && (ing_st_hdr.tlp_class == CLASS_NP)) |-> ing_trk_alloc_valid);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_alloc_valid |-> trk_ing_free_count != '0);
+  a_alloc_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_alloc_valid |=> !ing_trk_alloc_valid);
+
+  // one NP header credit per promised tracker entry and egress Cpl header
+  a_promise_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && !$past(
+      hs_ctrl.reinit
+  ) && $past(
+      rst_n, 2
+  )) |-> (8'(ing_cm_np_promised - $past(
+      ing_cm_np_promised
+  )) + 8'($past(
+      ing_trk_alloc_valid
+  )) + 8'($past(
+      ur_pop
+  ))) == 8'(np_credit));
+  a_promise_backed :
+  assert property (@(posedge clk) disable iff (!rst_n) np_credit |-> $past(
+      (TrkIdxW + 1)'(ing_cm_np_promised) < trk_ing_free_count
+  ) && $past(
+      cm_ing_cpl_hdr_free != '0
+  ) && $past(
+      RingHdrW'(ing_cm_np_promised) < st_ing_free_hdr[CLASS_NP]
+  ));
+  a_promise_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) np_credit |=> !np_credit);
+
+  // quiesce holds P and NP credits
+  a_credits_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      hs_ctrl.stop_req_credits
+  ) |-> !host_ing_cred_hdr_inc[CLASS_P] && !np_credit && (host_ing_cred_data_inc[CLASS_P] == '0) &&
+      (host_ing_cred_data_inc[CLASS_NP] == '0));
+
+  // unsupported request completions
+  a_ur_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_eg_ur_valid && !eg_ing_ur_ready |=> hs_ctrl.ing_flush
+                                             || (ing_eg_ur_valid && $stable(
+      ing_eg_ur_hdr
+  )));
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ing_rg_event.malformed, ing_rg_event.unsupported, ing_rg_event.firewall}
+  ));
+
+endmodule
+
+bind lbn_ingress lbn_ingress_chk #(
+    .HOST_ID    (HOST_ID),
+    .FIREWALL_EN(FIREWALL_EN)
+) u_chk (.*);

@@ -1,0 +1,220 @@
+module lbn_order_queue
+  import lbn_pkg::*;
+#(
+    parameter tlp_class_e TLP_CLASS = CLASS_P,
+    parameter bit RO_EN = RoEnDefault,
+    parameter bit IDO_EN = IdoEnDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // partition
+    input logic                clear,
+    input logic [RingHdrW-1:0] hdr_size,
+    input logic [ RingSlotW:0] data_size,
+
+    // write side
+    input  logic                        data_write,
+    input  logic       [           2:0] data_count,
+    input  logic                        commit,
+    input  logic       [DataSlotsW-1:0] commit_slots,
+    input  hdr_entry_t                  commit_entry,
+    input  logic                        abort_write,
+    output logic       [ RingSlotW-1:0] spec_tail,
+    output logic       [ RingSlotW-1:0] commit_tail,
+    output logic       [  RingHdrW-1:0] hdr_wr_ptr,
+    output logic       [  RingHdrW-1:0] free_hdr,
+    output logic       [   RingSlotW:0] free_data,
+    output logic                        busy,
+
+    // release
+    input logic                  release_valid,
+    input logic [DataSlotsW-1:0] release_slots,
+
+    // header ram read
+    output logic                      ram_rd_req,
+    output logic       [RingHdrW-1:0] ram_rd_ptr,
+    input  logic                      ram_rd_grant,
+    input  hdr_entry_t                ram_rd_entry,
+
+    // head
+    output logic       head_valid,
+    output logic       head_eligible,
+    output hdr_entry_t head,
+    input  logic       pop,
+
+    // ordering state of the store
+    input logic [       StampW-1:0] posted_popped,
+    input logic [       StampW-1:0] posted_pending,
+    input logic [(1<<IdoHashW)-1:0] ido_clear
+);
+
+  localparam int PrefetchDepth = 2;
+  localparam int CountW = 2;
+
+  logic       [RingSlotW-1:0] spec_tail_q;
+  logic       [RingSlotW-1:0] commit_tail_q;
+  logic       [  RingSlotW:0] spec_count_q;
+  logic       [  RingSlotW:0] data_used_q;
+  logic       [ RingHdrW-1:0] hdr_wr_q;
+  logic       [ RingHdrW-1:0] hdr_rd_q;
+  logic       [ RingHdrW-1:0] hdr_used_q;
+  logic       [ RingHdrW-1:0] unread_q;
+  hdr_entry_t                 buffer_q         [PrefetchDepth];
+  logic       [   CountW-1:0] buffer_count_q;
+  logic                       inflight_q;
+  logic                       ordered_q;
+
+  logic       [  RingSlotW:0] spec_sum;
+  logic       [  RingSlotW:0] commit_sum;
+  logic       [RingSlotW-1:0] spec_tail_next;
+  logic       [RingSlotW-1:0] commit_tail_next;
+  logic       [  RingSlotW:0] spec_added;
+  logic       [  RingSlotW:0] spec_committed;
+  logic       [  RingSlotW:0] spec_left;
+  logic                       issue;
+  logic                       prefetch_room;
+  logic                       bypass;
+  logic                       push;
+  hdr_entry_t                 push_entry;
+  logic       [   CountW-1:0] count_after_pop;
+  logic       [   StampW-1:0] stamp_distance;
+  logic                       order_ok;
+  logic                       ro_ok;
+  logic                       ido_ok;
+
+  function automatic logic [RingHdrW-1:0] hdr_next(input logic [RingHdrW-1:0] ptr,
+                                                   input logic [RingHdrW-1:0] size);
+    return (ptr + 1'b1 == size) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // data ring pointers
+  assign spec_sum = {1'b0, spec_tail_q} + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
+  assign commit_sum = {1'b0, commit_tail_q} + (RingSlotW + 1)'(commit ? commit_slots : '0);
+  assign spec_tail_next = RingSlotW'((spec_sum >= data_size) ? spec_sum - data_size : spec_sum);
+  assign commit_tail_next = RingSlotW'((commit_sum >= data_size) ? commit_sum - data_size :
+                                                                    commit_sum);
+
+  assign spec_added = spec_count_q + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
+  assign spec_committed = (RingSlotW + 1)'(commit ? commit_slots : '0);
+  assign spec_left = spec_added - spec_committed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_tail_q   <= '0;
+      commit_tail_q <= '0;
+      spec_count_q  <= '0;
+      data_used_q   <= '0;
+    end else if (clear) begin
+      spec_tail_q   <= '0;
+      commit_tail_q <= '0;
+      spec_count_q  <= '0;
+      data_used_q   <= '0;
+    end else if (data_write || commit || abort_write || release_valid) begin
+      commit_tail_q <= commit_tail_next;
+      spec_tail_q <= abort_write ? commit_tail_next : spec_tail_next;
+      spec_count_q <= abort_write ? '0 : spec_left;
+      data_used_q <= data_used_q + (RingSlotW + 1)'(data_write ? data_count : 3'd0)
+          - (abort_write ? spec_left : '0)
+          - (RingSlotW + 1)'(release_valid ? release_slots : '0);
+    end
+  end
+
+  assign spec_tail = spec_tail_q;
+  assign commit_tail = commit_tail_q;
+  assign free_data = data_size - data_used_q;
+
+  // header ring pointers
+  assign prefetch_room = ({1'b0, buffer_count_q} + 3'(inflight_q)) < 3'(PrefetchDepth);
+  assign ram_rd_req = (unread_q != '0) && prefetch_room;
+  assign ram_rd_ptr = hdr_rd_q;
+  assign issue = ram_rd_req && ram_rd_grant;
+  assign bypass = commit && (unread_q == '0) && !inflight_q
+      && ((buffer_count_q < CountW'(PrefetchDepth)) || pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_wr_q   <= '0;
+      hdr_rd_q   <= '0;
+      hdr_used_q <= '0;
+      unread_q   <= '0;
+      inflight_q <= 1'b0;
+    end else if (clear) begin
+      hdr_wr_q   <= '0;
+      hdr_rd_q   <= '0;
+      hdr_used_q <= '0;
+      unread_q   <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= issue;
+      if (commit) begin
+        hdr_wr_q <= hdr_next(hdr_wr_q, hdr_size);
+      end
+      if (issue || bypass) begin
+        hdr_rd_q <= hdr_next(hdr_rd_q, hdr_size);
+      end
+      if (commit || release_valid) begin
+        hdr_used_q <= hdr_used_q + RingHdrW'(commit) - RingHdrW'(release_valid);
+      end
+      if ((commit && !bypass) || issue) begin
+        unread_q <= unread_q + RingHdrW'(commit && !bypass) - RingHdrW'(issue);
+      end
+    end
+  end
+
+  assign hdr_wr_ptr      = hdr_wr_q;
+  assign free_hdr        = hdr_size - hdr_used_q;
+  assign busy            = (hdr_used_q != '0) || (data_used_q != '0);
+
+  // head prefetch
+  assign push            = inflight_q || bypass;
+  assign push_entry      = inflight_q ? ram_rd_entry : commit_entry;
+  assign count_after_pop = buffer_count_q - CountW'(pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_count_q <= '0;
+    end else if (clear) begin
+      buffer_count_q <= '0;
+    end else if (push || pop) begin
+      buffer_count_q <= count_after_pop + CountW'(push);
+    end
+  end
+
+  // the entries carry no control state, so they are not reset
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PrefetchDepth; i++) begin
+      if (push && (CountW'(i) == count_after_pop)) begin
+        buffer_q[i] <= push_entry;
+      end else if (pop && (i + 1 < PrefetchDepth)) begin
+        buffer_q[i] <= buffer_q[i+1];
+      end
+    end
+  end
+
+  assign head_valid = (buffer_count_q != '0);
+  assign head = buffer_q[0];
+
+  // eligibility
+  // A distance of zero or beyond the posted backlog means every earlier P has left. Aliasing
+  // after a stamp wrap can only report a ready entry as waiting, and the flag below keeps a
+  // head that was once ready from going back.
+  assign stamp_distance = head.stamp - posted_popped;
+  assign order_ok = (stamp_distance == '0) || (stamp_distance > posted_pending);
+  assign ro_ok = RO_EN && head.ro && (TLP_CLASS == CLASS_CPL);
+  assign ido_ok = IDO_EN && head.ido && ido_clear[head.ido_hash];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordered_q <= 1'b0;
+    end else if (clear || pop) begin
+      ordered_q <= 1'b0;
+    end else if (head_valid && order_ok) begin
+      ordered_q <= 1'b1;
+    end
+  end
+
+  assign head_eligible = head_valid
+      && ((TLP_CLASS == CLASS_P) || ordered_q || order_ok || ro_ok || ido_ok);
+
+endmodule

@@ -1,0 +1,182 @@
+module lbn_tlp_store_chk
+  import lbn_pkg::*;
+#(
+    parameter int HDR_DEPTH = IngHdrDepth,
+    parameter int DATA_SLOTS = IngDataSlots,
+    parameter bit RO_EN = RoEnDefault,
+    parameter bit IDO_EN = IdoEnDefault
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input ring_cfg_t                                 cfg_ring,
+    input logic                                      cfg_apply,
+    input logic                                      flush,
+    input logic                                      wr_data_valid,
+    input logic       [    ClassW-1:0]               wr_data_class,
+    input logic       [           2:0]               wr_data_count,
+    input logic       [     BeatW-1:0]               wr_data,
+    input logic                                      wr_hdr_valid,
+    input hdr_entry_t                                wr_hdr,
+    input logic                                      wr_abort,
+    input logic       [NumClasses-1:0][RingHdrW-1:0] free_hdr,
+    input logic       [NumClasses-1:0][ RingSlotW:0] free_data,
+    input logic       [NumClasses-1:0]               rd_head_valid,
+    input logic       [NumClasses-1:0]               rd_head_eligible,
+    input hdr_entry_t [NumClasses-1:0]               rd_head,
+    input logic       [NumClasses-1:0]               rd_pop,
+    input logic                                      rd_data_req,
+    input logic       [    ClassW-1:0]               rd_data_class,
+    input logic       [ RingSlotW-1:0]               rd_data_ptr,
+    input logic       [           2:0]               rd_data_count,
+    input logic                                      rd_data_valid,
+    input logic       [     BeatW-1:0]               rd_data,
+    input logic                                      rd_release,
+    input logic       [    ClassW-1:0]               rd_release_class,
+    input logic       [DataSlotsW-1:0]               rd_release_slots,
+    input logic                                      rel_valid,
+    input logic       [    ClassW-1:0]               rel_class,
+    input logic       [DataSlotsW-1:0]               rel_slots,
+    input logic                                      empty
+);
+
+  localparam int NumHashes = 1 << IdoHashW;
+
+  // shadow of posted order, kept wide so that it never wraps in a run
+  logic                    started_q;
+  logic                    clear;
+  logic                    posted_commit;
+  longint                  posted_committed;
+  longint                  posted_popped;
+  longint                  stamps           [NumClasses] [$];
+  int                      ido_pending      [ NumHashes];
+  logic                    order_violation;
+  logic   [NumClasses-1:0] release_over;
+  int                      hdr_used         [NumClasses];
+
+  assign clear = !started_q || cfg_apply || flush;
+  assign posted_commit = wr_hdr_valid && (wr_hdr.tlp_class == CLASS_P);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    order_violation = 1'b0;
+    for (int c = 1; c < NumClasses; c++) begin
+      if (rd_pop[c] && rd_head_valid[c] && (stamps[c].size() != 0)) begin
+        if ((stamps[c][0] > posted_popped)
+            && !(RO_EN && (c == CLASS_CPL) && rd_head[c].ro)
+            && !(IDO_EN && rd_head[c].ido && (ido_pending[rd_head[c].ido_hash] == 0))) begin
+          order_violation = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      release_over[c] = rd_release && (rd_release_class == ClassW'(c)) && (hdr_used[c] == 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      posted_committed <= 0;
+      posted_popped <= 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        stamps[c].delete();
+        hdr_used[c] <= 0;
+      end
+      for (int k = 0; k < NumHashes; k++) begin
+        ido_pending[k] <= 0;
+      end
+    end else begin
+      if (wr_hdr_valid) begin
+        stamps[wr_hdr.tlp_class].push_back(posted_committed);
+        if (wr_hdr.tlp_class == CLASS_P) begin
+          posted_committed <= posted_committed + 1;
+        end
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (rd_pop[c] && (stamps[c].size() != 0)) begin
+          void'(stamps[c].pop_front());
+        end
+        hdr_used[c] <= hdr_used[c] + int'(wr_hdr_valid && (wr_hdr.tlp_class == ClassW'(c)))
+            - int'(rd_release && (rd_release_class == ClassW'(c)));
+      end
+      if (rd_pop[CLASS_P]) begin
+        posted_popped <= posted_popped + 1;
+      end
+      for (int k = 0; k < NumHashes; k++) begin
+        ido_pending[k] <= ido_pending[k] + int'(posted_commit && (wr_hdr.ido_hash == IdoHashW'(k)))
+            - int'(rd_pop[CLASS_P] && (rd_head[CLASS_P].ido_hash == IdoHashW'(k)));
+      end
+    end
+  end
+
+  // pops
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_pop));
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop & ~rd_head_valid) == '0);
+  a_eligible_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_violation);
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_head_valid[0] && !rd_pop[0] && !clear) |=> $stable(
+      rd_head[0]
+  ));
+  a_head_stable_np :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_head_valid[1] && !rd_pop[1] && !clear) |=> $stable(
+      rd_head[1]
+  ));
+  a_head_stable_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_head_valid[2] && !rd_pop[2] && !clear) |=> $stable(
+      rd_head[2]
+  ));
+
+  // writes within free space
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid |-> (wr_data_count >= 3'd1) && (wr_data_count <= 3'd4));
+  a_write_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid |-> free_data[wr_data_class] >= (RingSlotW + 1)'(wr_data_count));
+  a_commit_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_hdr_valid |-> free_hdr[wr_hdr.tlp_class] != '0);
+  a_class_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_data_valid |-> wr_data_class != 2'd3) and (wr_hdr_valid |-> wr_hdr.tlp_class != 2'd3));
+  a_release_used :
+  assert property (@(posedge clk) disable iff (!rst_n) release_over == '0);
+
+  // reads
+  a_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_data_req |-> (rd_data_count >= 3'd1) && (rd_data_count <= 3'd4));
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_req |-> ##2 rd_data_valid);
+  a_release_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_release |=> rel_valid && (rel_class == $past(
+      rd_release_class
+  )) && (rel_slots == $past(
+      rd_release_slots
+  )));
+  a_release_only :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> $past(rd_release));
+
+endmodule
+
+bind lbn_tlp_store lbn_tlp_store_chk #(
+    .HDR_DEPTH (HDR_DEPTH),
+    .DATA_SLOTS(DATA_SLOTS),
+    .RO_EN     (RO_EN),
+    .IDO_EN    (IDO_EN)
+) u_chk (.*);
