@@ -353,8 +353,10 @@ Shadow configuration
    * - 0x10C
      - ACK_TIMER
      - RW
-     - 64
-     - [15:0] ACK timer in core cycles
+     - 32
+     - [15:0] ACK timer in core cycles, also the longest gap between NOP
+       flits on an idle link (seven NOP flits carry every credit channel, so
+       this must stay below a seventh of CREDIT_REFRESH)
    * - 0x110
      - REPLAY_TIMER
      - RW

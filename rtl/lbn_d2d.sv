@@ -73,7 +73,7 @@ module lbn_d2d
   logic txfifo_core_rst_n;
   logic txfifo_tx_rst_n;
   logic rxfifo_rx_rst_n;
-  logic rxfifo_core_rst_n;
+  logic rx_alive_core_n;
 
   lbn_rst_sync u_core_rst_sync (
       .clk      (clk_core),
@@ -112,10 +112,13 @@ module lbn_d2d
       .rst_n_out(rxfifo_rx_rst_n)
   );
 
-  lbn_rst_sync u_rxfifo_core_rst_sync (
+  // a receive-domain reset alone flushes the core side of the rx fifo at a
+  // flit boundary instead of resetting it, so a flit already accepted by the
+  // link layer is read to its end
+  lbn_rst_sync u_rx_alive_core_sync (
       .clk      (clk_core),
-      .rst_n_in (rst_core_n & rst_rx_n),
-      .rst_n_out(rxfifo_core_rst_n)
+      .rst_n_in (rst_rx_n),
+      .rst_n_out(rx_alive_core_n)
   );
 
   // configuration and control plane
@@ -261,6 +264,11 @@ module lbn_d2d
   logic                     ptx_fifo_ready;
   logic      [BeatW-1:0]    fifo_ptx_beat;
   logic      [BeatIdxW-1:0] fifo_ptx_beat_idx;
+  // the tx fifo carries no side band and the link rx reads beats by valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     fifo_ptx_side_unused;
+  logic                     fifo_lrx_flit_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     fifo_ptx_flit_avail;
 
   // phy rx to link rx
@@ -274,7 +282,6 @@ module lbn_d2d
   logic [BeatW-1:0]      fifo_lrx_beat;
   logic                  fifo_lrx_crc_ok;
   logic [BeatIdxW-1:0]   fifo_lrx_beat_idx;
-  logic                  fifo_lrx_flit_avail;
 
   // link rx, deframer and egress
   logic                                      lrx_dfr_valid;
@@ -612,10 +619,11 @@ module lbn_d2d
       .wr_side      (1'b0),
       .rd_clk       (clk_tx),
       .rd_rst_n     (txfifo_tx_rst_n),
+      .rd_flush     (1'b0),
       .rd_valid     (fifo_ptx_valid),
       .rd_ready     (ptx_fifo_ready),
       .rd_beat      (fifo_ptx_beat),
-      .rd_side      (),
+      .rd_side      (fifo_ptx_side_unused),
       .rd_beat_idx  (fifo_ptx_beat_idx),
       .wr_flit_space(fifo_ltx_flit_space),
       .rd_flit_avail(fifo_ptx_flit_avail)
@@ -656,7 +664,8 @@ module lbn_d2d
       .wr_beat      (prx_fifo_beat),
       .wr_side      (prx_fifo_crc_ok),
       .rd_clk       (clk_core),
-      .rd_rst_n     (rxfifo_core_rst_n),
+      .rd_rst_n     (core_rst_n),
+      .rd_flush     (!rx_alive_core_n),
       .rd_valid     (fifo_lrx_valid),
       .rd_ready     (lrx_fifo_ready),
       .rd_beat      (fifo_lrx_beat),

@@ -12,6 +12,7 @@ module lbn_flit_fifo #(
     input  logic [       SIDE_W-1:0] wr_side,
     input  logic                     rd_clk,
     input  logic                     rd_rst_n,
+    input  logic                     rd_flush,
     output logic                     rd_valid,
     input  logic                     rd_ready,
     output logic [       BEAT_W-1:0] rd_beat,
@@ -65,6 +66,7 @@ module lbn_flit_fifo #(
   logic [    PW-1:0] wr_rd_gray_s;
   logic              rd_take;
   logic              rd_last;
+  logic              rd_flush_now;
 
   // write side occupancy
   assign wr_used = wr_flit_q - gray_to_bin(rd_wr_gray_s);
@@ -133,7 +135,10 @@ module lbn_flit_fifo #(
   );
 
   // read side
-  assign rd_valid = (gray_to_bin(wr_rd_gray_s) != rd_flit_q);
+  // a flush waits for the flit being read, because the reader has already
+  // accepted it at beat 0; the write side is held in reset meanwhile
+  assign rd_flush_now = rd_flush && (rd_beat_q == '0);
+  assign rd_valid = (rd_beat_q != '0) || (!rd_flush && (gray_to_bin(wr_rd_gray_s) != rd_flit_q));
   assign rd_flit_avail = rd_valid;
   assign rd_beat = mem[rd_slot_q][rd_beat_q];
   assign rd_side = side_mem[rd_slot_q];
@@ -144,6 +149,11 @@ module lbn_flit_fifo #(
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
+      rd_beat_q <= '0;
+      rd_slot_q <= '0;
+      rd_flit_q <= '0;
+      rd_gray_q <= '0;
+    end else if (rd_flush_now) begin
       rd_beat_q <= '0;
       rd_slot_q <= '0;
       rd_flit_q <= '0;

@@ -12,6 +12,7 @@ module lbn_flit_fifo_chk #(
     input logic [       SIDE_W-1:0] wr_side,
     input logic                     rd_clk,
     input logic                     rd_rst_n,
+    input logic                     rd_flush,
     input logic                     rd_valid,
     input logic                     rd_ready,
     input logic [       BEAT_W-1:0] rd_beat,
@@ -54,6 +55,9 @@ module lbn_flit_fifo_chk #(
     if (!rd_rst_n) begin
       rd_beats_q <= 0;
       rd_flits_q <= 0;
+    end else if (rd_flush && rd_beats_q == 0) begin
+      rd_beats_q <= 0;
+      rd_flits_q <= 0;
     end else if (rd_take) begin
       rd_beats_q <= (rd_beats_q == BEATS - 1) ? 0 : rd_beats_q + 1;
       rd_flits_q <= (rd_beats_q == BEATS - 1) ? rd_flits_q + 1 : rd_flits_q;
@@ -66,10 +70,6 @@ module lbn_flit_fifo_chk #(
     end
   end
 
-  m_reset_together_wr :
-  assume property (@(posedge wr_clk) $fell(wr_rst_n) |-> !rd_rst_n);
-  m_reset_together_rd :
-  assume property (@(posedge rd_clk) $fell(rd_rst_n) |-> !wr_rst_n);
 
   // write side
   a_wr_valid_known :
@@ -87,21 +87,21 @@ module lbn_flit_fifo_chk #(
 
   // read side
   a_rd_ready_known :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !$isunknown(rd_ready));
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) !$isunknown(rd_ready));
   a_rd_whole_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_flits_q < wr_flits_q);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_valid |-> rd_flits_q < wr_flits_q);
   a_rd_avail :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_flit_avail == rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_flit_avail == rd_valid);
   a_rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_beats_q != 0 |-> rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_beats_q != 0 |-> rd_valid);
   a_rd_beat_idx :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
       rd_valid |-> int'(rd_beat_idx) == rd_beats_q);
   a_rd_side_per_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
       rd_valid && rd_beats_q != 0 |-> rd_side == rd_first_side_q);
   a_rd_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_beat
   ) && $stable(

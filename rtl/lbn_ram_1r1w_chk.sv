@@ -14,23 +14,33 @@ module lbn_ram_1r1w_chk #(
     input logic [WIDTH-1:0] rd_data
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit wr_clk_armed_q = 1'b0;
+
+  always @(posedge wr_clk) wr_clk_armed_q <= 1'b1;
+
+  // first edge skipped, flops still hold their random start values
+  bit rd_clk_armed_q = 1'b0;
+
+  always @(posedge rd_clk) rd_clk_armed_q <= 1'b1;
+
   // write port
   a_wr_en_known :
-  assert property (@(posedge wr_clk) !$isunknown(wr_en));
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) !$isunknown(wr_en));
   a_wr_addr_known :
-  assert property (@(posedge wr_clk) wr_en |-> !$isunknown(wr_addr) && !$isunknown(wr_mask));
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) wr_en |-> !$isunknown(wr_addr) && !$isunknown(wr_mask));
   a_wr_addr_range :
-  assert property (@(posedge wr_clk) wr_en |-> wr_addr < DEPTH);
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) wr_en |-> wr_addr < DEPTH);
 
   // read port
   a_rd_en_known :
-  assert property (@(posedge rd_clk) !$isunknown(rd_en));
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q) !$isunknown(rd_en));
   a_rd_addr_known :
-  assert property (@(posedge rd_clk) rd_en |-> !$isunknown(rd_addr));
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q) rd_en |-> !$isunknown(rd_addr));
   a_rd_addr_range :
-  assert property (@(posedge rd_clk) rd_en |-> rd_addr < DEPTH);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q) rd_en |-> rd_addr < DEPTH);
   a_rd_data_hold :
-  assert property (@(posedge rd_clk) !rd_en |=> $stable(rd_data));
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q) !rd_en |=> $stable(rd_data));
 
 endmodule
 

@@ -11,14 +11,19 @@ module lbn_ram_1rw_chk #(
     input logic [WIDTH-1:0] rd_data
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   a_en_known :
-  assert property (@(posedge clk) !$isunknown(en));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !$isunknown(en));
   a_request_known :
-  assert property (@(posedge clk) en |-> !$isunknown(wr) && !$isunknown(addr));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) en |-> !$isunknown(wr) && !$isunknown(addr));
   a_addr_range :
-  assert property (@(posedge clk) en |-> addr < DEPTH);
+  assert property (@(posedge clk) disable iff (!clk_armed_q) en |-> addr < DEPTH);
   a_rd_data_hold :
-  assert property (@(posedge clk) !(en && !wr) |=> $stable(rd_data));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !(en && !wr) |=> $stable(rd_data));
 
 endmodule
 

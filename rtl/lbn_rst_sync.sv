@@ -10,7 +10,10 @@ module lbn_rst_sync #(
     $error("lbn_rst_sync needs STAGES >= 2");
   end
 
+  // the last stage drives asynchronous resets downstream by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -14,6 +14,11 @@ module lbn_sync_fifo_chk #(
     input logic [   CW-1:0] count
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic push;
   logic pop;
 
@@ -42,7 +47,7 @@ module lbn_sync_fifo_chk #(
       rd_data
   ));
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !wr_ready && !rd_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !wr_ready && !rd_valid);
 
 endmodule
 

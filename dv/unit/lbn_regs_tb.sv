@@ -375,7 +375,7 @@ module lbn_regs_tb;
     add_reg(16'h100, "STARVE_BOUND", ACC_RW, 32'd1024, 32'hffff);
     add_reg(16'h104, "MAX_PAYLOAD", ACC_RW, 32'd2, 32'h7);
     add_reg(16'h108, "ACK_COALESCE", ACC_RW, 32'd8, 32'hffff);
-    add_reg(16'h10c, "ACK_TIMER", ACC_RW, 32'd64, 32'hffff);
+    add_reg(16'h10c, "ACK_TIMER", ACC_RW, 32'd32, 32'hffff);
     add_reg(16'h110, "REPLAY_TIMER", ACC_RW, 32'd512, 32'hffff);
     add_reg(16'h114, "CREDIT_REFRESH", ACC_RW, 32'd256, 32'hffff);
     add_reg(16'h118, "CRC_RETRAIN_LIMIT", ACC_RW, 32'd16, 32'hff);

@@ -690,6 +690,7 @@ module lbn_wrappers_tb;
         .wr_side      (wr_side),
         .rd_clk       (rd_clk),
         .rd_rst_n     (rd_rst_n),
+        .rd_flush     (1'b0),
         .rd_valid     (rd_valid),
         .rd_ready     (rd_ready),
         .rd_beat      (rd_beat),

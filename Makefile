@@ -1,0 +1,49 @@
+# lambarene-d2d build and test entry points
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+TOP       := lbn_d2d
+BUILDS    := lbn_d2d lbn_d2d_no_lane_repair lbn_d2d_no_firewall lbn_d2d_no_ido lbn_d2d_no_ro lbn_d2d_minimal
+MAKEFLAGS += --no-print-directory
+
+.PHONY: all lint elab test perf model clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+# verilator -Wall and slang on one shipped build; waivers sit in the rtl with their reasons
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	@if $(VERILATOR) --lint-only -Wall -Irtl -f rtl/$*.f --top-module $(TOP) >$(BUILD)/lint/$*.verilator.log 2>&1; \
+	then echo "lint verilator $*: clean"; else echo "lint verilator $*: FAILED"; head -40 $(BUILD)/lint/$*.verilator.log; exit 1; fi
+	@if $(SLANG) -q -f rtl/$*.f --top $(TOP) >$(BUILD)/lint/$*.slang.log 2>&1; \
+	then echo "lint slang $*: clean"; else echo "lint slang $*: FAILED"; head -40 $(BUILD)/lint/$*.slang.log; exit 1; fi
+
+# yosys elaboration; the log and the latch count must both be present and clean
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/$*.log $(BUILD)/elab/$*.latch.txt
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/$*.f --top $(TOP); \
+	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	  tee -o $(BUILD)/elab/$*.latch.txt select -count t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert" >/dev/null 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "Found and reported 0 problems" $(BUILD)/elab/$*.log && grep -q "^0 objects" $(BUILD)/elab/$*.latch.txt; \
+	then echo "elab $*: no latch, loop, undriven or multiply driven net"; \
+	else echo "elab $*: FAILED (rc $$rc)"; grep -iE "warning|error|latch|loop|driver" $(BUILD)/elab/$*.log | head -30; cat $(BUILD)/elab/$*.latch.txt 2>/dev/null; exit 1; fi
+
+test:
+	@./dv/run_tests.sh
+
+perf:
+	@./dv/run_tests.sh --perf
+
+model:
+	@./model/run.sh
+
+clean:
+	rm -rf $(BUILD)

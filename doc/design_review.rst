@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later from the same material. Each row is
+a case that broke the plan, the fix now in the design, and the test or run that
+covers it. A test named as not yet written does not exist in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A write ends in slot 5, a MGMT request takes slot 6 and another host's
+       prefix slot 7. The receiver decodes one prefix per beat and loses a
+       segment of a flit the link has already accepted.
+     - high
+     - A beat holds at most one prefix of any kind. The packer pads the rest of
+       the beat before a segment that would break the rule.
+     - packer unit test and its bound assertion; top-level test
+       ``mgmt_ctrl_mix``
+   * - R2
+     - Every NP reserves a completion header entry, and a 256-entry egress
+       header store capped a host near 224 outstanding NPs against 512.
+     - high
+     - Egress header store of 640 entries per host with a completion ring of
+       544 entries by default.
+     - top-level test ``np_2048`` (512 NPs outstanding on each of four hosts)
+   * - R3
+     - A tag built from a generation bit and a 9-bit index produces
+       Tag[9:8] = 00b, which 10-bit tags forbid.
+     - medium
+     - Tag is 256 plus the entry index. Reuse safety comes from the quarantine
+       of R5.
+     - host model checks every received NP tag; reference model checks the
+       restored tag
+   * - R4
+     - Releasing only the space completions use leaks the rest of a
+       reservation, and releasing it twice lets later completions overwrite
+       queued data.
+     - high
+     - Each tracker entry keeps its reservation less what arrived completions
+       occupy. Completions release their own space on drain, and the remainder
+       is released once.
+     - tracker and arbiter unit tests (counters back to zero when idle);
+       credit manager bound assertion (reservation never above the ring)
+   * - R5
+     - With one generation bit a late completion can match the second reuse of
+       its entry and deliver another request's data.
+     - high
+     - An entry that expired after it was sent stays out of the free list
+       until all its bytes have arrived and been dropped, or its far host or
+       the link is reset.
+     - tracker unit test (late completions against reused entries)
+   * - R6
+     - A timer started at grant never runs for an NP stuck behind credits or
+       an earlier write, so a silent far function hangs it forever.
+     - high
+     - The entry, timestamp and tag are taken when the NP is written into the
+       ingress store. An NP that expires while queued is discarded at the
+       head and never sent.
+     - tracker unit test; top-level silent-function test not yet written
+   * - R7
+     - One-sided quiesce lets the far die refill the rings and lets a TLP in
+       flight land under a changed partition.
+     - high
+     - Two-sided exchange of DRAINED and STOPPED messages, both dies withhold P
+       and NP credits, partitions change only after the exchange.
+     - Rumur quiesce model; host state unit test; top-level quiesce test not
+       yet written
+   * - R8
+     - Late or stray completions dropped at the requester never returned
+       their credits, and 18 of them stopped a host's completions.
+     - high
+     - Every TLP dropped after crossing the link returns its credits as if
+       written and drained.
+     - top-level test ``stray_cpl``
+   * - R9
+     - The far die raised hot reset before its Completer Aborts reached the
+       port, so the rejoin deadlocked or a request went unanswered.
+     - high
+     - The far die stops ingress, completes its entries with Completer Abort,
+       drains them within a programmable time, then raises hot reset and sends
+       the acknowledgement.
+     - host state unit test; top-level hot-reset test not yet written
+   * - R10
+     - The latency budget left out the receive CRC wait and the tracker
+       lookup, and covered only short TLPs.
+     - high
+     - CRC folded in the receive word domain and published with the flit.
+       Budget 43.2 cycles for requests and 45.2 for completions.
+     - ``make perf`` latency over every TLP type and size
+   * - R11
+     - 24-flit FIFOs add 168 ns to the ACK and credit loops and cap throughput
+       near 177 Gb/s.
+     - medium
+     - Three-flit FIFOs. TX FIFO depth adds to the ACK, NAK and credit loops.
+     - ``make perf`` throughput at a 200 ns round trip
+   * - S1
+     - Both trackers full, each controller sends one more read within its NP
+       credits, each die holds that header at its port and the P and Cpl TLPs
+       behind it, and the two dies deadlock.
+     - high
+     - An NP header credit is released, initial credits included, only when a
+       tracker entry and a completion header entry are set aside for it, so an
+       accepted NP never waits at the port.
+     - ingress unit test (promise rule); ingress bound assertion; top-level
+       test ``np_2048``
+   * - S2
+     - A posted write sent with credits released before quiesce crosses the
+       DRAINED messages, and the far die advertises one entry more than its
+       ring.
+     - high
+     - After DRAINED both ways, each die sends STOPPED with a flag for any
+       grant since its DRAINED and holds the host. Re-initialization happens
+       only when both flags are clear, otherwise the drain repeats.
+     - Rumur quiesce model; host state unit test
+   * - S3
+     - A credit update in slot 0 is lost or arrives before the epoch flip, and
+       nothing sends the unchanged limits again, so the host stops for good.
+     - high
+     - Every channel's current limits are repeated in rotation within the
+       credit refresh interval, and NOP flits carry them on an idle link.
+     - arbiter and credit manager unit test (rotation period); Rumur quiesce
+       model
+   * - S4
+     - A core reset on one die returns its epochs to 0 while the other die
+       keeps 1, so after re-initialization the epochs never match again.
+     - high
+     - A fresh link layer sets every host's epoch to 0 on both dies before any
+       credit update is sent or accepted.
+     - top-level test ``reset_core`` after a hot reset not yet written;
+       credit manager unit test (link reset clears epochs)
+   * - S5
+     - Requests that are never answered quarantine tracker entries until the
+       host has none left, after which every NP is held at the port without a
+       timer.
+     - medium
+     - When a host's quarantined entries reach a programmable limit, the far
+       host is declared lost and the host-down exchange frees them.
+     - host state unit test (expired-limit host loss); tracker unit test

@@ -1,0 +1,370 @@
+Lambarene-D2D interface specification
+=====================================
+
+Lambarene-D2D is a die-to-die adapter that tunnels four independent PCIe
+hierarchies between two dies over one link of 16 data lanes and a spare lane at
+16 GT/s. The same block, ``lbn_d2d``, sits on both dies. Each die has four host
+ports, one PHY port and one APB4 register port. This document specifies what is
+seen at those ports and in the registers. It is the reference for the
+testbench and the reference model.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Ports and logic
+   * - ``clk_core``
+     - 533.33 MHz (1.875 ns)
+     - host ports, APB, stores, arbiter, packer, link layer, deframer, tracker, registers, training control
+   * - ``clk_tx``
+     - 500 MHz
+     - ``phy_tx_data``, ``phy_tx_valid``
+   * - ``clk_rx``
+     - 500 MHz, forwarded by the far die
+     - ``phy_rx_data``, ``phy_rx_valid``
+
+Each clock has its own active-low asynchronous reset (``rst_core_n``,
+``rst_tx_n``, ``rst_rx_n``), deasserted inside the block through a two-stage
+reset synchronizer. No port accepts a transfer while the logic behind it is in
+reset: ``host_ing_hdr_ready``, ``host_ing_data_ready`` and ``pready`` are low,
+and ``host_egr_hdr_valid`` and ``host_egr_data_valid`` are low. A transfer
+offered in the first cycle after the synchronized reset ends is accepted
+normally.
+
+.. list-table:: Reset of one domain alone
+   :header-rows: 1
+
+   * - Reset
+     - Outcome
+   * - ``rst_core_n``
+     - Link reset. Every queue, credit, tracker entry and register on this die
+       returns to its reset value. The far die sees the link restart with a
+       fresh link layer, drops its own link-layer state, treats all four hosts
+       as lost (outstanding requests toward this die get exactly one Completer
+       Abort each) and brings every tunnel up again. Both dies set every
+       host's credit epoch to 0.
+   * - ``rst_tx_n``
+     - In-band retrain. The TX flit FIFO is emptied, the link is retrained and
+       the link layer replays from the oldest unacknowledged flit. No TLP is
+       lost, duplicated or reordered.
+   * - ``rst_rx_n``
+     - In-band retrain, with the same outcome as ``rst_tx_n``.
+
+Host ports
+----------
+
+Each die has four host ports, indexed 0 to 3, all synchronous to
+``clk_core``. Port ``h`` on one die is tunnelled to port ``h`` on the other
+die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
+
+.. list-table:: Host port signals (per host ``h``)
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``host_ing_hdr_valid``, ``host_ing_hdr_ready``
+     - in, out
+     - 1
+     - ingress header handshake
+   * - ``host_ing_hdr``
+     - in
+     - 128
+     - TLP header, 3 or 4 DW
+   * - ``host_ing_data_valid``, ``host_ing_data_ready``
+     - in, out
+     - 1
+     - ingress data handshake
+   * - ``host_ing_data``, ``host_ing_data_last``
+     - in
+     - 256, 1
+     - payload beat and last-beat marker
+   * - ``host_ing_cred_hdr_inc[c]``
+     - out
+     - 1 per class
+     - one header credit of class ``c`` released this cycle
+   * - ``host_ing_cred_data_inc[c]``
+     - out
+     - 6 per class
+     - data credits of class ``c`` released this cycle
+   * - ``host_ing_cred_hdr_init[c]``, ``host_ing_cred_data_init[c]``
+     - out
+     - 8, 12 per class
+     - initial credits advertised to the controller
+   * - ``host_egr_hdr_valid``, ``host_egr_hdr_ready``
+     - out, in
+     - 1
+     - egress header handshake
+   * - ``host_egr_hdr``
+     - out
+     - 128
+     - TLP header
+   * - ``host_egr_data_valid``, ``host_egr_data_ready``
+     - out, in
+     - 1
+     - egress data handshake
+   * - ``host_egr_data``, ``host_egr_data_last``
+     - out
+     - 256, 1
+     - payload beat and last-beat marker
+   * - ``host_egr_cred_hdr_inc[c]``, ``host_egr_cred_data_inc[c]``
+     - in
+     - 1, 6 per class
+     - credits released by the controller
+   * - ``host_egr_cred_hdr_init[c]``, ``host_egr_cred_data_init[c]``
+     - in
+     - 8, 12 per class
+     - controller's initial credits, 0 meaning infinite
+   * - ``host_link_up``
+     - in
+     - 1
+     - the local controller's link is up
+   * - ``host_hot_reset``
+     - in
+     - 1
+     - the local controller is in hot reset
+   * - ``host_far_link_up``
+     - out
+     - 1
+     - the tunnel to the far host is up
+   * - ``host_far_hot_reset``
+     - out
+     - 1
+     - the far host went down; hold the local function in hot reset
+   * - ``host_err_irq``
+     - out
+     - 1
+     - level interrupt for this host's error counters
+
+Classes are indexed P = 0, NP = 1, Cpl = 2.
+
+Handshakes
+~~~~~~~~~~
+
+Every channel transfers on a cycle where valid and ready are both high. Once
+valid is asserted, it and the payload stay stable until the transfer. Ready may
+depend on valid.
+
+On ingress the controller presents each TLP's header on the header channel and,
+for a TLP with data, its payload on the data channel as consecutive beats, the
+last with ``host_ing_data_last``. The data of a TLP follows its header in the
+order of the headers. The adapter may take the header before, with or after the
+data. On egress the adapter presents each header and then its payload beats in
+the same way.
+
+Header and payload layout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 128-bit header carries DW ``n`` in bits ``[32n+31:32n]``. Within a DW,
+PCIe byte 0 is in bits ``[31:24]``, so DW0 bit positions match the PCIe field
+drawings (Fmt in ``[31:29]``, Type in ``[28:24]``, Length in ``[9:0]``). A 3 DW
+header leaves DW3 zero on egress and ignores it on ingress.
+
+Payload byte ``k`` of a beat is in bits ``[8k+7:8k]``. Payload DW ``j`` of a TLP
+is in beat ``j/8`` at bits ``[32(j%8)+31:32(j%8)]``, with its first byte in the
+low bits. Payload is never shifted by address. Unused bytes of the last beat
+are zero on egress and ignored on ingress.
+
+Credits
+~~~~~~~
+
+Credits on the host ports use PCIe flow-control units: one header, and 16
+bytes (4 DW) of data.
+
+Ingress. The adapter advertises initial credits per class on
+``host_ing_cred_hdr_init`` and ``host_ing_cred_data_init``. They change only at
+a rising ``host_link_up``, never while the host is up, and equal the host's
+ingress ring partition (header entries and 16-byte data slots) except the NP
+header value, which is at most 32 (see below). The controller must never send
+a TLP without credits for it. The adapter returns credits on
+``host_ing_cred_hdr_inc`` and ``host_ing_cred_data_inc`` as TLPs leave the
+ingress store. An NP header credit is released only when a completion tracker
+entry and an egress completion header entry are set aside for it, so an NP
+accepted within credits never waits at the port and never blocks the P and Cpl
+TLPs behind it. While the host is quiesced, P and NP credits are held back and
+Cpl credits keep flowing.
+
+Egress. The controller's initial credits are sampled on the cycle after
+``host_link_up`` rises. A value of 0 means infinite for that counter. The
+controller returns credits on ``host_egr_cred_hdr_inc`` and
+``host_egr_cred_data_inc``. The adapter sends a TLP of a class only when the
+controller has header and data credits for it, so a class without credits never
+blocks the other classes.
+
+TLP types and classes
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP
+     - Fmt, Type
+     - Class
+   * - MWr (32 and 64-bit)
+     - 010 or 011, 00000
+     - P
+   * - Msg, MsgD
+     - 001 or 011, 10rrr
+     - P
+   * - MRd (32 and 64-bit)
+     - 000 or 001, 00000
+     - NP
+   * - IORd, IOWr
+     - 000 or 010, 00010
+     - NP
+   * - CfgRd0, CfgWr0, CfgRd1, CfgWr1
+     - 000 or 010, 00100 or 00101
+     - NP
+   * - FetchAdd, Swap, CAS
+     - 010 or 011, 01100, 01101, 01110
+     - NP
+   * - Cpl, CplD
+     - 000 or 010, 01010
+     - Cpl
+
+Maximum payload is 512 bytes and the maximum read request is 4 KB. TLP prefixes
+(Fmt 100b), MRdLk, CplLk and every other Fmt and Type are unsupported. The
+adapter does not split completions.
+
+Ingress checks
+~~~~~~~~~~~~~~
+
+Every TLP is checked before anything of it is sent. A TLP is taken whole into
+the ingress store (store and forward), so a TLP that fails a check is dropped
+completely.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Counter
+     - Completion
+   * - unsupported Fmt or Type
+     - dropped, header logged
+     - unsupported
+     - UR if the TLP is an NP (MRdLk)
+   * - data beats disagree with Length
+     - dropped, header logged
+     - malformed
+     - UR if NP
+   * - Length above Max_Payload_Size for a TLP with data
+     - dropped, header logged
+     - malformed
+     - UR if NP
+   * - memory request crossing a 4 KB boundary
+     - dropped, header logged
+     - malformed
+     - UR if NP
+   * - IO or configuration request with Length other than 1
+     - dropped, header logged
+     - malformed
+     - UR
+   * - atomic operand not 4 or 8 bytes (FetchAdd, Swap) or 8, 16 or 32 bytes (CAS)
+     - dropped, header logged
+     - malformed
+     - UR
+   * - firewall rejects a request (requester ID or address window)
+     - dropped, header logged
+     - firewall
+     - UR if NP
+   * - EP (poisoned) set
+     - forwarded with EP set
+     - poisoned
+     - none
+
+A UR completion is returned on the same host's egress port. It has status UR,
+no data, completer ID 0, the requester ID and tag of the request, byte count 4
+for non-memory requests or the request's byte count for memory reads, and the
+lower address bits of the request.
+
+Firewall
+~~~~~~~~
+
+When enabled for a host (build option on and the host's firewall enable bit
+set), a P or NP request passes only if its requester ID lies in the inclusive
+range of the ``RID_LO`` and ``RID_HI`` fields of the host's ``FW_RID`` register and, for a memory
+request, every byte it addresses lies inside one enabled window
+``[BASE, LIMIT]``. Completions are never filtered. A build without the
+firewall passes every TLP.
+
+Ordering
+~~~~~~~~
+
+Ordering is enforced per host, between the TLPs that one host port receives
+and the TLPs that the far port with the same index sends. Across hosts the
+order is free: hosts are independent, and one host's reset, stall or error
+never delays, drops or reorders another's TLPs.
+
+Within one host, and for TLPs that enter one port and leave the far port:
+
+* TLPs of one class leave in the order they entered.
+* A P TLP may pass NP and Cpl TLPs that entered before it.
+* An NP or Cpl TLP never passes a P TLP that entered before it, with two
+  exceptions. A completion with RO set may pass an earlier P (build option
+  ``RO``). An NP or completion with IDO set may pass an earlier P whose
+  requester ID differs from the NP's requester ID or the completion's
+  completer ID (build option ``IDO``). The adapter uses a conservative hash
+  filter for IDO, so a permitted pass may still not happen.
+* NP and Cpl TLPs may pass each other.
+
+Any order that these rules permit is correct, and a checker must accept it.
+
+Tags and completion tracking
+----------------------------
+
+Every NP accepted on a host port gets a completion tracker entry (512 per host)
+and its tag is rewritten to ``256 + entry`` (10-bit tags 256 to 767, so
+Tag[9:8] is never 00b) before it crosses the link. The far controller must
+support 10-bit tags. A completion that crosses the link back is matched on tag
+and requester ID, its tag is restored to the original value, and it leaves the
+original host port. The tracker counts the remaining byte count over split
+completions; the entry ends with the completion that carries the last bytes or
+with any completion whose status is not Successful Completion.
+
+Each host has a completion timeout, programmed in units of 512 core cycles
+(960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the
+NP is written into the ingress store. A request is timed out no earlier than its
+timeout and no later than its timeout plus 960 ns. On timeout the requester
+receives exactly one completion with status Completer Abort, no data, byte count
+equal to the remaining bytes and the original tag. Completions that arrive
+later are dropped and counted as late. Completions that match no entry are
+dropped and counted as stray. A dropped completion never reaches a host port.
+When the far host is lost (its hot reset, link-down, or a link reset), every
+outstanding request toward it is answered with exactly one Completer Abort.
+Every NP therefore gets exactly one completion, real or synthesized, within its
+timeout plus one scan period.
+
+Flit format
+-----------
+
+.. include:: flit.rst
+
+Training and lanes
+------------------
+
+.. include:: interface_training.rst
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Performance
+-----------
+
+Throughput is the rate of TLP payload bytes delivered at the four far host
+ports together, in one direction, with all four hosts sending 256-byte posted
+writes back to back and the far controllers always ready with infinite credits,
+error-free link and a PHY model round trip of 200 ns. The target is at least
+205 Gb/s, measured by ``make perf``.
+
+Latency is the number of ``clk_core`` cycles from the transfer of a header at
+one host port to ``host_egr_hdr_valid`` for it at the far port, on an idle link
+with the PHY model at zero delay. The target is at most 48 cycles. ``make perf``
+measures it for every TLP type and size.

@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# builds and runs the unit and top-level tests; known failures are listed, not fatal
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+build=${BUILD:-build}
+jobs=${JOBS:-$(nproc)}
+mode=${1:-all}
+known=dv/tests/cases/known_failures.txt
+flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -LDFLAGS -lz
+       -CFLAGS -O1 --x-assign unique --x-initial unique)
+mkdir -p "$build/logs"
+
+compile() {
+  local name=$1 list=$2
+  verilator "${flags[@]}" --top-module "$name" -Mdir "$build/$name" -o sim -f "$list" \
+    >"$build/logs/$name.build.log" 2>&1
+}
+
+run_case() {
+  local name=$1 bin=$2 log=$3
+  shift 3
+  timeout 1200 "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
+    return 0
+  fi
+  return 1
+}
+
+is_known() { [ -f "$known" ] && grep -qE "^$1( |$)" "$known"; }
+
+cases=()
+if [ "$mode" != "--perf" ]; then
+  for f in dv/unit/*_tb.f; do
+    [ -e "$f" ] || continue
+    n=$(basename "$f" .f)
+    cases+=("$n|$f|$n|")
+  done
+fi
+if [ -f dv/tests/cases/top_tests.txt ] && [ -f dv/tb/lbn_top_tb.f ]; then
+  while read -r t seed rest; do
+    [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
+    if [ "$mode" = "--perf" ] && [ "$t" != "perf" ]; then continue; fi
+    cases+=("top_${t}_${seed}|dv/tb/lbn_top_tb.f|lbn_top_tb|+test=$t +seed=$seed $rest")
+  done <dv/tests/cases/top_tests.txt
+fi
+
+# build every distinct testbench once, in parallel
+declare -A built
+pids=()
+for c in "${cases[@]}"; do
+  IFS='|' read -r label list top args <<<"$c"
+  [ -n "${built[$top]:-}" ] && continue
+  built[$top]=1
+  compile "$top" "$list" &
+  pids+=($!)
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+wait
+
+pass=0
+fail=0
+xfail=0
+results=()
+for c in "${cases[@]}"; do
+  IFS='|' read -r label list top args <<<"$c"
+  log="$build/logs/$label.log"
+  if [ ! -x "$build/$top/sim" ]; then
+    echo "build failed: $top" >"$log"
+    ok=1
+  else
+    # shellcheck disable=SC2086
+    run_case "$label" "$build/$top/sim" "$log" $args &
+    results+=("$label $!")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    continue
+  fi
+  if is_known "$label"; then echo "XFAIL $label (known issue)"; xfail=$((xfail + 1)); else
+    echo "FAIL  $label: build failed, see $build/logs/$top.build.log"; fail=$((fail + 1)); fi
+done
+for r in "${results[@]}"; do
+  label=${r% *}
+  pid=${r##* }
+  if wait "$pid"; then
+    echo "PASS  $label"
+    pass=$((pass + 1))
+  elif is_known "$label"; then
+    echo "XFAIL $label (known issue, see $build/logs/$label.log)"
+    xfail=$((xfail + 1))
+  else
+    echo "FAIL  $label (see $build/logs/$label.log)"
+    tail -5 "$build/logs/$label.log"
+    fail=$((fail + 1))
+  fi
+done
+grep -hE "^(THROUGHPUT|LATENCY|GOODPUT|STALL|PACKING)" "$build"/logs/*.log 2>/dev/null | sort -u
+echo "$xfail known failures listed in $known"
+echo "$pass passed, $fail failed"
+[ $((pass + fail + xfail)) -gt 0 ] || { echo "no test ran"; exit 1; }
+[ $fail -eq 0 ]
