@@ -313,9 +313,13 @@ written. A freed slot reaches the write side on the second write edge after the
 last beat of its flit is read.
 
 Both resets must be asserted together whenever either domain is reset, each
-released through its own ``lbn_rst_sync``, so that the FIFO empties. A reset of
-one side alone is not supported. ``rd_valid`` is low in the first read cycle
-after reset ends.
+released through its own ``lbn_rst_sync``, so that the FIFO empties. The one
+exception is ``rd_flush``. When the write side is reset alone, the read side
+can be flushed instead of reset: while ``rd_flush`` is high the reader may finish
+the flit it has started, and at the next flit boundary the read pointers return
+to zero and ``rd_valid`` stays low. The receive FIFO of ``lbn_d2d`` uses this on
+a receive-domain reset, because the link layer has already accepted a flit once
+it reads beat 0. ``rd_valid`` is low in the first read cycle after reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +375,10 @@ after reset ends.
      - in
      - 1
      - read clock and reset
+   * - ``rd_flush``
+     - in
+     - 1
+     - flush the read side at the next flit boundary
    * - ``rd_valid``
      - out
      - 1
