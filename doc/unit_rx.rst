@@ -1,0 +1,311 @@
+Receive side
+============
+
+The receive side takes the flit beats that the link RX has accepted, unpacks
+their slots, writes each TLP into the egress store of its host and sends it to
+the host port under the controller's credits. Completions are matched against
+the completion tracker on the way in. The tracker also keeps the timeout of
+every non-posted request that the local hosts send to the far die.
+
+The RTL is in ``lbn_deframer``, ``lbn_egress`` (one per host) and
+``lbn_cpl_tracker`` with its parts ``lbn_trk_host``, ``lbn_trk_free_list`` and
+the package ``lbn_trk_pkg``.
+
+Deframer
+--------
+
+The deframer decodes one beat per cycle and never stalls. Slot 0 of beat 0 is
+the flit header and is skipped. A segment in progress continues from the first
+slot of the next beat, across flit boundaries, first with the fourth header
+word of a 4 DW header and then with its data slots. At most one prefix is
+decoded per beat. It is taken from the first slot after the segment in
+progress, and every slot after the end of the segment it opens is padding.
+
+.. list-table:: Deframer pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Slot positions of the continuing and the new segment, prefix decode,
+       completion lookup request to the tracker
+   * - 1
+     - Register only
+   * - 2
+     - Tracker answer, data slots packed for the store, header entry built,
+       commit or drop decided, CTRL and MGMT slots
+   * - Output
+     - Registered store writes, commits, credit returns and messages
+
+Data slots of the continuing and the new segment of one host are packed into
+one store write of up to four slots, since the packer keeps one host's
+segments of a beat in one class. A beat can end one TLP and carry a whole
+header-only TLP of the same host, so each host has a one-entry holding
+register and the second commit goes to the store one cycle later. CTRL and
+MGMT messages leave from stage 2, so they keep their place relative to the
+TLPs around them.
+
+A TLP is dropped without writing any of its data when its host is not up at
+the prefix (``hs_ctrl.up`` low) or when it is a completion that the tracker
+does not match. Its header credit and data slots are returned on
+``dfr_cm_rel_*`` when its last slot has passed. ``dfr_eg_abort`` is never
+used, because the drop decision is known before the first data slot is
+written.
+
+Egress
+------
+
+Each egress contains an ``lbn_tlp_store`` with 640 header entries and 1,024
+data slots. The deframer owns the store write port. Local completions
+(Unsupported Request from the ingress, Completer Abort from the tracker) are
+committed in cycles without a deframer commit, alternating between the two
+sources, with ``local_cpl`` set and no data.
+
+The dispatcher picks one head per cycle, round robin over the classes whose
+head is valid, eligible by the store's ordering rule and covered by the
+controller's credits (one header, and data credits equal to the data slots).
+A class that lacks credits does not block the others. Credits are loaded from
+``host_egr_cred_*_init`` in the first cycle of ``host_link_up``, a zero value
+meaning infinite, and are cleared while the link is down. The header goes to
+a registered output, and the data is read four slots at a time into a
+four-entry beat FIFO that feeds the 256-bit data channel. The header and the
+data of the next TLP are not started before every data read of the current one
+has been issued.
+
+A TLP is released in the store two cycles after its last data read, or after
+its pop if it has no data. The release reported by the store becomes
+``eg_cm_rel_*``, except for local completions, which did not cross the link.
+``eg_cm_cpl_free_*`` is the free space of the Cpl ring.
+
+``hs_ctrl.egr_flush`` drains the store instead of clearing it. Every head is
+popped and released without going to the port, ignoring ordering and credits,
+until the store is empty, so TLPs that crossed the link still return their
+credits. A TLP already handed to the port is finished.
+
+.. list-table:: Measured latency
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Beat 0 at the deframer to header valid at the port, header-only posted
+       TLP, idle port
+     - 5
+
+Completion tracker
+------------------
+
+The tracker has one ``lbn_trk_host`` per host. Each has 512 entries, a free
+list, four RAMs with one writer each and a flop array of entry states.
+
+.. list-table:: Entry storage per host
+   :header-rows: 1
+
+   * - Store
+     - Written by
+     - Contents
+   * - Static RAM, 512 x 52
+     - Allocation
+     - Original tag, requester ID, TC, IDO, RO, NS, lower address, byte count
+   * - Grant RAM, 512 x 21
+     - Grant
+     - Reservation given at grant (header entries, data slots)
+   * - Dynamic RAM, 512 x 34
+     - Lookup pipeline
+     - Remaining byte count and remaining reservation, valid in states
+       PARTIAL and QUARANTINE
+   * - Scan RAM, 512 x 18
+     - Allocation
+     - Timestamp, read only by the scanner
+   * - Flops, 512 x 5
+     - All
+     - State, expiry pending, far-lost sweep mark
+
+.. list-table:: Entry states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - In the free list
+   * - QUEUED
+     - Allocated at the ingress store write, not yet granted
+   * - SENT
+     - Granted, no completion yet
+   * - PARTIAL
+     - Granted, some completions arrived
+   * - EXPIRED
+     - Timed out before the grant, ``trk_arb_expired`` set, waits for the
+       arbiter's discard
+   * - QUARANTINE
+     - Timed out after the grant, waits until the remaining bytes have arrived
+
+The free list hands out indices 0 to 511 from a counter after reset, so it
+needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
+registers keep the head visible with back-to-back allocations.
+``trk_ing_free_count`` counts the counter, the RAM, a read in flight and the
+prefetch registers.
+
+Reservation
+~~~~~~~~~~~
+
+An entry holds one Cpl header entry from its allocation and adds
+``arb_trk_grant_hdr`` and ``arb_trk_grant_slots`` at grant. The grant values
+are taken as the reservation made at grant, the same amounts as
+``arb_cm_resv_*``, without the header taken at ingress. Each matching
+completion that is not the last unreserves its own header and data slots,
+limited to what the entry still holds. The last completion, the Completer
+Abort of an expiry or far-lost, and a local-down release the whole remainder.
+Releases of the four hosts are summed per host and leave on
+``trk_cm_unreserve_*`` in turn, one host per cycle.
+
+Lookup and the read-modify-write pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every change to an entry after allocation and grant goes through one
+two-stage pipeline per host. Stage 0 chooses an operation and reads the three
+entry RAMs. Stage 1 reads the state flops, decides, writes the dynamic RAM and
+the state, pushes the free list and the Completer Abort queue, and registers
+the lookup answer, which reaches the deframer two cycles after its request.
+The dynamic RAM word written in stage 1 and a grant of the same or the
+previous cycle are forwarded to the next operation.
+
+.. list-table:: Pipeline operations, in priority order
+   :header-rows: 1
+
+   * - Operation
+     - Source
+     - Action in stage 1
+   * - Lookup
+     - Deframer, never delayed
+     - Match, late or stray (table below)
+   * - Discard
+     - Arbiter, eight-entry queue
+     - EXPIRED to FREE, otherwise nothing
+   * - Expire
+     - Scanner, four-entry queue, issued only with room for its abort
+     - QUEUED to EXPIRED, SENT or PARTIAL to QUARANTINE, one Completer Abort
+   * - Far lost
+     - Scanner during a sweep, same queue
+     - Completer Abort for QUEUED, SENT and PARTIAL, then FREE for every
+       state
+
+A tag matches an entry when Tag[9] and Tag[8] differ (tags 256 to 767), the
+entry index is Tag[9] followed by Tag[7:0], and the completion's requester ID
+equals the request's. A completion carries ``4 x length - lower address[1:0]``
+bytes. It is the last one when its status is not successful, when it has no
+data, or when it carries at least the remaining byte count.
+
+.. list-table:: Completion outcomes
+   :header-rows: 1
+
+   * - Entry state and ID check
+     - Response
+     - Entry
+     - Event
+   * - SENT or PARTIAL, ID matches, last
+     - Match, original tag restored
+     - FREE, whole reservation released
+     - None
+   * - SENT or PARTIAL, ID matches, not last
+     - Match, original tag restored
+     - PARTIAL, remaining bytes reduced, own header and slots released
+     - None
+   * - QUARANTINE, ID matches, last
+     - No match, TLP dropped
+     - FREE
+     - ``late_cpl``, header logged
+   * - QUARANTINE, ID matches, not last
+     - No match, TLP dropped
+     - Remaining bytes reduced
+     - ``late_cpl``, header logged
+   * - Any other state, tag outside 256 to 767, or ID differs
+     - No match, TLP dropped
+     - Unchanged
+     - ``stray_cpl``, header logged
+
+Timeout scan
+~~~~~~~~~~~~
+
+A scan pointer common to all hosts visits index ``cycle mod 512`` of every
+host, and a time counter advances when the pointer wraps, so one time unit is
+512 cycles. An entry allocated before the scanner passes its index in the
+current period gets the current time as its timestamp, and one allocated at or
+after that point gets the next one. An entry in QUEUED, SENT or PARTIAL
+expires at the first visit where ``now - timestamp >= cfg_timeout``, which
+places the expiry between ``512 x cfg_timeout`` and
+``512 x (cfg_timeout + 1)`` cycles after the allocation. The scanner marks
+the entry pending and queues an expire operation. A completion that meets the
+expiry is ordered against it in the pipeline, so either the completion
+matches and the expire operation finds the entry no longer pending, or the
+expiry commits first and the completion is late.
+
+A visit that finds the operation queue full is repeated on the next pass, so
+the bound above holds only while that host's pipeline has free cycles and the
+egress accepts the aborts.
+
+The Completer Abort has status CA, completer ID 0, no data, the request's
+requester ID, original tag, TC, attributes and lower address, and the
+remaining byte count (4,096 encoded as 0). ``trk_hs_expired_over`` is raised
+while the number of QUARANTINE entries is at least ``cfg_expired_limit``. A
+limit of 0 disables it.
+
+Host and link events
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - ``hs_ctrl.far_lost`` rising
+     - Every entry that is not FREE is marked. The scanner sweeps the marked
+       entries within one pass, sending one Completer Abort for each QUEUED,
+       SENT or PARTIAL entry, and frees them all. Entries allocated after the
+       edge are not touched.
+   * - ``hs_ctrl.local_down`` rising
+     - Every entry of the host is freed at once with no completion, queued
+       aborts are dropped, and the host's whole outstanding reservation is
+       released.
+   * - ``link_reset``
+     - All hosts are cleared as after reset. No reservation is released,
+       because the credit manager clears its own counters.
+
+``trk_hs_sent_empty`` is high when the host has no entry in SENT or PARTIAL.
+
+Verification
+------------
+
+``make test`` runs both testbenches below. Each prints its seed and a PASS or
+FAIL line.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Testbench
+     - Coverage
+   * - ``lbn_cpl_tracker_tb``
+     - Random allocation, grant and completion with splits at 64-byte
+       boundaries, error status, header-only and stray completions. 512
+       outstanding reads on all four hosts at once. Timeouts of sent and
+       unsent entries with the expiry window checked, quarantine with entry
+       reuse, discards, late completions. A completion sent at every offset
+       across its own timeout window, exactly one outcome each. Far lost,
+       local down and link reset. Free counts, events, expired bits and
+       reservation totals are compared with the model at quiet points.
+   * - ``lbn_rx_tb``
+     - Deframer and four egress ports fed with a slot stream built from the
+       packer rules, with link credits, random controller credits and
+       backpressure, local completions, stray completions and a host that is
+       down. Per-class order, posted ordering, payload, last markers,
+       credit returns and messages are checked.
+
+Known limits
+------------
+
+The deframer and the egress have no ``link_reset`` input. A link reset in the
+middle of a segment leaves the deframer expecting the rest of it, and queued
+TLPs stay in the egress stores.
+
+The discard queue holds eight entries. It can overflow only if one host's
+completions fill every cycle while the arbiter discards more than eight
+expired requests of that host, which the assertions report.

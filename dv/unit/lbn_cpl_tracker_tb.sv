@@ -1,0 +1,849 @@
+module lbn_cpl_tracker_tb;
+  import lbn_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int Seed = 5150;
+  localparam int Watchdog = 6_000_000;
+  localparam int Period = ScanPeriodCycles;
+
+  typedef enum int {
+    M_FREE,
+    M_QUEUED,
+    M_SENT,
+    M_EXPIRED,
+    M_QUARANTINE
+  } m_state_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic link_reset = 1'b0;
+  always #1 clk = !clk;
+
+  logic       [NumHosts-1:0][       TsW-1:0] cfg_timeout;
+  logic       [         9:0]                 cfg_expired_limit;
+  host_ctrl_t [NumHosts-1:0]                 hs_ctrl;
+
+  logic       [NumHosts-1:0]                 ing_trk_alloc_valid;
+  trk_alloc_t [NumHosts-1:0]                 ing_trk_alloc;
+  logic       [NumHosts-1:0][   TrkIdxW-1:0] trk_ing_alloc_idx;
+  logic       [NumHosts-1:0][     TrkIdxW:0] trk_ing_free_count;
+  logic                                      arb_trk_grant_valid;
+  logic       [   HostW-1:0]                 arb_trk_grant_host;
+  logic       [ TrkIdxW-1:0]                 arb_trk_grant_idx;
+  logic       [RingHdrW-1:0]                 arb_trk_grant_hdr;
+  logic       [ RingSlotW:0]                 arb_trk_grant_slots;
+  logic                                      arb_trk_discard_valid;
+  logic       [   HostW-1:0]                 arb_trk_discard_host;
+  logic       [ TrkIdxW-1:0]                 arb_trk_discard_idx;
+  logic       [NumHosts-1:0][TrkEntries-1:0] trk_arb_expired;
+  logic                                      dfr_trk_req_valid;
+  logic       [   HostW-1:0]                 dfr_trk_req_host;
+  tlp_hdr_t                                  dfr_trk_req_hdr;
+  logic                                      trk_dfr_rsp_valid;
+  logic                                      trk_dfr_rsp_match;
+  tlp_hdr_t                                  trk_dfr_rsp_hdr;
+  logic       [NumHosts-1:0]                 trk_eg_ca_valid;
+  logic       [NumHosts-1:0]                 eg_trk_ca_ready;
+  tlp_hdr_t   [NumHosts-1:0]                 trk_eg_ca_hdr;
+  logic                                      trk_cm_unreserve_valid;
+  logic       [   HostW-1:0]                 trk_cm_unreserve_host;
+  logic       [RingHdrW-1:0]                 trk_cm_unreserve_hdr;
+  logic       [ RingSlotW:0]                 trk_cm_unreserve_slots;
+  logic       [NumHosts-1:0]                 trk_hs_sent_empty;
+  logic       [NumHosts-1:0]                 trk_hs_expired_over;
+  trk_event_t [NumHosts-1:0]                 trk_rg_event;
+  tlp_hdr_t                                  trk_rg_log_hdr;
+
+  lbn_cpl_tracker dut (.*);
+
+  // model, written from the tracker rules
+  m_state_e m_state[NumHosts][TrkEntries];
+  int m_tag[NumHosts][TrkEntries];
+  int m_rid[NumHosts][TrkEntries];
+  int m_tc[NumHosts][TrkEntries];
+  int m_attr[NumHosts][TrkEntries];
+  int m_la[NumHosts][TrkEntries];
+  int m_addr[NumHosts][TrkEntries];
+  int m_bc[NumHosts][TrkEntries];
+  int m_resv_hdr[NumHosts][TrkEntries];
+  int m_resv_slots[NumHosts][TrkEntries];
+  longint m_alloc_cycle[NumHosts][TrkEntries];
+  int m_ca_count[NumHosts][TrkEntries];
+  bit m_race[NumHosts][TrkEntries];
+  bit m_doomed[NumHosts][TrkEntries];
+  bit m_tag_used[NumHosts][1024];
+
+  longint reserved_hdr[NumHosts];
+  longint reserved_slots[NumHosts];
+  longint exp_unres_hdr[NumHosts];
+  longint exp_unres_slots[NumHosts];
+  longint got_unres_hdr[NumHosts];
+  longint got_unres_slots[NumHosts];
+  int exp_late[NumHosts];
+  int exp_stray[NumHosts];
+  int exp_timeout[NumHosts];
+  int got_late[NumHosts];
+  int got_stray[NumHosts];
+  int got_timeout[NumHosts];
+  int ca_seen[NumHosts];
+  int race_ca[NumHosts];
+  longint cycle = 0;
+  int checks = 0;
+  bit lost_mode[NumHosts];
+
+  typedef struct {
+    longint   due;
+    bit       race;
+    bit       match;
+    tlp_hdr_t hdr;
+  } rsp_exp_t;
+  rsp_exp_t rsp_queue[$];
+  bit last_race_match;
+  int race_responses;
+
+  function automatic void fail(input string reason);
+    $display("FAIL lbn_cpl_tracker_tb: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endfunction
+
+  function automatic tlp_hdr_t make_cpl(input int rid, input int tag, input int status,
+                                        input int bc, input int la, input int len_dw,
+                                        input bit with_data);
+    tlp_dw0_t     dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw0 = '0;
+    dw0.fmt = with_data ? FmtData3Dw : FmtNoData3Dw;
+    dw0.tlp_type = TypeCpl;
+    dw0.tag9 = tag[9];
+    dw0.tag8 = tag[8];
+    dw0.tc = 3'($urandom_range(0, 7));
+    dw0.length = LenW'(len_dw);
+    dw1 = '0;
+    dw1.completer_id = 16'($urandom);
+    dw1.status = 3'(status);
+    dw1.byte_count = 12'(bc);
+    dw2 = '0;
+    dw2.requester_id = 16'(rid);
+    dw2.tag = tag[7:0];
+    dw2.lower_addr = 7'(la);
+    return {32'd0, dw2, dw1, dw0};
+  endfunction
+
+  function automatic tlp_hdr_t with_tag(input tlp_hdr_t hdr, input int tag);
+    tlp_hdr_t out;
+    out = hdr;
+    out[23] = tag[9];
+    out[19] = tag[8];
+    out[79:72] = tag[7:0];
+    return out;
+  endfunction
+
+  function automatic int free_entries(input int h);
+    int n = 0;
+    for (int i = 0; i < TrkEntries; i++) if (m_state[h][i] == M_FREE) n++;
+    return n;
+  endfunction
+
+  function automatic int count_state(input int h, input m_state_e s);
+    int n = 0;
+    for (int i = 0; i < TrkEntries; i++) if (m_state[h][i] == s) n++;
+    return n;
+  endfunction
+
+  // drivers, all change after the falling edge
+  task automatic idle_inputs();
+    ing_trk_alloc_valid = '0;
+    arb_trk_grant_valid = 1'b0;
+    arb_trk_discard_valid = 1'b0;
+    dfr_trk_req_valid = 1'b0;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #0.5;
+    idle_inputs();
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) step();
+  endtask
+
+  function automatic int new_tag(input int h);
+    int t;
+    do t = $urandom_range(0, 1023); while (m_tag_used[h][t]);
+    m_tag_used[h][t] = 1'b1;
+    return t;
+  endfunction
+
+  // allocate on several hosts in one cycle, returns the indices
+  task automatic alloc_hosts(input bit [NumHosts-1:0] hosts, input int byte_count,
+                             output int idx[NumHosts]);
+    for (int h = 0; h < NumHosts; h++) begin
+      idx[h] = -1;
+      if (hosts[h]) begin
+        trk_alloc_t a;
+        int i;
+        if (trk_ing_free_count[h] == 0) fail("alloc with no free entry");
+        i = int'(trk_ing_alloc_idx[h]);
+        if (m_state[h][i] != M_FREE)
+          fail($sformatf("host %0d entry %0d handed out while live", h, i));
+        a = '0;
+        a.orig_tag = TagW'(new_tag(h));
+        a.requester_id = 16'($urandom);
+        a.tc = 3'($urandom_range(0, 7));
+        a.attr_ido = 1'($urandom);
+        a.attr_ro = 1'($urandom);
+        a.attr_ns = 1'($urandom);
+        a.lower_addr = 7'($urandom);
+        a.byte_count = ByteCountW'(byte_count);
+        a.with_data = 1'b1;
+        ing_trk_alloc_valid[h] = 1'b1;
+        ing_trk_alloc[h] = a;
+        m_state[h][i] = M_QUEUED;
+        m_tag[h][i] = int'(a.orig_tag);
+        m_rid[h][i] = int'(a.requester_id);
+        m_tc[h][i] = int'(a.tc);
+        m_attr[h][i] = {a.attr_ido, a.attr_ro, a.attr_ns};
+        m_la[h][i] = int'(a.lower_addr);
+        m_addr[h][i] = int'(a.lower_addr);
+        m_bc[h][i] = byte_count;
+        m_resv_hdr[h][i] = 1;
+        m_resv_slots[h][i] = 0;
+        m_alloc_cycle[h][i] = cycle;
+        m_ca_count[h][i] = 0;
+        m_race[h][i] = 1'b0;
+        reserved_hdr[h] += 1;
+        idx[h] = i;
+      end
+    end
+    step();
+  endtask
+
+  task automatic alloc_one(input int h, input int byte_count, output int i);
+    int idx[NumHosts];
+    alloc_hosts(NumHosts'(1 << h), byte_count, idx);
+    i = idx[h];
+  endtask
+
+  task automatic grant(input int h, input int i, input int resv_hdr, input int resv_slots);
+    if (m_state[h][i] != M_QUEUED) fail("test grants an entry that is not queued");
+    if (trk_arb_expired[h][i]) fail("grant of an expired entry");
+    arb_trk_grant_valid = 1'b1;
+    arb_trk_grant_host = HostW'(h);
+    arb_trk_grant_idx = TrkIdxW'(i);
+    arb_trk_grant_hdr = RingHdrW'(resv_hdr);
+    arb_trk_grant_slots = (RingSlotW + 1)'(resv_slots);
+    m_state[h][i] = M_SENT;
+    m_resv_hdr[h][i] = 1 + resv_hdr;
+    m_resv_slots[h][i] = resv_slots;
+    reserved_hdr[h] += resv_hdr;
+    reserved_slots[h] += resv_slots;
+    step();
+  endtask
+
+  task automatic discard(input int h, input int i);
+    if (m_state[h][i] != M_EXPIRED) fail("test discards an entry that is not expired");
+    if (!trk_arb_expired[h][i]) fail($sformatf("expired bit missing for host %0d entry %0d", h, i));
+    arb_trk_discard_valid = 1'b1;
+    arb_trk_discard_host = HostW'(h);
+    arb_trk_discard_idx = TrkIdxW'(i);
+    m_state[h][i] = M_FREE;
+    m_tag_used[h][m_tag[h][i]] = 1'b0;
+    step();
+  endtask
+
+  function automatic void free_entry(input int h, input int i);
+    m_state[h][i] = M_FREE;
+    m_tag_used[h][m_tag[h][i]] = 1'b0;
+  endfunction
+
+  // model of one completion lookup
+  task automatic lookup(input int h, input tlp_hdr_t hdr, input bit race);
+    rsp_exp_t e;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    int tag;
+    int i;
+    bit in_range;
+    bit has_data;
+    int len;
+    int room;
+    int own;
+    bit last;
+    dw0 = hdr[31:0];
+    dw1 = hdr[63:32];
+    dw2 = hdr[95:64];
+    tag = {dw0.tag9, dw0.tag8, dw2.tag};
+    in_range = (tag >= TagBase) && (tag < TagBase + TrkEntries);
+    i = in_range ? tag - TagBase : 0;
+    has_data = dw0.fmt[1];
+    len = (dw0.length == 0) ? 1024 : int'(dw0.length);
+    room = has_data ? len * 4 - int'(dw2.lower_addr[1:0]) : 0;
+    own = has_data ? (len + 3) / 4 : 0;
+    e.due = cycle + 2;
+    e.race = race;
+    e.match = 1'b0;
+    e.hdr = hdr;
+    if (!race) begin
+      last = (dw1.status != CplStatusSc) || !has_data || (room >= m_bc[h][i]);
+      if (in_range && (int'(dw2.requester_id) == m_rid[h][i]) && (m_state[h][i] == M_SENT)) begin
+        e.match = 1'b1;
+        e.hdr   = with_tag(hdr, m_tag[h][i]);
+        if (last) begin
+          exp_unres_hdr[h] += m_resv_hdr[h][i];
+          exp_unres_slots[h] += m_resv_slots[h][i];
+          free_entry(h, i);
+        end else begin
+          int uh;
+          int us;
+          uh = (m_resv_hdr[h][i] > 0) ? 1 : 0;
+          us = (own < m_resv_slots[h][i]) ? own : m_resv_slots[h][i];
+          exp_unres_hdr[h] += uh;
+          exp_unres_slots[h] += us;
+          m_resv_hdr[h][i] -= uh;
+          m_resv_slots[h][i] -= us;
+          m_bc[h][i] -= room;
+        end
+      end else if (in_range && (int'(dw2.requester_id) == m_rid[h][i])
+                   && (m_state[h][i] == M_QUARANTINE)) begin
+        exp_late[h]++;
+        if (last) free_entry(h, i);
+        else m_bc[h][i] -= room;
+      end else begin
+        exp_stray[h]++;
+      end
+    end
+    rsp_queue.push_back(e);
+    dfr_trk_req_valid = 1'b1;
+    dfr_trk_req_host  = HostW'(h);
+    dfr_trk_req_hdr   = hdr;
+    step();
+  endtask
+
+  // next completion for an entry, split at 64-byte boundaries now and then
+  task automatic complete_part(input int h, input int i, input bit allow_split,
+                               output bit was_last);
+    int r;
+    int a;
+    int bytes;
+    int len;
+    r = m_bc[h][i];
+    a = m_addr[h][i];
+    bytes = r;
+    if ((allow_split && ($urandom_range(
+            0, 2
+        ) != 0) && (r + (a % 64) > 64)) || (r + (a % 4) > MaxPayloadBytes)) begin
+      bytes = 64 - (a % 64);
+      while ((bytes + 64 < r) && (bytes + 64 + (a % 4) <= MaxPayloadBytes) && ($urandom_range(
+          0, 1
+      ) != 0))
+      bytes += 64;
+    end
+    len = (bytes + (a % 4) + 3) / 4;
+    was_last = (bytes == r);
+    lookup(h, make_cpl(m_rid[h][i], TagBase + i, CplStatusSc, r, a, len, 1'b1), 1'b0);
+    m_addr[h][i] = (a + bytes) % 128;
+  endtask
+
+  task automatic complete_all(input int h, input int i);
+    bit last;
+    do complete_part(h, i, 1'b1, last); while (!last);
+  endtask
+
+  task automatic late_drain(input int h, input int i);
+    bit last;
+    int n = 0;
+    do begin
+      complete_part(h, i, 1'b1, last);
+      n++;
+    end while (!last);
+  endtask
+
+  // monitors
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) fail("watchdog");
+    if (rst_n) begin
+      if (rsp_queue.size() != 0 && rsp_queue[0].due == cycle) begin
+        rsp_exp_t e;
+        e = rsp_queue.pop_front();
+        if (!trk_dfr_rsp_valid) fail("no lookup response two cycles after the request");
+        if (e.race) begin
+          last_race_match = trk_dfr_rsp_match;
+          race_responses++;
+        end else begin
+          if (trk_dfr_rsp_match !== e.match)
+            fail($sformatf("match %0d expected %0d", trk_dfr_rsp_match, e.match));
+          if (trk_dfr_rsp_hdr !== e.hdr) fail("response header differs");
+        end
+        checks++;
+      end else if (trk_dfr_rsp_valid) begin
+        fail("unexpected lookup response");
+      end
+
+      if (trk_cm_unreserve_valid) begin
+        got_unres_hdr[trk_cm_unreserve_host] += trk_cm_unreserve_hdr;
+        got_unres_slots[trk_cm_unreserve_host] += trk_cm_unreserve_slots;
+      end
+
+      for (int h = 0; h < NumHosts; h++) begin
+        if (trk_rg_event[h].late_cpl) got_late[h]++;
+        if (trk_rg_event[h].stray_cpl) got_stray[h]++;
+        if (trk_rg_event[h].timeout) got_timeout[h]++;
+        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h]) check_ca(h, trk_eg_ca_hdr[h]);
+      end
+    end
+  end
+
+  // a completer abort must belong to exactly one entry that is due for it
+  function automatic void check_ca(input int h, input tlp_hdr_t hdr);
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    int tag;
+    int i;
+    longint age;
+    dw0 = hdr[31:0];
+    dw1 = hdr[63:32];
+    dw2 = hdr[95:64];
+    tag = {dw0.tag9, dw0.tag8, dw2.tag};
+    i   = -1;
+    for (int k = 0; k < TrkEntries; k++) begin
+      if (m_tag[h][k] == tag && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT)) i = k;
+    end
+    if (i < 0)
+      fail($sformatf("completer abort on host %0d for tag %0d with no live entry", h, tag));
+    if (m_ca_count[h][i] != 0) fail("second completer abort for one entry");
+    if (dw0.fmt != FmtNoData3Dw || dw0.tlp_type != TypeCpl || dw0.length != 0)
+      fail("completer abort is not a Cpl without data");
+    if (dw1.status != CplStatusCa || dw1.completer_id != 0 || dw1.bcm != 0)
+      fail("completer abort status or completer ID");
+    if (int'(dw1.byte_count) != (m_bc[h][i] % 4096)) fail("completer abort byte count");
+    if (int'(dw2.requester_id) != m_rid[h][i] || int'(dw2.lower_addr) != m_la[h][i])
+      fail("completer abort requester ID or lower address");
+    if (int'(dw0.tc) != m_tc[h][i] || {dw0.attr_ido, dw0.attr_ro, dw0.attr_ns} != 3'(m_attr[h][i]))
+      fail("completer abort TC or attributes");
+    if (hdr[127:96] != 0) fail("completer abort DW3 not zero");
+    age = cycle - m_alloc_cycle[h][i];
+    m_ca_count[h][i]++;
+    ca_seen[h]++;
+    exp_unres_hdr[h] += m_resv_hdr[h][i];
+    exp_unres_slots[h] += m_resv_slots[h][i];
+    m_resv_hdr[h][i]   = 0;
+    m_resv_slots[h][i] = 0;
+    if (lost_mode[h]) begin
+      if (!m_doomed[h][i]) fail("completer abort for an entry allocated after far_lost");
+      free_entry(h, i);
+    end else begin
+      if (age < longint'(cfg_timeout[h]) * Period)
+        fail($sformatf("timeout after %0d cycles, earlier than %0d", age, cfg_timeout[h] * Period));
+      if (age > longint'(cfg_timeout[h]) * Period + Period + 12)
+        fail($sformatf("timeout after %0d cycles, later than one scan period past the limit", age));
+      exp_timeout[h]++;
+      if (m_race[h][i]) race_ca[h]++;
+      m_state[h][i] = (m_state[h][i] == M_QUEUED) ? M_EXPIRED : M_QUARANTINE;
+    end
+  endfunction
+
+  // quiet-point comparison of everything the model predicts
+  task automatic checkpoint(input string where);
+    wait_cycles(24);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (int'(trk_ing_free_count[h]) != free_entries(h))
+        fail($sformatf(
+             "%s: host %0d free count %0d expected %0d",
+             where,
+             h,
+             trk_ing_free_count[h],
+             free_entries(
+                 h
+             )
+             ));
+      if (trk_hs_sent_empty[h] != (count_state(h, M_SENT) == 0))
+        fail($sformatf("%s: host %0d sent_empty wrong", where, h));
+      if (got_unres_hdr[h] != exp_unres_hdr[h] || got_unres_slots[h] != exp_unres_slots[h])
+        fail($sformatf(
+             "%s: host %0d unreserved %0d/%0d expected %0d/%0d",
+             where,
+             h,
+             got_unres_hdr[h],
+             got_unres_slots[h],
+             exp_unres_hdr[h],
+             exp_unres_slots[h]
+             ));
+      if (got_late[h] != exp_late[h] || got_stray[h] != exp_stray[h]
+          || got_timeout[h] != exp_timeout[h])
+        fail($sformatf(
+             "%s: host %0d events late %0d/%0d stray %0d/%0d timeout %0d/%0d",
+             where,
+             h,
+             got_late[h],
+             exp_late[h],
+             got_stray[h],
+             exp_stray[h],
+             got_timeout[h],
+             exp_timeout[h]
+             ));
+      for (int i = 0; i < TrkEntries; i++) begin
+        if (trk_arb_expired[h][i] != (m_state[h][i] == M_EXPIRED))
+          fail($sformatf("%s: host %0d entry %0d expired bit wrong", where, h, i));
+      end
+      if (count_state(h, M_FREE) == TrkEntries) begin
+        if (exp_unres_hdr[h] != reserved_hdr[h] || exp_unres_slots[h] != reserved_slots[h])
+          fail($sformatf("%s: host %0d reservations not back to zero", where, h));
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic reset_model();
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int i = 0; i < TrkEntries; i++) m_state[h][i] = M_FREE;
+      for (int t = 0; t < 1024; t++) m_tag_used[h][t] = 1'b0;
+      reserved_hdr[h] = 0;
+      reserved_slots[h] = 0;
+      exp_unres_hdr[h] = 0;
+      exp_unres_slots[h] = 0;
+      got_unres_hdr[h] = 0;
+      got_unres_slots[h] = 0;
+      exp_late[h] = 0;
+      exp_stray[h] = 0;
+      exp_timeout[h] = 0;
+      got_late[h] = 0;
+      got_stray[h] = 0;
+      got_timeout[h] = 0;
+      lost_mode[h] = 1'b0;
+    end
+  endtask
+
+  function automatic int pick_state(input int h, input m_state_e s);
+    int list[$];
+    for (int i = 0; i < TrkEntries; i++) if (m_state[h][i] == s && !m_race[h][i]) list.push_back(i);
+    if (list.size() == 0) return -1;
+    return list[$urandom_range(0, list.size()-1)];
+  endfunction
+
+  // random traffic with split, errored, stray and header-only completions
+  task automatic random_traffic(input int ops);
+    for (int n = 0; n < ops; n++) begin
+      int h;
+      int i;
+      int kind;
+      bit last;
+      h = $urandom_range(0, NumHosts - 1);
+      kind = $urandom_range(0, 9);
+      if (kind <= 2 && trk_ing_free_count[h] != 0) begin
+        alloc_one(h, $urandom_range(1, 4) * (($urandom_range(0, 1) != 0) ? 1 : $urandom_range(
+                  1, 1024)), i);
+      end else if (kind <= 4) begin
+        i = pick_state(h, M_QUEUED);
+        if (i >= 0) grant(h, i, $urandom_range(0, 8), $urandom_range(0, 40));
+      end else if (kind <= 7) begin
+        i = pick_state(h, M_SENT);
+        if (i >= 0 && (cycle - m_alloc_cycle[h][i]) > 4) complete_part(h, i, 1'b1, last);
+      end else if (kind == 8) begin
+        i = pick_state(h, M_SENT);
+        if (i >= 0 && (cycle - m_alloc_cycle[h][i]) > 4) begin
+          case ($urandom_range(
+              0, 2
+          ))
+            0:
+            lookup(h, make_cpl(
+                   m_rid[h][i], TagBase + i, CplStatusUr, m_bc[h][i], m_addr[h][i], 0, 1'b0), 1'b0);
+            1: lookup(h, make_cpl(m_rid[h][i], TagBase + i, CplStatusSc, 4, 0, 0, 1'b0), 1'b0);
+            default:
+            lookup(h, make_cpl(m_rid[h][i] ^ 1, TagBase + i, CplStatusSc, m_bc[h][i], 0, 1, 1'b1),
+                   1'b0);
+          endcase
+        end
+      end else begin
+        // out of range, free or unsent entries
+        case ($urandom_range(
+            0, 2
+        ))
+          0:
+          lookup(h, make_cpl($urandom, $urandom_range(0, 255), CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+          1:
+          lookup(h, make_cpl($urandom, $urandom_range(768, 1023), CplStatusSc, 4, 0, 1, 1'b1),
+                 1'b0);
+          default: begin
+            i = $urandom_range(0, TrkEntries - 1);
+            if (m_state[h][i] != M_SENT && m_state[h][i] != M_QUARANTINE)
+              lookup(h, make_cpl(m_rid[h][i], TagBase + i, CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+          end
+        endcase
+      end
+      if ($urandom_range(0, 3) == 0) step();
+    end
+  endtask
+
+  task automatic drain_all();
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int i = 0; i < TrkEntries; i++) begin
+        if (m_state[h][i] == M_QUEUED) grant(h, i, 1, 4);
+        if (m_state[h][i] == M_SENT) complete_all(h, i);
+        if (m_state[h][i] == M_QUARANTINE) late_drain(h, i);
+        if (m_state[h][i] == M_EXPIRED) discard(h, i);
+      end
+    end
+  endtask
+
+  // ca ready toggles at random
+  always @(negedge clk) begin
+    eg_trk_ca_ready <= NumHosts'($urandom) | NumHosts'($urandom);
+  end
+
+  task automatic run_tests();
+    int ca_count_before;
+    int idx[NumHosts];
+    int i;
+    int j;
+    int entries[$];
+    bit last;
+    void'($urandom(Seed));
+    $display("lbn_cpl_tracker_tb seed %0d", Seed);
+    idle_inputs();
+    hs_ctrl = '0;
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
+    cfg_expired_limit = 10'd0;
+    arb_trk_grant_host = '0;
+    arb_trk_grant_idx = '0;
+    arb_trk_grant_hdr = '0;
+    arb_trk_grant_slots = '0;
+    arb_trk_discard_host = '0;
+    arb_trk_discard_idx = '0;
+    dfr_trk_req_host = '0;
+    dfr_trk_req_hdr = '0;
+    ing_trk_alloc = '0;
+    reset_model();
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    wait_cycles(4);
+    checkpoint("after reset");
+
+    // random traffic
+    random_traffic(20000);
+    checkpoint("random traffic");
+    drain_all();
+    checkpoint("random traffic drained");
+
+    // 512 outstanding on every host at once, then completed in random order
+    for (int n = 0; n < TrkEntries; n++) begin
+      alloc_hosts('1, 64, idx);
+      for (int h = 0; h < NumHosts; h++)
+      if (m_state[h][idx[h]] != M_QUEUED) fail("full test alloc");
+    end
+    checkpoint("full tracker allocated");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (trk_ing_free_count[h] != 0) fail("free count not zero with 512 outstanding");
+      for (int k = 0; k < TrkEntries; k++) grant(h, k, 1, 4);
+    end
+    checkpoint("full tracker sent");
+    for (int n = 0; n < NumHosts * TrkEntries; n++) begin
+      int h;
+      do begin
+        h = $urandom_range(0, NumHosts - 1);
+        i = pick_state(h, M_SENT);
+      end while (i < 0);
+      complete_all(h, i);
+    end
+    checkpoint("full tracker completed");
+
+    // timeout of sent and unsent entries, quarantine and reuse
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(2 + h);
+    cfg_expired_limit = 10'd6;
+    entries.delete();
+    for (int n = 0; n < 12; n++) begin
+      int h = n % NumHosts;
+      alloc_one(h, 256, i);
+      if (n % 3 != 0) grant(h, i, 7, 16);
+      entries.push_back(h * TrkEntries + i);
+      wait_cycles($urandom_range(0, 200));
+    end
+    // new traffic during the wait, always fully completed
+    repeat (40) begin
+      int h = $urandom_range(0, NumHosts - 1);
+      alloc_one(h, 128, i);
+      grant(h, i, 2, 8);
+      wait_cycles(20);
+      complete_all(h, i);
+      wait_cycles($urandom_range(0, 60));
+    end
+    wait_cycles(6 * Period + 100);
+    checkpoint("timeouts fired");
+    foreach (entries[k]) begin
+      int h = entries[k] / TrkEntries;
+      int e = entries[k] % TrkEntries;
+      if (m_ca_count[h][e] != 1)
+        fail($sformatf(
+             "host %0d entry %0d state %0d without its completer abort, age %0d",
+             h,
+             e,
+             m_state[h][e],
+             cycle - m_alloc_cycle[h][e]
+             ));
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      if (trk_hs_expired_over[h] != (count_state(h, M_QUARANTINE) >= 6)) fail("expired_over wrong");
+    end
+    cfg_expired_limit = 10'd2;
+    wait_cycles(2);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (trk_hs_expired_over[h] != (count_state(h, M_QUARANTINE) >= 2))
+        fail("expired_over wrong at 2");
+    end
+    // quarantined entries must not be reused while many reads come and go
+    repeat (3000) begin
+      int h = $urandom_range(0, NumHosts - 1);
+      if (trk_ing_free_count[h] != 0) begin
+        alloc_one(h, 64, i);
+        grant(h, i, 1, 4);
+        complete_all(h, i);
+      end
+    end
+    // unsent expired entries are discarded by the arbiter
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int k = 0; k < TrkEntries; k++) if (m_state[h][k] == M_EXPIRED) discard(h, k);
+    end
+    checkpoint("discards");
+    // late completions drain the quarantine, a further one is stray
+    foreach (entries[k]) begin
+      int h = entries[k] / TrkEntries;
+      int e = entries[k] % TrkEntries;
+      if (m_state[h][e] == M_QUARANTINE) begin
+        int rid = m_rid[h][e];
+        late_drain(h, e);
+        if (m_state[h][e] != M_FREE) fail("quarantine not drained");
+        lookup(h, make_cpl(rid, TagBase + e, CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+      end
+    end
+    checkpoint("quarantine drained");
+    cfg_expired_limit = 10'd0;
+
+    // completion against its own timeout, every offset across the window
+    cfg_timeout[1] = TsW'(1);
+    race_responses = 0;
+    for (int off = Period - 40; off < 2 * Period + 40; off++) begin
+      int ca_before;
+      longint start;
+      alloc_one(1, 8, i);
+      start = cycle - 1;
+      grant(1, i, 0, 1);
+      m_race[1][i] = 1'b1;
+      ca_before = race_ca[1];
+      while (cycle < start + off) step();
+      lookup(1, make_cpl(m_rid[1][i], TagBase + i, CplStatusSc, 8, m_la[1][i], 3, 1'b1), 1'b1);
+      wait_cycles(2 * Period + 40);
+      if (last_race_match) begin
+        if (race_ca[1] != ca_before)
+          fail($sformatf("completion and timeout both won at offset %0d", off));
+        exp_unres_hdr[1] += m_resv_hdr[1][i];
+        exp_unres_slots[1] += m_resv_slots[1][i];
+        free_entry(1, i);
+      end else begin
+        if (race_ca[1] != ca_before + 1) fail($sformatf("neither won at offset %0d", off));
+        if (m_state[1][i] != M_QUARANTINE) fail("race loser not quarantined");
+        exp_late[1]++;
+        free_entry(1, i);
+      end
+      m_race[1][i] = 1'b0;
+      if (off % 64 == 0) checkpoint("race");
+    end
+    checkpoint("race done");
+    $display("race window: %0d offsets, %0d won by the timeout", race_responses, race_ca[1]);
+    if (race_ca[1] == 0 || race_ca[1] == race_responses)
+      fail("race sweep did not cover both outcomes");
+    cfg_timeout[1] = TsW'(100000);
+
+    // far host lost, entries in every state
+    cfg_timeout[2] = TsW'(1);
+    for (int n = 0; n < 6; n++) begin
+      alloc_one(2, 64, i);
+      if (n % 2 == 0) grant(2, i, 1, 4);
+    end
+    wait_cycles(3 * Period);
+    checkpoint("before far_lost setup");
+    cfg_timeout[2] = TsW'(100000);
+    for (int n = 0; n < 40; n++) begin
+      alloc_one(2, 256, i);
+      if (n % 4 != 0) grant(2, i, 5, 12);
+      if (n % 4 == 2) complete_part(2, i, 1'b1, last);
+    end
+    random_traffic(500);
+    checkpoint("before far_lost");
+    lost_mode[2] = 1'b1;
+    for (int k = 0; k < TrkEntries; k++) m_doomed[2][k] = (m_state[2][k] != M_FREE);
+    hs_ctrl[2].far_lost = 1'b1;
+    step();
+    hs_ctrl[2].far_lost = 1'b0;
+    // entries taken during the sweep must not be touched by it
+    entries.delete();
+    for (int n = 0; n < 24; n++) begin
+      wait_cycles($urandom_range(0, 30));
+      alloc_one(2, 64, i);
+      m_doomed[2][i] = 1'b0;
+      if (n % 2 == 0) grant(2, i, 1, 4);
+      entries.push_back(i);
+    end
+    wait_cycles(3 * Period);
+    lost_mode[2] = 1'b0;
+    for (int k = 0; k < TrkEntries; k++) begin
+      if (m_state[2][k] == M_EXPIRED || m_state[2][k] == M_QUARANTINE) free_entry(2, k);
+      if (m_doomed[2][k] && m_state[2][k] != M_FREE)
+        fail("far_lost left an entry without its completer abort");
+    end
+    if (free_entries(2) != TrkEntries - entries.size()) fail("far_lost freed a new entry");
+    checkpoint("after far_lost");
+    foreach (entries[k]) begin
+      if (m_state[2][entries[k]] == M_QUEUED) grant(2, entries[k], 1, 4);
+      complete_all(2, entries[k]);
+    end
+    checkpoint("after far_lost entries completed");
+
+    // local host down, everything freed without completions
+    for (int n = 0; n < 30; n++) begin
+      alloc_one(3, 512, i);
+      if (n % 3 != 0) grant(3, i, 8, 32);
+      if (n % 3 == 2) complete_part(3, i, 1'b1, last);
+    end
+    checkpoint("before local_down");
+    ca_count_before = ca_seen[3];
+    for (int k = 0; k < TrkEntries; k++) begin
+      if (m_state[3][k] != M_FREE) begin
+        exp_unres_hdr[3] += m_resv_hdr[3][k];
+        exp_unres_slots[3] += m_resv_slots[3][k];
+        free_entry(3, k);
+      end
+    end
+    hs_ctrl[3].local_down = 1'b1;
+    wait_cycles(3);
+    hs_ctrl[3].local_down = 1'b0;
+    checkpoint("after local_down");
+    if (ca_seen[3] != ca_count_before) fail("completer abort after local_down");
+
+    // link reset clears everything
+    random_traffic(2000);
+    wait_cycles(4);
+    link_reset = 1'b1;
+    step();
+    link_reset = 1'b0;
+    wait_cycles(4);
+    reset_model();
+    checkpoint("after link_reset");
+    random_traffic(4000);
+    drain_all();
+    checkpoint("end");
+
+    $display("checks %0d, completer aborts %0d %0d %0d %0d", checks, ca_seen[0], ca_seen[1],
+             ca_seen[2], ca_seen[3]);
+  endtask
+
+  initial begin
+    run_tests();
+    $display("PASS lbn_cpl_tracker_tb");
+    $finish;
+  end
+
+endmodule

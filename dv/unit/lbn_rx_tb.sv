@@ -1,0 +1,755 @@
+module lbn_rx_tb;
+  import lbn_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int Seed = 2718;
+  localparam int Watchdog = 400_000;
+  localparam int NumItems = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  host_ctrl_t [NumHosts-1:0] hs_ctrl;
+  ring_cfg_t cfg_ring;
+  logic lrx_dfr_valid;
+  logic [BeatW-1:0] lrx_dfr_beat;
+  logic [BeatIdxW-1:0] lrx_dfr_beat_idx;
+  logic [NumHosts-1:0] dfr_eg_data_valid;
+  logic [NumHosts-1:0][ClassW-1:0] dfr_eg_data_class;
+  logic [NumHosts-1:0][2:0] dfr_eg_data_count;
+  logic [NumHosts-1:0][BeatW-1:0] dfr_eg_data;
+  logic [NumHosts-1:0] dfr_eg_hdr_valid;
+  hdr_entry_t [NumHosts-1:0] dfr_eg_hdr;
+  logic [NumHosts-1:0] dfr_eg_abort;
+  logic [NumHosts-1:0] eg_dfr_ready;
+  logic dfr_trk_req_valid;
+  logic [HostW-1:0] dfr_trk_req_host;
+  tlp_hdr_t dfr_trk_req_hdr;
+  logic trk_dfr_rsp_valid;
+  logic trk_dfr_rsp_match;
+  tlp_hdr_t trk_dfr_rsp_hdr;
+  logic dfr_cm_rel_valid;
+  logic [HostW-1:0] dfr_cm_rel_host;
+  logic [ClassW-1:0] dfr_cm_rel_class;
+  logic [DataSlotsW-1:0] dfr_cm_rel_slots;
+  logic dfr_hs_ctrl_valid;
+  ctrl_msg_t dfr_hs_ctrl;
+  logic dfr_mg_valid;
+  mgmt_msg_t dfr_mg_msg;
+
+  logic [NumHosts-1:0] ing_eg_ur_valid;
+  logic [NumHosts-1:0] eg_ing_ur_ready;
+  tlp_hdr_t [NumHosts-1:0] ing_eg_ur_hdr;
+  logic [NumHosts-1:0] trk_eg_ca_valid;
+  logic [NumHosts-1:0] eg_trk_ca_ready;
+  tlp_hdr_t [NumHosts-1:0] trk_eg_ca_hdr;
+  logic [NumHosts-1:0] host_egr_hdr_valid;
+  logic [NumHosts-1:0] host_egr_hdr_ready;
+  tlp_hdr_t [NumHosts-1:0] host_egr_hdr;
+  logic [NumHosts-1:0] host_egr_data_valid;
+  logic [NumHosts-1:0] host_egr_data_ready;
+  logic [NumHosts-1:0][PortDataW-1:0] host_egr_data;
+  logic [NumHosts-1:0] host_egr_data_last;
+  logic [NumHosts-1:0][NumClasses-1:0] host_egr_cred_hdr_inc;
+  logic [NumHosts-1:0][NumClasses-1:0][PortCredIncW-1:0] host_egr_cred_data_inc;
+  logic [NumHosts-1:0][NumClasses-1:0][PortCredHdrW-1:0] host_egr_cred_hdr_init;
+  logic [NumHosts-1:0][NumClasses-1:0][PortCredDataW-1:0] host_egr_cred_data_init;
+  logic [NumHosts-1:0] host_link_up;
+  logic [NumHosts-1:0] eg_cm_rel_valid;
+  logic [NumHosts-1:0][ClassW-1:0] eg_cm_rel_class;
+  logic [NumHosts-1:0][DataSlotsW-1:0] eg_cm_rel_slots;
+  logic [NumHosts-1:0][RingHdrW-1:0] eg_cm_cpl_free_hdr;
+  logic [NumHosts-1:0][RingSlotW:0] eg_cm_cpl_free_data;
+  logic [NumHosts-1:0] eg_hs_empty;
+
+  lbn_deframer u_deframer (.*);
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_host
+    lbn_egress #(
+        .HOST_ID(h)
+    ) u_egress (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .cfg_ring               (cfg_ring),
+        .hs_ctrl                (hs_ctrl[h]),
+        .dfr_eg_data_valid      (dfr_eg_data_valid[h]),
+        .dfr_eg_data_class      (dfr_eg_data_class[h]),
+        .dfr_eg_data_count      (dfr_eg_data_count[h]),
+        .dfr_eg_data            (dfr_eg_data[h]),
+        .dfr_eg_hdr_valid       (dfr_eg_hdr_valid[h]),
+        .dfr_eg_hdr             (dfr_eg_hdr[h]),
+        .dfr_eg_abort           (dfr_eg_abort[h]),
+        .eg_dfr_ready           (eg_dfr_ready[h]),
+        .ing_eg_ur_valid        (ing_eg_ur_valid[h]),
+        .eg_ing_ur_ready        (eg_ing_ur_ready[h]),
+        .ing_eg_ur_hdr          (ing_eg_ur_hdr[h]),
+        .trk_eg_ca_valid        (trk_eg_ca_valid[h]),
+        .eg_trk_ca_ready        (eg_trk_ca_ready[h]),
+        .trk_eg_ca_hdr          (trk_eg_ca_hdr[h]),
+        .host_egr_hdr_valid     (host_egr_hdr_valid[h]),
+        .host_egr_hdr_ready     (host_egr_hdr_ready[h]),
+        .host_egr_hdr           (host_egr_hdr[h]),
+        .host_egr_data_valid    (host_egr_data_valid[h]),
+        .host_egr_data_ready    (host_egr_data_ready[h]),
+        .host_egr_data          (host_egr_data[h]),
+        .host_egr_data_last     (host_egr_data_last[h]),
+        .host_egr_cred_hdr_inc  (host_egr_cred_hdr_inc[h]),
+        .host_egr_cred_data_inc (host_egr_cred_data_inc[h]),
+        .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),
+        .host_egr_cred_data_init(host_egr_cred_data_init[h]),
+        .host_link_up           (host_link_up[h]),
+        .eg_cm_rel_valid        (eg_cm_rel_valid[h]),
+        .eg_cm_rel_class        (eg_cm_rel_class[h]),
+        .eg_cm_rel_slots        (eg_cm_rel_slots[h]),
+        .eg_cm_cpl_free_hdr     (eg_cm_cpl_free_hdr[h]),
+        .eg_cm_cpl_free_data    (eg_cm_cpl_free_data[h]),
+        .eg_hs_empty            (eg_hs_empty[h])
+    );
+  end
+
+  // items of the slot stream
+  typedef enum int {
+    IT_TLP,
+    IT_CTRL,
+    IT_MGMT
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e  kind;
+    int          host;
+    int          cls;
+    bit          hdr_4dw;
+    int          len_dw;
+    tlp_hdr_t    hdr;
+    tlp_hdr_t    out_hdr;
+    bit          drop;
+    bit          local_cpl;
+    int          seq;
+    logic [95:0] payload;
+    int          beat;
+    logic [31:0] data[$];
+  } item_t;
+
+  item_t expected[NumHosts][$];
+  item_t cpl_local[NumHosts][$];
+  item_t messages[$];
+  int host_seq[NumHosts];
+  bit p_done[NumHosts][int];
+  int p_order[NumHosts][$];
+  longint cycle = 0;
+  int delivered[NumHosts];
+  int dropped_count[NumHosts][NumClasses];
+  int dropped_slots[NumHosts][NumClasses];
+  int got_drop_count[NumHosts][NumClasses];
+  int got_drop_slots[NumHosts][NumClasses];
+  int exp_rel_count[NumHosts][NumClasses];
+  int exp_rel_slots[NumHosts][NumClasses];
+  int got_rel_count[NumHosts][NumClasses];
+  int got_rel_slots[NumHosts][NumClasses];
+  int lookups_pending[$];
+  int lookup_match[$];
+  tlp_hdr_t lookup_hdr[$];
+  int credit_hdr[NumHosts][NumClasses];
+  int credit_data[NumHosts][NumClasses];
+  bit credit_infinite_hdr[NumHosts][NumClasses];
+  bit credit_infinite_data[NumHosts][NumClasses];
+  int return_hdr[NumHosts][NumClasses];
+  int return_data[NumHosts][NumClasses];
+  int latency = -1;
+  int link_hdr_used[NumHosts][NumClasses];
+  int link_data_used[NumHosts][NumClasses];
+  int link_hdr_limit[NumClasses];
+  int link_data_limit[NumClasses];
+
+  function automatic void fail(input string reason);
+    $display("FAIL lbn_rx_tb: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endfunction
+
+  function automatic int slots_of(input int len_dw);
+    return (len_dw + 3) / 4;
+  endfunction
+
+  // tlp headers with random fields, relaxed ordering and id ordering off
+  function automatic tlp_hdr_t random_hdr(input int cls, input bit hdr_4dw, input int len_dw);
+    tlp_hdr_t hdr;
+    tlp_dw0_t dw0;
+    hdr = {$urandom, $urandom, $urandom, $urandom};
+    if (!hdr_4dw) hdr[127:96] = '0;
+    dw0 = hdr[31:0];
+    if (len_dw != 0) dw0.fmt = hdr_4dw ? FmtData4Dw : FmtData3Dw;
+    else dw0.fmt = hdr_4dw ? FmtNoData4Dw : FmtNoData3Dw;
+    dw0.tlp_type = (cls == CLASS_CPL) ? TypeCpl : TypeMem;
+    dw0.length = LenW'(len_dw);
+    dw0.attr_ro = 1'b0;
+    dw0.attr_ido = 1'b0;
+    hdr[31:0] = dw0;
+    return hdr;
+  endfunction
+
+  // slot stream built from the packer rules
+  logic [SlotW-1:0] slots[$];
+  bit beat_prefix;
+  int beat_owner[NumHosts];
+  int cur_slot;
+
+  function automatic void new_beat();
+    beat_prefix = 1'b0;
+    for (int h = 0; h < NumHosts; h++) beat_owner[h] = -1;
+  endfunction
+
+  function automatic void put_slot(input logic [SlotW-1:0] s, input int host, input int cls,
+                                   input bit is_prefix);
+    if (cur_slot % BeatSlots == 0) new_beat();
+    if (cur_slot % FlitSlots == 0) begin
+      slots.push_back({$urandom, $urandom, $urandom, $urandom});
+      cur_slot++;
+    end
+    slots.push_back(s);
+    cur_slot++;
+    if (host >= 0) beat_owner[host] = cls;
+    if (is_prefix) beat_prefix = 1'b1;
+  endfunction
+
+  function automatic void pad_beat();
+    while (cur_slot % BeatSlots != 0) put_slot('0, -1, 0, 1'b0);
+  endfunction
+
+  function automatic void pad_flit();
+    while (cur_slot % FlitSlots != 0) put_slot('0, -1, 0, 1'b0);
+  endfunction
+
+  function automatic void start_segment(input int host, input int cls);
+    if (cur_slot % BeatSlots == 0) new_beat();
+    if (beat_prefix || (host >= 0 && beat_owner[host] != -1 && beat_owner[host] != cls)) pad_beat();
+  endfunction
+
+  int prefix_beat;
+
+  function automatic void emit_item(inout item_t it);
+    prefix_t p;
+    p = '0;
+    p.host = HostW'(it.host);
+    if (it.kind == IT_TLP) begin
+      p.kind = PFX_TLP;
+      p.tlp_class = ClassW'(it.cls);
+      p.hdr_4dw = it.hdr_4dw;
+      p.length_dw = LenW'(it.len_dw);
+      start_segment(it.host, it.cls);
+      put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
+      prefix_beat = (slots.size() - 1) / BeatSlots;
+      if (it.hdr_4dw) put_slot({96'd0, it.hdr[127:96]}, it.host, it.cls, 1'b0);
+      for (int j = 0; j < slots_of(it.len_dw); j++) begin
+        logic [SlotW-1:0] s;
+        s = '0;
+        for (int k = 0; k < 4; k++) if (4 * j + k < it.len_dw) s[32*k+:32] = it.data[4*j+k];
+        put_slot(s, it.host, it.cls, 1'b0);
+      end
+    end else begin
+      p.kind = (it.kind == IT_CTRL) ? PFX_CTRL : PFX_MGMT;
+      p.tlp_class = (it.kind == IT_MGMT) ? ClassW'(it.cls) : '0;
+      start_segment(-1, 0);
+      put_slot({it.payload, p}, -1, 0, 1'b1);
+    end
+  endfunction
+
+  // expected results per host port
+  item_t gen_items[$];
+
+  task automatic generate_stream(input int count, input int stray_pct, input int down_host);
+    for (int n = 0; n < count; n++) begin
+      item_t it;
+      int r;
+      r = $urandom_range(0, 99);
+      it.data.delete();
+      it.drop = 1'b0;
+      it.local_cpl = 1'b0;
+      if (r < 4) begin
+        it.kind = IT_CTRL;
+        it.host = $urandom_range(0, NumHosts - 1);
+        it.payload = {$urandom, $urandom, $urandom};
+        it.payload[95:5] = '0;
+        it.cls = 0;
+      end else if (r < 8) begin
+        it.kind = IT_MGMT;
+        it.host = 0;
+        it.cls = $urandom_range(0, 1);
+        it.payload = {$urandom, $urandom, $urandom};
+      end else begin
+        it.kind = IT_TLP;
+        it.host = $urandom_range(0, NumHosts - 1);
+        it.cls = $urandom_range(0, NumClasses - 1);
+        it.hdr_4dw = (it.cls != CLASS_CPL) && ($urandom_range(0, 1) != 0);
+        case ($urandom_range(
+            0, 3
+        ))
+          0: it.len_dw = 0;
+          1: it.len_dw = $urandom_range(1, 8);
+          2: it.len_dw = $urandom_range(1, 128);
+          default: it.len_dw = 4 * $urandom_range(1, 32);
+        endcase
+        if (it.cls == CLASS_NP && it.len_dw > 1) it.len_dw = 1;
+        it.hdr = random_hdr(it.cls, it.hdr_4dw, it.len_dw);
+        it.out_hdr = it.hdr;
+        for (int j = 0; j < it.len_dw; j++) it.data.push_back($urandom);
+        if (it.cls == CLASS_CPL) begin
+          if ($urandom_range(0, 99) < stray_pct) begin
+            it.drop = 1'b1;
+          end else begin
+            it.out_hdr[23] = 1'($urandom);
+            it.out_hdr[19] = 1'($urandom);
+            it.out_hdr[79:72] = 8'($urandom);
+          end
+        end
+        if (it.host == down_host) it.drop = 1'b1;
+      end
+      emit_item(it);
+      it.beat = prefix_beat;
+      gen_items.push_back(it);
+      if ($urandom_range(0, 19) == 0) pad_flit();
+    end
+    pad_flit();
+  endtask
+
+  // link rx model, whole flits with gaps
+  task automatic send_stream();
+    int beat;
+    int next_item;
+    beat = 0;
+    next_item = 0;
+    while (slots.size() != 0) begin
+      logic [BeatW-1:0] b;
+      while (next_item < gen_items.size()
+             && (gen_items[next_item].kind != IT_TLP || gen_items[next_item].beat < beat))
+      next_item++;
+      if (next_item < gen_items.size() && gen_items[next_item].beat == beat) begin
+        item_t it;
+        it = gen_items[next_item];
+        while (link_hdr_used[it.host][it.cls] + 1 > link_hdr_limit[it.cls]
+               || link_data_used[it.host][it.cls] + slots_of(
+            it.len_dw
+        ) > link_data_limit[it.cls]) begin
+          @(posedge clk);
+          #0.5;
+        end
+        link_hdr_used[it.host][it.cls]++;
+        link_data_used[it.host][it.cls] += slots_of(it.len_dw);
+        next_item++;
+      end
+      for (int k = 0; k < BeatSlots; k++) b[SlotW*k+:SlotW] = slots.pop_front();
+      lrx_dfr_valid = 1'b1;
+      lrx_dfr_beat = b;
+      lrx_dfr_beat_idx = BeatIdxW'(beat % FlitBeats);
+      @(posedge clk);
+      #0.25;
+      lrx_dfr_valid = 1'b0;
+      beat++;
+      if ($urandom_range(0, 15) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
+      if (beat % FlitBeats == 0 && $urandom_range(0, 3) == 0) @(posedge clk);
+      #0.5;
+    end
+  endtask
+
+  // expected items in stream order, dispatched to the monitors
+  task automatic register_items();
+    foreach (gen_items[n]) begin
+      item_t it;
+      it = gen_items[n];
+      if (it.kind == IT_TLP) begin
+        if (it.drop) begin
+          dropped_count[it.host][it.cls]++;
+          dropped_slots[it.host][it.cls] += slots_of(it.len_dw);
+        end else begin
+          it.seq = host_seq[it.host]++;
+          if (it.cls == CLASS_P) p_order[it.host].push_back(it.seq);
+          expected[it.host].push_back(it);
+          exp_rel_count[it.host][it.cls]++;
+          exp_rel_slots[it.host][it.cls] += slots_of(it.len_dw);
+        end
+      end else begin
+        messages.push_back(it);
+      end
+    end
+  endtask
+
+  // tracker model, answers two cycles after each completion lookup
+  item_t cpl_lookups[$];
+  logic [1:0] rsp_pipe;
+  tlp_hdr_t rsp_hdr_pipe[2];
+  logic rsp_match_pipe[2];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        $display("host %0d: %0d tlps and %0d local completions outstanding", h, expected[h].size(),
+                 cpl_local[h].size());
+      end
+      fail("watchdog");
+    end
+    rsp_pipe <= {rsp_pipe[0], 1'b0};
+    rsp_hdr_pipe[1] <= rsp_hdr_pipe[0];
+    rsp_match_pipe[1] <= rsp_match_pipe[0];
+    if (dfr_trk_req_valid) begin
+      item_t it;
+      if (cpl_lookups.size() == 0) fail("unexpected completion lookup");
+      it = cpl_lookups.pop_front();
+      if (dfr_trk_req_hdr[95:0] !== it.hdr[95:0] || int'(dfr_trk_req_host) != it.host)
+        fail("completion lookup header or host");
+      rsp_pipe[0] <= 1'b1;
+      rsp_hdr_pipe[0] <= it.drop ? it.hdr : it.out_hdr;
+      rsp_match_pipe[0] <= !it.drop;
+    end
+  end
+
+  assign trk_dfr_rsp_valid = rsp_pipe[1];
+  assign trk_dfr_rsp_hdr   = rsp_hdr_pipe[1];
+  assign trk_dfr_rsp_match = rsp_match_pipe[1];
+
+  // port monitors, headers then data beats per host
+  item_t in_flight[NumHosts][$];
+  int beat_pos[NumHosts];
+
+  function automatic void check_header(input int h, input tlp_hdr_t hdr);
+    int found;
+    if (cpl_local[h].size() != 0 && hdr === cpl_local[h][0].out_hdr) begin
+      void'(cpl_local[h].pop_front());
+      if (!credit_infinite_hdr[h][CLASS_CPL]) begin
+        if (credit_hdr[h][CLASS_CPL] < 1) fail("local completion sent without controller credit");
+        credit_hdr[h][CLASS_CPL]--;
+      end
+      return_hdr[h][CLASS_CPL] += 1;
+      delivered[h]++;
+      return;
+    end
+    // only the oldest outstanding tlp of each class may appear
+    found = -1;
+    for (int c = 0; c < NumClasses; c++) begin
+      int first;
+      first = -1;
+      foreach (expected[h][k]) if (first < 0 && expected[h][k].cls == c) first = k;
+      if (first >= 0 && expected[h][first].out_hdr === hdr) found = first;
+    end
+    if (found < 0) begin
+      fail($sformatf("host %0d header %h is not the next of its class", h, hdr));
+    end
+    begin
+      item_t it;
+      it = expected[h][found];
+      if (it.cls != CLASS_P) begin
+        foreach (p_order[h][k])
+        if (p_order[h][k] < it.seq)
+          fail($sformatf("host %0d class %0d passed a posted write", h, it.cls));
+      end else begin
+        void'(p_order[h].pop_front());
+      end
+      if (!credit_infinite_hdr[h][it.cls]) begin
+        if (credit_hdr[h][it.cls] < 1)
+          fail($sformatf("host %0d class %0d header sent without controller credit", h, it.cls));
+        credit_hdr[h][it.cls]--;
+      end
+      if (!credit_infinite_data[h][it.cls]) begin
+        if (credit_data[h][it.cls] < slots_of(it.len_dw))
+          fail("data sent without controller credit");
+        credit_data[h][it.cls] -= slots_of(it.len_dw);
+      end
+      return_hdr[h][it.cls] += 1;
+      return_data[h][it.cls] += slots_of(it.len_dw);
+      expected[h].delete(found);
+      if (it.len_dw != 0) in_flight[h].push_back(it);
+      delivered[h]++;
+    end
+  endfunction
+
+  function automatic void check_beat(input int h, input logic [PortDataW-1:0] data,
+                                     input logic last);
+    item_t it;
+    int beats;
+    if (in_flight[h].size() == 0) fail($sformatf("host %0d data beat without a header", h));
+    it = in_flight[h][0];
+    beats = (it.len_dw + 7) / 8;
+    for (int k = 0; k < 8; k++) begin
+      int j;
+      j = 8 * beat_pos[h] + k;
+      if (j < it.len_dw && data[32*k+:32] !== it.data[j])
+        fail($sformatf("host %0d payload DW %0d is %h expected %h", h, j, data[32*k+:32], it.data[j]
+             ));
+    end
+    beat_pos[h]++;
+    if (last != (beat_pos[h] == beats))
+      fail($sformatf("host %0d last marker on beat %0d of %0d", h, beat_pos[h], beats));
+    if (last) begin
+      beat_pos[h] = 0;
+      void'(in_flight[h].pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) check_header(h, host_egr_hdr[h]);
+        if (host_egr_data_valid[h] && host_egr_data_ready[h])
+          check_beat(h, host_egr_data[h], host_egr_data_last[h]);
+        if (eg_cm_rel_valid[h]) begin
+          link_hdr_used[h][eg_cm_rel_class[h]]--;
+          link_data_used[h][eg_cm_rel_class[h]] -= eg_cm_rel_slots[h];
+          got_rel_count[h][eg_cm_rel_class[h]]++;
+          got_rel_slots[h][eg_cm_rel_class[h]] += eg_cm_rel_slots[h];
+        end
+        if (ing_eg_ur_valid[h] && eg_ing_ur_ready[h]) begin
+          item_t it;
+          it.out_hdr = ing_eg_ur_hdr[h];
+          cpl_local[h].push_back(it);
+        end
+        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h]) begin
+          item_t it;
+          it.out_hdr = trk_eg_ca_hdr[h];
+          cpl_local[h].push_back(it);
+        end
+        if (dfr_eg_data_valid[h] && !eg_dfr_ready[h])
+          fail("egress store without room for the deframer");
+      end
+      if (dfr_cm_rel_valid) begin
+        link_hdr_used[dfr_cm_rel_host][dfr_cm_rel_class]--;
+        link_data_used[dfr_cm_rel_host][dfr_cm_rel_class] -= dfr_cm_rel_slots;
+        got_drop_count[dfr_cm_rel_host][dfr_cm_rel_class]++;
+        got_drop_slots[dfr_cm_rel_host][dfr_cm_rel_class] += dfr_cm_rel_slots;
+      end
+      if (dfr_hs_ctrl_valid || dfr_mg_valid) begin
+        item_t it;
+        if (messages.size() == 0) fail("unexpected control or management message");
+        it = messages.pop_front();
+        if (dfr_hs_ctrl_valid) begin
+          if (it.kind != IT_CTRL || int'(dfr_hs_ctrl.host) != it.host
+              || dfr_hs_ctrl.payload !== it.payload)
+            fail("control message differs");
+        end else begin
+          if (it.kind != IT_MGMT || dfr_mg_msg.is_resp != it.cls[0]
+              || dfr_mg_msg.payload !== it.payload)
+            fail("management message differs");
+        end
+      end
+    end
+  end
+
+  // controller model, random ready and credit returns
+  always @(negedge clk) begin
+    logic [NumHosts-1:0] hdr_ready;
+    logic [NumHosts-1:0] data_ready;
+    logic [NumHosts-1:0][NumClasses-1:0] hdr_inc;
+    logic [NumHosts-1:0][NumClasses-1:0][PortCredIncW-1:0] data_inc;
+    hdr_inc  = '0;
+    data_inc = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      hdr_ready[h]  = ($urandom_range(0, 3) != 0);
+      // the controller takes data only behind a header it has accepted
+      data_ready[h] = ($urandom_range(0, 4) != 0) && (in_flight[h].size() != 0);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (host_link_up[h] && $urandom_range(0, 7) == 0) begin
+          if (return_hdr[h][c] > 0) begin
+            hdr_inc[h][c] = 1'b1;
+            return_hdr[h][c]--;
+            credit_hdr[h][c]++;
+          end
+          if (return_data[h][c] > 0) begin
+            int n;
+            n = (return_data[h][c] > 63) ? 63 : return_data[h][c];
+            data_inc[h][c] = PortCredIncW'(n);
+            return_data[h][c] -= n;
+            credit_data[h][c] += n;
+          end
+        end
+      end
+    end
+    host_egr_hdr_ready <= hdr_ready;
+    host_egr_data_ready <= data_ready;
+    host_egr_cred_hdr_inc <= hdr_inc;
+    host_egr_cred_data_inc <= data_inc;
+  end
+
+  task automatic inject_local(input int count);
+    for (int n = 0; n < count; n++) begin
+      int h;
+      bit taken;
+      tlp_hdr_t hdr;
+      h   = $urandom_range(0, NumHosts - 1);
+      hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+      if ($urandom_range(0, 1) != 0) begin
+        ing_eg_ur_valid[h] = 1'b1;
+        ing_eg_ur_hdr[h]   = hdr;
+        do begin
+          @(negedge clk);
+          taken = eg_ing_ur_ready[h];
+          @(posedge clk);
+        end while (!taken);
+        #0.5 ing_eg_ur_valid[h] = 1'b0;
+      end else begin
+        trk_eg_ca_valid[h] = 1'b1;
+        trk_eg_ca_hdr[h]   = hdr;
+        do begin
+          @(negedge clk);
+          taken = eg_trk_ca_ready[h];
+          @(posedge clk);
+        end while (!taken);
+        #0.5 trk_eg_ca_valid[h] = 1'b0;
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      #0.5;
+    end
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < 50) begin
+      @(posedge clk);
+      if (&eg_hs_empty && expected[0].size() + expected[1].size() + expected[2].size()
+          + expected[3].size() == 0 && cpl_local[0].size() + cpl_local[1].size()
+          + cpl_local[2].size() + cpl_local[3].size() == 0)
+        quiet++;
+      else quiet = 0;
+    end
+    #0.5;
+  endtask
+
+  task automatic run_phase(input string name, input int count, input int stray_pct,
+                           input int down_host);
+    gen_items.delete();
+    cur_slot = 0;
+    generate_stream(count, stray_pct, down_host);
+    foreach (gen_items[n]) begin
+      if (gen_items[n].kind == IT_TLP && gen_items[n].cls == CLASS_CPL
+          && gen_items[n].host != down_host)
+        cpl_lookups.push_back(gen_items[n]);
+    end
+    register_items();
+    for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = (h != down_host);
+    fork
+      send_stream();
+      inject_local(count / 40);
+    join
+    wait_idle();
+    if (cpl_lookups.size() != 0)
+      fail($sformatf("%s: %0d completions never looked up", name, cpl_lookups.size()));
+    if (messages.size() != 0) fail($sformatf("%s: %0d messages lost", name, messages.size()));
+    for (int h = 0; h < NumHosts; h++) begin
+      if (in_flight[h].size() != 0) fail($sformatf("%s: host %0d data missing", name, h));
+      for (int c = 0; c < NumClasses; c++) begin
+        if (got_rel_count[h][c] != exp_rel_count[h][c]
+            || got_rel_slots[h][c] != exp_rel_slots[h][c])
+          fail($sformatf(
+               "%s: host %0d class %0d egress releases %0d/%0d expected %0d/%0d",
+               name,
+               h,
+               c,
+               got_rel_count[h][c],
+               got_rel_slots[h][c],
+               exp_rel_count[h][c],
+               exp_rel_slots[h][c]
+               ));
+        if (got_drop_count[h][c] != dropped_count[h][c]
+            || got_drop_slots[h][c] != dropped_slots[h][c])
+          fail($sformatf(
+               "%s: host %0d class %0d dropped %0d/%0d expected %0d/%0d",
+               name,
+               h,
+               c,
+               got_drop_count[h][c],
+               got_drop_slots[h][c],
+               dropped_count[h][c],
+               dropped_slots[h][c]
+               ));
+      end
+    end
+    $display("%s: delivered %0d %0d %0d %0d", name, delivered[0], delivered[1], delivered[2],
+             delivered[3]);
+  endtask
+
+  // header-only tlp on an idle link, beat in to header out
+  task automatic measure_latency();
+    item_t  it;
+    longint start;
+    gen_items.delete();
+    cur_slot = 0;
+    it.kind = IT_TLP;
+    it.host = 2;
+    it.cls = CLASS_P;
+    it.hdr_4dw = 1'b0;
+    it.len_dw = 0;
+    it.hdr = random_hdr(CLASS_P, 1'b0, 0);
+    it.out_hdr = it.hdr;
+    it.drop = 1'b0;
+    it.local_cpl = 1'b0;
+    it.data.delete();
+    emit_item(it);
+    it.beat = prefix_beat;
+    gen_items.push_back(it);
+    pad_flit();
+    register_items();
+    start = cycle;
+    fork
+      send_stream();
+      begin
+        while (!host_egr_hdr_valid[2]) @(posedge clk);
+        latency = int'(cycle - start);
+      end
+    join
+    wait_idle();
+    $display("latency from beat 0 to port header: %0d cycles", latency);
+    if (latency > 7) fail("latency above the budget");
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    $display("lbn_rx_tb seed %0d", Seed);
+    hs_ctrl = '0;
+    lrx_dfr_valid = 1'b0;
+    lrx_dfr_beat = '0;
+    lrx_dfr_beat_idx = '0;
+    ing_eg_ur_valid = '0;
+    trk_eg_ca_valid = '0;
+    ing_eg_ur_hdr = '0;
+    trk_eg_ca_hdr = '0;
+    host_link_up = '0;
+    rsp_pipe = '0;
+    cfg_ring.hdr_size[CLASS_P] = 64;
+    cfg_ring.hdr_size[CLASS_NP] = 32;
+    cfg_ring.hdr_size[CLASS_CPL] = 544;
+    cfg_ring.data_size[CLASS_P] = 256;
+    cfg_ring.data_size[CLASS_NP] = 64;
+    cfg_ring.data_size[CLASS_CPL] = 704;
+    // link credits cover the rings, less room kept for local completions
+    for (int c = 0; c < NumClasses; c++) begin
+      link_hdr_limit[c]  = int'(cfg_ring.hdr_size[c]) - ((c == CLASS_CPL) ? 64 : 0);
+      link_data_limit[c] = int'(cfg_ring.data_size[c]);
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int hi;
+        int di;
+        hi = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 12);
+        di = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(32, 200);
+        host_egr_cred_hdr_init[h][c] = PortCredHdrW'(hi);
+        host_egr_cred_data_init[h][c] = PortCredDataW'(di);
+        credit_hdr[h][c] = hi;
+        credit_data[h][c] = di;
+        credit_infinite_hdr[h][c] = (hi == 0);
+        credit_infinite_data[h][c] = (di == 0);
+      end
+      hs_ctrl[h].up = 1'b1;
+    end
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.5 host_link_up = '1;
+    repeat (4) @(posedge clk);
+    #0.5;
+    measure_latency();
+    run_phase("all hosts up", NumItems, 0, -1);
+    run_phase("stray completions", NumItems, 30, -1);
+    run_phase("host 1 down", NumItems, 10, 1);
+    $display("PASS lbn_rx_tb");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+module lbn_cpl_tracker
+  import lbn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_reset,
+
+    input logic       [NumHosts-1:0][TsW-1:0] cfg_timeout,
+    input logic       [         9:0]          cfg_expired_limit,
+    input host_ctrl_t [NumHosts-1:0]          hs_ctrl,
+
+    // allocation at ingress
+    input  logic       [NumHosts-1:0]              ing_trk_alloc_valid,
+    input  trk_alloc_t [NumHosts-1:0]              ing_trk_alloc,
+    output logic       [NumHosts-1:0][TrkIdxW-1:0] trk_ing_alloc_idx,
+    output logic       [NumHosts-1:0][  TrkIdxW:0] trk_ing_free_count,
+
+    // grant and discard at the arbiter
+    input  logic                                arb_trk_grant_valid,
+    input  logic [   HostW-1:0]                 arb_trk_grant_host,
+    input  logic [ TrkIdxW-1:0]                 arb_trk_grant_idx,
+    input  logic [RingHdrW-1:0]                 arb_trk_grant_hdr,
+    input  logic [ RingSlotW:0]                 arb_trk_grant_slots,
+    input  logic                                arb_trk_discard_valid,
+    input  logic [   HostW-1:0]                 arb_trk_discard_host,
+    input  logic [ TrkIdxW-1:0]                 arb_trk_discard_idx,
+    output logic [NumHosts-1:0][TrkEntries-1:0] trk_arb_expired,
+
+    // completion lookup
+    input  logic                 dfr_trk_req_valid,
+    input  logic     [HostW-1:0] dfr_trk_req_host,
+    input  tlp_hdr_t             dfr_trk_req_hdr,
+    output logic                 trk_dfr_rsp_valid,
+    output logic                 trk_dfr_rsp_match,
+    output tlp_hdr_t             trk_dfr_rsp_hdr,
+
+    // completer abort to the egress
+    output logic     [NumHosts-1:0] trk_eg_ca_valid,
+    input  logic     [NumHosts-1:0] eg_trk_ca_ready,
+    output tlp_hdr_t [NumHosts-1:0] trk_eg_ca_hdr,
+
+    // reservation release
+    output logic                trk_cm_unreserve_valid,
+    output logic [   HostW-1:0] trk_cm_unreserve_host,
+    output logic [RingHdrW-1:0] trk_cm_unreserve_hdr,
+    output logic [ RingSlotW:0] trk_cm_unreserve_slots,
+
+    // status and events
+    output logic       [NumHosts-1:0] trk_hs_sent_empty,
+    output logic       [NumHosts-1:0] trk_hs_expired_over,
+    output trk_event_t [NumHosts-1:0] trk_rg_event,
+    output tlp_hdr_t                  trk_rg_log_hdr
+);
+
+  // shared scan position and coarse time, one period is 512 cycles
+  logic [TrkIdxW-1:0] scan_ptr_q;
+  logic [TsW-1:0] scan_now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ptr_q <= '0;
+      scan_now_q <= '0;
+    end else if (link_reset) begin
+      scan_ptr_q <= '0;
+      scan_now_q <= '0;
+    end else begin
+      scan_ptr_q <= scan_ptr_q + 1'b1;
+      if (scan_ptr_q == TrkIdxW'(ScanPeriodCycles - 1)) begin
+        scan_now_q <= scan_now_q + 1'b1;
+      end
+    end
+  end
+
+  logic     [NumHosts-1:0]               rsp_valid;
+  logic     [NumHosts-1:0]               rsp_match;
+  tlp_hdr_t [NumHosts-1:0]               rsp_hdr;
+  logic     [NumHosts-1:0][RingHdrW-1:0] unres_hdr;
+  logic     [NumHosts-1:0][ RingSlotW:0] unres_slots;
+  logic     [NumHosts-1:0]               unres_take;
+  logic     [   HostW-1:0]               unres_turn_q;
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_host
+    lbn_trk_host u_host (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .link_reset       (link_reset),
+        .far_lost         (hs_ctrl[h].far_lost),
+        .local_down       (hs_ctrl[h].local_down),
+        .cfg_timeout      (cfg_timeout[h]),
+        .cfg_expired_limit(cfg_expired_limit),
+        .scan_ptr         (scan_ptr_q),
+        .scan_now         (scan_now_q),
+        .alloc_valid      (ing_trk_alloc_valid[h]),
+        .alloc            (ing_trk_alloc[h]),
+        .alloc_idx        (trk_ing_alloc_idx[h]),
+        .free_count       (trk_ing_free_count[h]),
+        .grant_valid      (arb_trk_grant_valid && (arb_trk_grant_host == HostW'(h))),
+        .grant_idx        (arb_trk_grant_idx),
+        .grant_hdr        (arb_trk_grant_hdr),
+        .grant_slots      (arb_trk_grant_slots),
+        .discard_valid    (arb_trk_discard_valid && (arb_trk_discard_host == HostW'(h))),
+        .discard_idx      (arb_trk_discard_idx),
+        .expired          (trk_arb_expired[h]),
+        .lookup_valid     (dfr_trk_req_valid && (dfr_trk_req_host == HostW'(h))),
+        .lookup_hdr       (dfr_trk_req_hdr),
+        .rsp_valid        (rsp_valid[h]),
+        .rsp_match        (rsp_match[h]),
+        .rsp_hdr          (rsp_hdr[h]),
+        .ca_valid         (trk_eg_ca_valid[h]),
+        .ca_ready         (eg_trk_ca_ready[h]),
+        .ca_hdr           (trk_eg_ca_hdr[h]),
+        .unres_hdr        (unres_hdr[h]),
+        .unres_slots      (unres_slots[h]),
+        .unres_take       (unres_take[h]),
+        .sent_empty       (trk_hs_sent_empty[h]),
+        .expired_over     (trk_hs_expired_over[h]),
+        .event_pulse      (trk_rg_event[h])
+    );
+
+    assign unres_take[h] = (unres_turn_q == HostW'(h))
+        && ((unres_hdr[h] != '0) || (unres_slots[h] != '0));
+  end
+
+  // one lookup per cycle, so at most one host answers
+  always_comb begin
+    trk_dfr_rsp_valid = |rsp_valid;
+    trk_dfr_rsp_match = 1'b0;
+    trk_dfr_rsp_hdr   = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (rsp_valid[h]) begin
+        trk_dfr_rsp_match = rsp_match[h];
+        trk_dfr_rsp_hdr   = rsp_hdr[h];
+      end
+    end
+  end
+
+  // log of the last dropped completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_rg_log_hdr <= '0;
+    end else if (trk_dfr_rsp_valid && !trk_dfr_rsp_match) begin
+      trk_rg_log_hdr <= trk_dfr_rsp_hdr;
+    end
+  end
+
+  // reservation release, hosts take turns and each accumulates meanwhile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unres_turn_q <= '0;
+      trk_cm_unreserve_valid <= 1'b0;
+      trk_cm_unreserve_host <= '0;
+      trk_cm_unreserve_hdr <= '0;
+      trk_cm_unreserve_slots <= '0;
+    end else begin
+      unres_turn_q <= unres_turn_q + 1'b1;
+      trk_cm_unreserve_valid <= |unres_take && !link_reset;
+      trk_cm_unreserve_host <= unres_turn_q;
+      trk_cm_unreserve_hdr <= unres_hdr[unres_turn_q];
+      trk_cm_unreserve_slots <= unres_slots[unres_turn_q];
+    end
+  end
+
+endmodule

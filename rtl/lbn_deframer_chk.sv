@@ -1,0 +1,98 @@
+module lbn_deframer_chk
+  import lbn_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input host_ctrl_t [  NumHosts-1:0]             hs_ctrl,
+    input logic                                    lrx_dfr_valid,
+    input logic       [     BeatW-1:0]             lrx_dfr_beat,
+    input logic       [  BeatIdxW-1:0]             lrx_dfr_beat_idx,
+    input logic       [  NumHosts-1:0]             dfr_eg_data_valid,
+    input logic       [  NumHosts-1:0][ClassW-1:0] dfr_eg_data_class,
+    input logic       [  NumHosts-1:0][       2:0] dfr_eg_data_count,
+    input logic       [  NumHosts-1:0][ BeatW-1:0] dfr_eg_data,
+    input logic       [  NumHosts-1:0]             dfr_eg_hdr_valid,
+    input hdr_entry_t [  NumHosts-1:0]             dfr_eg_hdr,
+    input logic       [  NumHosts-1:0]             dfr_eg_abort,
+    input logic       [  NumHosts-1:0]             eg_dfr_ready,
+    input logic                                    dfr_trk_req_valid,
+    input logic       [     HostW-1:0]             dfr_trk_req_host,
+    input tlp_hdr_t                                dfr_trk_req_hdr,
+    input logic                                    trk_dfr_rsp_valid,
+    input logic                                    trk_dfr_rsp_match,
+    input tlp_hdr_t                                trk_dfr_rsp_hdr,
+    input logic                                    dfr_cm_rel_valid,
+    input logic       [     HostW-1:0]             dfr_cm_rel_host,
+    input logic       [    ClassW-1:0]             dfr_cm_rel_class,
+    input logic       [DataSlotsW-1:0]             dfr_cm_rel_slots,
+    input logic                                    dfr_hs_ctrl_valid,
+    input ctrl_msg_t                               dfr_hs_ctrl,
+    input logic                                    dfr_mg_valid,
+    input mgmt_msg_t                               dfr_mg_msg,
+    input logic       [           2:0]             pad_from
+);
+
+  // every slot after the one decoded segment of a beat is padding
+  function automatic logic tail_is_zero(input logic [BeatW-1:0] beat, input logic [2:0] from);
+    for (int k = 0; k < BeatSlots; k++) begin
+      if ((3'(k) >= from) && (beat[SlotW*k+:SlotW] != '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_one_prefix_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_dfr_valid |-> tail_is_zero(
+      lrx_dfr_beat, pad_from
+  ));
+
+  // beats of a flit arrive in order
+  logic [BeatIdxW-1:0] last_idx_q;
+  logic seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+      last_idx_q <= '0;
+    end else if (lrx_dfr_valid) begin
+      seen_q <= 1'b1;
+      last_idx_q <= lrx_dfr_beat_idx;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_dfr_valid && seen_q |-> lrx_dfr_beat_idx == last_idx_q + 1'b1);
+
+  a_rsp_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_dfr_rsp_valid == $past(
+      dfr_trk_req_valid, 2
+  ));
+
+  a_cpl_lookup_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfr_trk_req_valid |-> hs_ctrl[dfr_trk_req_host].up);
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_host
+    a_egress_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfr_eg_data_valid[h] || dfr_eg_hdr_valid[h] |-> eg_dfr_ready[h]);
+
+    a_data_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfr_eg_data_valid[h] |-> (dfr_eg_data_count[h] != 3'd0) && (dfr_eg_data_count[h] <= 3'd4));
+
+    a_no_abort :
+    assert property (@(posedge clk) disable iff (!rst_n) !dfr_eg_abort[h]);
+
+    a_commit_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfr_eg_hdr_valid[h] |-> (dfr_eg_hdr[h].data_slots == data_slots_of(
+        dfr_eg_hdr[h].length_dw
+    )) && !dfr_eg_hdr[h].local_cpl && (dfr_eg_hdr[h].tlp_class != 2'd3));
+  end
+
+endmodule
+
+bind lbn_deframer lbn_deframer_chk u_chk (.*);

@@ -1,0 +1,447 @@
+module lbn_egress
+  import lbn_pkg::*;
+#(
+    // kept for the instance, the egress does not depend on it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int HOST_ID = 0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter bit RO_EN   = RoEnDefault,
+    parameter bit IDO_EN  = IdoEnDefault
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input ring_cfg_t  cfg_ring,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input host_ctrl_t hs_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // deframer writes
+    input  logic                    dfr_eg_data_valid,
+    input  logic       [ClassW-1:0] dfr_eg_data_class,
+    input  logic       [       2:0] dfr_eg_data_count,
+    input  logic       [ BeatW-1:0] dfr_eg_data,
+    input  logic                    dfr_eg_hdr_valid,
+    input  hdr_entry_t              dfr_eg_hdr,
+    input  logic                    dfr_eg_abort,
+    output logic                    eg_dfr_ready,
+
+    // local completions
+    input  logic     ing_eg_ur_valid,
+    output logic     eg_ing_ur_ready,
+    input  tlp_hdr_t ing_eg_ur_hdr,
+    input  logic     trk_eg_ca_valid,
+    output logic     eg_trk_ca_ready,
+    input  tlp_hdr_t trk_eg_ca_hdr,
+
+    // host port
+    output logic                                         host_egr_hdr_valid,
+    input  logic                                         host_egr_hdr_ready,
+    output tlp_hdr_t                                     host_egr_hdr,
+    output logic                                         host_egr_data_valid,
+    input  logic                                         host_egr_data_ready,
+    output logic     [ PortDataW-1:0]                    host_egr_data,
+    output logic                                         host_egr_data_last,
+    input  logic     [NumClasses-1:0]                    host_egr_cred_hdr_inc,
+    input  logic     [NumClasses-1:0][ PortCredIncW-1:0] host_egr_cred_data_inc,
+    input  logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
+    input  logic     [NumClasses-1:0][PortCredDataW-1:0] host_egr_cred_data_init,
+    input  logic                                         host_link_up,
+
+    // link credits and status
+    output logic                  eg_cm_rel_valid,
+    output logic [    ClassW-1:0] eg_cm_rel_class,
+    output logic [DataSlotsW-1:0] eg_cm_rel_slots,
+    output logic [  RingHdrW-1:0] eg_cm_cpl_free_hdr,
+    output logic [   RingSlotW:0] eg_cm_cpl_free_data,
+    output logic                  eg_hs_empty
+);
+
+  localparam int HdrCredW = PortCredHdrW + 1;
+  localparam int DataCredW = PortCredDataW + 1;
+  localparam int BeatFifoDepth = 4;
+  localparam int BeatFifoCountW = $clog2(BeatFifoDepth + 1);
+
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic             two_beats;
+    logic             last;
+  } read_beat_t;
+
+  function automatic logic [IdoHashW-1:0] id_hash(input logic [15:0] id);
+    return id[15:12] ^ id[11:8] ^ id[7:4] ^ id[3:0];
+  endfunction
+
+  function automatic hdr_entry_t local_entry(input tlp_hdr_t hdr);
+    hdr_entry_t entry;
+    /* verilator lint_off UNUSEDSIGNAL */
+    tlp_dw0_t   dw0;
+    /* verilator lint_on UNUSEDSIGNAL */
+    dw0 = hdr[31:0];
+    entry = '0;
+    entry.hdr = hdr;
+    entry.tlp_class = CLASS_CPL;
+    entry.ro = dw0.attr_ro;
+    entry.ido = dw0.attr_ido;
+    entry.ido_hash = id_hash(hdr[63:48]);
+    entry.local_cpl = 1'b1;
+    return entry;
+  endfunction
+
+  // store write port, the deframer always goes first
+  logic ur_turn_q;
+  logic local_valid;
+  logic take_ur;
+  logic take_ca;
+  logic st_hdr_valid;
+  hdr_entry_t st_hdr;
+  logic [NumClasses-1:0][RingHdrW-1:0] st_free_hdr;
+  logic [NumClasses-1:0][RingSlotW:0] st_free_data;
+
+  assign local_valid = !dfr_eg_hdr_valid && (ing_eg_ur_valid || trk_eg_ca_valid);
+  assign take_ur = local_valid && ing_eg_ur_valid && (ur_turn_q || !trk_eg_ca_valid);
+  assign take_ca = local_valid && !take_ur;
+  assign eg_ing_ur_ready = take_ur;
+  assign eg_trk_ca_ready = take_ca;
+
+  always_comb begin
+    st_hdr_valid = dfr_eg_hdr_valid || local_valid;
+    if (dfr_eg_hdr_valid) begin
+      st_hdr = dfr_eg_hdr;
+    end else if (take_ur) begin
+      st_hdr = local_entry(ing_eg_ur_hdr);
+    end else begin
+      st_hdr = local_entry(trk_eg_ca_hdr);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_turn_q <= 1'b0;
+    end else if (local_valid) begin
+      ur_turn_q <= !take_ur;
+    end
+  end
+
+  // space is promised by link credits, so ready only feeds assertions
+  assign eg_dfr_ready = (!dfr_eg_data_valid
+      || (st_free_data[dfr_eg_data_class] >= (RingSlotW + 1)'(dfr_eg_data_count)))
+      && (!dfr_eg_hdr_valid || (st_free_hdr[dfr_eg_hdr.tlp_class] != '0));
+
+  // store
+  logic [NumClasses-1:0] head_valid;
+  logic [NumClasses-1:0] head_eligible;
+  hdr_entry_t [NumClasses-1:0] head;
+  logic [NumClasses-1:0] pop;
+  logic rd_req;
+  logic [ClassW-1:0] rd_class_q;
+  logic [RingSlotW-1:0] rd_ptr_q;
+  logic [2:0] rd_count;
+  logic rd_valid;
+  logic [BeatW-1:0] rd_data;
+  logic release_valid;
+  logic [ClassW-1:0] release_class;
+  logic [DataSlotsW-1:0] release_slots;
+  logic st_rel_valid;
+  logic [ClassW-1:0] st_rel_class;
+  logic [DataSlotsW-1:0] st_rel_slots;
+  logic st_empty;
+
+  lbn_tlp_store #(
+      .HDR_DEPTH (EgrHdrDepth),
+      .DATA_SLOTS(EgrDataSlots),
+      .RO_EN     (RO_EN),
+      .IDO_EN    (IDO_EN)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_ring        (cfg_ring),
+      .cfg_apply       (hs_ctrl.reinit),
+      .flush           (1'b0),
+      .wr_data_valid   (dfr_eg_data_valid),
+      .wr_data_class   (dfr_eg_data_class),
+      .wr_data_count   (dfr_eg_data_count),
+      .wr_data         (dfr_eg_data),
+      .wr_hdr_valid    (st_hdr_valid),
+      .wr_hdr          (st_hdr),
+      .wr_abort        (dfr_eg_abort),
+      .free_hdr        (st_free_hdr),
+      .free_data       (st_free_data),
+      .rd_head_valid   (head_valid),
+      .rd_head_eligible(head_eligible),
+      .rd_head         (head),
+      .rd_pop          (pop),
+      .rd_data_req     (rd_req),
+      .rd_data_class   (rd_class_q),
+      .rd_data_ptr     (rd_ptr_q),
+      .rd_data_count   (rd_count),
+      .rd_data_valid   (rd_valid),
+      .rd_data         (rd_data),
+      .rd_release      (release_valid),
+      .rd_release_class(release_class),
+      .rd_release_slots(release_slots),
+      .rel_valid       (st_rel_valid),
+      .rel_class       (st_rel_class),
+      .rel_slots       (st_rel_slots),
+      .empty           (st_empty)
+  );
+
+  assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];
+  assign eg_cm_cpl_free_data = st_free_data[CLASS_CPL];
+
+  // controller credits, an initial value of zero means infinite
+  logic link_up_q;
+  logic [NumClasses-1:0] hdr_infinite_q;
+  logic [NumClasses-1:0] data_infinite_q;
+  logic [NumClasses-1:0][HdrCredW-1:0] hdr_credit_q;
+  logic [NumClasses-1:0][DataCredW-1:0] data_credit_q;
+  logic [NumClasses-1:0] credit_ok;
+  logic [ClassW-1:0] pick_class;
+  logic pick;
+  logic send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= host_link_up;
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_credit
+    logic used;
+    assign used = send && (pick_class == ClassW'(c));
+    assign credit_ok[c] = (hdr_infinite_q[c] || (hdr_credit_q[c] != '0))
+        && (data_infinite_q[c] || (data_credit_q[c] >= DataCredW'(head[c].data_slots)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hdr_infinite_q[c] <= 1'b0;
+        data_infinite_q[c] <= 1'b0;
+        hdr_credit_q[c] <= '0;
+        data_credit_q[c] <= '0;
+      end else if (!host_link_up) begin
+        hdr_infinite_q[c] <= 1'b0;
+        data_infinite_q[c] <= 1'b0;
+        hdr_credit_q[c] <= '0;
+        data_credit_q[c] <= '0;
+      end else if (!link_up_q) begin
+        hdr_infinite_q[c] <= (host_egr_cred_hdr_init[c] == '0);
+        data_infinite_q[c] <= (host_egr_cred_data_init[c] == '0);
+        hdr_credit_q[c] <= HdrCredW'(host_egr_cred_hdr_init[c]);
+        data_credit_q[c] <= DataCredW'(host_egr_cred_data_init[c]);
+      end else begin
+        hdr_credit_q[c] <= hdr_credit_q[c] + HdrCredW'(host_egr_cred_hdr_inc[c])
+            - HdrCredW'(used && !hdr_infinite_q[c]);
+        data_credit_q[c] <= data_credit_q[c] + DataCredW'(host_egr_cred_data_inc[c])
+            - ((used && !data_infinite_q[c]) ? DataCredW'(head[c].data_slots) : '0);
+      end
+    end
+  end
+
+  // flush drains the store without the port and still returns link credits
+  logic flushing_q;
+  logic flushing;
+
+  assign flushing = hs_ctrl.egr_flush || flushing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushing_q <= 1'b0;
+    end else begin
+      flushing_q <= hs_ctrl.egr_flush || (flushing_q && !st_empty);
+    end
+  end
+
+  // class pick, round robin over heads that may go
+  logic hdr_valid_q;
+  tlp_hdr_t hdr_q;
+  logic [DataSlotsW-1:0] reads_left_q;
+  logic tlp_local_q;
+  logic [DataSlotsW-1:0] tlp_slots_q;
+  logic [NumClasses-1:0] candidate;
+  logic [ClassW-1:0] rr_q;
+  logic can_start;
+
+  assign can_start = (!hdr_valid_q || host_egr_hdr_ready) && (reads_left_q == '0);
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      candidate[c] = head_valid[c] && (flushing || (head_eligible[c] && credit_ok[c]));
+    end
+    pick = 1'b0;
+    pick_class = '0;
+    for (int k = NumClasses - 1; k >= 0; k--) begin
+      logic [ClassW-1:0] c;
+      c = ClassW'((32'(rr_q) + k) % NumClasses);
+      if (candidate[c]) begin
+        pick = 1'b1;
+        pick_class = c;
+      end
+    end
+    pick = pick && can_start;
+    send = pick && !flushing;
+    pop = '0;
+    pop[pick_class] = pick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+    end else if (pick) begin
+      rr_q <= (pick_class == ClassW'(NumClasses - 1)) ? '0 : pick_class + 1'b1;
+    end
+  end
+
+  // header channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_valid_q <= 1'b0;
+    end else if (send) begin
+      hdr_valid_q <= 1'b1;
+    end else if (host_egr_hdr_ready) begin
+      hdr_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      hdr_q <= head[pick_class].hdr;
+    end
+  end
+
+  assign host_egr_hdr_valid = hdr_valid_q;
+  assign host_egr_hdr = hdr_q;
+
+  // data reads, four slots at a time while the beat fifo has room
+  logic [1:0] reads_inflight_q;
+  logic [BeatFifoCountW-1:0] beat_count;
+  logic beat_room;
+  logic last_read;
+  logic release_now;
+  logic [1:0] release_pipe_q;
+  logic [1:0][ClassW-1:0] release_class_q;
+  logic [1:0][DataSlotsW-1:0] release_slots_q;
+  logic [1:0] release_local_q;
+  logic rel_local_q;
+  logic [1:0] read_last_q;
+  logic [1:0] read_two_q;
+
+  assign beat_room = (32'(beat_count) + 32'(reads_inflight_q)) < BeatFifoDepth;
+  assign rd_req = (reads_left_q != '0) && beat_room;
+  assign rd_count = (reads_left_q > DataSlotsW'(BeatSlots)) ? 3'(BeatSlots) : 3'(reads_left_q);
+  assign last_read = rd_req && (reads_left_q <= DataSlotsW'(BeatSlots));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_left_q <= '0;
+      reads_inflight_q <= '0;
+    end else begin
+      if (send) begin
+        reads_left_q <= head[pick_class].data_slots;
+      end else if (rd_req) begin
+        reads_left_q <= reads_left_q - DataSlotsW'(rd_count);
+      end
+      reads_inflight_q <= reads_inflight_q + 2'(rd_req) - 2'(rd_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      rd_class_q <= pick_class;
+      rd_ptr_q <= head[pick_class].data_ptr;
+      tlp_local_q <= head[pick_class].local_cpl;
+      tlp_slots_q <= head[pick_class].data_slots;
+    end else if (rd_req) begin
+      rd_ptr_q <= rd_ptr_q + RingSlotW'(rd_count);
+    end
+    read_last_q <= {read_last_q[0], last_read};
+    read_two_q  <= {read_two_q[0], rd_count > 3'd2};
+  end
+
+  // release two cycles after the last read, or after the pop of a tlp without data
+  logic pick_release;
+  assign pick_release = pick && (flushing || (head[pick_class].data_slots == '0));
+  assign release_now  = pick_release || last_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pipe_q <= '0;
+      rel_local_q <= 1'b0;
+    end else begin
+      release_pipe_q <= {release_pipe_q[0], release_now};
+      rel_local_q <= release_local_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_release) begin
+      release_class_q[0] <= pick_class;
+      release_slots_q[0] <= head[pick_class].data_slots;
+      release_local_q[0] <= head[pick_class].local_cpl;
+    end else if (last_read) begin
+      release_class_q[0] <= rd_class_q;
+      release_slots_q[0] <= tlp_slots_q;
+      release_local_q[0] <= tlp_local_q;
+    end
+    release_class_q[1] <= release_class_q[0];
+    release_slots_q[1] <= release_slots_q[0];
+    release_local_q[1] <= release_local_q[0];
+  end
+
+  assign release_valid   = release_pipe_q[1];
+  assign release_class   = release_class_q[1];
+  assign release_slots   = release_slots_q[1];
+
+  // local completions never crossed the link
+  assign eg_cm_rel_valid = st_rel_valid && !rel_local_q;
+  assign eg_cm_rel_class = st_rel_class;
+  assign eg_cm_rel_slots = st_rel_slots;
+
+  // data channel, one store read gives two port beats
+  read_beat_t beat_wr;
+  read_beat_t beat_head;
+  logic beat_head_valid;
+  logic beat_pop;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic beat_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic second_q;
+
+  assign beat_wr.data = rd_data;
+  assign beat_wr.two_beats = read_two_q[1];
+  assign beat_wr.last = read_last_q[1];
+
+  lbn_sync_fifo #(
+      .WIDTH($bits(read_beat_t)),
+      .DEPTH(BeatFifoDepth)
+  ) u_beat_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(rd_valid),
+      .wr_ready(beat_wr_ready),
+      .wr_data (beat_wr),
+      .rd_valid(beat_head_valid),
+      .rd_ready(beat_pop),
+      .rd_data (beat_head),
+      .count   (beat_count)
+  );
+
+  assign host_egr_data_valid = beat_head_valid;
+  assign host_egr_data = second_q ? beat_head.data[BeatW-1:PortDataW]
+      : beat_head.data[PortDataW-1:0];
+  assign host_egr_data_last = beat_head.last && (second_q || !beat_head.two_beats);
+  assign beat_pop = beat_head_valid && host_egr_data_ready && (second_q || !beat_head.two_beats);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+    end else if (beat_head_valid && host_egr_data_ready) begin
+      second_q <= !second_q && beat_head.two_beats;
+    end
+  end
+
+  assign eg_hs_empty = st_empty && !hdr_valid_q && (reads_left_q == '0)
+      && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0);
+
+endmodule

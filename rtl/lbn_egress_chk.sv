@@ -1,0 +1,124 @@
+module lbn_egress_chk
+  import lbn_pkg::*;
+#(
+    parameter int HOST_ID = 0,
+    parameter bit RO_EN   = RoEnDefault,
+    parameter bit IDO_EN  = IdoEnDefault
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input ring_cfg_t                                      cfg_ring,
+    input host_ctrl_t                                     hs_ctrl,
+    input logic                                           dfr_eg_data_valid,
+    input logic       [    ClassW-1:0]                    dfr_eg_data_class,
+    input logic       [           2:0]                    dfr_eg_data_count,
+    input logic       [     BeatW-1:0]                    dfr_eg_data,
+    input logic                                           dfr_eg_hdr_valid,
+    input hdr_entry_t                                     dfr_eg_hdr,
+    input logic                                           dfr_eg_abort,
+    input logic                                           eg_dfr_ready,
+    input logic                                           ing_eg_ur_valid,
+    input logic                                           eg_ing_ur_ready,
+    input tlp_hdr_t                                       ing_eg_ur_hdr,
+    input logic                                           trk_eg_ca_valid,
+    input logic                                           eg_trk_ca_ready,
+    input tlp_hdr_t                                       trk_eg_ca_hdr,
+    input logic                                           host_egr_hdr_valid,
+    input logic                                           host_egr_hdr_ready,
+    input tlp_hdr_t                                       host_egr_hdr,
+    input logic                                           host_egr_data_valid,
+    input logic                                           host_egr_data_ready,
+    input logic       [ PortDataW-1:0]                    host_egr_data,
+    input logic                                           host_egr_data_last,
+    input logic       [NumClasses-1:0]                    host_egr_cred_hdr_inc,
+    input logic       [NumClasses-1:0][ PortCredIncW-1:0] host_egr_cred_data_inc,
+    input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
+    input logic       [NumClasses-1:0][PortCredDataW-1:0] host_egr_cred_data_init,
+    input logic                                           host_link_up,
+    input logic                                           eg_cm_rel_valid,
+    input logic       [    ClassW-1:0]                    eg_cm_rel_class,
+    input logic       [DataSlotsW-1:0]                    eg_cm_rel_slots,
+    input logic       [  RingHdrW-1:0]                    eg_cm_cpl_free_hdr,
+    input logic       [   RingSlotW:0]                    eg_cm_cpl_free_data,
+    input logic                                           eg_hs_empty,
+    input logic                                           send,
+    input logic       [    ClassW-1:0]                    pick_class,
+    input hdr_entry_t [NumClasses-1:0]                    head,
+    input logic                                           rd_valid,
+    input logic                                           beat_wr_ready
+);
+
+  // controller credits counted again from the port, zero at link-up means infinite
+  logic link_up_q;
+  logic [NumClasses-1:0] infinite_hdr_q;
+  logic [NumClasses-1:0] infinite_data_q;
+  int avail_hdr_q[NumClasses];
+  int avail_data_q[NumClasses];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      infinite_hdr_q <= '0;
+      infinite_data_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        avail_hdr_q[c]  <= 0;
+        avail_data_q[c] <= 0;
+      end
+    end else begin
+      link_up_q <= host_link_up;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (host_link_up && !link_up_q) begin
+          infinite_hdr_q[c] <= (host_egr_cred_hdr_init[c] == '0);
+          infinite_data_q[c] <= (host_egr_cred_data_init[c] == '0);
+          avail_hdr_q[c] <= int'(host_egr_cred_hdr_init[c]);
+          avail_data_q[c] <= int'(host_egr_cred_data_init[c]);
+        end else begin
+          avail_hdr_q[c] <= avail_hdr_q[c] + int'(host_egr_cred_hdr_inc[c])
+              - ((send && (pick_class == ClassW'(c))) ? 1 : 0);
+          avail_data_q[c] <= avail_data_q[c] + int'(host_egr_cred_data_inc[c])
+              - ((send && (pick_class == ClassW'(c))) ? int'(head[c].data_slots) : 0);
+        end
+      end
+    end
+  end
+
+  a_send_with_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send |-> host_link_up && link_up_q
+      && (infinite_hdr_q[pick_class] || (avail_hdr_q[pick_class] >= 1))
+      && (infinite_data_q[pick_class]
+      || (avail_data_q[pick_class] >= int'(head[pick_class].data_slots))));
+
+  // port handshakes
+  a_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_egr_hdr_valid && !host_egr_hdr_ready |=> host_egr_hdr_valid && $stable(
+      host_egr_hdr
+  ));
+
+  a_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_egr_data_valid && !host_egr_data_ready
+      |=> host_egr_data_valid && $stable(
+      host_egr_data
+  ) && $stable(
+      host_egr_data_last
+  ));
+
+  a_beat_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> beat_wr_ready);
+
+  a_local_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eg_ing_ur_ready && eg_trk_ca_ready));
+
+  a_local_not_over_deframer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfr_eg_hdr_valid |-> !eg_ing_ur_ready && !eg_trk_ca_ready);
+
+endmodule
+
+bind lbn_egress lbn_egress_chk #(
+    .HOST_ID(HOST_ID),
+    .RO_EN  (RO_EN),
+    .IDO_EN (IDO_EN)
+) u_chk (.*);

@@ -1,0 +1,698 @@
+module lbn_trk_host
+  import lbn_pkg::*;
+  import lbn_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_reset,
+    input logic far_lost,
+    input logic local_down,
+
+    input logic [    TsW-1:0] cfg_timeout,
+    input logic [        9:0] cfg_expired_limit,
+    input logic [TrkIdxW-1:0] scan_ptr,
+    input logic [    TsW-1:0] scan_now,
+
+    input  logic                     alloc_valid,
+    // the completion type is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_alloc_t               alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [TrkIdxW-1:0] alloc_idx,
+    output logic       [  TrkIdxW:0] free_count,
+
+    input logic                grant_valid,
+    input logic [ TrkIdxW-1:0] grant_idx,
+    input logic [RingHdrW-1:0] grant_hdr,
+    input logic [ RingSlotW:0] grant_slots,
+
+    input logic               discard_valid,
+    input logic [TrkIdxW-1:0] discard_idx,
+
+    output logic [TrkEntries-1:0] expired,
+
+    input  logic     lookup_valid,
+    input  tlp_hdr_t lookup_hdr,
+    output logic     rsp_valid,
+    output logic     rsp_match,
+    output tlp_hdr_t rsp_hdr,
+
+    output logic     ca_valid,
+    input  logic     ca_ready,
+    output tlp_hdr_t ca_hdr,
+
+    output logic [RingHdrW-1:0] unres_hdr,
+    output logic [ RingSlotW:0] unres_slots,
+    input  logic                unres_take,
+
+    output logic       sent_empty,
+    output logic       expired_over,
+    output trk_event_t event_pulse
+);
+
+  localparam int CaDepth = 4;
+  localparam int OpDepth = 4;
+  localparam int DiscardDepth = 8;
+  localparam int StaticW = $bits(trk_static_t);
+  localparam int GrantW = $bits(trk_grant_t);
+  localparam int DynW = $bits(trk_dyn_t);
+  localparam int CountW = TrkIdxW + 1;
+
+  // entry state in flops, shared by lookup and scan
+  trk_state_e [TrkEntries-1:0] state_q;
+  logic [TrkEntries-1:0] pending_q;
+  logic [TrkEntries-1:0] doomed_q;
+
+  logic far_lost_q;
+  logic local_down_q;
+  logic lost_edge;
+  logic down_edge;
+  logic clear;
+  logic gen_q;
+
+  logic [CountW-1:0] sent_count_q;
+  logic [CountW-1:0] quarantine_count_q;
+  logic [RingHdrW-1:0] resv_total_hdr_q;
+  logic [RingSlotW:0] resv_total_slots_q;
+  logic [RingHdrW-1:0] unres_hdr_q;
+  logic [RingSlotW:0] unres_slots_q;
+
+  // queue status read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic alloc_head_valid;
+  logic discard_wr_ready;
+  logic ca_wr_ready;
+  logic [$clog2(DiscardDepth+1)-1:0] discard_count;
+  logic [$clog2(OpDepth+1)-1:0] scan_op_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic grant_apply;
+
+  assign lost_edge = far_lost && !far_lost_q;
+  assign down_edge = local_down && !local_down_q;
+  assign clear = link_reset || down_edge;
+  assign grant_apply = grant_valid && (state_q[grant_idx] == TRK_QUEUED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_lost_q <= 1'b0;
+      local_down_q <= 1'b0;
+      gen_q <= 1'b0;
+    end else begin
+      far_lost_q   <= far_lost;
+      local_down_q <= local_down;
+      if (clear) begin
+        gen_q <= !gen_q;
+      end
+    end
+  end
+
+  // pipeline registers
+  logic p0_valid;
+  trk_op_e p0_op;
+  logic [TrkIdxW-1:0] p0_idx;
+  logic p1_valid_q;
+  trk_op_e p1_op_q;
+  logic [TrkIdxW-1:0] p1_idx_q;
+  tlp_hdr_t p1_hdr_q;
+  logic p1_dyn_fwd_q;
+  trk_dyn_t p1_dyn_fwd_data_q;
+  logic p1_grant_fwd_q;
+  trk_grant_t p1_grant_fwd_data_q;
+  logic p1_may_ca;
+  logic discard_ok;
+  logic scan_op_ok;
+  logic ca_room;
+  logic select_discard;
+  logic select_scan_op;
+
+  // free list
+  logic free_push;
+
+  lbn_trk_free_list u_free_list (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .push_valid(free_push),
+      .push_idx  (p1_idx_q),
+      .pop       (alloc_valid),
+      .head_valid(alloc_head_valid),
+      .head_idx  (alloc_idx),
+      .free_count(free_count)
+  );
+
+  // entry rams, one writer each
+  trk_static_t static_rd;
+  trk_grant_t  grant_rd;
+  trk_dyn_t    dyn_rd;
+  logic [TsW-1:0] ts_rd;
+  logic [TsW-1:0] alloc_ts;
+  trk_static_t alloc_static;
+  logic dyn_write;
+  trk_dyn_t dyn_wdata;
+
+  always_comb begin
+    alloc_static.orig_tag = alloc.orig_tag;
+    alloc_static.requester_id = alloc.requester_id;
+    alloc_static.tc = alloc.tc;
+    alloc_static.attr_ido = alloc.attr_ido;
+    alloc_static.attr_ro = alloc.attr_ro;
+    alloc_static.attr_ns = alloc.attr_ns;
+    alloc_static.lower_addr = alloc.lower_addr;
+    alloc_static.byte_count = alloc.byte_count;
+  end
+
+  // the first visit counts only if the scan reaches this index after the write
+  assign alloc_ts = (alloc_idx > scan_ptr) ? scan_now : scan_now + 1'b1;
+
+  lbn_ram_1r1w #(
+      .DEPTH(TrkEntries),
+      .WIDTH(StaticW)
+  ) u_static_ram (
+      .wr_clk (clk),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_idx),
+      .wr_data(alloc_static),
+      .wr_mask({StaticW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (p0_valid),
+      .rd_addr(p0_idx),
+      .rd_data(static_rd)
+  );
+
+  lbn_ram_1r1w #(
+      .DEPTH(TrkEntries),
+      .WIDTH(GrantW)
+  ) u_grant_ram (
+      .wr_clk (clk),
+      .wr_en  (grant_valid),
+      .wr_addr(grant_idx),
+      .wr_data({grant_hdr, grant_slots}),
+      .wr_mask({GrantW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (p0_valid),
+      .rd_addr(p0_idx),
+      .rd_data(grant_rd)
+  );
+
+  lbn_ram_1r1w #(
+      .DEPTH(TrkEntries),
+      .WIDTH(DynW)
+  ) u_dyn_ram (
+      .wr_clk (clk),
+      .wr_en  (dyn_write),
+      .wr_addr(p1_idx_q),
+      .wr_data(dyn_wdata),
+      .wr_mask({DynW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (p0_valid),
+      .rd_addr(p0_idx),
+      .rd_data(dyn_rd)
+  );
+
+  lbn_ram_1r1w #(
+      .DEPTH(TrkEntries),
+      .WIDTH(TsW)
+  ) u_scan_ram (
+      .wr_clk (clk),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_idx),
+      .wr_data(alloc_ts),
+      .wr_mask({TsW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (1'b1),
+      .rd_addr(scan_ptr),
+      .rd_data(ts_rd)
+  );
+
+  // queued discards and scan operations
+  trk_discard_t discard_wr;
+  trk_discard_t discard_head;
+  logic discard_head_valid;
+  logic discard_pop;
+
+  trk_scan_op_t scan_op_wr;
+  trk_scan_op_t scan_op_head;
+  logic scan_op_push;
+  logic scan_op_wr_ready;
+  logic scan_op_head_valid;
+  logic scan_op_pop;
+
+  trk_ca_t ca_wr;
+  trk_ca_t ca_head;
+  logic ca_push;
+  logic ca_head_valid;
+  logic ca_pop;
+  logic [$clog2(CaDepth+1)-1:0] ca_count;
+
+  assign discard_wr.gen = gen_q;
+  assign discard_wr.idx = discard_idx;
+
+  lbn_sync_fifo #(
+      .WIDTH($bits(trk_discard_t)),
+      .DEPTH(DiscardDepth)
+  ) u_discard_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(discard_valid),
+      .wr_ready(discard_wr_ready),
+      .wr_data (discard_wr),
+      .rd_valid(discard_head_valid),
+      .rd_ready(discard_pop),
+      .rd_data (discard_head),
+      .count   (discard_count)
+  );
+
+  lbn_sync_fifo #(
+      .WIDTH($bits(trk_scan_op_t)),
+      .DEPTH(OpDepth)
+  ) u_scan_op_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(scan_op_push),
+      .wr_ready(scan_op_wr_ready),
+      .wr_data (scan_op_wr),
+      .rd_valid(scan_op_head_valid),
+      .rd_ready(scan_op_pop),
+      .rd_data (scan_op_head),
+      .count   (scan_op_count)
+  );
+
+  // entries left over from before a clear carry the old generation and are dropped
+  assign ca_valid = ca_head_valid && (ca_head.gen == gen_q);
+  assign ca_hdr   = ca_head.hdr;
+  assign ca_pop   = ca_head_valid && (ca_ready || (ca_head.gen != gen_q));
+
+  lbn_sync_fifo #(
+      .WIDTH($bits(trk_ca_t)),
+      .DEPTH(CaDepth)
+  ) u_ca_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ca_push),
+      .wr_ready(ca_wr_ready),
+      .wr_data (ca_wr),
+      .rd_valid(ca_head_valid),
+      .rd_ready(ca_pop),
+      .rd_data (ca_head),
+      .count   (ca_count)
+  );
+
+  // pipeline stage 0, operation select
+
+  assign discard_ok = discard_head_valid && (discard_head.gen == gen_q);
+  assign scan_op_ok = scan_op_head_valid && (scan_op_head.gen == gen_q);
+  assign p1_may_ca = p1_valid_q && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST));
+  assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < CaDepth;
+
+  // completions never wait, discards come next, scan operations last
+  assign select_discard = !lookup_valid && discard_ok;
+  assign select_scan_op = !lookup_valid && !discard_ok && scan_op_ok && ca_room;
+  assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
+  assign scan_op_pop = scan_op_head_valid && (select_scan_op || !scan_op_ok);
+
+  always_comb begin
+    p0_valid = lookup_valid || select_discard || select_scan_op;
+    if (lookup_valid) begin
+      p0_op  = OP_LOOKUP;
+      p0_idx = {lookup_hdr[23], lookup_hdr[79:72]};
+    end else if (select_discard) begin
+      p0_op  = OP_DISCARD;
+      p0_idx = discard_head.idx;
+    end else begin
+      p0_op  = scan_op_head.lost ? OP_LOST : OP_EXPIRE;
+      p0_idx = scan_op_head.idx;
+    end
+  end
+
+  // the ram reads in stage 0 miss the write of stage 1 and a grant of the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p0_valid) begin
+      p1_op_q <= p0_op;
+      p1_idx_q <= p0_idx;
+      p1_hdr_q <= lookup_hdr;
+      p1_dyn_fwd_q <= dyn_write && (p1_idx_q == p0_idx);
+      p1_dyn_fwd_data_q <= dyn_wdata;
+      p1_grant_fwd_q <= grant_valid && (grant_idx == p0_idx);
+      p1_grant_fwd_data_q <= {grant_hdr, grant_slots};
+    end
+  end
+
+  // pipeline stage 1, read-modify-write of one entry
+  trk_state_e cur_state;
+  trk_state_e eff_state;
+  logic cur_pending;
+  logic cur_doomed;
+  logic grant_now;
+  trk_grant_t grant_eff;
+  trk_dyn_t dyn_eff;
+  logic [ByteCountW-1:0] remaining;
+  logic [RingHdrW-1:0] resv_hdr;
+  logic [RingSlotW:0] resv_slots;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  tlp_dw0_t cpl_dw0;
+  tlp_cpl_dw1_t cpl_dw1;
+  tlp_cpl_dw2_t cpl_dw2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cpl_in_range;
+  logic cpl_has_data;
+  logic [LenW:0] cpl_len_dw;
+  logic [ByteCountW-1:0] cpl_room;
+  logic [RingSlotW:0] cpl_slots;
+  logic cpl_last;
+  logic cpl_id_ok;
+  logic was_sent;
+
+  logic commit_state;
+  trk_state_e next_state;
+  logic clear_flags;
+  logic clear_pending;
+  logic [RingHdrW-1:0] unres_add_hdr;
+  logic [RingSlotW:0] unres_add_slots;
+  logic rsp_match_d;
+  tlp_hdr_t rsp_hdr_d;
+  trk_event_t event_d;
+  logic sent_dec;
+  logic quarantine_inc;
+  logic quarantine_dec;
+
+  always_comb begin
+    cur_state   = state_q[p1_idx_q];
+    cur_pending = pending_q[p1_idx_q];
+    cur_doomed  = doomed_q[p1_idx_q];
+    grant_now   = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
+    eff_state   = grant_now ? TRK_SENT : cur_state;
+    if (grant_now) begin
+      grant_eff = {grant_hdr, grant_slots};
+    end else if (p1_grant_fwd_q) begin
+      grant_eff = p1_grant_fwd_data_q;
+    end else begin
+      grant_eff = grant_rd;
+    end
+    dyn_eff  = p1_dyn_fwd_q ? p1_dyn_fwd_data_q : dyn_rd;
+    was_sent = (eff_state == TRK_SENT) || (eff_state == TRK_PARTIAL);
+
+    if ((eff_state == TRK_PARTIAL) || (eff_state == TRK_QUARANTINE)) begin
+      remaining = dyn_eff.remaining;
+    end else begin
+      remaining = static_rd.byte_count;
+    end
+    case (eff_state)
+      TRK_QUEUED: begin
+        resv_hdr   = RingHdrW'(1);
+        resv_slots = '0;
+      end
+      TRK_SENT: begin
+        resv_hdr   = grant_eff.resv_hdr + 1'b1;
+        resv_slots = grant_eff.resv_slots;
+      end
+      TRK_PARTIAL: begin
+        resv_hdr   = dyn_eff.resv_hdr;
+        resv_slots = dyn_eff.resv_slots;
+      end
+      default: begin
+        resv_hdr   = '0;
+        resv_slots = '0;
+      end
+    endcase
+
+    // completion fields
+    cpl_dw0 = p1_hdr_q[31:0];
+    cpl_dw1 = p1_hdr_q[63:32];
+    cpl_dw2 = p1_hdr_q[95:64];
+    cpl_in_range = cpl_dw0.tag9 ^ cpl_dw0.tag8;
+    cpl_has_data = cpl_dw0.fmt[1];
+    cpl_len_dw = (cpl_dw0.length == '0) ? (LenW + 1)'(1024) : {1'b0, cpl_dw0.length};
+    cpl_room = cpl_has_data ? ({cpl_len_dw, 2'b00} - ByteCountW'(cpl_dw2.lower_addr[1:0])) : '0;
+    cpl_slots = cpl_has_data ? (RingSlotW + 1)'((cpl_len_dw + (LenW + 1)'(3)) >> 2) : '0;
+    cpl_last = (cpl_dw1.status != CplStatusSc) || !cpl_has_data || (cpl_room >= remaining);
+    cpl_id_ok = cpl_in_range && (cpl_dw2.requester_id == static_rd.requester_id);
+  end
+
+  always_comb begin
+    commit_state = 1'b0;
+    next_state = cur_state;
+    clear_flags = 1'b0;
+    clear_pending = 1'b0;
+    free_push = 1'b0;
+    ca_push = 1'b0;
+    dyn_write = 1'b0;
+    dyn_wdata = '0;
+    unres_add_hdr = '0;
+    unres_add_slots = '0;
+    rsp_match_d = 1'b0;
+    rsp_hdr_d = p1_hdr_q;
+    event_d = '0;
+    sent_dec = 1'b0;
+    quarantine_inc = 1'b0;
+    quarantine_dec = 1'b0;
+
+    if (p1_valid_q) begin
+      case (p1_op_q)
+        OP_LOOKUP: begin
+          if (cpl_id_ok && was_sent) begin
+            rsp_match_d = 1'b1;
+            rsp_hdr_d[23] = static_rd.orig_tag[9];
+            rsp_hdr_d[19] = static_rd.orig_tag[8];
+            rsp_hdr_d[79:72] = static_rd.orig_tag[7:0];
+            commit_state = 1'b1;
+            if (cpl_last) begin
+              next_state = TRK_FREE;
+              unres_add_hdr = resv_hdr;
+              unres_add_slots = resv_slots;
+              sent_dec = 1'b1;
+            end else begin
+              next_state = TRK_PARTIAL;
+              unres_add_hdr = (resv_hdr != '0) ? RingHdrW'(1) : '0;
+              unres_add_slots = (cpl_slots < resv_slots) ? cpl_slots : resv_slots;
+              dyn_write = 1'b1;
+              dyn_wdata.remaining = remaining - cpl_room;
+              dyn_wdata.resv_hdr = resv_hdr - unres_add_hdr;
+              dyn_wdata.resv_slots = resv_slots - unres_add_slots;
+            end
+          end else if (cpl_id_ok && (eff_state == TRK_QUARANTINE)) begin
+            event_d.late_cpl = 1'b1;
+            commit_state = 1'b1;
+            if (cpl_last) begin
+              next_state = TRK_FREE;
+              quarantine_dec = 1'b1;
+            end else begin
+              next_state = TRK_QUARANTINE;
+              dyn_write = 1'b1;
+              dyn_wdata.remaining = remaining - cpl_room;
+            end
+          end else begin
+            event_d.stray_cpl = 1'b1;
+          end
+        end
+
+        OP_DISCARD: begin
+          if (eff_state == TRK_EXPIRED) begin
+            commit_state = 1'b1;
+            next_state   = TRK_FREE;
+          end
+        end
+
+        OP_EXPIRE: begin
+          clear_pending = 1'b1;
+          if (cur_pending && (was_sent || (eff_state == TRK_QUEUED))) begin
+            commit_state = 1'b1;
+            ca_push = 1'b1;
+            event_d.timeout = 1'b1;
+            unres_add_hdr = resv_hdr;
+            unres_add_slots = resv_slots;
+            if (was_sent) begin
+              next_state = TRK_QUARANTINE;
+              sent_dec = 1'b1;
+              quarantine_inc = 1'b1;
+              dyn_write = 1'b1;
+              dyn_wdata.remaining = remaining;
+            end else begin
+              next_state = TRK_EXPIRED;
+            end
+          end
+        end
+
+        default: begin
+          if (cur_doomed && (eff_state != TRK_FREE)) begin
+            commit_state = 1'b1;
+            next_state = TRK_FREE;
+            ca_push = was_sent || (eff_state == TRK_QUEUED);
+            unres_add_hdr = resv_hdr;
+            unres_add_slots = resv_slots;
+            sent_dec = was_sent;
+            quarantine_dec = (eff_state == TRK_QUARANTINE);
+          end
+        end
+      endcase
+    end
+
+    if (commit_state && (next_state == TRK_FREE)) begin
+      free_push   = 1'b1;
+      clear_flags = 1'b1;
+    end
+    if (clear) begin
+      commit_state = 1'b0;
+      clear_flags = 1'b0;
+      clear_pending = 1'b0;
+      free_push = 1'b0;
+      ca_push = 1'b0;
+      dyn_write = 1'b0;
+      unres_add_hdr = '0;
+      unres_add_slots = '0;
+      sent_dec = 1'b0;
+      quarantine_inc = 1'b0;
+      quarantine_dec = 1'b0;
+    end
+  end
+
+  assign ca_wr.gen = gen_q;
+  assign ca_wr.hdr = ca_header(static_rd, remaining);
+
+  // per-entry state
+  logic scan_set_pending;
+  logic [TrkIdxW-1:0] s1_ptr_q;
+
+  for (genvar i = 0; i < TrkEntries; i++) begin : g_entry
+    logic commit_hit;
+    assign commit_hit = p1_valid_q && (p1_idx_q == TrkIdxW'(i));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[i]   <= TRK_FREE;
+        pending_q[i] <= 1'b0;
+        doomed_q[i]  <= 1'b0;
+      end else if (clear) begin
+        state_q[i]   <= TRK_FREE;
+        pending_q[i] <= 1'b0;
+        doomed_q[i]  <= 1'b0;
+      end else begin
+        if (commit_hit && commit_state) begin
+          state_q[i] <= next_state;
+        end else if (grant_apply && (grant_idx == TrkIdxW'(i))) begin
+          state_q[i] <= TRK_SENT;
+        end else if (alloc_valid && (alloc_idx == TrkIdxW'(i))) begin
+          state_q[i] <= TRK_QUEUED;
+        end
+
+        if (commit_hit && (clear_flags || clear_pending)) begin
+          pending_q[i] <= 1'b0;
+        end else if (scan_set_pending && (s1_ptr_q == TrkIdxW'(i))) begin
+          pending_q[i] <= 1'b1;
+        end
+
+        if (commit_hit && clear_flags) begin
+          doomed_q[i] <= 1'b0;
+        end else if (lost_edge && (state_q[i] != TRK_FREE)) begin
+          doomed_q[i] <= 1'b1;
+        end
+      end
+    end
+
+    assign expired[i] = (state_q[i] == TRK_EXPIRED);
+  end
+
+  // counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_count_q <= '0;
+      quarantine_count_q <= '0;
+      resv_total_hdr_q <= '0;
+      resv_total_slots_q <= '0;
+      unres_hdr_q <= '0;
+      unres_slots_q <= '0;
+    end else if (link_reset) begin
+      sent_count_q <= '0;
+      quarantine_count_q <= '0;
+      resv_total_hdr_q <= '0;
+      resv_total_slots_q <= '0;
+      unres_hdr_q <= '0;
+      unres_slots_q <= '0;
+    end else if (down_edge) begin
+      // every reservation still held goes back at once
+      sent_count_q <= '0;
+      quarantine_count_q <= '0;
+      resv_total_hdr_q <= '0;
+      resv_total_slots_q <= '0;
+      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + resv_total_hdr_q;
+      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + resv_total_slots_q;
+    end else begin
+      sent_count_q <= sent_count_q + CountW'(grant_apply) - CountW'(sent_dec);
+      quarantine_count_q <= quarantine_count_q + CountW'(quarantine_inc) - CountW'(quarantine_dec);
+      resv_total_hdr_q <= resv_total_hdr_q + RingHdrW'(alloc_valid)
+          + (grant_apply ? grant_hdr : '0) - unres_add_hdr;
+      resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0) - unres_add_slots;
+      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + unres_add_hdr;
+      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + unres_add_slots;
+    end
+  end
+
+  assign unres_hdr = unres_hdr_q;
+  assign unres_slots = unres_slots_q;
+  assign sent_empty = (sent_count_q == '0);
+  assign expired_over = (cfg_expired_limit != '0)
+      && (quarantine_count_q >= CountW'(cfg_expired_limit));
+
+  // lookup response and events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid   <= 1'b0;
+      rsp_match   <= 1'b0;
+      event_pulse <= '0;
+    end else begin
+      rsp_valid   <= p1_valid_q && (p1_op_q == OP_LOOKUP);
+      rsp_match   <= rsp_match_d;
+      event_pulse <= clear ? '0 : event_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_hdr <= rsp_hdr_d;
+  end
+
+  // timeout scan, one entry per cycle
+  logic [TsW-1:0] s1_now_q;
+  logic s1_alloc_hit_q;
+  trk_state_e scan_state;
+  logic scan_live;
+  logic scan_expire;
+  logic scan_lost;
+  logic [TsW-1:0] scan_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_ptr_q <= '0;
+      s1_now_q <= '0;
+      s1_alloc_hit_q <= 1'b0;
+    end else begin
+      s1_ptr_q <= scan_ptr;
+      s1_now_q <= scan_now;
+      s1_alloc_hit_q <= alloc_valid && (alloc_idx == scan_ptr);
+    end
+  end
+
+  always_comb begin
+    scan_state = state_q[s1_ptr_q];
+    scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
+        || (scan_state == TRK_PARTIAL)) && !s1_alloc_hit_q;
+    scan_age = s1_now_q - ts_rd;
+    scan_expire = scan_live && !pending_q[s1_ptr_q] && (scan_age >= cfg_timeout);
+    scan_lost = doomed_q[s1_ptr_q];
+  end
+
+  // a visit that finds the queue full is retried on the next pass
+  assign scan_op_push = (scan_expire || scan_lost) && scan_op_wr_ready && !clear;
+  assign scan_op_wr.gen = gen_q;
+  assign scan_op_wr.lost = scan_lost;
+  assign scan_op_wr.idx = s1_ptr_q;
+  assign scan_set_pending = scan_op_push && !scan_lost;
+
+endmodule

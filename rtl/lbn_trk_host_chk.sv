@@ -1,0 +1,67 @@
+module lbn_trk_host_chk
+  import lbn_pkg::*;
+  import lbn_trk_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        clear,
+    input logic                        alloc_valid,
+    input logic       [   TrkIdxW-1:0] alloc_idx,
+    input logic                        free_push,
+    input logic       [   TrkIdxW-1:0] p1_idx_q,
+    input logic                        ca_push,
+    input logic                        ca_wr_ready,
+    input logic                        discard_valid,
+    input logic                        discard_wr_ready,
+    input logic                        scan_op_push,
+    input logic                        scan_op_wr_ready,
+    input trk_state_e [TrkEntries-1:0] state_q
+);
+
+  // shadow copies of the free list and of the aborts sent since allocation
+  logic [TrkEntries-1:0] in_free_q;
+  logic [TrkEntries-1:0] ca_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_free_q <= '1;
+      ca_sent_q <= '0;
+    end else if (clear) begin
+      in_free_q <= '1;
+      ca_sent_q <= '0;
+    end else begin
+      if (alloc_valid) begin
+        in_free_q[alloc_idx] <= 1'b0;
+        ca_sent_q[alloc_idx] <= 1'b0;
+      end
+      if (free_push) begin
+        in_free_q[p1_idx_q] <= 1'b1;
+      end
+      if (ca_push) begin
+        ca_sent_q[p1_idx_q] <= 1'b1;
+      end
+    end
+  end
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) free_push |-> !in_free_q[p1_idx_q]);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      alloc_valid |-> in_free_q[alloc_idx] && (state_q[alloc_idx] == TRK_FREE));
+
+  a_one_abort_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
+
+  a_abort_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_push |-> ca_wr_ready);
+
+  a_discard_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_wr_ready);
+
+  a_scan_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_op_push |-> scan_op_wr_ready);
+
+endmodule
+
+bind lbn_trk_host lbn_trk_host_chk u_chk (.*);

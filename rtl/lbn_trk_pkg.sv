@@ -1,0 +1,89 @@
+package lbn_trk_pkg;
+  import lbn_pkg::*;
+
+  typedef enum logic [2:0] {
+    TRK_FREE       = 3'd0,
+    TRK_QUEUED     = 3'd1,
+    TRK_SENT       = 3'd2,
+    TRK_PARTIAL    = 3'd3,
+    TRK_EXPIRED    = 3'd4,
+    TRK_QUARANTINE = 3'd5
+  } trk_state_e;
+
+  typedef enum logic [1:0] {
+    OP_LOOKUP  = 2'd0,
+    OP_DISCARD = 2'd1,
+    OP_EXPIRE  = 2'd2,
+    OP_LOST    = 2'd3
+  } trk_op_e;
+
+  // written once at allocation
+  typedef struct packed {
+    logic [TagW-1:0]       orig_tag;
+    logic [15:0]           requester_id;
+    logic [2:0]            tc;
+    logic                  attr_ido;
+    logic                  attr_ro;
+    logic                  attr_ns;
+    logic [6:0]            lower_addr;
+    logic [ByteCountW-1:0] byte_count;
+  } trk_static_t;
+
+  // written once at grant
+  typedef struct packed {
+    logic [RingHdrW-1:0] resv_hdr;
+    logic [RingSlotW:0]  resv_slots;
+  } trk_grant_t;
+
+  // written by the lookup pipeline, valid in PARTIAL and QUARANTINE
+  typedef struct packed {
+    logic [ByteCountW-1:0] remaining;
+    logic [RingHdrW-1:0]   resv_hdr;
+    logic [RingSlotW:0]    resv_slots;
+  } trk_dyn_t;
+
+  typedef struct packed {
+    logic               gen;
+    logic               lost;
+    logic [TrkIdxW-1:0] idx;
+  } trk_scan_op_t;
+
+  typedef struct packed {
+    logic               gen;
+    logic [TrkIdxW-1:0] idx;
+  } trk_discard_t;
+
+  typedef struct packed {
+    logic     gen;
+    tlp_hdr_t hdr;
+  } trk_ca_t;
+
+  // the abort takes its fields from the request, not its byte count field
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tlp_hdr_t ca_header(input trk_static_t entry,
+                                         input logic [ByteCountW-1:0] remaining);
+    tlp_dw0_t     dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw0 = '0;
+    dw0.fmt = FmtNoData3Dw;
+    dw0.tlp_type = TypeCpl;
+    dw0.tag9 = entry.orig_tag[9];
+    dw0.tag8 = entry.orig_tag[8];
+    dw0.tc = entry.tc;
+    dw0.attr_ido = entry.attr_ido;
+    dw0.attr_ro = entry.attr_ro;
+    dw0.attr_ns = entry.attr_ns;
+    dw1 = '0;
+    dw1.status = CplStatusCa;
+    // a byte count of 4096 is encoded as zero
+    dw1.byte_count = remaining[11:0];
+    dw2 = '0;
+    dw2.requester_id = entry.requester_id;
+    dw2.tag = entry.orig_tag[7:0];
+    dw2.lower_addr = entry.lower_addr;
+    return {32'd0, dw2, dw1, dw0};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
