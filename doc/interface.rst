@@ -154,8 +154,11 @@ On ingress the controller presents each TLP's header on the header channel and,
 for a TLP with data, its payload on the data channel as consecutive beats, the
 last with ``host_ing_data_last``. The data of a TLP follows its header in the
 order of the headers. The adapter may take the header before, with or after the
-data. On egress the adapter presents each header and then its payload beats in
-the same way.
+data. On egress the adapter presents each header on the header channel and its
+payload beats on the data channel, in the same order. It may offer a TLP's
+first data beat before its header has been taken, so the controller must pair
+data beats with headers by order and must not wait for a data beat before
+taking a header.
 
 Header and payload layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
