@@ -402,7 +402,9 @@ module lbn_link_tx
       idle_timer_q   <= '0;
     end else begin
       due_q <= !header_build && (due_q || lrx_ltx.ack_due || lrx_ltx.nak_due);
-      retrain_q <= rg_retrain_req || (retrain_q && !header_build);
+      // drop the request once the link is down, since the far die then retrains
+      // from the patterns and a request left for the next link retrains both again
+      retrain_q <= tc_link_up && (rg_retrain_req || (retrain_q && !header_build));
       ack_many_q <= !header_build && (ack_unsent != '0) &&
           (TimerW'(ack_unsent) >= cfg_ack_coalesce);
       if (header_build) begin
