@@ -28,6 +28,7 @@ it.
    * - ``ing_flush``
      - while the local host is down (``host_hot_reset`` or not
        ``host_link_up``), and while draining for a far host that went down
+       or was lost in a link reset
    * - ``egr_flush``
      - while the local host is down, and from the end of the drain time until
        DOWN_ACK is sent
@@ -40,12 +41,14 @@ it.
      - one cycle per DOWN_ACK sent, per DOWN_ACK received and per finished
        quiesce, with at least one idle cycle between two pulses
    * - ``far_lost``
-     - one cycle on HOST_DOWN received, or on the far host declared lost
+     - one cycle on HOST_DOWN received, on the far host declared lost, and in
+       the cycle after a link reset for every host that was up or draining
    * - ``local_down``
      - one cycle on DOWN_ACK received
    * - ``host_far_hot_reset``
-     - from the end of the drain until the host is UP again, and from a link
-       reset until the host is UP again
+     - from the end of a drain until the host is UP again, and from a link
+       reset until the host is UP again for a host that had received HOST_UP
+       without being up
 
 Bring-up
 ~~~~~~~~
@@ -53,9 +56,7 @@ Bring-up
 A host in DOWN sends HOST_UP once the link is up and its own port reports link
 up without hot reset. It enters UP when it has both sent and received HOST_UP.
 Both dies therefore enter UP, in either order, and the far die's first TLP for
-the host always arrives after its HOST_UP. A link reset returns every host to
-DOWN, clears every flag and drops a message waiting for the packer. The credit
-epochs return to 0 in the credit manager.
+the host always arrives after its HOST_UP.
 
 Host down
 ~~~~~~~~~
@@ -72,7 +73,9 @@ its port. The empty flags are sampled from 8 cycles after ``far_lost``, which
 gives the tracker time to start. If they are not empty after DRAIN_TIME cycles,
 the egress is flushed instead. The die then raises ``host_far_hot_reset``,
 sends DOWN_ACK, pulses ``reinit`` and returns to DOWN, where it sends HOST_UP
-because its own host is still up.
+because its own host is still up. The sent-entries flag of the tracker stays
+low until the far-lost sweep has handed every Completer Abort to the egress,
+so the drain also waits for the aborts of requests that were still queued.
 
 Both hosts can go down at once. Each die then answers the other's HOST_DOWN
 while it waits for its own DOWN_ACK, and both see two re-initializations.
@@ -84,6 +87,23 @@ declared lost. The die runs the same drain as for a received HOST_DOWN and
 sends DOWN_ACK with the flag set. The far die treats that DOWN_ACK as a loss of
 its own host. It leaves UP, pulses ``local_down`` and ``reinit``, and sends
 HOST_UP again, because its host port has not gone down.
+
+Link reset
+~~~~~~~~~~
+
+A link reset clears every flag, drops a message waiting for the packer and
+resets the drain timer. The credit manager returns the credit epochs to 0.
+Every host that was in UP, QUIESCE or DRAIN has lost its far host, because the
+far die restarted, and enters DRAIN with ``far_lost`` pulsed in the next
+cycle. This pulse covers a request allocated in the tracker just after the
+reset. The tracker has already started its own sweep on ``link_reset``. The
+drain then runs as for a received HOST_DOWN, with the same empty flags, the
+same 8 settling cycles and the same DRAIN_TIME limit, so the Completer Aborts
+of every outstanding request reach the local port. The die raises
+``host_far_hot_reset`` and returns to DOWN without DOWN_ACK and without
+``reinit``, since the far die has no tunnel state left to answer it. HOST_UP is
+sent again once the link is up. A HOST_DOWN received during this drain turns
+it into the normal host-down exchange. Hosts that were DOWN stay in DOWN.
 
 Quiesce
 ~~~~~~~

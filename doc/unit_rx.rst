@@ -48,9 +48,19 @@ TLPs around them.
 A TLP is dropped without writing any of its data when its host is not up at
 the prefix (``hs_ctrl.up`` low) or when it is a completion that the tracker
 does not match. Its header credit and data slots are returned on
-``dfr_cm_rel_*`` when its last slot has passed. ``dfr_eg_abort`` is never
-used, because the drop decision is known before the first data slot is
-written.
+``dfr_cm_rel_*`` when its last slot has passed. The drop decision is known
+before the first data slot is written, so a dropped TLP never needs an abort.
+
+On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
+for it. Stage 0 expects a prefix again, starting with the next beat. The two
+beats already in stages 1 and 2 have had their lookups answered by the
+tracker, so they are finished normally and their commits reach the egress up
+to 3 cycles after ``link_reset``. A segment still open after them is cut, and
+``dfr_eg_abort`` pulses for its host 3 cycles after ``link_reset`` to drop the
+data it has written. No credit is returned for the TLPs of the old link,
+because the credit manager restarts its counters. For the same reason CTRL and
+MGMT messages that leave stage 2 in the cycle of ``link_reset`` or the next
+one are dropped.
 
 Egress
 ------
@@ -81,6 +91,20 @@ its pop if it has no data. The release reported by the store becomes
 popped and released without going to the port, ignoring ordering and credits,
 until the store is empty, so TLPs that crossed the link still return their
 credits. A TLP already handed to the port is finished.
+
+A ``link_reset`` marks the store content as stale until the egress is empty.
+It also lowers ``eg_hs_empty`` for 4 cycles, which covers the last commits
+and the abort from the deframer. While the content is stale, P and NP heads
+are popped and released without going to the port as soon as they are
+eligible, and controller credits are not needed for them. Cpl heads still go
+to the port under the usual rules. These completions were matched by the
+tracker on arrival, so their entries are already closed and dropping them
+would leave the request with no completion at all. Local completions take the
+same path. A TLP already handed to the port is finished. Releases of stale
+TLPs are not reported on ``eg_cm_rel_*``, because the link credits restarted
+from the ring sizes at the reset. The host state manager keeps the host down
+until ``eg_hs_empty``, so no TLP of the new link is written while stale
+content remains.
 
 .. list-table:: Measured latency
    :header-rows: 1
@@ -116,9 +140,9 @@ list, four RAMs with one writer each and a flop array of entry states.
    * - Scan RAM, 512 x 18
      - Allocation
      - Timestamp, read only by the scanner
-   * - Flops, 512 x 5
+   * - Flops, 512 x 6
      - All
-     - State, expiry pending, far-lost sweep mark
+     - State, expiry pending, sweep mark, link-reset mark
 
 .. list-table:: Entry states
    :header-rows: 1
@@ -267,10 +291,20 @@ Host and link events
        aborts are dropped, and the host's whole outstanding reservation is
        released.
    * - ``link_reset``
-     - All hosts are cleared as after reset. No reservation is released,
-       because the credit manager clears its own counters.
+     - Every entry of every host that is not FREE, and an entry allocated in
+       the same cycle, is marked and swept as for ``far_lost``. QUEUED, SENT
+       and PARTIAL entries get exactly one Completer Abort each. EXPIRED and
+       QUARANTINE entries are freed without one, since their late
+       completions and discards can no longer arrive. The marked entries
+       release no reservation, because the credit manager clears its own
+       reservations at the reset, and reservations waiting to leave on
+       ``trk_cm_unreserve_*`` are dropped.
 
-``trk_hs_sent_empty`` is high when the host has no entry in SENT or PARTIAL.
+``trk_hs_sent_empty`` is registered. It is high when the host has no entry in
+SENT or PARTIAL, no entry waiting for a far-lost or link-reset sweep, and no
+Completer Abort waiting for the egress. The host state manager therefore sees
+the host busy until every abort of a sweep has been handed to the egress,
+which takes up to one scan period.
 
 Verification
 ------------
@@ -287,24 +321,36 @@ FAIL line.
      - Random allocation, grant and completion with splits at 64-byte
        boundaries, error status, header-only and stray completions. 512
        outstanding reads on all four hosts at once. Timeouts of sent and
-       unsent entries with the expiry window checked, quarantine with entry
-       reuse, discards, late completions. A completion sent at every offset
-       across its own timeout window, exactly one outcome each. Far lost,
-       local down and link reset. Free counts, events, expired bits and
+       unsent entries with the expiry window checked (one scan period later
+       for each visit that found the operation queue full), quarantine with
+       entry reuse, discards, late completions. A completion sent at every
+       offset across its own timeout window, exactly one outcome each. Far
+       lost and local down. Link reset with queued, sent, partial, expired and
+       quarantined entries on every host and an allocation in the reset
+       cycle, checked for exactly one Completer Abort per live entry, freed
+       quarantine, no reservation release and ``trk_hs_sent_empty`` low
+       while an abort is owed. Free counts, events, expired bits and
        reservation totals are compared with the model at quiet points.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and
        backpressure, local completions, stray completions and a host that is
        down. Per-class order, posted ordering, payload, last markers,
-       credit returns and messages are checked.
+       credit returns and messages are checked. A link reset phase stops the
+       ports with local completions queued, cuts a segment in the middle and
+       checks that one abort is issued, that only completions and at most one
+       TLP per port already handed over reach the ports, that no credit is
+       returned after the reset and that every ring is back to its full size.
+       Traffic then resumes with fresh link credits.
 
 Known limits
 ------------
 
-The deframer and the egress have no ``link_reset`` input. A link reset in the
-middle of a segment leaves the deframer expecting the rest of it, and queued
-TLPs stay in the egress stores.
+A completion is matched, and its tracker entry updated, when its prefix is
+decoded. If a link reset cuts such a completion before its last data slot,
+its data is lost and the request receives no completion for those bytes. When
+the cut completion was the last one of its request, the request receives no
+completion at all.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

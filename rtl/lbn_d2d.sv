@@ -427,6 +427,7 @@ module lbn_d2d
     ) u_egress (
         .clk                    (clk_core),
         .rst_n                  (core_rst_n),
+        .link_reset             (tc_link_reset),
         .cfg_ring               (cfg_egr_ring[h]),
         .hs_ctrl                (hs_ctrl[h]),
         .dfr_eg_data_valid      (dfr_eg_data_valid[h]),
@@ -729,6 +730,7 @@ module lbn_d2d
   lbn_deframer u_deframer (
       .clk              (clk_core),
       .rst_n            (core_rst_n),
+      .link_reset       (tc_link_reset),
       .hs_ctrl          (hs_ctrl),
       .lrx_dfr_valid    (lrx_dfr_valid),
       .lrx_dfr_beat     (lrx_dfr_beat),

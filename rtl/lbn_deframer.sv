@@ -3,6 +3,7 @@ module lbn_deframer
 (
     input logic clk,
     input logic rst_n,
+    input logic link_reset,
     input host_ctrl_t [NumHosts-1:0] hs_ctrl,
 
     // accepted flit beats from the link
@@ -154,6 +155,10 @@ module lbn_deframer
       active_q <= 1'b0;
       hdr3_q   <= 1'b0;
       left_q   <= '0;
+    end else if (link_reset) begin
+      active_q <= 1'b0;
+      hdr3_q   <= 1'b0;
+      left_q   <= '0;
     end else if (lrx_dfr_valid) begin
       if (active_q && !parse.cont_end) begin
         hdr3_q <= 1'b0;
@@ -180,7 +185,7 @@ module lbn_deframer
   assign pad_from = parse.end_pos;
 
   // completions are looked up at once, the answer meets the beat in stage 2
-  assign dfr_trk_req_valid = parse.lookup;
+  assign dfr_trk_req_valid = parse.lookup && !link_reset;
   assign dfr_trk_req_host = parse.prefix.host;
   assign dfr_trk_req_hdr = new_hdr;
 
@@ -193,16 +198,27 @@ module lbn_deframer
   logic [BeatW-1:0] d2_beat_q;
   tlp_hdr_t d1_hdr_q;
   tlp_hdr_t d2_hdr_q;
+  logic d1_reset_q;
+  logic d2_reset_q;
+  logic old_link;
 
+  // beats already looked up finish, the beat of the reset cycle is dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
+      d1_reset_q <= 1'b0;
+      d2_reset_q <= 1'b0;
     end else begin
-      d1_valid_q <= lrx_dfr_valid;
+      d1_valid_q <= lrx_dfr_valid && !link_reset;
       d2_valid_q <= d1_valid_q;
+      d1_reset_q <= link_reset;
+      d2_reset_q <= d1_reset_q;
     end
   end
+
+  // credit returns and messages of the old link are dropped
+  assign old_link = link_reset || d1_reset_q;
 
   always_ff @(posedge clk) begin
     if (lrx_dfr_valid) begin
@@ -292,6 +308,8 @@ module lbn_deframer
       seg_active_q <= 1'b0;
       seg_drop_q   <= 1'b0;
       seg_host_q   <= '0;
+    end else if (d2_reset_q) begin
+      seg_active_q <= 1'b0;
     end else if (d2_valid_q) begin
       if (seg_active_q && !w.cont_end) begin
         seg_active_q <= 1'b1;
@@ -387,7 +405,14 @@ module lbn_deframer
       end
     end
 
-    assign dfr_eg_abort[h] = 1'b0;
+    // the segment cut by a link reset loses the data it has written
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dfr_eg_abort[h] <= 1'b0;
+      end else begin
+        dfr_eg_abort[h] <= d2_reset_q && seg_active_q && !seg_drop_q && (seg_host_q == HostW'(h));
+      end
+    end
   end
 
   // credit return for dropped tlps
@@ -401,9 +426,9 @@ module lbn_deframer
       rel_hold_valid_q <= 1'b0;
       dfr_cm_rel_valid <= 1'b0;
     end else begin
-      rel_hold_valid_q <= rel_hold_valid_q ? (cont_release || new_release)
-          : (cont_release && new_release);
-      dfr_cm_rel_valid <= rel_hold_valid_q || cont_release || new_release;
+      rel_hold_valid_q <= !old_link && (rel_hold_valid_q ? (cont_release || new_release)
+          : (cont_release && new_release));
+      dfr_cm_rel_valid <= !old_link && (rel_hold_valid_q || cont_release || new_release);
     end
   end
 
@@ -442,8 +467,8 @@ module lbn_deframer
       dfr_hs_ctrl_valid <= 1'b0;
       dfr_mg_valid <= 1'b0;
     end else begin
-      dfr_hs_ctrl_valid <= d2_valid_q && w.new_ctrl;
-      dfr_mg_valid <= d2_valid_q && w.new_mgmt;
+      dfr_hs_ctrl_valid <= d2_valid_q && w.new_ctrl && !old_link;
+      dfr_mg_valid <= d2_valid_q && w.new_mgmt && !old_link;
     end
   end
 

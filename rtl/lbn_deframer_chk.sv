@@ -3,6 +3,7 @@ module lbn_deframer_chk
 (
     input logic                                    clk,
     input logic                                    rst_n,
+    input logic                                    link_reset,
     input host_ctrl_t [  NumHosts-1:0]             hs_ctrl,
     input logic                                    lrx_dfr_valid,
     input logic       [     BeatW-1:0]             lrx_dfr_beat,
@@ -55,6 +56,8 @@ module lbn_deframer_chk
     if (!rst_n) begin
       seen_q <= 1'b0;
       last_idx_q <= '0;
+    end else if (link_reset) begin
+      seen_q <= 1'b0;
     end else if (lrx_dfr_valid) begin
       seen_q <= 1'b1;
       last_idx_q <= lrx_dfr_beat_idx;
@@ -62,8 +65,14 @@ module lbn_deframer_chk
   end
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       lrx_dfr_valid && seen_q |-> lrx_dfr_beat_idx == last_idx_q + 1'b1);
+
+  // nothing from the old link reaches the control plane or the credit manager
+  a_quiet_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_reset |=> !dfr_cm_rel_valid && !dfr_hs_ctrl_valid && !dfr_mg_valid
+      ##1 !dfr_cm_rel_valid && !dfr_hs_ctrl_valid && !dfr_mg_valid);
 
   a_rsp_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) trk_dfr_rsp_valid == $past(
@@ -83,8 +92,12 @@ module lbn_deframer_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         dfr_eg_data_valid[h] |-> (dfr_eg_data_count[h] != 3'd0) && (dfr_eg_data_count[h] <= 3'd4));
 
-    a_no_abort :
-    assert property (@(posedge clk) disable iff (!rst_n) !dfr_eg_abort[h]);
+    a_abort_after_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) dfr_eg_abort[h] |-> $past(link_reset, 3));
+
+    a_quiet_after_abort :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dfr_eg_abort[h] |-> !dfr_eg_hdr_valid[h] && !dfr_eg_data_valid[h]);
 
     a_commit_fields :
     assert property (@(posedge clk) disable iff (!rst_n)

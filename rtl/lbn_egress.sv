@@ -10,6 +10,7 @@ module lbn_egress
 ) (
     input logic       clk,
     input logic       rst_n,
+    input logic       link_reset,
     input ring_cfg_t  cfg_ring,
     /* verilator lint_off UNUSEDSIGNAL */
     input host_ctrl_t hs_ctrl,
@@ -252,6 +253,38 @@ module lbn_egress
     end
   end
 
+  // after a link reset the old link's posted and non-posted TLPs are dropped, its completions
+  // still answer requests that the tracker has already matched, so they go to the port
+  localparam int SettleCycles = 4;
+  localparam int SettleW = $clog2(SettleCycles + 1);
+
+  logic stale_q;
+  logic [SettleW-1:0] settle_q;
+  logic [NumClasses-1:0] drop_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q  <= 1'b0;
+      settle_q <= '0;
+    end else if (link_reset) begin
+      stale_q  <= 1'b1;
+      settle_q <= SettleW'(SettleCycles);
+    end else begin
+      if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if ((settle_q == '0) && eg_hs_empty) begin
+        stale_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      drop_class[c] = flushing || (stale_q && (ClassW'(c) != CLASS_CPL));
+    end
+  end
+
   // class pick, round robin over heads that may go
   logic hdr_valid_q;
   tlp_hdr_t hdr_q;
@@ -266,7 +299,8 @@ module lbn_egress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      candidate[c] = head_valid[c] && (flushing || (head_eligible[c] && credit_ok[c]));
+      candidate[c] = head_valid[c] && (flushing
+          || (head_eligible[c] && (drop_class[c] || credit_ok[c])));
     end
     pick = 1'b0;
     pick_class = '0;
@@ -279,7 +313,7 @@ module lbn_egress
       end
     end
     pick = pick && can_start;
-    send = pick && !flushing;
+    send = pick && !drop_class[pick_class];
     pop = '0;
     pop[pick_class] = pick;
   end
@@ -360,7 +394,7 @@ module lbn_egress
 
   // release two cycles after the last read, or after the pop of a tlp without data
   logic pick_release;
-  assign pick_release = pick && (flushing || (head[pick_class].data_slots == '0));
+  assign pick_release = pick && (drop_class[pick_class] || (head[pick_class].data_slots == '0));
   assign release_now  = pick_release || last_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -392,8 +426,8 @@ module lbn_egress
   assign release_class   = release_class_q[1];
   assign release_slots   = release_slots_q[1];
 
-  // local completions never crossed the link
-  assign eg_cm_rel_valid = st_rel_valid && !rel_local_q;
+  // local completions never crossed the link, and the old link's credits restarted at reset
+  assign eg_cm_rel_valid = st_rel_valid && !rel_local_q && !stale_q;
   assign eg_cm_rel_class = st_rel_class;
   assign eg_cm_rel_slots = st_rel_slots;
 
@@ -442,6 +476,7 @@ module lbn_egress
   end
 
   assign eg_hs_empty = st_empty && !hdr_valid_q && (reads_left_q == '0)
-      && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0);
+      && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0)
+      && (settle_q == '0);
 
 endmodule

@@ -7,6 +7,7 @@ module lbn_egress_chk
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
+    input logic                                           link_reset,
     input ring_cfg_t                                      cfg_ring,
     input host_ctrl_t                                     hs_ctrl,
     input logic                                           dfr_eg_data_valid,
@@ -45,7 +46,9 @@ module lbn_egress_chk
     input logic       [    ClassW-1:0]                    pick_class,
     input hdr_entry_t [NumClasses-1:0]                    head,
     input logic                                           rd_valid,
-    input logic                                           beat_wr_ready
+    input logic                                           beat_wr_ready,
+    input logic                                           stale_q,
+    input logic       [           2:0]                    settle_q
 );
 
   // controller credits counted again from the port, zero at link-up means infinite
@@ -110,6 +113,18 @@ module lbn_egress_chk
 
   a_local_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(eg_ing_ur_ready && eg_trk_ca_ready));
+
+  // the old link's posted and non-posted TLPs never reach the port after a link reset
+  a_stale_only_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) send && stale_q |-> pick_class == CLASS_CPL);
+
+  // the host stays down until the old link's TLPs are gone
+  a_stale_no_new_tlp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stale_q && (settle_q == '0) |-> !dfr_eg_hdr_valid && !dfr_eg_data_valid);
+
+  a_stale_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_q |-> !eg_cm_rel_valid);
 
   a_local_not_over_deframer :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -92,6 +92,9 @@ module lbn_host_state
     logic                              reinit_q;
     logic                              far_lost_q;
     logic                              local_down_q;
+    logic                              link_drain_q;
+    logic                              link_lost;
+    logic                              far_done;
 
     logic                              local_ok;
     logic                              is_up;
@@ -125,6 +128,9 @@ module lbn_host_state
                            (state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH);
     assign in_far = (state_q == HS_FAR_DRAIN) || (state_q == HS_FAR_ACK);
 
+    // a link reset loses the far host of every tunnel that was up or draining
+    assign link_lost = link_reset && (is_up || in_far);
+
     assign my_sent = sent_valid && (out_msg_q.host == HostW'(h));
     assign my_rcvd = rcv_valid && (dfr_hs_ctrl.host == HostW'(h));
     assign sent_type = out_msg_q.payload.msg_type;
@@ -139,6 +145,7 @@ module lbn_host_state
     assign far_settled = drain_timer_q >= 16'(FarSettleCycles);
     assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
+    assign far_done = (state_q == HS_FAR_DRAIN) && ((far_settled && far_empty) || drain_timeout);
 
     assign quiesce_repeat = (state_q == HS_Q_HOLD) && stopped_sent_q && stopped_rcvd_q &&
                             (my_flag_q || far_flag_q);
@@ -226,8 +233,8 @@ module lbn_host_state
           end
         end
         HS_FAR_DRAIN: begin
-          if ((far_settled && far_empty) || drain_timeout) begin
-            state_d = HS_FAR_ACK;
+          if (far_done) begin
+            state_d = link_drain_q ? HS_DOWN : HS_FAR_ACK;
           end
         end
         HS_FAR_ACK: begin
@@ -254,9 +261,20 @@ module lbn_host_state
       if (!rst_n) begin
         state_q <= HS_DOWN;
       end else if (link_reset) begin
-        state_q <= HS_DOWN;
+        state_q <= link_lost ? HS_FAR_DRAIN : HS_DOWN;
       end else begin
         state_q <= state_d;
+      end
+    end
+
+    // the far die restarted, so the drain after a link reset ends without DOWN_ACK
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_drain_q <= 1'b0;
+      end else if (link_reset) begin
+        link_drain_q <= link_lost;
+      end else if (rcv_host_down || (state_q != HS_FAR_DRAIN)) begin
+        link_drain_q <= 1'b0;
       end
     end
 
@@ -376,6 +394,9 @@ module lbn_host_state
       if (!rst_n) begin
         drain_timer_q   <= '0;
         drain_expired_q <= 1'b0;
+      end else if (link_reset) begin
+        drain_timer_q   <= '0;
+        drain_expired_q <= 1'b0;
       end else if (state_q != HS_FAR_DRAIN) begin
         drain_timer_q <= '0;
         if (state_q != HS_FAR_ACK) begin
@@ -396,8 +417,8 @@ module lbn_host_state
       if (!rst_n) begin
         far_hot_reset_q <= 1'b0;
       end else if (link_reset) begin
-        far_hot_reset_q <= far_hot_reset_q || is_up || up_rcvd_q;
-      end else if (state_d == HS_FAR_ACK) begin
+        far_hot_reset_q <= far_hot_reset_q || (!link_lost && up_rcvd_q);
+      end else if ((state_d == HS_FAR_ACK) || (far_done && link_drain_q)) begin
         far_hot_reset_q <= 1'b1;
       end else if (state_d == HS_UP) begin
         far_hot_reset_q <= 1'b0;
@@ -446,7 +467,7 @@ module lbn_host_state
         far_lost_q   <= 1'b0;
         local_down_q <= 1'b0;
       end else if (link_reset) begin
-        far_lost_q   <= 1'b0;
+        far_lost_q   <= link_lost;
         local_down_q <= 1'b0;
       end else begin
         far_lost_q   <= rcv_host_down || expired_rise;

@@ -62,6 +62,8 @@ module lbn_trk_host
   trk_state_e [TrkEntries-1:0] state_q;
   logic [TrkEntries-1:0] pending_q;
   logic [TrkEntries-1:0] doomed_q;
+  logic [TrkEntries-1:0] stale_q;
+  logic sent_empty_q;
 
   logic far_lost_q;
   logic local_down_q;
@@ -89,7 +91,7 @@ module lbn_trk_host
 
   assign lost_edge = far_lost && !far_lost_q;
   assign down_edge = local_down && !local_down_q;
-  assign clear = link_reset || down_edge;
+  assign clear = down_edge;
   assign grant_apply = grant_valid && (state_q[grant_idx] == TRK_QUEUED);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -350,6 +352,7 @@ module lbn_trk_host
   trk_state_e eff_state;
   logic cur_pending;
   logic cur_doomed;
+  logic cur_stale;
   logic grant_now;
   trk_grant_t grant_eff;
   trk_dyn_t dyn_eff;
@@ -388,6 +391,7 @@ module lbn_trk_host
     cur_state   = state_q[p1_idx_q];
     cur_pending = pending_q[p1_idx_q];
     cur_doomed  = doomed_q[p1_idx_q];
+    cur_stale   = stale_q[p1_idx_q];
     grant_now   = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
     eff_state   = grant_now ? TRK_SENT : cur_state;
     if (grant_now) begin
@@ -539,6 +543,11 @@ module lbn_trk_host
       free_push   = 1'b1;
       clear_flags = 1'b1;
     end
+    // the credit manager dropped every reservation made before the link reset
+    if (cur_stale) begin
+      unres_add_hdr   = '0;
+      unres_add_slots = '0;
+    end
     if (clear) begin
       commit_state = 1'b0;
       clear_flags = 1'b0;
@@ -563,17 +572,23 @@ module lbn_trk_host
 
   for (genvar i = 0; i < TrkEntries; i++) begin : g_entry
     logic commit_hit;
+    logic live;
     assign commit_hit = p1_valid_q && (p1_idx_q == TrkIdxW'(i));
+
+    // an allocation in the cycle of the event is swept as well
+    assign live = (state_q[i] != TRK_FREE) || (alloc_valid && (alloc_idx == TrkIdxW'(i)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[i]   <= TRK_FREE;
         pending_q[i] <= 1'b0;
         doomed_q[i]  <= 1'b0;
+        stale_q[i]   <= 1'b0;
       end else if (clear) begin
         state_q[i]   <= TRK_FREE;
         pending_q[i] <= 1'b0;
         doomed_q[i]  <= 1'b0;
+        stale_q[i]   <= 1'b0;
       end else begin
         if (commit_hit && commit_state) begin
           state_q[i] <= next_state;
@@ -591,8 +606,14 @@ module lbn_trk_host
 
         if (commit_hit && clear_flags) begin
           doomed_q[i] <= 1'b0;
-        end else if (lost_edge && (state_q[i] != TRK_FREE)) begin
+        end else if ((lost_edge || link_reset) && live) begin
           doomed_q[i] <= 1'b1;
+        end
+
+        if (commit_hit && clear_flags) begin
+          stale_q[i] <= 1'b0;
+        end else if (link_reset && live) begin
+          stale_q[i] <= 1'b1;
         end
       end
     end
@@ -603,13 +624,6 @@ module lbn_trk_host
   // counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_count_q <= '0;
-      quarantine_count_q <= '0;
-      resv_total_hdr_q <= '0;
-      resv_total_slots_q <= '0;
-      unres_hdr_q <= '0;
-      unres_slots_q <= '0;
-    end else if (link_reset) begin
       sent_count_q <= '0;
       quarantine_count_q <= '0;
       resv_total_hdr_q <= '0;
@@ -627,17 +641,35 @@ module lbn_trk_host
     end else begin
       sent_count_q <= sent_count_q + CountW'(grant_apply) - CountW'(sent_dec);
       quarantine_count_q <= quarantine_count_q + CountW'(quarantine_inc) - CountW'(quarantine_dec);
-      resv_total_hdr_q <= resv_total_hdr_q + RingHdrW'(alloc_valid)
-          + (grant_apply ? grant_hdr : '0) - unres_add_hdr;
-      resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0) - unres_add_slots;
-      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + unres_add_hdr;
-      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + unres_add_slots;
+      if (link_reset) begin
+        resv_total_hdr_q <= '0;
+        resv_total_slots_q <= '0;
+        unres_hdr_q <= '0;
+        unres_slots_q <= '0;
+      end else begin
+        resv_total_hdr_q <= resv_total_hdr_q + RingHdrW'(alloc_valid)
+            + (grant_apply ? grant_hdr : '0) - unres_add_hdr;
+        resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0)
+            - unres_add_slots;
+        unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + unres_add_hdr;
+        unres_slots_q <= (unres_take ? '0 : unres_slots_q) + unres_add_slots;
+      end
     end
   end
 
-  assign unres_hdr = unres_hdr_q;
+  assign unres_hdr   = unres_hdr_q;
   assign unres_slots = unres_slots_q;
-  assign sent_empty = (sent_count_q == '0);
+
+  // a sweep in progress or an abort not yet taken keeps the host busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_empty_q <= 1'b1;
+    end else begin
+      sent_empty_q <= (sent_count_q == '0) && !(|doomed_q) && (ca_count == '0) && !ca_push;
+    end
+  end
+
+  assign sent_empty = sent_empty_q;
   assign expired_over = (cfg_expired_limit != '0)
       && (quarantine_count_q >= CountW'(cfg_expired_limit));
 

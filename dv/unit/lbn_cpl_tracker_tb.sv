@@ -56,6 +56,15 @@ module lbn_cpl_tracker_tb;
 
   lbn_cpl_tracker dut (.*);
 
+  // a scan visit that finds the operation queue full is repeated one pass later
+  logic [NumHosts-1:0] scan_full;
+  logic [NumHosts-1:0][TrkIdxW-1:0] scan_idx;
+
+  for (genvar g = 0; g < NumHosts; g++) begin : g_scan
+    assign scan_full[g] = !dut.g_host[g].u_host.scan_op_wr_ready;
+    assign scan_idx[g]  = dut.g_host[g].u_host.s1_ptr_q;
+  end
+
   // model, written from the tracker rules
   m_state_e m_state[NumHosts][TrkEntries];
   int m_tag[NumHosts][TrkEntries];
@@ -69,6 +78,7 @@ module lbn_cpl_tracker_tb;
   int m_resv_slots[NumHosts][TrkEntries];
   longint m_alloc_cycle[NumHosts][TrkEntries];
   int m_ca_count[NumHosts][TrkEntries];
+  int m_blocked[NumHosts][TrkEntries];
   bit m_race[NumHosts][TrkEntries];
   bit m_doomed[NumHosts][TrkEntries];
   bit m_tag_used[NumHosts][1024];
@@ -90,6 +100,7 @@ module lbn_cpl_tracker_tb;
   longint cycle = 0;
   int checks = 0;
   bit lost_mode[NumHosts];
+  longint lost_from = 0;
 
   typedef struct {
     longint   due;
@@ -212,6 +223,7 @@ module lbn_cpl_tracker_tb;
         m_resv_slots[h][i] = 0;
         m_alloc_cycle[h][i] = cycle;
         m_ca_count[h][i] = 0;
+        m_blocked[h][i] = 0;
         m_race[h][i] = 1'b0;
         reserved_hdr[h] += 1;
         idx[h] = i;
@@ -388,6 +400,23 @@ module lbn_cpl_tracker_tb;
         got_unres_slots[trk_cm_unreserve_host] += trk_cm_unreserve_slots;
       end
 
+      // a sweep that still owes an abort keeps sent_empty low
+      for (int h = 0; h < NumHosts; h++) begin
+        if (lost_mode[h] && cycle >= lost_from && trk_hs_sent_empty[h]) begin
+          for (int k = 0; k < TrkEntries; k++) begin
+            if (m_doomed[h][k] && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT))
+              fail($sformatf("host %0d sent_empty while entry %0d awaits its abort", h, k));
+          end
+        end
+      end
+
+      for (int h = 0; h < NumHosts; h++) begin
+        if (scan_full[h] && (m_state[h][scan_idx[h]] == M_QUEUED
+            || m_state[h][scan_idx[h]] == M_SENT)) begin
+          m_blocked[h][scan_idx[h]]++;
+        end
+      end
+
       for (int h = 0; h < NumHosts; h++) begin
         if (trk_rg_event[h].late_cpl) got_late[h]++;
         if (trk_rg_event[h].stray_cpl) got_stray[h]++;
@@ -439,8 +468,9 @@ module lbn_cpl_tracker_tb;
     end else begin
       if (age < longint'(cfg_timeout[h]) * Period)
         fail($sformatf("timeout after %0d cycles, earlier than %0d", age, cfg_timeout[h] * Period));
-      if (age > longint'(cfg_timeout[h]) * Period + Period + 12)
-        fail($sformatf("timeout after %0d cycles, later than one scan period past the limit", age));
+      if (age > longint'(cfg_timeout[h]) * Period + longint'(1 + m_blocked[h][i]) * Period + 12)
+        fail($sformatf(
+             "host %0d entry %0d timeout after %0d cycles, past one scan period", h, i, age));
       exp_timeout[h]++;
       if (m_race[h][i]) race_ca[h]++;
       m_state[h][i] = (m_state[h][i] == M_QUEUED) ? M_EXPIRED : M_QUARANTINE;
@@ -777,6 +807,7 @@ module lbn_cpl_tracker_tb;
     for (int k = 0; k < TrkEntries; k++) m_doomed[2][k] = (m_state[2][k] != M_FREE);
     hs_ctrl[2].far_lost = 1'b1;
     step();
+    lost_from = cycle + 2;
     hs_ctrl[2].far_lost = 1'b0;
     // entries taken during the sweep must not be touched by it
     entries.delete();
@@ -823,15 +854,77 @@ module lbn_cpl_tracker_tb;
     checkpoint("after local_down");
     if (ca_seen[3] != ca_count_before) fail("completer abort after local_down");
 
-    // link reset clears everything
+    // link reset, entries in every state and one taken in the reset cycle
+    drain_all();
+    checkpoint("before link_reset setup");
+    cfg_timeout[0] = TsW'(1);
+    for (int n = 0; n < 8; n++) begin
+      alloc_one(0, 256, i);
+      if (n % 2 == 0) grant(0, i, 3, 8);
+    end
+    wait_cycles(3 * Period);
+    cfg_timeout[0] = TsW'(100000);
     random_traffic(2000);
-    wait_cycles(4);
+    for (int n = 0; n < 48; n++) begin
+      int h = n % NumHosts;
+      alloc_one(h, 256, i);
+      if (n % 3 != 0) grant(h, i, 5, 12);
+      if (n % 3 == 2) complete_part(h, i, 1'b1, last);
+    end
+    checkpoint("before link_reset");
+    if (count_state(0, M_QUARANTINE) == 0 || count_state(0, M_EXPIRED) == 0)
+      fail("link reset setup has no quarantined or expired entry");
+    for (int h = 0; h < NumHosts; h++) begin
+      lost_mode[h] = 1'b1;
+      for (int k = 0; k < TrkEntries; k++) m_doomed[h][k] = (m_state[h][k] != M_FREE);
+    end
     link_reset = 1'b1;
-    step();
+    alloc_one(1, 64, i);
     link_reset = 1'b0;
-    wait_cycles(4);
-    reset_model();
+    m_doomed[1][i] = 1'b1;
+    lost_from = cycle + 2;
+    // reservations made before the reset are gone from the credit manager
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int k = 0; k < TrkEntries; k++) begin
+        m_resv_hdr[h][k]   = 0;
+        m_resv_slots[h][k] = 0;
+      end
+      reserved_hdr[h] = 0;
+      reserved_slots[h] = 0;
+      exp_unres_hdr[h] = 0;
+      exp_unres_slots[h] = 0;
+      got_unres_hdr[h] = 0;
+      got_unres_slots[h] = 0;
+    end
+    entries.delete();
+    for (int n = 0; n < 16; n++) begin
+      int h = n % NumHosts;
+      wait_cycles($urandom_range(0, 40));
+      alloc_one(h, 64, i);
+      m_doomed[h][i] = 1'b0;
+      if (n % 2 == 0) grant(h, i, 1, 4);
+      entries.push_back(h * TrkEntries + i);
+    end
+    wait_cycles(2 * Period);
+    for (int h = 0; h < NumHosts; h++) begin
+      lost_mode[h] = 1'b0;
+      for (int k = 0; k < TrkEntries; k++) begin
+        if (m_doomed[h][k] && (m_state[h][k] == M_EXPIRED || m_state[h][k] == M_QUARANTINE))
+          free_entry(h, k);
+        if (m_doomed[h][k] && m_state[h][k] != M_FREE)
+          fail($sformatf("link reset left host %0d entry %0d without its completer abort", h, k));
+        if (m_doomed[h][k] && m_ca_count[h][k] > 1) fail("two completer aborts after link reset");
+        m_doomed[h][k] = 1'b0;
+      end
+    end
     checkpoint("after link_reset");
+    foreach (entries[k]) begin
+      int h = entries[k] / TrkEntries;
+      int e = entries[k] % TrkEntries;
+      if (m_state[h][e] == M_QUEUED) grant(h, e, 1, 4);
+      complete_all(h, e);
+    end
+    checkpoint("after link_reset entries completed");
     random_traffic(4000);
     drain_all();
     checkpoint("end");

@@ -197,7 +197,11 @@ module lbn_host_state_tb;
             else if (egr_tlp[d][h] > 0) egr_tlp[d][h]--;
           end
 
-          // tracker
+          // tracker, a link reset aborts every outstanding read on its own
+          if (link_reset[d]) begin
+            ca_pending[d][h] += trk_out[d][h];
+            trk_out[d][h] = 0;
+          end
           if (hs_ctrl[d][h].far_lost) begin
             far_losts[d][h]++;
             ca_pending[d][h] += trk_out[d][h];
@@ -590,34 +594,75 @@ module lbn_host_state_tb;
     $display("crossed host down: %0d reinits per die", reinits[0][host]);
   endtask
 
+  // die 1 loses its core, die 0 drains its four tunnels and brings them up again
   task automatic test_link_reset();
+    int slow = 2;
+    longint reset_cycle;
+    int ack_before[NumHosts];
     clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, "link reset setup");
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) traffic_pct[d][h] = 30;
     end
     wait_cycles(100);
+    for (int h = 0; h < NumHosts; h++) begin
+      trk_out[0][h] = OUTSTANDING_READS;
+      egr_tlp[0][h] = 3;
+      ack_before[h] = sent_count[0][h][CTRL_DOWN_ACK];
+    end
+    drain_on[0][slow] = 1'b0;
     link_up[0]    <= 1'b0;
     link_up[1]    <= 1'b0;
     link_reset[0] <= 1'b1;
     link_reset[1] <= 1'b1;
     @(posedge clk);
+    reset_cycle = cycle;
     link_reset[0] <= 1'b0;
     link_reset[1] <= 1'b0;
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) traffic_pct[d][h] = 0;
     end
-    // the link layer restarts empty
+    // the link layer restarts empty and die 1 holds nothing
     chan[0].delete();
     chan[1].delete();
-    @(posedge clk);
-    for (int d = 0; d < Dies; d++) begin
-      for (int h = 0; h < NumHosts; h++) begin
-        if (hs_ctrl[d][h].up || rg_state[d][h] != 2'd0) fail("link reset: host not DOWN");
-        if (!far_hot_reset[d][h]) fail("link reset: far hot reset not raised");
-        ing_q[d][h]   = 0;
-        egr_tlp[d][h] = 0;
-      end
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_q[1][h]      = 0;
+      egr_tlp[1][h]    = 0;
+      egr_ca[1][h]     = 0;
+      trk_out[1][h]    = 0;
+      ca_pending[1][h] = 0;
     end
+    @(posedge clk);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (hs_ctrl[0][h].up || hs_ctrl[0][h].ing_accept || rg_state[0][h] != 2'd3)
+        fail($sformatf("link reset: host %0d not draining", h));
+      if (!hs_ctrl[0][h].ing_flush) fail("link reset: ingress not flushed");
+      if (far_hot_reset[0][h]) fail("link reset: far hot reset raised before the drain");
+    end
+    wait_cycles(1);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (far_losts[0][h] != 1) fail($sformatf("link reset: host %0d far_lost count", h));
+    end
+
+    // the slow host stays in the drain while its aborts wait at the port
+    wait_cycles(DRAIN_TIME / 2);
+    if (rg_state[0][slow] != 2'd3 || far_hot_reset[0][slow])
+      fail("link reset: drain ended with aborts still queued");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != slow && !far_hot_reset[0][h])
+        fail($sformatf("link reset: host %0d drain did not end", h));
+    end
+    drain_on[0][slow] = 1'b1;
+    while (!far_hot_reset[0][slow]) begin
+      @(posedge clk);
+      if (cycle > reset_cycle + 2 * DRAIN_TIME) fail("link reset: slow host drain did not end");
+    end
+    if (egr_ca[0][slow] != 0 || ca_pending[0][slow] != 0)
+      fail("link reset: far hot reset before the aborts left");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (rg_state[0][h] == 2'd3) fail("link reset: drain did not return to DOWN");
+    end
+
     wait_cycles(50);
     link_up[0] <= 1'b1;
     link_up[1] <= 1'b1;
@@ -626,9 +671,13 @@ module lbn_host_state_tb;
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) begin
         if (reinits[d][h] != 0) fail("link reset: reinit pulsed");
+        if (local_downs[d][h] != 0) fail("link reset: local_down pulsed");
       end
     end
-    $display("link reset: all hosts back up");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (sent_count[0][h][CTRL_DOWN_ACK] != ack_before[h]) fail("link reset: DOWN_ACK sent");
+    end
+    $display("link reset: four tunnels drained and back up");
   endtask
 
   initial begin

@@ -8,6 +8,7 @@ module lbn_rx_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic link_reset = 1'b0;
   always #1 clk = !clk;
 
   host_ctrl_t [NumHosts-1:0] hs_ctrl;
@@ -63,6 +64,9 @@ module lbn_rx_tb;
   logic [NumHosts-1:0][RingSlotW:0] eg_cm_cpl_free_data;
   logic [NumHosts-1:0] eg_hs_empty;
 
+  logic [NumHosts-1:0][NumClasses-1:0][RingHdrW-1:0] free_hdr_peek;
+  logic [NumHosts-1:0][NumClasses-1:0][RingSlotW:0] free_data_peek;
+
   lbn_deframer u_deframer (.*);
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
@@ -71,6 +75,7 @@ module lbn_rx_tb;
     ) u_egress (
         .clk                    (clk),
         .rst_n                  (rst_n),
+        .link_reset             (link_reset),
         .cfg_ring               (cfg_ring),
         .hs_ctrl                (hs_ctrl[h]),
         .dfr_eg_data_valid      (dfr_eg_data_valid[h]),
@@ -106,6 +111,9 @@ module lbn_rx_tb;
         .eg_cm_cpl_free_data    (eg_cm_cpl_free_data[h]),
         .eg_hs_empty            (eg_hs_empty[h])
     );
+
+    assign free_hdr_peek[h]  = u_egress.st_free_hdr;
+    assign free_data_peek[h] = u_egress.st_free_data;
   end
 
   // items of the slot stream
@@ -128,6 +136,7 @@ module lbn_rx_tb;
     int          seq;
     logic [95:0] payload;
     int          beat;
+    int          last_beat;
     logic [31:0] data[$];
   } item_t;
 
@@ -161,6 +170,13 @@ module lbn_rx_tb;
   int link_data_used[NumHosts][NumClasses];
   int link_hdr_limit[NumClasses];
   int link_data_limit[NumClasses];
+  int reset_beat = -1;
+  longint reset_cycle = -1;
+  bit port_hold = 1'b0;
+  bit quiet_after_reset = 1'b0;
+  bit in_hand[NumHosts];
+  int aborts = 0;
+  item_t stale_pnp[NumHosts][$];
 
   function automatic void fail(input string reason);
     $display("FAIL lbn_rx_tb: %s (cycle %0d)", reason, cycle);
@@ -306,6 +322,7 @@ module lbn_rx_tb;
       end
       emit_item(it);
       it.beat = prefix_beat;
+      it.last_beat = (slots.size() - 1) / BeatSlots;
       gen_items.push_back(it);
       if ($urandom_range(0, 19) == 0) pad_flit();
     end
@@ -341,6 +358,18 @@ module lbn_rx_tb;
       lrx_dfr_valid = 1'b1;
       lrx_dfr_beat = b;
       lrx_dfr_beat_idx = BeatIdxW'(beat % FlitBeats);
+      // the link restarts with this beat, which is never decoded
+      if (beat == reset_beat) begin
+        link_reset = 1'b1;
+        @(posedge clk);
+        reset_cycle = cycle;
+        #0.25;
+        link_reset = 1'b0;
+        lrx_dfr_valid = 1'b0;
+        for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b0;
+        slots.delete();
+        break;
+      end
       @(posedge clk);
       #0.25;
       lrx_dfr_valid = 1'b0;
@@ -423,6 +452,27 @@ module lbn_rx_tb;
       delivered[h]++;
       return;
     end
+    // one posted or non-posted tlp per host may already be at the port at the link reset
+    if (in_hand[h]) begin
+      in_hand[h] = 1'b0;
+      for (int c = 0; c < CLASS_CPL; c++) begin
+        int first;
+        first = -1;
+        foreach (stale_pnp[h][k]) if (first < 0 && stale_pnp[h][k].cls == c) first = k;
+        if (first >= 0 && stale_pnp[h][first].out_hdr === hdr) begin
+          item_t it;
+          it = stale_pnp[h][first];
+          stale_pnp[h].delete(first);
+          return_hdr[h][it.cls] += 1;
+          return_data[h][it.cls] += slots_of(it.len_dw);
+          if (!credit_infinite_hdr[h][it.cls]) credit_hdr[h][it.cls]--;
+          if (!credit_infinite_data[h][it.cls]) credit_data[h][it.cls] -= slots_of(it.len_dw);
+          if (it.len_dw != 0) in_flight[h].push_back(it);
+          delivered[h]++;
+          return;
+        end
+      end
+    end
     // only the oldest outstanding tlp of each class may appear
     found = -1;
     for (int c = 0; c < NumClasses; c++) begin
@@ -487,7 +537,15 @@ module lbn_rx_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (quiet_after_reset && cycle > reset_cycle && (dfr_cm_rel_valid || (|eg_cm_rel_valid)))
+        fail("credit release for a tlp of the old link");
+      if (quiet_after_reset && cycle > reset_cycle + 1 && (dfr_hs_ctrl_valid || dfr_mg_valid))
+        fail("message of the old link after the link reset");
       for (int h = 0; h < NumHosts; h++) begin
+        if (dfr_eg_abort[h]) begin
+          if (reset_cycle < 0 || cycle != reset_cycle + 3) fail("abort away from a link reset");
+          aborts++;
+        end
         if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) check_header(h, host_egr_hdr[h]);
         if (host_egr_data_valid[h] && host_egr_data_ready[h])
           check_beat(h, host_egr_data[h], host_egr_data_last[h]);
@@ -542,7 +600,7 @@ module lbn_rx_tb;
     hdr_inc  = '0;
     data_inc = '0;
     for (int h = 0; h < NumHosts; h++) begin
-      hdr_ready[h]  = ($urandom_range(0, 3) != 0);
+      hdr_ready[h]  = ($urandom_range(0, 3) != 0) && !port_hold;
       // the controller takes data only behind a header it has accepted
       data_ready[h] = ($urandom_range(0, 4) != 0) && (in_flight[h].size() != 0);
       for (int c = 0; c < NumClasses; c++) begin
@@ -665,6 +723,91 @@ module lbn_rx_tb;
              delivered[3]);
   endtask
 
+  // link reset with the port stopped, a segment cut in the middle and local completions queued
+  task automatic link_reset_phase(input int count);
+    int cut;
+    gen_items.delete();
+    cur_slot = 0;
+    generate_stream(count, 0, -1);
+    cut = -1;
+    foreach (gen_items[n]) begin
+      if (cut < 0 && n > count / 2 && gen_items[n].kind == IT_TLP && gen_items[n].cls != CLASS_NP
+          && gen_items[n].last_beat >= gen_items[n].beat + 3)
+        cut = n;
+    end
+    if (cut < 0) fail("link reset phase has no long tlp to cut");
+    reset_beat = gen_items[cut].beat + 2;
+    foreach (gen_items[n]) begin
+      if (gen_items[n].kind == IT_TLP && gen_items[n].cls == CLASS_CPL
+          && gen_items[n].beat < reset_beat)
+        cpl_lookups.push_back(gen_items[n]);
+    end
+
+    // what the old link leaves behind
+    foreach (gen_items[n]) begin
+      item_t it;
+      it = gen_items[n];
+      if (it.kind != IT_TLP) begin
+        if (it.beat < reset_beat - 2) messages.push_back(it);
+      end else if (it.last_beat < reset_beat) begin
+        it.seq = host_seq[it.host]++;
+        if (it.cls == CLASS_CPL) expected[it.host].push_back(it);
+        else stale_pnp[it.host].push_back(it);
+      end
+    end
+    for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b1;
+    port_hold = 1'b1;
+    fork
+      send_stream();
+      inject_local(8);
+    join
+    if (reset_cycle < 0) fail("link reset not reached");
+    repeat (20) @(posedge clk);
+    #0.5;
+    quiet_after_reset = 1'b1;
+    for (int h = 0; h < NumHosts; h++) begin
+      in_hand[h] = 1'b1;
+      p_order[h].delete();
+    end
+    port_hold = 1'b0;
+    wait_idle();
+    quiet_after_reset = 1'b0;
+    $display("link reset: cut at beat %0d, delivered %0d %0d %0d %0d", reset_beat, delivered[0],
+             delivered[1], delivered[2], delivered[3]);
+    reset_beat  = -1;
+    reset_cycle = -1;
+    if (cpl_lookups.size() != 0)
+      fail($sformatf("link reset: %0d completions never looked up", cpl_lookups.size()));
+    if (messages.size() != 0) fail("link reset: messages lost");
+    if (aborts != 1) fail($sformatf("link reset: %0d aborts for one cut segment", aborts));
+    begin
+      int stale = 0;
+      for (int h = 0; h < NumHosts; h++) stale += stale_pnp[h].size();
+      if (stale == 0) fail("link reset: no posted or non-posted tlp was left to drop");
+      $display("link reset: %0d tlps of the old link dropped", stale);
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      if (in_flight[h].size() != 0) fail($sformatf("link reset: host %0d data missing", h));
+      for (int c = 0; c < NumClasses; c++) begin
+        if (free_hdr_peek[h][c] != cfg_ring.hdr_size[c]
+            || free_data_peek[h][c] != cfg_ring.data_size[c])
+          fail($sformatf("link reset: host %0d class %0d store space not restored", h, c));
+        // credits restart from the ring sizes
+        link_hdr_used[h][c]  = 0;
+        link_data_used[h][c] = 0;
+        got_rel_count[h][c]  = 0;
+        got_rel_slots[h][c]  = 0;
+        exp_rel_count[h][c]  = 0;
+        exp_rel_slots[h][c]  = 0;
+        got_drop_count[h][c] = 0;
+        got_drop_slots[h][c] = 0;
+        dropped_count[h][c]  = 0;
+        dropped_slots[h][c]  = 0;
+      end
+      stale_pnp[h].delete();
+    end
+  endtask
+
   // header-only tlp on an idle link, beat in to header out
   task automatic measure_latency();
     item_t  it;
@@ -748,6 +891,8 @@ module lbn_rx_tb;
     run_phase("all hosts up", NumItems, 0, -1);
     run_phase("stray completions", NumItems, 30, -1);
     run_phase("host 1 down", NumItems, 10, 1);
+    link_reset_phase(80);
+    run_phase("after link reset", NumItems, 10, -1);
     $display("PASS lbn_rx_tb");
     $finish;
   end
