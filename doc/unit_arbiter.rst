@@ -59,8 +59,8 @@ Arbiter
 
 A head is granted when all of these hold:
 
-* the store shows it valid and eligible and it was not popped in the previous
-  cycle,
+* the store shows it valid and eligible and its ring was not popped in the
+  previous two cycles,
 * ``hs_ctrl[h].up`` is high and ``hs_ctrl[h].arb_hold`` is low for its class,
 * at least one header credit and ``data_slots`` data credits are available,
 * for an NP, the completion space covers its worst-case completions less the
@@ -73,10 +73,26 @@ host that can be served is in debt, each active host receives its quantum
 waited ``cfg_starve_bound`` cycles is served ahead of the round (0 disables the
 bound). Classes within a host are served round robin.
 
-The decision is combinational on registered inputs and every output is
-registered. The packer sees a grant the cycle after the decision, and the popped
-ring is masked for one cycle while the store replaces its head. The output
-register holds the next grant while the packer works on the current TLP.
+The arbiter is pipelined in two stages. In the first stage the eligibility and
+link credit checks of every head are registered together with its cost in slots
+and the expired bit of each NP head, and the completion need of each NP head is
+computed. In the second stage the completion space of the NP heads is compared,
+the class and host are picked from the registered candidates and the deficits
+are updated. Every output is registered. The second stage also requires the head
+to be valid and eligible, ``hs_ctrl[h].up`` high, ``arb_hold`` low and a header
+credit available in the same cycle, so a credit cleared by re-initialization or
+a hold is honoured at once. A new head can be granted one cycle after the store
+shows it, and the packer sees the grant in the following cycle.
+
+A popped ring is masked for two cycles while the store replaces its head and the
+candidate of the new head is registered, so one ring is granted at most every
+third cycle. A 256-byte TLP takes more than four beats in the packer, so
+back-to-back writes are granted without a gap. The output register holds the
+next grant while the packer works on the current TLP.
+
+The expired bit of the NP head is read again in the decision cycle. When it
+differs from the registered copy for a host with an NP candidate, no grant is
+made in that cycle and the decision is taken again on the new value.
 
 An NP whose ``trk_arb_expired`` bit is set is popped without credits and passed
 to the packer with ``arb_pk_discard``. ``arb_trk_discard_*`` reports it to the

@@ -51,45 +51,57 @@ module lbn_arbiter
   typedef logic signed [DeficitW-1:0] deficit_t;
 
   // completion space per np head, one cycle ahead of the decision
-  logic       [NumHosts-1:0]                 np_need_valid_q;
-  logic       [NumHosts-1:0][   TrkIdxW-1:0] np_need_idx_q;
-  logic       [NumHosts-1:0][  RingHdrW-1:0] np_need_hdr_q;
-  logic       [NumHosts-1:0][   RingSlotW:0] np_need_slots_q;
-  logic       [NumHosts-1:0][  RingHdrW-1:0] np_need_hdr;
-  logic       [NumHosts-1:0][   RingSlotW:0] np_need_slots;
+  logic       [NumHosts-1:0]                            np_need_valid_q;
+  logic       [NumHosts-1:0][   TrkIdxW-1:0]            np_need_idx_q;
+  logic       [NumHosts-1:0][  RingHdrW-1:0]            np_need_hdr_q;
+  logic       [NumHosts-1:0][   RingSlotW:0]            np_need_slots_q;
+  logic       [NumHosts-1:0][  RingHdrW-1:0]            np_need_hdr;
+  logic       [NumHosts-1:0][   RingSlotW:0]            np_need_slots;
 
-  // candidates
-  logic       [NumHosts-1:0][NumClasses-1:0] head_ok;
-  logic       [NumHosts-1:0][NumClasses-1:0] send_ok;
-  logic       [NumHosts-1:0][NumClasses-1:0] can_go;
-  logic       [NumHosts-1:0]                 np_expired;
-  logic       [NumHosts-1:0]                 np_space_ok;
-  logic       [NumHosts-1:0]                 host_can;
-  logic       [NumHosts-1:0]                 host_waiting;
-  logic       [NumHosts-1:0][    ClassW-1:0] class_pick;
+  // candidates, one cycle ahead of the decision
+  logic       [NumHosts-1:0][NumClasses-1:0]            head_live;
+  logic       [NumHosts-1:0][NumClasses-1:0]            send_next;
+  logic       [NumHosts-1:0]                            discard_next;
+  logic       [NumHosts-1:0]                            np_expired;
+  logic       [NumHosts-1:0]                            np_space_ok;
+  logic       [NumHosts-1:0][NumClasses-1:0][CostW-1:0] cost_next;
+  logic       [NumHosts-1:0][NumClasses-1:0]            send_q;
+  logic       [NumHosts-1:0]                            discard_q;
+  logic       [NumHosts-1:0]                            expired_q;
+  logic       [NumHosts-1:0][NumClasses-1:0][CostW-1:0] cost_q;
+  deficit_t   [NumHosts-1:0][NumClasses-1:0]            refill_cost_q;
+
+  // decision inputs
+  logic       [NumHosts-1:0][NumClasses-1:0]            head_ok;
+  logic       [NumHosts-1:0][NumClasses-1:0]            can_go;
+  logic       [NumHosts-1:0]                            expired_now;
+  logic       [NumHosts-1:0]                            expiry_moved;
+  logic       [NumHosts-1:0]                            host_can;
+  logic       [NumHosts-1:0]                            host_waiting;
+  logic       [NumHosts-1:0][    ClassW-1:0]            class_pick;
 
   // drr and starvation state
-  deficit_t   [NumHosts-1:0]                 deficit_q;
-  deficit_t   [NumHosts-1:0]                 deficit_next;
-  logic       [NumHosts-1:0][          15:0] wait_q;
-  logic       [NumHosts-1:0][          15:0] wait_next;
-  logic       [NumHosts-1:0]                 starving_q;
-  logic       [NumHosts-1:0][    ClassW-1:0] class_ptr_q;
-  logic       [   HostW-1:0]                 host_ptr_q;
-  logic       [NumHosts-1:0]                 popped_q;
-  logic       [NumHosts-1:0]                 host_active;
+  deficit_t   [NumHosts-1:0]                            deficit_q;
+  deficit_t   [NumHosts-1:0]                            deficit_next;
+  logic       [NumHosts-1:0][          15:0]            wait_q;
+  logic       [NumHosts-1:0][          15:0]            wait_next;
+  logic       [NumHosts-1:0]                            starving_next;
+  logic       [NumHosts-1:0]                            starving_q;
+  logic       [NumHosts-1:0][    ClassW-1:0]            class_ptr_q;
+  logic       [   HostW-1:0]                            host_ptr_q;
+  logic       [NumHosts-1:0]                            popped_q;
+  logic       [NumHosts-1:0]                            host_active;
 
   // decision
-  logic                                      out_free;
-  logic                                      decide;
-  logic                                      replenish;
-  logic       [NumHosts-1:0]                 tier_starve;
-  logic       [NumHosts-1:0]                 tier_credit;
-  logic       [   HostW-1:0]                 host_pick;
-  logic       [  ClassW-1:0]                 pick_class;
-  hdr_entry_t                                pick_entry;
-  logic                                      pick_discard;
-  logic       [   CostW-1:0]                 pick_cost;
+  logic                                                 out_free;
+  logic                                                 decide;
+  logic                                                 replenish;
+  logic       [NumHosts-1:0]                            tier_starve;
+  logic       [NumHosts-1:0]                            tier_credit;
+  logic       [   HostW-1:0]                            host_pick;
+  logic       [  ClassW-1:0]                            pick_class;
+  hdr_entry_t                                           pick_entry;
+  logic                                                 pick_discard;
 
   // worst-case completions of a non-posted request, split at 64-byte boundaries
   function automatic void cpl_need(input logic with_data, input logic [4:0] tlp_type,
@@ -157,25 +169,68 @@ module lbn_arbiter
     end
   end
 
-  // which heads can go; a head popped last cycle is still shown by the store
+  // candidate checks
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       np_expired[h] = trk_arb_expired[h][st_arb_head[h][CLASS_NP].trk_idx];
+      for (int c = 0; c < NumClasses; c++) begin
+        head_live[h][c] = st_arb_head_valid[h][c] && !arb_st_pop[h][c];
+        send_next[h][c] = head_live[h][c] && st_arb_head_eligible[h][c] &&
+            (cm_arb_hdr_avail[h][c] != '0) &&
+            (cm_arb_data_avail[h][c] >= CredDataW'(st_arb_head[h][c].data_slots));
+        cost_next[h][c] = CostW'(st_arb_head[h][c].hdr_4dw ? 2 : 1) +
+            CostW'(st_arb_head[h][c].data_slots);
+      end
+      send_next[h][CLASS_NP] = send_next[h][CLASS_NP] && !np_expired[h];
+      discard_next[h] = head_live[h][CLASS_NP] && np_expired[h];
+      if (np_expired[h]) begin
+        cost_next[h][CLASS_NP] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_q    <= '0;
+      discard_q <= '0;
+    end else begin
+      send_q    <= send_next;
+      discard_q <= discard_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expired_q <= np_expired;
+    cost_q    <= cost_next;
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        refill_cost_q[h][c] <= deficit_t'({1'b0, cfg_drr_quantum[h]}) -
+            deficit_t'({1'b0, cost_next[h][c]});
+      end
+    end
+  end
+
+  // which heads can go
+  // a ring popped in either of the last two cycles is masked, by the pop itself and then by
+  // its candidate, because the store can show the next head before its checks are registered.
+  // the expired bit is read again and the decision waits a cycle when it moved.
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      expired_now[h] = trk_arb_expired[h][np_need_idx_q[h]];
       np_space_ok[h] = np_need_valid_q[h] &&
           (np_need_idx_q[h] == st_arb_head[h][CLASS_NP].trk_idx) &&
           ((RingHdrW + 1)'(cm_arb_cpl_hdr_avail[h]) + (RingHdrW + 1)'(1) >=
            (RingHdrW + 1)'(np_need_hdr_q[h])) &&
           (cm_arb_cpl_data_avail[h] >= np_need_slots_q[h]);
+      expiry_moved[h] = (send_q[h][CLASS_NP] || discard_q[h]) && (expired_now[h] != expired_q[h]);
       for (int c = 0; c < NumClasses; c++) begin
         head_ok[h][c] = st_arb_head_valid[h][c] && !arb_st_pop[h][c] && hs_ctrl[h].up &&
             !hs_ctrl[h].arb_hold[c];
-        send_ok[h][c] = head_ok[h][c] && st_arb_head_eligible[h][c] &&
-            (cm_arb_hdr_avail[h][c] != '0) &&
-            (cm_arb_data_avail[h][c] >= CredDataW'(st_arb_head[h][c].data_slots));
+        can_go[h][c] = head_ok[h][c] && st_arb_head_eligible[h][c] &&
+            (cm_arb_hdr_avail[h][c] != '0) && send_q[h][c];
       end
-      send_ok[h][CLASS_NP] = send_ok[h][CLASS_NP] && !np_expired[h] && np_space_ok[h];
-      can_go[h] = send_ok[h];
-      can_go[h][CLASS_NP] = send_ok[h][CLASS_NP] || (head_ok[h][CLASS_NP] && np_expired[h]);
+      can_go[h][CLASS_NP] = (can_go[h][CLASS_NP] && np_space_ok[h]) ||
+          (head_ok[h][CLASS_NP] && discard_q[h]);
       host_can[h] = |can_go[h];
       host_waiting[h] = |(st_arb_head_valid[h] & st_arb_head_eligible[h]);
     end
@@ -214,12 +269,10 @@ module lbn_arbiter
       end
     end
     out_free = !arb_pk_valid || pk_arb_ready;
-    decide = out_free && (host_can != '0);
+    decide = out_free && (host_can != '0) && (expiry_moved == '0);
     pick_class = class_pick[host_pick];
     pick_entry = st_arb_head[host_pick][pick_class];
-    pick_discard = (pick_class == ClassW'(CLASS_NP)) && np_expired[host_pick];
-    pick_cost    = pick_discard ? '0 :
-        CostW'(pick_entry.hdr_4dw ? 2 : 1) + CostW'(pick_entry.data_slots);
+    pick_discard = (pick_class == ClassW'(CLASS_NP)) && discard_q[host_pick];
   end
 
   // a host stays active while its next head is being fetched after a pop
@@ -240,21 +293,35 @@ module lbn_arbiter
   end
 
   // deficits
+  // every outcome is computed from registered values and the pick only selects one
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      deficit_t value;
+      deficit_t current;
       deficit_t quantum;
-      value   = deficit_q[h];
+      deficit_t idle;
+      deficit_t refill;
+      deficit_t [NumClasses-1:0] charged;
+      deficit_t [NumClasses-1:0] refill_charged;
+      current = deficit_q[h];
       quantum = deficit_t'({1'b0, cfg_drr_quantum[h]});
-      if (!host_active[h]) begin
-        value = (value > 0) ? '0 : value;
-      end else if (decide && replenish) begin
-        value = (value + quantum > quantum) ? quantum : value + quantum;
+      idle = (current > 0) ? '0 : current;
+      refill = (current > 0) ? quantum : current + quantum;
+      for (int c = 0; c < NumClasses; c++) begin
+        charged[c] = current - deficit_t'({1'b0, cost_q[h][c]});
+        refill_charged[c] = (current > 0) ? refill_cost_q[h][c] : current + refill_cost_q[h][c];
+        charged[c] = (charged[c] < DeficitFloor) ? DeficitFloor : charged[c];
+        refill_charged[c] = (refill_charged[c] < DeficitFloor) ? DeficitFloor : refill_charged[c];
       end
+
       if (decide && (host_pick == HostW'(h))) begin
-        value = value - deficit_t'({1'b0, pick_cost});
+        deficit_next[h] = replenish ? refill_charged[class_pick[h]] : charged[class_pick[h]];
+      end else if (!host_active[h]) begin
+        deficit_next[h] = idle;
+      end else if (decide && replenish) begin
+        deficit_next[h] = refill;
+      end else begin
+        deficit_next[h] = current;
       end
-      deficit_next[h] = (value < DeficitFloor) ? DeficitFloor : value;
     end
   end
 
@@ -279,12 +346,12 @@ module lbn_arbiter
 
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      wait_next[h] = wait_q[h];
-      if (!host_waiting[h] || (decide && (host_pick == HostW'(h)))) begin
-        wait_next[h] = '0;
-      end else if (wait_q[h] != '1) begin
-        wait_next[h] = wait_q[h] + 1'b1;
-      end
+      logic [15:0] counted;
+      logic clear;
+      counted = (wait_q[h] == '1) ? wait_q[h] : wait_q[h] + 1'b1;
+      clear = !host_waiting[h] || (decide && (host_pick == HostW'(h)));
+      wait_next[h] = clear ? '0 : counted;
+      starving_next[h] = (cfg_starve_bound != '0) && !clear && (counted >= cfg_starve_bound);
     end
   end
 
@@ -293,10 +360,8 @@ module lbn_arbiter
       wait_q     <= '0;
       starving_q <= '0;
     end else begin
-      wait_q <= wait_next;
-      for (int h = 0; h < NumHosts; h++) begin
-        starving_q[h] <= (cfg_starve_bound != '0) && (wait_next[h] >= cfg_starve_bound);
-      end
+      wait_q     <= wait_next;
+      starving_q <= starving_next;
     end
   end
 

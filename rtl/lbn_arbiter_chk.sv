@@ -129,6 +129,9 @@ module lbn_arbiter_chk
   a_discard_was_expired :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
       arb_trk_discard_valid |-> expired_q[arb_trk_discard_host][arb_trk_discard_idx]);
+  a_np_sent_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+      arb_trk_grant_valid |-> !expired_q[arb_trk_grant_host][arb_trk_grant_idx]);
   a_granted_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_hs_granted != '0) |-> arb_cm_grant_valid &&
