@@ -8,7 +8,7 @@ TOP       := lbn_d2d
 BUILDS    := lbn_d2d lbn_d2d_no_lane_repair lbn_d2d_no_firewall lbn_d2d_no_ido lbn_d2d_no_ro lbn_d2d_minimal
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all lint elab test perf model clean
+.PHONY: all lint elab test perf model synth pnr clean
 
 all: lint elab test
 
@@ -44,6 +44,25 @@ perf:
 
 model:
 	@./model/run.sh
+
+# openroad flow on asap7, outside ci
+FLOW_HOME  ?= /opt/orfs/flow
+UNIT       ?= lbn_d2d
+ORFS        = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT)
+ORFS_REPORT = run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl RUN_LOG_NAME_STEM=lbn_timing
+
+synth:
+	@mkdir -p $(BUILD)/syn
+	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn synth >$(BUILD)/syn/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/syn/$(UNIT).log; exit 1; }
+	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn $(ORFS_REPORT) >>$(BUILD)/syn/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/syn/$(UNIT).log; exit 1; }
+	@cat $(BUILD)/syn/reports/asap7/$(UNIT)/base/lbn_timing_1_synth.rpt
+
+pnr:
+	@if [ "$(UNIT)" = lbn_d2d ]; then echo "make pnr: give UNIT=<module>, the full-size top is synthesized only"; exit 1; fi
+	@mkdir -p $(BUILD)/pnr
+	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/pnr finish >$(BUILD)/pnr/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/pnr/$(UNIT).log; exit 1; }
+	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/pnr LBN_STAGE=6_final $(ORFS_REPORT) >>$(BUILD)/pnr/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/pnr/$(UNIT).log; exit 1; }
+	@cat $(BUILD)/pnr/reports/asap7/$(UNIT)/base/lbn_timing_6_final.rpt
 
 clean:
 	rm -rf $(BUILD)

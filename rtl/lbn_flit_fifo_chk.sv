@@ -22,6 +22,14 @@ module lbn_flit_fifo_chk #(
     input logic                     rd_flit_avail
 );
 
+  // first edges skipped, flops still hold their random start values
+  bit wr_armed_q = 1'b0;
+  bit rd_armed_q = 1'b0;
+
+  always @(posedge wr_clk) wr_armed_q <= 1'b1;
+
+  always @(posedge rd_clk) rd_armed_q <= 1'b1;
+
   int                  wr_beats_q;
   longint              wr_flits_q;
   logic                wr_committed_q;
@@ -83,7 +91,7 @@ module lbn_flit_fifo_chk #(
   a_wr_committed_flit :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_committed_q |-> wr_ready);
   a_wr_closed_in_reset :
-  assert property (@(posedge wr_clk) !wr_rst_n |-> !wr_ready && !wr_flit_space);
+  assert property (@(posedge wr_clk) disable iff (!wr_armed_q) !wr_rst_n |-> !wr_ready && !wr_flit_space);
 
   // read side
   a_rd_ready_known :
@@ -110,7 +118,7 @@ module lbn_flit_fifo_chk #(
       rd_beat_idx
   ));
   a_rd_quiet_after_reset :
-  assert property (@(posedge rd_clk) rd_rst_n && !$past(rd_rst_n) |-> !rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_armed_q) rd_rst_n && !$past(rd_rst_n) |-> !rd_valid);
 
 endmodule
 

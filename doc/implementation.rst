@@ -1,0 +1,537 @@
+Implementation
+==============
+
+The adapter is implemented with the stock OpenROAD flow scripts (ORFS, found
+through ``FLOW_HOME``) on the ASAP7 PDK. One configuration, ``syn/config.mk``,
+and one constraint file, ``syn/constraints.sdc``, serve the full top and every
+unit. The module to build is chosen with ``UNIT`` (``lbn_d2d`` by default), and
+each run gets its own result folder under the build directory.
+
+Running the flow
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Steps
+     - Reports
+   * - ``make synth [UNIT=<module>]``
+     - ORFS ``synth`` (Yosys with the slang frontend), then
+       ``syn/report_timing.tcl`` on the synthesized netlist
+     - ``build/syn/reports/asap7/<module>/base/lbn_timing_1_synth.rpt`` and
+       ``lbn_paths_1_synth.rpt``
+   * - ``make pnr UNIT=<module>``
+     - ORFS from synthesis to ``finish`` (floorplan, macro placement, placement,
+       clock tree, routing), then ``syn/report_timing.tcl`` on the routed design
+     - ``build/pnr/reports/asap7/<module>/base/lbn_timing_6_final.rpt`` and the
+       ORFS reports of each step
+
+The full-size top is far above 40,000 cells, so ``make pnr`` takes one unit at
+a time and refuses ``lbn_d2d``. Both targets run outside CI. The full ORFS output goes to
+``build/<syn|pnr>/<module>.log``, and the target prints the timing summary:
+the cell count, the macro count per macro type, and the worst setup and hold
+slack per clock and corner. Internal paths (register or macro to register or
+macro) and port paths are given on separate lines, because port paths carry
+the budgets of the constraints below. The path report lists the ten worst
+setup paths of each group at the slow corner with fanout, load and slew.
+
+``NUM_CORES`` defaults to the ``nproc`` count and can be lowered on the command
+line on a shared machine (``make pnr UNIT=lbn_link_tx NUM_CORES=2``).
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``DESIGN_NAME``
+     - ``$(UNIT)``
+     - one configuration for the top and each unit
+   * - ``VERILOG_FILES``
+     - the files of ``rtl/lbn_d2d.f``
+     - slang elaborates only the module named as top, so the full list serves
+       every unit
+   * - ``VERILOG_DEFINES``
+     - ``-D LBN_RAM_MACROS``
+     - selects the macro tiling in the RAM wrappers
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the same SystemVerilog frontend as ``make elab``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - ORFS maps with ABC itself after the generic synthesis
+   * - ``SYNTH_HIERARCHICAL``
+     - 1
+     - ABC maps each module above the platform keep size on its own instead
+       of the flat top in one run
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 8192
+     - the flit FIFOs (6,144 bits) and the packer beat buffer (4,104 bits) are
+       shallow flop arrays by choice
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders are left to ABC
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_128x64``, ``fakeram7_256x256``
+     - the two macros of the RAM wrappers
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - optimization at the slow corner, sign-off at both
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's NLDM cell libraries plus the macro libraries
+     - the macro libraries have one corner and are used for both
+   * - ``MACRO_PLACE_HALO``
+     - 2 2 (um)
+     - the tiles are small, and the default halo wastes most of the core
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no layout
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 40 %, 0.60
+     - starting values for unit layouts, which can be overridden per run
+   * - ``TMPDIR``
+     - ``/tmp``
+     - ABC hangs when ``TERM`` is unset and the temporary path is long
+
+Constraints
+-----------
+
+.. list-table:: Clocks
+   :header-rows: 1
+
+   * - Clock
+     - Port on the top
+     - Period (ps)
+   * - ``clk_core``
+     - ``clk_core``
+     - 1875
+   * - ``clk_tx``
+     - ``clk_tx``
+     - 2000
+   * - ``clk_rx``
+     - ``clk_rx``
+     - 2000
+
+The three clocks are asynchronous to each other and are declared as
+asynchronous clock groups. Every crossing between them goes through an
+``lbn_`` synchronizer or flit FIFO.
+
+In a unit run the unit's clock port is given the clock of the domain that the
+top connects it to. ``lbn_phy_tx`` runs on ``clk_tx``. ``lbn_phy_rx`` and
+``lbn_lane_align`` run on ``clk_rx``. ``lbn_flit_fifo`` and
+``lbn_sync_handshake`` are timed as the transmit crossing, with the write or
+source side on ``clk_core`` and the read or destination side on ``clk_tx``.
+Both clock ports of ``lbn_ram_1r1w`` are given ``clk_core``. Every other unit
+runs on ``clk_core``.
+
+Every input and output port has a maximum and a minimum delay relative to the
+clock of its domain. On the top, ports named ``phy_tx_*`` belong to
+``clk_tx``, ports named ``phy_rx_*`` belong to ``clk_rx``, and all other ports
+belong to ``clk_core``. In a two-clock unit, ports named ``rd_*`` or ``dst_*``
+belong to the second clock.
+
+.. list-table:: Port delays (ps)
+   :header-rows: 1
+
+   * - Domain
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - ``clk_core``
+     - 560
+     - 40
+     - 560
+     - -20
+   * - ``clk_tx``
+     - 600
+     - 40
+     - 400
+     - -20
+   * - ``clk_rx``
+     - 500
+     - 40
+     - 600
+     - -20
+
+The maximum delays give the block on the far side of a core port 30% of the
+cycle, which covers a host controller or APB master that launches from a flop
+and decodes a little before the boundary. The PHY values cover the PHY's
+clock-to-output and setup and the route to the PHY edge. The minimum input
+delay is a flop clock-to-output with no wire credited. The minimum output
+delay of -20 ps is a receiver hold time of about 20 ps.
+
+The reset inputs ``rst_core_n``, ``rst_tx_n`` and ``rst_rx_n`` (and
+``rst_n_in`` of ``lbn_rst_sync`` in its own run) have a false path. They are
+asserted asynchronously and are released into each domain only through
+``lbn_rst_sync``. No other timing exception is used.
+
+Recovery and removal checks are disabled in the post-synthesis report, because
+the reset nets are not buffered before placement. Hold slack after synthesis is
+reported for completeness only. It is measured with ideal clocks and before
+hold repair, so only the routed figures count.
+
+RAM macro mapping
+-----------------
+
+``lbn_ram_1r1w`` and ``lbn_ram_1rw`` keep their behavioral arrays unless
+``LBN_RAM_MACROS`` is defined. The flow defines it, and no simulation, lint or
+elaboration build does. The wrappers do not test ``SYNTHESIS``, because Yosys
+defines it for every read and ``make elab`` would then need the macros.
+
+With ``LBN_RAM_MACROS`` set, an array of more than 4,096 bits is built from
+tiles. A smaller array stays in flops, because it would use less than half of
+one tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Tile
+     - Tile shape
+     - Ports
+   * - ``lbn_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - 128 words of 64 bits
+     - write and read on separate clocks, bit write mask
+   * - ``lbn_ram_1rw``
+     - ``fakeram7_256x256``
+     - 256 words of 256 bits
+     - one port, no write mask
+
+The array is cut into rows of one tile depth and columns of one tile width.
+The low address bits address every tile of the selected row, and the upper
+bits select the row through its enable (``wen_in`` and ``ren_in``, or
+``ce_in``). The last column is padded with zero data and, in a 1R1W wrapper, a
+zero mask. The row of a read is registered with the read, and the output
+multiplexer selects that row's tile outputs in the next cycle. A depth that is
+not a multiple of the tile depth leaves the upper words of the last row unused.
+
+The macros have no simulation models in the PDK. The project's models are
+``dv/macro/fakeregfile_128x64.sv`` and ``dv/macro/fakeram7_256x256.sv``. They
+write on the clock edge, read the old word when a read and a write of the same
+address meet, and drive X on the read data after any cycle without a read
+(after a write, for the single-port macro). The wrappers therefore keep the
+last word read in a hold register and select it when no read was made in the
+previous cycle, which gives exactly the held ``rd_data`` of the behavioral
+array. The hold register costs one flop per data bit of each tiled wrapper.
+
+The mapping is checked in simulation by two builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Shapes
+   * - ``lbn_ram_macro_tb``
+     - ``make test`` (its file list sets ``LBN_RAM_MACROS``)
+     - 1R1W 640 x 192, 256 x 128 (separate clocks), 512 x 9, 128 x 64,
+       100 x 80 (separate clocks), 1RW 256 x 512, 512 x 300, 64 x 100
+   * - ``lbn_wrappers_tb``
+     - the standard unit test command with ``+define+LBN_RAM_MACROS`` and the
+       two macro models added
+     - 1R1W 128 x 64 and 80 x 24 (flops), 1RW 256 x 512
+
+``lbn_ram_macro_tb`` compares every read with a model of the wrapper, checks
+that ``rd_data`` holds on every cycle without a read, and checks that the
+tile path is the one built.
+
+Results
+-------
+
+All figures below were measured with ``make synth UNIT=<module>`` on the RTL
+in the working tree at the time of each run. They are post-synthesis, with
+ideal clocks and no wire load. Slack
+is in ps at the slow (WC) and fast (BC) corners. "Internal" is the worst path
+between registers or macros, and "port" the worst path that starts or ends at
+a port and so carries a port budget. Units marked flat were synthesized
+before ``SYNTH_HIERARCHICAL`` was set and are otherwise identical runs.
+
+.. list-table:: Post-synthesis timing per unit (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Clock
+     - Cells
+     - Macros
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``lbn_arbiter`` (flat)
+     - ``clk_core``
+     - 12,064
+     - 0
+     - 260
+     - -358
+     - 1088
+     - 502
+   * - ``lbn_crc32`` (flat)
+     - ``clk_core``
+     - 4,899
+     - 0
+     - 1264
+     - 788
+     - 1586
+     - 1064
+   * - ``lbn_credit_mgr`` (flat)
+     - ``clk_core``
+     - 18,453
+     - 0
+     - 575
+     - 131
+     - 1252
+     - 746
+   * - ``lbn_deframer``
+     - ``clk_core``
+     - 31,279
+     - 0
+     - 1113
+     - 166
+     - 1505
+     - 469
+   * - ``lbn_egress``
+     - ``clk_core``
+     - 39,032
+     - 31
+     - 269
+     - -34
+     - 1115
+     - 626
+   * - ``lbn_firewall`` (flat)
+     - ``clk_core``
+     - 2,283
+     - 0
+     - 1210
+     - 692
+     - 1566
+     - 1020
+   * - ``lbn_flit_fifo``
+     - ``clk_core``
+     - 31,739
+     - 0
+     - 1346
+     - 890
+     - 1615
+     - 1117
+   * - ``lbn_flit_fifo``
+     - ``clk_tx``
+     - 31,739
+     - 0
+     - 1539
+     - 909
+     - 1785
+     - 958
+   * - ``lbn_flit_packer``
+     - ``clk_core``
+     - 43,922
+     - 0
+     - 1107
+     - 214
+     - 1508
+     - 496
+   * - ``lbn_host_state`` (flat)
+     - ``clk_core``
+     - 1,763
+     - 0
+     - 1268
+     - 662
+     - 1591
+     - 710
+   * - ``lbn_ingress``
+     - ``clk_core``
+     - 8,194
+     - 0
+     - 1007
+     - 589
+     - 1465
+     - 690
+   * - ``lbn_lane_align``
+     - ``clk_rx``
+     - 1,417
+     - 0
+     - 1246
+     - 1085
+     - 1643
+     - 1301
+   * - ``lbn_link_rx`` (flat)
+     - ``clk_core``
+     - 2,583
+     - 0
+     - 1201
+     - 763
+     - 1555
+     - 1051
+   * - ``lbn_link_tx`` (flat)
+     - ``clk_core``
+     - 33,583
+     - 2
+     - 933
+     - 57
+     - 1426
+     - 427
+   * - ``lbn_mgmt``
+     - ``clk_core``
+     - 9,138
+     - 0
+     - 1015
+     - 808
+     - 1470
+     - 1073
+   * - ``lbn_order_queue`` (flat)
+     - ``clk_core``
+     - 3,756
+     - 0
+     - 1037
+     - 211
+     - 1477
+     - 497
+   * - ``lbn_phy_rx``
+     - ``clk_rx``
+     - 47,095
+     - 0
+     - 850
+     - 825
+     - 1452
+     - 865
+   * - ``lbn_phy_tx`` (flat)
+     - ``clk_tx``
+     - 4,133
+     - 0
+     - 1283
+     - 543
+     - 1660
+     - 780
+   * - ``lbn_regs``
+     - ``clk_core``
+     - 28,893
+     - 0
+     - 900
+     - 356
+     - 1411
+     - 559
+   * - ``lbn_replay_buf`` (flat)
+     - ``clk_core``
+     - 1,673
+     - 2
+     - 1585
+     - 1033
+     - 1624
+     - 1066
+   * - ``lbn_tlp_store``
+     - ``clk_core``
+     - 22,186
+     - 11
+     - 804
+     - 278
+     - 1337
+     - 820
+   * - ``lbn_train_ctrl``
+     - ``clk_core``
+     - 2,098
+     - 0
+     - 1215
+     - 847
+     - 1561
+     - 1094
+
+Every unit meets its clock between registers at both corners after synthesis.
+Two port paths fail (``lbn_arbiter`` and ``lbn_egress``), and five more
+port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
+
+.. list-table:: Paths for the designers
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack (WC)
+     - What makes it long
+   * - ``lbn_arbiter``
+     - ``st_arb_head`` to ``deficit_q``
+     - -358 (port), 260 from ``np_need_slots_q`` (internal)
+     - One cycle holds the expired lookup of the NP head (``trk_arb_expired``
+       indexed by the head's ``trk_idx``, a 512-to-1 selection), the per-class
+       eligibility, the class and host round robin, the selection of the
+       picked head entry, its cost add and the deficit update with its clamp
+       (about 30 levels). The path closes only if ``st_arb_head`` leaves a
+       flop with less than about 200 ps of logic. The expired flag can be
+       registered with the head prefetch, as ``np_need_*_q`` already is.
+   * - ``lbn_link_tx``
+     - ``cfg_ack_timer`` to ``ltx_cm_upd_taken``
+     - 57 (port)
+     - The NOP decision compares ``idle_timer_q`` with ``cfg_ack_timer``
+       (16 bits) in the cycle that selects the flit source, and
+       ``ltx_cm_upd_taken`` (``header_build``) leaves the unit without a
+       register and continues in ``lbn_credit_mgr``. After global routing the
+       same chain (``idle_timer_q`` to ``built_beat_q``) is the worst internal
+       path of the unit. Registering the timer comparison removes it.
+   * - ``lbn_order_queue``
+     - ``data_size`` to ``free_data``
+     - 211 (port)
+     - ``free_data`` is a subtraction (``data_size - data_used_q``) driven
+       straight to the port and used by the credit manager in the same cycle.
+   * - ``lbn_flit_packer``
+     - ``link_reset`` to ``pk_st_rd_count``
+     - 214 (port)
+     - ``link_reset`` reaches the store read request through the packer
+       without a register. It closes if ``link_reset`` leaves a flop at its source.
+   * - ``lbn_egress``
+     - ``dfr_eg_hdr_valid`` to ``data_used_q`` of a queue
+     - -34 (port), 269 from ``posted_popped_q`` to ``unread_q`` (internal)
+     - The deframer's header valid adds the TLP's slot count to the queue
+       usage counter in the same cycle. It closes if the deframer drives
+       ``dfr_eg_hdr_valid`` from a flop. Internally, the ordering check
+       (``head.stamp - posted_popped`` and its compare) decides the pop that
+       updates ``unread_q`` in one cycle.
+   * - ``lbn_deframer``
+     - ``lrx_dfr_beat_idx`` to ``dfr_trk_req_valid``
+     - 166 (port)
+     - The slot parse of the beat (continuation length, prefix position and
+       prefix selection) drives the tracker request and its header without a
+       register, so the parse and the tracker's first lookup stage share one
+       cycle. Registering the request at the deframer output removes it.
+   * - ``lbn_credit_mgr``
+     - ``cfg_credit_refresh`` to ``cm_ltx_upd``
+     - 131 (port)
+     - The refresh timer is compared with the configuration input in the
+       cycle that builds the update. It closes if the register file drives
+       ``cfg_credit_refresh`` from a flop.
+
+Two units are large for their function. ``lbn_flit_fifo`` is 31,739 cells,
+almost all of them the 6,144 storage flops and the read multiplexer of the
+512-bit beat. ``lbn_flit_packer`` is 43,922 cells.
+
+Layout of ``lbn_link_tx`` (``make pnr UNIT=lbn_link_tx``, two replay tiles,
+about 45,000 instances after placement) passed floorplan, macro placement,
+placement, clock tree synthesis and global routing. Global routing reported
+no overflow. The worst setup slack at WC with global-route parasitics was
+3.9 ps (``idle_timer_q`` to ``built_beat_q``). Hold repair after clock tree
+synthesis inserted 4,935 buffers, on paths from the unit's input ports such as
+the replay tile data inputs (50 ps hold time) and ``rst_n``, because the unit
+run gives its inputs only the 40 ps minimum delay.
+Detailed routing had started when these figures were written down, so no
+routed figure, router DRC count or sign-off slack is given for it.
+
+``make synth`` on the full-size top (``lbn_d2d``) did not complete. With
+hierarchical synthesis, ABC had mapped 85 modules after 72 minutes of
+synthesis, in name order up to the data RAMs of the egress stores. The modules
+later in name order remained, among them the ``lbn_tlp_store`` instances,
+``lbn_trk_free_list`` and the four ``lbn_trk_host`` instances. One
+``lbn_trk_host`` takes about 15 minutes in ABC on the shared machine (measured
+in the ``lbn_cpl_tracker`` run, which was stopped after its first host). No
+cell count or slack of the top is claimed.
+
+Not run
+-------
+
+The following were not run, and nothing here is claimed for them:
+
+* the gate-level test of the synthesized netlist in Icarus
+* layout of any unit other than ``lbn_link_tx``, and its detailed routing
+* synthesis of ``lbn_cpl_tracker`` and the full top, and of the small wrappers
+  on their own

@@ -1,0 +1,109 @@
+set clk_period 1875
+set word_period 2000
+set design $::env(DESIGN_NAME)
+
+# clock ports per domain
+# A unit run puts its clock ports in the domain that the top gives them.
+switch -- $design {
+  lbn_d2d {
+    set clock_ports {clk_core clk_core clk_tx clk_tx clk_rx clk_rx}
+  }
+  lbn_flit_fifo {
+    set clock_ports {clk_core wr_clk clk_tx rd_clk}
+  }
+  lbn_sync_handshake {
+    set clock_ports {clk_core src_clk clk_tx dst_clk}
+  }
+  lbn_ram_1r1w {
+    set clock_ports {clk_core {wr_clk rd_clk}}
+  }
+  lbn_phy_tx {
+    set clock_ports {clk_tx clk}
+  }
+  lbn_phy_rx -
+  lbn_lane_align {
+    set clock_ports {clk_rx clk}
+  }
+  default {
+    set clock_ports {clk_core clk}
+  }
+}
+array set period [list clk_core $clk_period clk_tx $word_period clk_rx $word_period]
+
+# clocks
+foreach {clock ports} $clock_ports {
+  set found [get_ports -quiet $ports]
+  if {[llength $found] > 0} {
+    create_clock -name $clock -period $period($clock) $found
+  }
+}
+
+# asynchronous domains
+set clock_groups {}
+foreach clock {clk_core clk_tx clk_rx} {
+  if {[llength [get_clocks -quiet $clock]] > 0} {
+    lappend clock_groups -group [get_clocks $clock]
+  }
+}
+if {[llength $clock_groups] > 2} {
+  set_clock_groups -asynchronous {*}$clock_groups
+}
+
+# port delays in ps: input max, input min, output max, output min
+# core in: host controllers and the APB master launch from flops and use 30% of the cycle
+# core in min: a partner flop clock-to-q with no wire credited
+# core out: the receiving block keeps 30% of its cycle for its own input logic
+# core out min: receiver hold of about 20 ps with no wire credited
+# tx in: word domain neighbours launch from flops and use 30% of the cycle
+# tx out: PHY serializer setup plus the route to the PHY edge
+# rx in: PHY clock-to-output on the forwarded clock plus the route from the PHY edge
+# rx out: the receiving word domain block keeps 30% of its cycle
+array set port_delay {
+  clk_core {560 40 560 -20}
+  clk_tx   {600 40 400 -20}
+  clk_rx   {500 40 600 -20}
+}
+
+proc port_domain {name clock_ports} {
+  set domains {}
+  foreach {clock ports} $clock_ports {
+    if {[llength [get_clocks -quiet $clock]] > 0} {
+      lappend domains $clock
+    }
+  }
+  if {[regexp {^phy_tx} $name] && [lsearch $domains clk_tx] >= 0} {
+    return clk_tx
+  }
+  if {[regexp {^phy_rx} $name] && [lsearch $domains clk_rx] >= 0} {
+    return clk_rx
+  }
+  if {[regexp {^(rd|dst)_} $name] && [llength $domains] > 1} {
+    return [lindex $domains 1]
+  }
+  return [lindex $domains 0]
+}
+
+foreach port [all_inputs -no_clocks] {
+  set clock [port_domain [get_full_name $port] $clock_ports]
+  if {$clock ne ""} {
+    lassign $port_delay($clock) in_max in_min
+    set_input_delay -max $in_max -clock $clock $port
+    set_input_delay -min $in_min -clock $clock $port
+  }
+}
+foreach port [all_outputs] {
+  set clock [port_domain [get_full_name $port] $clock_ports]
+  if {$clock ne ""} {
+    lassign $port_delay($clock) in_max in_min out_max out_min
+    set_output_delay -max $out_max -clock $clock $port
+    set_output_delay -min $out_min -clock $clock $port
+  }
+}
+
+# reset synchronizer inputs
+# These resets are asserted asynchronously and are released only through lbn_rst_sync.
+foreach name {rst_core_n rst_tx_n rst_rx_n rst_n_in} {
+  if {[llength [get_ports -quiet $name]] > 0} {
+    set_false_path -from [get_ports $name]
+  }
+}

@@ -1,0 +1,75 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage 1_synth
+if {[info exists ::env(LBN_STAGE)] && $::env(LBN_STAGE) ne ""} {
+  set stage $::env(LBN_STAGE)
+}
+load_design $stage.odb $stage.sdc
+
+# Recovery and removal are left out before placement, because the reset nets
+# are still unbuffered and would hide the data paths.
+if {$stage eq "1_synth"} {
+  set sta_recovery_removal_checks_enabled 0
+}
+
+set report $::env(REPORTS_DIR)/lbn_timing_$stage.rpt
+set out [open $report w]
+
+# cell count
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+array set macro_count {}
+foreach inst [$block getInsts] {
+  incr cells
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+    incr macro_count([$master getName])
+  }
+}
+puts $out "design $::env(DESIGN_NAME) stage $stage cells $cells macros $macros"
+foreach name [lsort [array names macro_count]] {
+  puts $out "macro $name $macro_count($name)"
+}
+
+# worst slack per corner, clock and path kind
+# Port paths carry the port budgets of the constraints, so they are kept apart
+# from the paths between registers and macros.
+group_path -name ports -from [all_inputs -no_clocks]
+group_path -name ports -to [all_outputs]
+
+proc worst_path {out corner clock check group} {
+  set delay [expr {$check eq "setup" ? "max" : "min"}]
+  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group \
+               -to [get_clocks $clock] -group_path_count 1]
+  set kind [expr {$group eq "ports" ? "port" : "internal"}]
+  if {[llength $paths] == 0} {
+    puts $out [format "%-3s %-9s %-5s %-8s %10s" $corner $clock $check $kind "none"]
+    return
+  }
+  set path [lindex $paths 0]
+  set slack [get_property $path slack]
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts $out [format "%-3s %-9s %-5s %-8s %10.1f  %s -> %s" $corner $clock $check $kind $slack \
+               $start $end]
+}
+
+foreach corner {WC BC} {
+  foreach clock [all_clocks] {
+    set name [get_name $clock]
+    foreach check {setup hold} {
+      worst_path $out $corner $name $check $name
+      worst_path $out $corner $name $check ports
+    }
+  }
+}
+close $out
+
+# worst setup paths at the slow corner
+set detail $::env(REPORTS_DIR)/lbn_paths_$stage.rpt
+report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $detail
+
+puts [exec cat $report]
