@@ -147,8 +147,9 @@ Memories
      - dual-clock, three flits
      - 2 x 768 bytes
 
-Every RAM sits behind ``lbn_ram_1r1w`` or ``lbn_ram_1rw``, which hold a
-behavioral model today.
+Every RAM sits behind ``lbn_ram_1r1w`` or ``lbn_ram_1rw``. In simulation they
+are behavioral arrays. For synthesis they tile ASAP7 ``fakeregfile_128x64``
+(1R1W) and ``fakeram7_256x256`` (1RW) macros.
 
 Budgets
 -------

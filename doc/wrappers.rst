@@ -3,9 +3,10 @@ Wrappers, synchronizers, FIFOs and CRC
 
 Every RAM, synchronizer and clock-domain FIFO in the adapter is instantiated
 through one of the ``lbn_`` wrappers below, so the technology mapping and the
-crossing rules live in one place. The RAM wrappers are behavioral arrays. Their
-mapping to the ASAP7 ``fakeregfile_128x64`` and ``fakeram7_256x256`` macros will
-be placed behind the same ports. The CRC engine is kept with them because both
+crossing rules live in one place. The RAM wrappers are behavioral arrays in
+simulation. With ``LBN_RAM_MACROS`` defined (synthesis), arrays over 4,096 bits
+are tiled onto the ASAP7 ``fakeregfile_128x64`` and ``fakeram7_256x256`` macros
+behind the same ports, as described in the implementation notes. The CRC engine is kept with them because both
 the link TX and the PHY RX instantiate it.
 
 Control state in every wrapper is reset by an active-low asynchronous reset.
