@@ -43,6 +43,11 @@ module lbn_arbiter_chk
     input logic       [NumHosts-1:0] arb_hs_granted
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // inputs as the decision saw them, one cycle before the grant outputs
   logic       [NumHosts-1:0][NumClasses-1:0]                valid_q;
   logic       [NumHosts-1:0][NumClasses-1:0]                eligible_q;
@@ -76,14 +81,14 @@ module lbn_arbiter_chk
   end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_st_pop));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(arb_st_pop));
   a_pop_with_output :
-  assert property (@(posedge clk) disable iff (!rst_n) (arb_st_pop != '0) |-> arb_pk_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (arb_st_pop != '0) |-> arb_pk_valid);
   a_pop_matches_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (arb_st_pop != '0) |-> arb_st_pop[arb_pk_host][arb_pk_entry.tlp_class]);
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_pk_valid && !pk_arb_ready |=> arb_pk_valid && $stable(
       arb_pk_entry
   ) && $stable(
@@ -92,48 +97,50 @@ module lbn_arbiter_chk
       arb_pk_discard
   ));
   a_new_output_pops :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(arb_pk_valid) |-> (arb_st_pop != '0));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
+      arb_pk_valid
+  ) |-> (arb_st_pop != '0));
 
   a_grant_has_credits :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_cm_grant_valid |->
       (hdr_avail_q[arb_cm_grant_host][arb_cm_grant_class] != '0) &&
       (data_avail_q[arb_cm_grant_host][arb_cm_grant_class] >= CredDataW'(arb_cm_grant_slots)));
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_cm_grant_valid |->
       valid_q[arb_cm_grant_host][arb_cm_grant_class] &&
       eligible_q[arb_cm_grant_host][arb_cm_grant_class] &&
       ctrl_q[arb_cm_grant_host].up && !ctrl_q[arb_cm_grant_host].arb_hold[arb_cm_grant_class]);
   a_grant_matches_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_cm_grant_valid |-> arb_st_pop[arb_cm_grant_host][arb_cm_grant_class] && !arb_pk_discard &&
       (arb_cm_grant_slots == arb_pk_entry.data_slots));
   a_np_has_cpl_space :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_grant_valid |->
       (cpl_hdr_avail_q[arb_trk_grant_host] >= arb_trk_grant_hdr) &&
       (cpl_data_avail_q[arb_trk_grant_host] >= arb_trk_grant_slots));
   a_np_grant_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_trk_grant_valid |-> arb_cm_grant_valid && (arb_cm_grant_class == ClassW'(CLASS_NP)) &&
       (arb_trk_grant_hdr == arb_cm_resv_hdr) && (arb_trk_grant_slots == arb_cm_resv_slots));
   a_reservation_np_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_cm_grant_valid && (arb_cm_grant_class != ClassW'(CLASS_NP)) |->
       (arb_cm_resv_hdr == '0) && (arb_cm_resv_slots == '0));
   a_discard_not_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_trk_discard_valid |-> arb_pk_discard && !arb_cm_grant_valid && (arb_hs_granted == '0) &&
       arb_st_pop[arb_trk_discard_host][CLASS_NP]);
   a_discard_was_expired :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_discard_valid |-> expired_q[arb_trk_discard_host][arb_trk_discard_idx]);
   a_np_sent_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen_q)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_grant_valid |-> !expired_q[arb_trk_grant_host][arb_trk_grant_idx]);
   a_granted_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (arb_hs_granted != '0) |-> arb_cm_grant_valid &&
       (arb_hs_granted == (NumHosts'(1) << arb_cm_grant_host)));
 

@@ -39,14 +39,19 @@ module lbn_cpl_tracker_chk
     input tlp_hdr_t                                  trk_rg_log_hdr
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // lookups answer after exactly two cycles
   a_rsp_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_dfr_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) trk_dfr_rsp_valid == $past(
       dfr_trk_req_valid, 2
   ));
 
   a_match_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
       dfr_trk_req_valid, 2
   ) && !($past(
       dfr_trk_req_hdr[23], 2
@@ -56,25 +61,25 @@ module lbn_cpl_tracker_chk
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_free_count_max :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         trk_ing_free_count[h] <= (TrkIdxW + 1)'(TrkEntries));
 
     a_alloc_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         ing_trk_alloc_valid[h] |-> trk_ing_free_count[h] != '0);
 
     a_ca_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || link_reset || hs_ctrl[h].local_down)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset || hs_ctrl[h].local_down)
         trk_eg_ca_valid[h] && !eg_trk_ca_ready[h] |=> trk_eg_ca_valid[h] && $stable(
         trk_eg_ca_hdr[h]
     ));
 
     a_ca_is_abort :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         trk_eg_ca_valid[h] |-> trk_eg_ca_hdr[h][47:45] == CplStatusCa);
 
     a_no_grant_of_expired :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         arb_trk_grant_valid && (arb_trk_grant_host == HostW'(h))
         |-> !trk_arb_expired[h][arb_trk_grant_idx]);
   end

@@ -8,6 +8,11 @@ module lbn_crc32_chk (
     input logic [ 31:0] out_crc
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam int BEATS = 4;
 
   int   beats_q;
@@ -38,11 +43,15 @@ module lbn_crc32_chk (
   assume property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> beats_q != 0);
 
   a_result_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) last_beat |=> out_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) last_beat |=> out_valid);
   a_result_only_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(last_beat));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) out_valid |-> $past(
+      last_beat
+  ));
   a_result_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_crc));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) out_valid |-> !$isunknown(
+      out_crc
+  ));
 
 endmodule
 

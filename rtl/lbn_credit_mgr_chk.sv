@@ -53,6 +53,11 @@ module lbn_credit_mgr_chk
     input logic mg_cm_req_freed
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam int CountW = 16;
 
   // reservations rebuilt from the ports
@@ -92,15 +97,15 @@ module lbn_credit_mgr_chk
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_reservation_within_ring :
-    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         (resv_hdr_q[h] <= CountW'(cfg_egr_ring[h].hdr_size[CLASS_CPL])) &&
         (resv_slots_q[h] <= CountW'(cfg_egr_ring[h].data_size[CLASS_CPL])));
     a_unreserve_covered :
-    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         unreserve_here[h] |-> (CountW'(trk_cm_unreserve_hdr) <= resv_hdr_add[h]) &&
         (CountW'(trk_cm_unreserve_slots) <= resv_slots_add[h]));
     a_cpl_avail_within_free :
-    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         (cm_arb_cpl_hdr_avail[h] <= $past(
         eg_cm_cpl_free_hdr[h]
     )) && (cm_arb_cpl_data_avail[h] <= $past(
@@ -109,18 +114,18 @@ module lbn_credit_mgr_chk
   end
 
   a_update_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       ltx_cm_upd_taken && cm_ltx_upd[0].valid && cm_ltx_upd[1].valid |->
       (cm_ltx_upd[0].chan <= CredChanW'(CredChanMgmt)) &&
       (cm_ltx_upd[1].chan <= CredChanW'(CredChanMgmt)) &&
       (cm_ltx_upd[0].tlp_class < ClassW'(NumClasses)) &&
       (cm_ltx_upd[1].tlp_class < ClassW'(NumClasses)));
   a_distinct_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       ltx_cm_upd_taken && cm_ltx_upd[0].valid && cm_ltx_upd[1].valid |->
       {cm_ltx_upd[0].chan, cm_ltx_upd[0].tlp_class} != {cm_ltx_upd[1].chan, cm_ltx_upd[1].tlp_class});
   a_mgmt_credit :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       mg_cm_req_sent |-> cm_mg_credit_ok);
 
 endmodule

@@ -33,6 +33,11 @@ module lbn_deframer_chk
     input logic       [           2:0]             pad_from
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // every slot after the one decoded segment of a beat is padding
   function automatic logic tail_is_zero(input logic [BeatW-1:0] beat, input logic [2:0] from);
     for (int k = 0; k < BeatSlots; k++) begin
@@ -44,7 +49,7 @@ module lbn_deframer_chk
   endfunction
 
   a_one_prefix_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_dfr_valid |-> tail_is_zero(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_dfr_valid |-> tail_is_zero(
       lrx_dfr_beat, pad_from
   ));
 
@@ -65,42 +70,44 @@ module lbn_deframer_chk
   end
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       lrx_dfr_valid && seen_q |-> lrx_dfr_beat_idx == last_idx_q + 1'b1);
 
   // nothing from the old link reaches the control plane or the credit manager
   a_quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       link_reset |=> !dfr_cm_rel_valid && !dfr_hs_ctrl_valid && !dfr_mg_valid
       ##1 !dfr_cm_rel_valid && !dfr_hs_ctrl_valid && !dfr_mg_valid);
 
   a_rsp_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_dfr_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) trk_dfr_rsp_valid == $past(
       dfr_trk_req_valid, 2
   ));
 
   a_cpl_lookup_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       dfr_trk_req_valid |-> hs_ctrl[dfr_trk_req_host].up);
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_egress_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_data_valid[h] || dfr_eg_hdr_valid[h] |-> eg_dfr_ready[h]);
 
     a_data_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_data_valid[h] |-> (dfr_eg_data_count[h] != 3'd0) && (dfr_eg_data_count[h] <= 3'd4));
 
     a_abort_after_reset :
-    assert property (@(posedge clk) disable iff (!rst_n) dfr_eg_abort[h] |-> $past(link_reset, 3));
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) dfr_eg_abort[h] |-> $past(
+        link_reset, 3
+    ));
 
     a_quiet_after_abort :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_abort[h] |-> !dfr_eg_hdr_valid[h] && !dfr_eg_data_valid[h]);
 
     a_commit_fields :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_hdr_valid[h] |-> (dfr_eg_hdr[h].data_slots == data_slots_of(
         dfr_eg_hdr[h].length_dw
     )) && !dfr_eg_hdr[h].local_cpl && (dfr_eg_hdr[h].tlp_class != 2'd3));

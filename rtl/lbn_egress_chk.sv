@@ -51,6 +51,11 @@ module lbn_egress_chk
     input logic       [           2:0]                    settle_q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // controller credits counted again from the port, zero at link-up means infinite
   logic link_up_q;
   logic [NumClasses-1:0] infinite_hdr_q;
@@ -86,7 +91,7 @@ module lbn_egress_chk
   end
 
   a_send_with_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       send |-> host_link_up && link_up_q
       && (infinite_hdr_q[pick_class] || (avail_hdr_q[pick_class] >= 1))
       && (infinite_data_q[pick_class]
@@ -94,13 +99,13 @@ module lbn_egress_chk
 
   // port handshakes
   a_hdr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       host_egr_hdr_valid && !host_egr_hdr_ready |=> host_egr_hdr_valid && $stable(
       host_egr_hdr
   ));
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       host_egr_data_valid && !host_egr_data_ready
       |=> host_egr_data_valid && $stable(
       host_egr_data
@@ -109,25 +114,25 @@ module lbn_egress_chk
   ));
 
   a_beat_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> beat_wr_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);
 
   a_local_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !(eg_ing_ur_ready && eg_trk_ca_ready));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !(eg_ing_ur_ready && eg_trk_ca_ready));
 
   // the old link's posted and non-posted TLPs never reach the port after a link reset
   a_stale_only_cpl :
-  assert property (@(posedge clk) disable iff (!rst_n) send && stale_q |-> pick_class == CLASS_CPL);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) send && stale_q |-> pick_class == CLASS_CPL);
 
   // the host stays down until the old link's TLPs are gone
   a_stale_no_new_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       stale_q && (settle_q == '0) |-> !dfr_eg_hdr_valid && !dfr_eg_data_valid);
 
   a_stale_no_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_q |-> !eg_cm_rel_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) stale_q |-> !eg_cm_rel_valid);
 
   a_local_not_over_deframer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       dfr_eg_hdr_valid |-> !eg_ing_ur_ready && !eg_trk_ca_ready);
 
 endmodule

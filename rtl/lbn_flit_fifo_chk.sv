@@ -22,13 +22,15 @@ module lbn_flit_fifo_chk #(
     input logic                     rd_flit_avail
 );
 
-  // first edges skipped, flops still hold their random start values
-  bit wr_armed_q = 1'b0;
-  bit rd_armed_q = 1'b0;
+  // first edge skipped, flops still hold their random start values
+  bit wr_clk_armed_q = 1'b0;
 
-  always @(posedge wr_clk) wr_armed_q <= 1'b1;
+  always @(posedge wr_clk) wr_clk_armed_q <= 1'b1;
 
-  always @(posedge rd_clk) rd_armed_q <= 1'b1;
+  // first edge skipped, flops still hold their random start values
+  bit rd_clk_armed_q = 1'b0;
+
+  always @(posedge rd_clk) rd_clk_armed_q <= 1'b1;
 
   int                  wr_beats_q;
   longint              wr_flits_q;
@@ -81,35 +83,39 @@ module lbn_flit_fifo_chk #(
 
   // write side
   a_wr_valid_known :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown(wr_valid));
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) !$isunknown(
+      wr_valid
+  ));
   a_wr_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
       wr_flits_q - rd_flits_q + longint'(wr_beats_q != 0) <= FLITS);
   a_wr_space_gives_ready :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
       wr_beats_q == 0 && wr_flit_space |-> wr_ready);
   a_wr_committed_flit :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_committed_q |-> wr_ready);
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) wr_committed_q |-> wr_ready);
   a_wr_closed_in_reset :
-  assert property (@(posedge wr_clk) disable iff (!wr_armed_q) !wr_rst_n |-> !wr_ready && !wr_flit_space);
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) !wr_rst_n |-> !wr_ready && !wr_flit_space);
 
   // read side
   a_rd_ready_known :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) !$isunknown(rd_ready));
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) !$isunknown(
+      rd_ready
+  ));
   a_rd_whole_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_valid |-> rd_flits_q < wr_flits_q);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_valid |-> rd_flits_q < wr_flits_q);
   a_rd_avail :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_flit_avail == rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_flit_avail == rd_valid);
   a_rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush) rd_beats_q != 0 |-> rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_beats_q != 0 |-> rd_valid);
   a_rd_beat_idx :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
       rd_valid |-> int'(rd_beat_idx) == rd_beats_q);
   a_rd_side_per_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
       rd_valid && rd_beats_q != 0 |-> rd_side == rd_first_side_q);
   a_rd_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_beat
   ) && $stable(
@@ -118,7 +124,9 @@ module lbn_flit_fifo_chk #(
       rd_beat_idx
   ));
   a_rd_quiet_after_reset :
-  assert property (@(posedge rd_clk) disable iff (!rd_armed_q) rd_rst_n && !$past(rd_rst_n) |-> !rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q) rd_rst_n && !$past(
+      rd_rst_n
+  ) |-> !rd_valid);
 
 endmodule
 

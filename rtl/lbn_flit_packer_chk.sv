@@ -34,6 +34,11 @@ module lbn_flit_packer_chk
     input logic [BeatW-1:0] pk_ltx_beat
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam int SegW = 8;
 
   logic                beat_fire;
@@ -118,35 +123,35 @@ module lbn_flit_packer_chk
 
   // output framing
   a_slot0_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) beat_fire |-> !bad_slot0);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset) beat_fire |-> !bad_slot0);
   a_one_prefix_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       beat_fire |-> !bad_second_prefix && !bad_null);
   a_one_class_per_host_in_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) beat_fire |-> !bad_class);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset) beat_fire |-> !bad_class);
   a_sof_position :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       beat_fire |-> (pk_ltx_sof == (beat_idx_q == '0)));
   a_flit_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       beat_fire && pk_ltx_sof |=> pk_ltx_valid && !pk_ltx_sof ##1 pk_ltx_valid && !pk_ltx_sof
       ##1 pk_ltx_valid && !pk_ltx_sof);
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       pk_ltx_valid && !ltx_pk_ready |=> pk_ltx_valid && $stable(
       pk_ltx_beat
   ) && $stable(
       pk_ltx_sof
   ));
   a_known_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
       {pk_ltx_valid, pk_arb_ready, pk_hs_ctrl_ready, pk_mg_ready, pk_st_rd_req, pk_st_release}
   ));
 
   // store reads and releases
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_read_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         pk_st_rd_req[h] |-> (pk_st_rd_count[h] != '0) && (pk_st_rd_count[h] <= 3'(BeatSlots)));
     m_read_latency :
     assume property (@(posedge clk) disable iff (!rst_n || link_reset)

@@ -26,28 +26,33 @@ module lbn_host_state_chk
     input logic [NumHosts-1:0][1:0] hs_rg_state
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // ctrl handshake toward the packer
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
       {hs_pk_ctrl_valid, pk_hs_ctrl_ready, dfr_hs_ctrl_valid}
   ));
   a_ctrl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       hs_pk_ctrl_valid && !pk_hs_ctrl_ready && !link_reset |=>
       hs_pk_ctrl_valid && $stable(
       hs_pk_ctrl
   ));
   a_ctrl_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       hs_pk_ctrl_valid |-> (hs_pk_ctrl.payload.msg_type inside {CTRL_HOST_UP, CTRL_HOST_DOWN,
       CTRL_DOWN_ACK, CTRL_QUIESCE, CTRL_DRAINED, CTRL_STOPPED}) &&
       (hs_pk_ctrl.payload.rsvd == '0));
   a_ctrl_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_pk_ctrl_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_pk_ctrl_valid |-> !$isunknown(
       hs_pk_ctrl
   ));
   a_host_up_needs_link :
-  assert property (@(posedge clk) disable iff (!rst_n) hs_pk_ctrl_valid && $rose(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_pk_ctrl_valid && $rose(
       hs_pk_ctrl_valid
   ) && (hs_pk_ctrl.payload.msg_type == CTRL_HOST_UP) |-> $past(
       link_up
@@ -59,28 +64,28 @@ module lbn_host_state_chk
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_reinit_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) hs_ctrl[h].reinit |=> !hs_ctrl[h].reinit);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].reinit |=> !hs_ctrl[h].reinit);
     a_far_lost_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ctrl[h].far_lost |=> !hs_ctrl[h].far_lost);
     a_local_down_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ctrl[h].local_down |=> !hs_ctrl[h].local_down);
     a_up_state :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ctrl[h].up == (hs_rg_state[h] inside {2'd1, 2'd2}));
     a_accept_needs_up :
-    assert property (@(posedge clk) disable iff (!rst_n) hs_ctrl[h].ing_accept |-> hs_ctrl[h].up);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].ing_accept |-> hs_ctrl[h].up);
     a_far_link_up :
-    assert property (@(posedge clk) disable iff (!rst_n) host_far_link_up[h] == hs_ctrl[h].up);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) host_far_link_up[h] == hs_ctrl[h].up);
     a_hold_in_quiesce :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         (hs_ctrl[h].arb_hold != '0) |-> hs_ctrl[h].stop_req_credits &&
         (hs_rg_state[h] == 2'd2));
     a_up_without_far_reset :
-    assert property (@(posedge clk) disable iff (!rst_n) hs_ctrl[h].up |-> !host_far_hot_reset[h]);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].up |-> !host_far_hot_reset[h]);
     a_local_down_flushes :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         !host_link_up[h] || host_hot_reset[h] |-> hs_ctrl[h].ing_flush && hs_ctrl[h].egr_flush);
   end
 

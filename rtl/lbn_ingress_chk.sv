@@ -49,6 +49,11 @@ module lbn_ingress_chk
     input tlp_hdr_t                                       ing_rg_log_hdr
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic ur_pop;
   logic np_credit;
   logic [TagW-1:0] np_tag;
@@ -59,42 +64,42 @@ module lbn_ingress_chk
 
   // port
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
   a_ready_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
       hs_ctrl.ing_accept
   ) |-> !host_ing_hdr_ready && !host_ing_data_ready);
 
   // store writes
   a_data_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_data_valid |-> (ing_st_data_count == 3'd1) || (ing_st_data_count == 3'd2));
   a_data_upper_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_data_valid |-> ing_st_data[BeatW-1:PortDataW] == '0);
   a_commit_not_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ing_st_hdr_valid && ing_st_abort));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !(ing_st_hdr_valid && ing_st_abort));
 
   // tracker allocation and tag rewrite
   a_alloc_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_alloc_valid == ing_cm_np_write);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ing_trk_alloc_valid == ing_cm_np_write);
   a_alloc_np :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_trk_alloc_valid |-> ing_st_hdr_valid && (ing_st_hdr.tlp_class == CLASS_NP)
                               && (np_tag == TagW'(TagBase) + TagW'(ing_st_hdr.trk_idx)));
   a_np_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (ing_st_hdr_valid && (ing_st_hdr.tlp_class == CLASS_NP)) |-> ing_trk_alloc_valid);
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_trk_alloc_valid |-> trk_ing_free_count != '0);
   a_alloc_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_trk_alloc_valid |=> !ing_trk_alloc_valid);
 
   // one NP header credit per promised tracker entry and egress Cpl header
   a_promise_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ($past(
       rst_n
   ) && !$past(
       hs_ctrl.reinit
@@ -108,7 +113,7 @@ module lbn_ingress_chk
       ur_pop
   ))) == 8'(np_credit));
   a_promise_backed :
-  assert property (@(posedge clk) disable iff (!rst_n) np_credit |-> $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |-> $past(
       (TrkIdxW + 1)'(ing_cm_np_promised) < trk_ing_free_count
   ) && $past(
       cm_ing_cpl_hdr_free != '0
@@ -116,24 +121,24 @@ module lbn_ingress_chk
       RingHdrW'(ing_cm_np_promised) < st_ing_free_hdr[CLASS_NP]
   ));
   a_promise_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) np_credit |=> !np_credit);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |=> !np_credit);
 
   // quiesce holds P and NP credits
   a_credits_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
       hs_ctrl.stop_req_credits
   ) |-> !host_ing_cred_hdr_inc[CLASS_P] && !np_credit && (host_ing_cred_data_inc[CLASS_P] == '0) &&
       (host_ing_cred_data_inc[CLASS_NP] == '0));
 
   // unsupported request completions
   a_ur_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_eg_ur_valid && !eg_ing_ur_ready |=> hs_ctrl.ing_flush
                                              || (ing_eg_ur_valid && $stable(
       ing_eg_ur_hdr
   )));
   a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(
       {ing_rg_event.malformed, ing_rg_event.unsupported, ing_rg_event.firewall}
   ));
 

@@ -22,6 +22,11 @@ module lbn_link_rx_chk
     input link_event_t                lrx_rg_event
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(FlitBeats - 1);
 
   flit_hdr_t            delivered_header;
@@ -50,24 +55,24 @@ module lbn_link_rx_chk
   assume property (@(posedge clk) disable iff (!rst_n) !$isunknown({link_reset, fifo_lrx_valid}));
 
   a_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_fifo_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_fifo_ready);
   a_accepted_seq_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       lrx_dfr_valid && (lrx_dfr_beat_idx == '0) |->
       (delivered_header.kind == FLIT_DATA) && (delivered_header.seq == delivered_seq_q + 1'b1));
   a_delivery_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       lrx_dfr_valid && (lrx_dfr_beat_idx != LastBeat) |=>
       lrx_dfr_valid && (lrx_dfr_beat_idx == $past(
       lrx_dfr_beat_idx
   ) + 1'b1));
   a_ack_matches_delivery :
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       lrx_dfr_valid && (lrx_dfr_beat_idx == '0) |-> lrx_ltx.local_ack_seq == delivered_header.seq);
   a_nak_due_sets_nak :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_ltx.nak_due |-> lrx_ltx.local_nak);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_ltx.nak_due |-> lrx_ltx.local_nak);
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
       {lrx_dfr_valid, lrx_ltx, lrx_cm_upd_valid, lrx_tc_retrain_req}
   ));
 

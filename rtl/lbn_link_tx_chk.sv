@@ -45,6 +45,11 @@ module lbn_link_tx_chk
     input logic [     1:0] ahead_q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam logic [1:0] LastBeat = 2'd3;
 
   logic [SeqW-1:0] acked_prev_q;
@@ -74,49 +79,51 @@ module lbn_link_tx_chk
 
   // window and ack release
   a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 7'(ReplayFlits));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) outstanding_q <= 7'(ReplayFlits));
   a_ack_release_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !link_reset_prev_q && (acked_seq_q != acked_prev_q) |->
       (acked_step <= SeqW'(outstanding_prev_q)) &&
       (outstanding_q <= outstanding_prev_q - 7'(acked_step) + 7'd1));
   a_ready_held_in_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_packer |-> ltx_pk_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) issue_packer |-> ltx_pk_ready);
 
   // replay buffer port
   a_ram_single_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(buf_wr_valid && buf_rd_valid));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !(buf_wr_valid && buf_rd_valid));
 
   // internal fifos
   a_beat_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) built_valid_q |-> beat_fifo_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) built_valid_q |-> beat_fifo_ready);
   a_crc_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> crc_fifo_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) crc_valid |-> crc_fifo_ready);
   a_ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (ahead_q <= 2'd2) && (crc_fifo_count <= ahead_q));
   a_whole_flit_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> beat_fifo_count >= 4'd4);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) out_start |-> beat_fifo_count >= 4'd4);
   a_beat_ready_for_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_active_q |-> beat_fifo_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) out_active_q |-> beat_fifo_valid);
 
   // output beats 1 to 3 follow beat 0 on the next cycles
   a_output_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       out_start |=> out_active_q && (out_idx_q == 2'd1) ##1 out_active_q && (out_idx_q == 2'd2)
       ##1 out_active_q && (out_idx_q == LastBeat));
   a_output_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ltx_fifo_valid && !out_active_q |-> fifo_ltx_flit_space);
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ltx_fifo_valid, ltx_pk_ready}));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
+      {ltx_fifo_valid, ltx_pk_ready}
+  ));
   a_header_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ltx_fifo_valid && !out_active_q |-> !$isunknown(
       ltx_fifo_beat[SlotW-1:0]
   ));
   a_nothing_sent_while_down :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !tc_link_up |-> !(pk_ltx_valid && ltx_pk_ready && !issue_active_q));
 
 endmodule

@@ -42,6 +42,11 @@ module lbn_mgmt_chk
     input logic tgt_push_ready
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic open_q;
   logic tgt_open_q;
 
@@ -65,37 +70,41 @@ module lbn_mgmt_chk
 
   // requester
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) mg_rg_rsp_valid |-> open_q);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) mg_rg_rsp_valid |-> open_q);
   a_no_accept_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       open_q && !mg_rg_rsp_valid |-> !mg_rg_req_ready);
   a_sent_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) mg_cm_req_sent |-> $past(cm_mg_credit_ok));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) mg_cm_req_sent |-> $past(
+      cm_mg_credit_ok
+  ));
   a_sent_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mg_cm_req_sent |=> !mg_cm_req_sent);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) mg_cm_req_sent |=> !mg_cm_req_sent);
 
   // slot handshake toward the packer
   a_slot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       mg_pk_valid && !pk_mg_ready && !link_reset |=> mg_pk_valid && $stable(
       mg_pk_msg
   ));
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mg_pk_valid));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(mg_pk_valid));
   a_slot_known :
-  assert property (@(posedge clk) disable iff (!rst_n) mg_pk_valid |-> !$isunknown(mg_pk_msg));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) mg_pk_valid |-> !$isunknown(
+      mg_pk_msg
+  ));
 
   // target
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tgt_push |-> tgt_push_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) tgt_push |-> tgt_push_ready);
   a_tgt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       mg_rg_tgt_valid && !rg_mg_tgt_ready |=> mg_rg_tgt_valid &&
       $stable(
       {mg_rg_tgt_write, mg_rg_tgt_addr, mg_rg_tgt_wdata, mg_rg_tgt_strb}
   ));
   a_tgt_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) tgt_open_q |-> !mg_rg_tgt_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) tgt_open_q |-> !mg_rg_tgt_valid);
   m_tgt_rsp_when_open :
   assume property (@(posedge clk) disable iff (!rst_n) rg_mg_tgt_rsp_valid |-> tgt_open_q);
 

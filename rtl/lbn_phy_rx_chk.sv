@@ -24,6 +24,11 @@ module lbn_phy_rx_chk
     input logic                                beat_first_q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic [BeatIdxW-1:0] written_q;
   logic                lost;
 
@@ -42,27 +47,27 @@ module lbn_phy_rx_chk
 
   // fifo write side, whole flits only
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) prx_fifo_valid |-> fifo_prx_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) prx_fifo_valid |-> fifo_prx_ready);
   a_space_before_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) prx_fifo_valid && written_q == '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) prx_fifo_valid && written_q == '0 |-> $past(
       fifo_prx_flit_space
   ));
   a_flit_completes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       written_q != '0 && !prx_fifo_valid && !lost |=> prx_fifo_valid || lost);
   a_flit_starts_at_beat_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       prx_fifo_valid && written_q == '0 |-> beat_first_q);
 
   // snapshot held until the core has taken it
   a_snap_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
       prx_tc_stat.snap
   ) |-> $past(
       snap_ack_s == snap_req_q && !snap_load_q
   ));
   a_snap_req_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
       prx_tc_stat.snap_req
   ) |-> $past(
       snap_load_q
@@ -70,7 +75,7 @@ module lbn_phy_rx_chk
 
   if (!LANE_REPAIR_EN) begin : g_no_repair
     a_map_without_repair :
-    assert property (@(posedge clk) disable iff (!rst_n) map == '0);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) map == '0);
   end
 
 endmodule

@@ -16,9 +16,14 @@ module lbn_phy_rx_watch_chk
     input logic                                 train_seen
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // faults are raised only while framing and held until the receiver idles
   a_raise_while_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
       parity_excess
   ) || $rose(
       lane_lost
@@ -28,7 +33,7 @@ module lbn_phy_rx_watch_chk
       framing
   ));
   a_held_until_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $fell(
       parity_excess
   ) || $fell(
       lane_lost
@@ -38,7 +43,7 @@ module lbn_phy_rx_watch_chk
       idle
   ));
   a_no_parity_on_substituted_spare :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       map.spare_used || !parity_check |-> parity_err == '0);
 
 endmodule

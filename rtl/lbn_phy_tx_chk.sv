@@ -21,6 +21,11 @@ module lbn_phy_tx_chk
     input lane_map_t                           map
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic pop;
   logic last_beat;
 
@@ -29,38 +34,38 @@ module lbn_phy_tx_chk
 
   // fifo read side
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ptx_fifo_ready |-> fifo_ptx_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ptx_fifo_ready |-> fifo_ptx_valid);
   a_whole_flit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending && pop && fifo_ptx_beat_idx == '0 |-> fifo_ptx_flit_avail);
   a_beats_back_to_back_x16 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending && !map.width_x8 && pop && !last_beat
       |=> ptx_fifo_ready || !fifo_ptx_valid);
   a_beats_paired_x8 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending && map.width_x8 && pop && !last_beat
       |=> !ptx_fifo_ready ##1 (ptx_fifo_ready || !fifo_ptx_valid));
 
   // control capture, stable then valid
   a_ack_follows_req :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
       ctrl_ack_q
   ) |-> ctrl_ack_q == $past(
       ctrl_req_s
   ));
   a_data_needs_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) ptx_tc_stat.sending |-> armed_q);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ptx_tc_stat.sending |-> armed_q);
 
   // lanes
   a_training_all_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) !ptx_tc_stat.sending |=> &phy_tx_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !ptx_tc_stat.sending |=> &phy_tx_valid);
   a_spare_always_on :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending |=> phy_tx_valid[SpareLane]);
   if (!LANE_REPAIR_EN) begin : g_no_repair
     a_map_without_repair :
-    assert property (@(posedge clk) disable iff (!rst_n) map == '0);
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) map == '0);
   end
 
 endmodule

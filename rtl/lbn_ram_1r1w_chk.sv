@@ -28,7 +28,11 @@ module lbn_ram_1r1w_chk #(
   a_wr_en_known :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) !$isunknown(wr_en));
   a_wr_addr_known :
-  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) wr_en |-> !$isunknown(wr_addr) && !$isunknown(wr_mask));
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) wr_en |-> !$isunknown(
+      wr_addr
+  ) && !$isunknown(
+      wr_mask
+  ));
   a_wr_addr_range :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) wr_en |-> wr_addr < DEPTH);
 

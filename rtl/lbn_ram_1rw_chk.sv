@@ -19,7 +19,11 @@ module lbn_ram_1rw_chk #(
   a_en_known :
   assert property (@(posedge clk) disable iff (!clk_armed_q) !$isunknown(en));
   a_request_known :
-  assert property (@(posedge clk) disable iff (!clk_armed_q) en |-> !$isunknown(wr) && !$isunknown(addr));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) en |-> !$isunknown(
+      wr
+  ) && !$isunknown(
+      addr
+  ));
   a_addr_range :
   assert property (@(posedge clk) disable iff (!clk_armed_q) en |-> addr < DEPTH);
   a_rd_data_hold :

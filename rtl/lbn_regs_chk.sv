@@ -56,6 +56,11 @@ module lbn_regs_chk
     input logic                rg_mg_tgt_rsp_err
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   logic remote_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,48 +84,52 @@ module lbn_regs_chk
 
   // apb slave rules
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !pready);
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) pready |-> psel && penable);
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) pready |=> !pready);
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) pslverr |-> pready);
   a_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) pready && !pwrite |-> !$isunknown(
       {prdata, pslverr}
   ));
 
   // remote request toward the management channel
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       rg_mg_req_valid && !mg_rg_req_ready |=> rg_mg_req_valid &&
       $stable(
       {rg_mg_req_write, rg_mg_req_addr, rg_mg_req_wdata, rg_mg_req_strb}
   ));
   a_req_local_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       rg_mg_req_valid |-> !rg_mg_req_addr[RemoteWindowBit]);
   a_req_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) remote_open_q |-> !rg_mg_req_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) remote_open_q |-> !rg_mg_req_valid);
   m_rsp_when_open :
   assume property (@(posedge clk) disable iff (!rst_n) mg_rg_rsp_valid |-> remote_open_q);
 
   // target access from the far die
   a_tgt_rsp_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_mg_tgt_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rg_mg_tgt_rsp_valid == $past(
       mg_rg_tgt_valid && rg_mg_tgt_ready
   ));
   a_tgt_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_mg_tgt_ready |-> mg_rg_tgt_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rg_mg_tgt_ready |-> mg_rg_tgt_valid);
 
   // shadow commit
   a_cfg_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg) |-> $past(flit_boundary));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$stable(
+      cfg
+  ) |-> $past(
+      flit_boundary
+  ));
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_ring_at_reinit :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$stable(
         cfg_ing_ring[h]
     ) || !$stable(
         cfg_egr_ring[h]

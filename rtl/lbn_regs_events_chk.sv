@@ -41,14 +41,19 @@ module lbn_regs_events_chk
     input logic       [     NumHosts-1:0]                                      host_err_irq
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // counters saturate and never wrap
   for (genvar i = 0; i < LINK_COUNTERS; i++) begin : g_link
     a_link_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) !wr_link_count[i] && ($past(
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !wr_link_count[i] && ($past(
         link_count[i]
     ) == '1) |=> link_count[i] == '1);
     a_link_step :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
         wr_link_count[i]
     ) |-> link_count[i] - $past(
         link_count[i]
@@ -58,7 +63,7 @@ module lbn_regs_events_chk
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     for (genvar i = 0; i < HOST_COUNTERS; i++) begin : g_count
       a_host_step :
-      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
           wr_host_count[h][i]
       ) |-> host_count[h][i] - $past(
           host_count[h][i]
@@ -67,9 +72,9 @@ module lbn_regs_events_chk
   end
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) irq == |(irq_status & irq_enable));
   a_log_after_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
       trk_log_valid
   ) |-> $past(
       |trk_rg_event

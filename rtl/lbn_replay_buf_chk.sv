@@ -14,10 +14,15 @@ module lbn_replay_buf_chk
     input logic [     BeatW-1:0] rd_beat
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   a_single_port :
-  assert property (@(posedge clk) !(wr_valid && rd_valid));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !(wr_valid && rd_valid));
   a_request_known :
-  assert property (@(posedge clk) !$isunknown({wr_valid, rd_valid}));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !$isunknown({wr_valid, rd_valid}));
 
 endmodule
 

@@ -6,6 +6,11 @@ module lbn_rst_sync_chk #(
     input logic rst_n_out
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   int released_cycles_q;
 
   // edges since rst_n_in rose, saturating at STAGES
@@ -18,9 +23,9 @@ module lbn_rst_sync_chk #(
   end
 
   a_assert_with_input :
-  assert property (@(posedge clk) !rst_n_in |-> !rst_n_out);
+  assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n_in |-> !rst_n_out);
   a_release_after_stages :
-  assert property (@(posedge clk) rst_n_out == (rst_n_in && released_cycles_q == STAGES));
+  assert property (@(posedge clk) disable iff (!clk_armed_q) rst_n_out == (rst_n_in && released_cycles_q == STAGES));
 
 endmodule
 

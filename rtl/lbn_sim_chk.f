@@ -1,6 +1,9 @@
 rtl/lbn_arbiter_chk.sv
+rtl/lbn_cpl_tracker_chk.sv
 rtl/lbn_crc32_chk.sv
 rtl/lbn_credit_mgr_chk.sv
+rtl/lbn_deframer_chk.sv
+rtl/lbn_egress_chk.sv
 rtl/lbn_flit_fifo_chk.sv
 rtl/lbn_flit_packer_chk.sv
 rtl/lbn_host_state_chk.sv
@@ -22,3 +25,4 @@ rtl/lbn_sync_fifo_chk.sv
 rtl/lbn_sync_handshake_chk.sv
 rtl/lbn_tlp_store_chk.sv
 rtl/lbn_train_ctrl_chk.sv
+rtl/lbn_trk_host_chk.sv

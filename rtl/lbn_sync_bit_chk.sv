@@ -9,6 +9,11 @@ module lbn_sync_bit_chk #(
     input logic [WIDTH-1:0] q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   int live_cycles_q;
 
   // edges since reset, saturating at STAGES
@@ -21,9 +26,9 @@ module lbn_sync_bit_chk #(
   end
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff (!rst_n) live_cycles_q < STAGES |-> q == RESET_VALUE);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) live_cycles_q < STAGES |-> q == RESET_VALUE);
   a_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) live_cycles_q == STAGES |-> q == $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) live_cycles_q == STAGES |-> q == $past(
       d, STAGES
   ));
 

@@ -26,15 +26,17 @@ module lbn_sync_fifo_chk #(
   assign pop  = rd_valid && rd_ready;
 
   a_handshake_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_valid, rd_ready}));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
+      {wr_valid, rd_ready}
+  ));
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) count <= DEPTH);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> count < DEPTH);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) wr_ready |-> count < DEPTH);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == (count != 0));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid == (count != 0));
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count == $past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) count == $past(
       count
   ) + CW'($past(
       push
@@ -42,7 +44,7 @@ module lbn_sync_fifo_chk #(
       pop
   )));
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ));

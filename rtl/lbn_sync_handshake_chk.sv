@@ -14,6 +14,16 @@ module lbn_sync_handshake_chk #(
     input logic [WIDTH-1:0] src_data_q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit src_clk_armed_q = 1'b0;
+
+  always @(posedge src_clk) src_clk_armed_q <= 1'b1;
+
+  // first edge skipped, flops still hold their random start values
+  bit dst_clk_armed_q = 1'b0;
+
+  always @(posedge dst_clk) dst_clk_armed_q <= 1'b1;
+
   longint taken_q;
   longint delivered_q;
 
@@ -41,25 +51,27 @@ module lbn_sync_handshake_chk #(
 
   // source side
   a_src_valid_known :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) !$isunknown(src_valid));
+  assert property (@(posedge src_clk) disable iff (!src_clk_armed_q || !src_rst_n) !$isunknown(
+      src_valid
+  ));
   a_src_busy :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_q |-> !src_ready);
+  assert property (@(posedge src_clk) disable iff (!src_clk_armed_q || !src_rst_n) src_req_q |-> !src_ready);
   a_src_data_held :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+  assert property (@(posedge src_clk) disable iff (!src_clk_armed_q || !src_rst_n)
       !(src_valid && src_ready) |=> $stable(
       src_data_q
   ));
   a_src_one_in_flight :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) taken_q <= delivered_q + 1);
+  assert property (@(posedge src_clk) disable iff (!src_clk_armed_q || !src_rst_n) taken_q <= delivered_q + 1);
 
   // destination side
   a_dst_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid);
+  assert property (@(posedge dst_clk) disable iff (!dst_clk_armed_q || !dst_rst_n) dst_valid |=> !dst_valid);
   a_dst_data :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+  assert property (@(posedge dst_clk) disable iff (!dst_clk_armed_q || !dst_rst_n)
       dst_valid |-> dst_data == src_data_q);
   a_dst_no_extra :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) delivered_q <= taken_q);
+  assert property (@(posedge dst_clk) disable iff (!dst_clk_armed_q || !dst_rst_n) delivered_q <= taken_q);
 
 endmodule
 

@@ -39,6 +39,11 @@ module lbn_tlp_store_chk
     input logic                                      empty
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   localparam int NumHashes = 1 << IdoHashW;
 
   // shadow of posted order, kept wide so that it never wraps in a run
@@ -117,60 +122,62 @@ module lbn_tlp_store_chk
 
   // pops
   a_pop_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_pop));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(rd_pop));
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_pop & ~rd_head_valid) == '0);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_pop & ~rd_head_valid) == '0);
   a_eligible_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
   a_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_violation);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !order_violation);
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_head_valid[0] && !rd_pop[0] && !clear) |=> $stable(
       rd_head[0]
   ));
   a_head_stable_np :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_head_valid[1] && !rd_pop[1] && !clear) |=> $stable(
       rd_head[1]
   ));
   a_head_stable_cpl :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_head_valid[2] && !rd_pop[2] && !clear) |=> $stable(
       rd_head[2]
   ));
 
   // writes within free space
   a_write_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       wr_data_valid |-> (wr_data_count >= 3'd1) && (wr_data_count <= 3'd4));
   a_write_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       wr_data_valid |-> free_data[wr_data_class] >= (RingSlotW + 1)'(wr_data_count));
   a_commit_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       wr_hdr_valid |-> free_hdr[wr_hdr.tlp_class] != '0);
   a_class_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (wr_data_valid |-> wr_data_class != 2'd3) and (wr_hdr_valid |-> wr_hdr.tlp_class != 2'd3));
   a_release_used :
-  assert property (@(posedge clk) disable iff (!rst_n) release_over == '0);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) release_over == '0);
 
   // reads
   a_read_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       rd_data_req |-> (rd_data_count >= 3'd1) && (rd_data_count <= 3'd4));
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_req |-> ##2 rd_data_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_data_req |-> ##2 rd_data_valid);
   a_release_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       rd_release |=> rel_valid && (rel_class == $past(
       rd_release_class
   )) && (rel_slots == $past(
       rd_release_slots
   )));
   a_release_only :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> $past(rd_release));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rel_valid |-> $past(
+      rd_release
+  ));
 
 endmodule
 

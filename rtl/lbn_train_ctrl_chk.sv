@@ -19,6 +19,11 @@ module lbn_train_ctrl_chk
     input logic        busy
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   ptx_ctrl_t fields;
 
   always_comb begin
@@ -29,45 +34,49 @@ module lbn_train_ctrl_chk
 
   // control to the word domains: fields settle, then req moves, then nothing until acknowledged
   a_req_follows_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
       fields
   ) |=> $changed(
       tc_ptx_ctrl.req
   ));
   a_fields_stable_at_req :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
       tc_ptx_ctrl.req
   ) |-> $stable(
       fields
   ));
   a_fields_wait_for_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(fields) |-> $past(!busy));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
+      fields
+  ) |-> $past(
+      !busy
+  ));
 
   // link layer restart and replay
   a_link_reset_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       tc_link_reset |-> !tc_link_up ##1 (tc_link_up && !tc_link_reset));
   a_replay_at_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_ltx_replay_req |-> tc_link_up && !$past(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) tc_ltx_replay_req |-> tc_link_up && !$past(
       tc_link_up
   ));
   a_rise_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
       tc_link_up
   ) |-> tc_ltx_replay_req || $past(
       tc_link_reset
   ));
   a_up_needs_both_directions :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
       tc_link_up
   ) |-> tc_ptx_ctrl.tx_data && tc_ptx_ctrl.rx_cmd == RX_DATA);
   a_status_link_up :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_rg_status.link_up == tc_link_up);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) tc_rg_status.link_up == tc_link_up);
 
   // only decisions the build allows
   if (!LANE_REPAIR_EN) begin : g_no_repair
     a_decision_in_build :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         !tc_ptx_ctrl.decision.map.spare_used && !tc_ptx_ctrl.decision.map.width_x8);
   end
 

@@ -18,6 +18,11 @@ module lbn_trk_host_chk
     input trk_state_e [TrkEntries-1:0] state_q
 );
 
+  // first edge skipped, flops still hold their random start values
+  bit clk_armed_q = 1'b0;
+
+  always @(posedge clk) clk_armed_q <= 1'b1;
+
   // shadow copies of the free list and of the aborts sent since allocation
   logic [TrkEntries-1:0] in_free_q;
   logic [TrkEntries-1:0] ca_sent_q;
@@ -44,23 +49,23 @@ module lbn_trk_host_chk
   end
 
   a_no_double_free :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) free_push |-> !in_free_q[p1_idx_q]);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) free_push |-> !in_free_q[p1_idx_q]);
 
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
       alloc_valid |-> in_free_q[alloc_idx] && (state_q[alloc_idx] == TRK_FREE));
 
   a_one_abort_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
 
   a_abort_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ca_push |-> ca_wr_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ca_push |-> ca_wr_ready);
 
   a_discard_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_wr_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) discard_valid |-> discard_wr_ready);
 
   a_scan_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_op_push |-> scan_op_wr_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) scan_op_push |-> scan_op_wr_ready);
 
 endmodule
 
