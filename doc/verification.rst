@@ -1,0 +1,345 @@
+Verification
+============
+
+The top-level testbench connects two ``lbn_d2d`` instances, die A and die B,
+back to back through a behavioral PHY model. Every host port of both dies is
+driven by a PCIe controller model, and one transaction-level reference model
+predicts what each port may see. The reference model, the controller models and
+the tests are written from the interface specification and the top-level port
+list only. Expected values never come from the design.
+
+Environment
+-----------
+
+.. list-table:: Clocks
+   :header-rows: 1
+
+   * - Clock
+     - Die A
+     - Die B
+   * - ``clk_core``
+     - 1.875 ns
+     - 1.876 ns, offset by 0.411 ns
+   * - ``clk_tx``
+     - 2.0 ns
+     - 2.0 ns, offset by 0.733 ns
+   * - ``clk_rx``
+     - die B ``clk_tx``
+     - die A ``clk_tx``
+
+.. list-table:: Components
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/lbn_top_tb.sv``
+     - clocks, resets, the two dies, PHY and monitor instances, the cycle
+       watchdog, APB master, bring-up and drain, and the tests
+   * - ``dv/tb/lbn_tb_phy.sv``
+     - PHY model for one direction
+   * - ``dv/tb/lbn_tb_flit_mon.sv``
+     - flit monitor on the transmit lanes of one die
+   * - ``dv/tb/lbn_tb_host.sv``
+     - PCIe controller model for one host port
+   * - ``dv/tb/lbn_tb_pkg.sv``
+     - TLP class, header field helpers, request generators, controller knobs
+   * - ``dv/tb/lbn_tb_ref.sv``
+     - reference model (ingress checks, ordering rules, adapter completions)
+   * - ``dv/tb/lbn_tb_scoreboard.sv``
+     - scoreboard, request tracking and latency samples
+
+PHY model
+~~~~~~~~~
+
+One instance carries the 17 lanes from one die to the other, clocked by the
+sending die's ``clk_tx``, which is also the receiving die's ``clk_rx``. Each
+lane has a fixed skew of 0 to 16 UI. A lane with skew ``k`` delivers the last
+``k`` bits of the previous word followed by the first ``32 - k`` bits of the
+current one, so bit 0 stays first on the wire. A whole-word delay of up to 127
+words applies to all lanes. Set to 50 words in both directions it gives the
+200 ns round trip of the throughput measurement. At zero delay the lanes behave
+as wires.
+
+Bit errors are injected at a flit error rate (one flipped bit in a random data
+lane with probability rate / 4 per word clock) or as a burst of a given number
+of words with several flipped bits each. A lane can be stuck at 0 or 1 and its
+valid can be dropped.
+
+Controller model
+~~~~~~~~~~~~~~~~
+
+Each host port has its own controller model. It reads the adapter's ingress
+credits from ``host_ing_cred_*_init`` two cycles after it raises
+``host_link_up``, adds every increment and never sends a TLP without header and
+data credits for it. It sends only while ``host_far_link_up`` is high. Requests
+get their tag when they are committed to the port, from a pool of 1,024 tags per
+host. Headers and payload beats are offered on their own channels with a
+programmable valid rate, and the data of a TLP may go before its header is
+taken.
+
+On egress the model applies random ready backpressure, checks every TLP for a
+supported Fmt and Type, payload length against data beats and
+``host_egr_data_last``, zero unused bytes in the last beat, zero DW3 in a 3 DW
+header, and that the adapter never sends a TLP without egress credits. Its own
+egress credits are programmable (0 is infinite) and are returned after a
+programmable delay.
+
+A received NP is answered from a memory model after a programmable delay.
+Memory reads are split at a programmable completion boundary (64 bytes by
+default). IO and configuration reads return one DW, writes get a completion
+without data, and atomics return the operand size. A controller can be made
+silent, can hold its completions until released and can hold its egress
+credits.
+
+Reference model
+---------------
+
+The reference model runs at the header transfer of every TLP on an ingress
+port and predicts one of three outcomes.
+
+* Forwarded: the TLP is expected exactly once at the port with the same index
+  on the other die. Everything is unchanged except the tag of an NP, which must
+  lie in 256 to 767 and be unique among the outstanding NPs of that host. A
+  completion is expected with the tag of its request restored.
+* Dropped with UR: an NP that fails an ingress check is expected back at its
+  own port as a UR completion (completer ID 0, requester ID and tag of the
+  request, byte count 4 for non-memory requests and the request's byte count
+  for memory reads).
+* Dropped: a P or Cpl that fails an ingress check, and a completion that
+  matches no outstanding request (stray), are expected nowhere.
+
+The ingress checks are those of the specification's table, applied in order,
+with a Max_Payload_Size of 512 bytes and the firewall disabled.
+
+At the requester, every completion must match an outstanding tag and the
+requester ID of its request. For successful completions the byte count must
+equal the bytes still expected, the lower address must be that of the next
+byte and the last completion's length must cover exactly the remaining bytes.
+A request ends with the completion carrying its last bytes, with a completion
+without data, or with any completion whose status is not Successful
+Completion. A second completion for an ended request is an error, so every NP
+gets exactly one answer.
+
+Ordering
+~~~~~~~~
+
+For each egress port the scoreboard keeps the TLPs expected there in the order
+their headers entered the far port. A TLP seen at egress is matched to the
+oldest expected TLP with the same content, and every older TLP still pending
+must be one that it may pass:
+
+* a TLP never passes one of its own class,
+* a P TLP may pass NP and Cpl TLPs,
+* NP and Cpl TLPs may pass each other,
+* a completion with RO set may pass a P TLP,
+* an NP or completion with IDO set may pass a P TLP whose requester ID
+  differs from its own requester or completer ID.
+
+Egress order is the order of header transfers, because the header of one TLP
+may be transferred before the payload of the one before it.
+
+Completer aborts
+~~~~~~~~~~~~~~~~
+
+A Completer Abort is accepted for an outstanding request only when its far host
+was lost (``host_far_hot_reset`` rose or ``host_far_link_up`` fell) or is
+silent. It must carry the remaining byte count and the original tag. With a
+silent far host it must arrive no earlier than the programmed timeout and no
+later than the timeout plus 960 ns plus 200 cycles, measured from the header
+transfer of the request.
+
+Resets
+~~~~~~
+
+A core reset of one die empties its requests and tracker. TLPs in flight in
+either direction at that moment, and TLPs accepted while a tunnel is down, may
+be lost but must not be duplicated or reordered. Every request toward the reset
+die must still end with exactly one completion. A hot reset of one host is
+treated the same way for that host only. In every other case a falling
+``host_far_link_up`` is an error, so the transmit and receive domain resets,
+bit errors and the lane swap must lose nothing.
+
+Flit monitor and CRC
+~~~~~~~~~~~~~~~~~~~~
+
+At start every test checks the zlib CRC-32 over DPI against the check value of
+"123456789", a bitwise model of the specification's CRC over flit bytes 0 to 11
+and 16 to 255, and the idle flit CRC 0xA190A937. A monitor on the transmit
+lanes of each die frames flits after the start-of-data ordered set, finds the
+lane map (x16 with or without spare) from the first good flit, and checks the
+CRC of every flit and the exact content of every idle flit. It starts again at
+every retrain. The monitor does not follow the x8 maps.
+
+Tests
+-----
+
+Every test prints its seed, has a cycle watchdog, stops at 20 errors, and ends
+with ``PASS <test>`` or ``FAIL <test>: <reason>`` and a nonzero exit code. At the
+end the scoreboard must be empty after a drain timeout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``smoke``
+     - Link training, then one MWr and one MRd on every host of both dies.
+       Every port must receive a TLP of each class.
+   * - ``traffic_random``
+     - 300 requests per host on all eight ports, every type and size the
+       specification accepts (reads up to 4 KB, payloads up to 512 bytes), 2%
+       malformed or unsupported NPs, random valid and ready rates, finite or
+       infinite egress credits, random completion boundary and delays.
+   * - ``isolation``
+     - Hosts 1 to 3 send 256-byte writes alone, then again while host 0 has
+       writes queued and no egress credits. Their throughput must stay within
+       5% and their order must hold. Host 0 then drains.
+   * - ``np_2048``
+     - 520 reads of one DW per host of die A while die B holds its
+       completions. Exactly 512 per host must reach die B, with unique tags,
+       before the completions are released.
+   * - ``np_2048_mixed``
+     - As ``np_2048`` with reads of 4 to 64 bytes.
+   * - ``stray_cpl``
+     - 100 stray completions from die A host 1. None may arrive, die B
+       STRAY_CPL_COUNT of host 1 must read 100 and the Cpl ingress credits of
+       die A host 1 must return to their initial value. Then 400 reads answered
+       by that host.
+   * - ``mgmt_ctrl_mix``
+     - 150 requests per host on all ports while both dies make remote register
+       reads and writes through the 0x8000 window, including a write to a RO
+       register and a read of a hole, which must return PSLVERR.
+   * - ``reset_core``, ``reset_tx``, ``reset_rx``
+     - The reset of one domain of die A for 20 cycles in mid-traffic, then an
+       APB read of ID in the first cycle after the synchronized reset ends,
+       and 100 more requests per host once the tunnels are up. For a core
+       reset the die A controllers hold ``host_link_up`` low until that APB
+       read, so they read fresh ingress credits.
+   * - ``perf``
+     - Throughput of 256-byte writes (3 DW and 4 DW headers) from the four
+       hosts of die A with a 200 ns round trip, then idle-link latency at zero
+       delay for every TLP type and size.
+   * - ``error_rate``
+     - ``traffic_random`` traffic with a flit error rate of 1e-4 in both
+       directions and four bursts. Nothing may be lost and the CRC error
+       counters must be nonzero.
+   * - ``lane_swap``
+     - Lane 5 from die A to die B stuck at 0 during 256-byte writes. Nothing
+       may be lost, LINK_STATUS must show the spare for lane 5, and the
+       longest gap in delivery is printed.
+   * - ``hot_reset``
+     - Die A host 1 goes through hot reset for 300 cycles while all four hosts
+       send 256-byte writes with a 200 ns round trip. The throughput of hosts
+       0, 2 and 3 must stay within 5% of their steady rate and they must lose
+       nothing. Host 1 traffic is then checked again without losses.
+   * - ``cpl_timeout``
+     - Die B host 2 is silent and die A host 2 has a timeout of 11 units. 40
+       NPs of every kind must each end with one Completer Abort in the
+       timeout window, and TIMEOUT_COUNT must read 40.
+
+Running
+-------
+
+The list in ``dv/tests/cases/top_tests.txt`` is run by ``make test`` and
+``make perf``. One test is built and run from the repository root with::
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+     -LDFLAGS -lz --top-module lbn_top_tb -Mdir build/lbn_top_tb -o sim \
+     -f dv/tb/lbn_top_tb.f
+   build/lbn_top_tb/sim +test=traffic_random +seed=7
+
+``+verbose`` prints every TLP at ingress and egress and ``+watchdog=<cycles>``
+changes the watchdog.
+
+Results
+-------
+
+The results below were run on the integrated design with the build command
+above (without ``-CFLAGS -O1 --x-assign unique --x-initial unique``), one run
+per test and seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+   * - ``smoke``
+     - 1
+     - pass
+   * - ``traffic_random``
+     - 1, 7
+     - pass (about 3,000 TLPs per port and seed)
+   * - ``isolation``
+     - 1
+     - pass
+   * - ``np_2048``
+     - 1
+     - pass, 2,048 requests outstanding
+   * - ``np_2048_mixed``
+     - 1
+     - fail, 251 to 256 requests per host reach die B
+   * - ``stray_cpl``
+     - 1
+     - pass
+   * - ``mgmt_ctrl_mix``
+     - 1
+     - pass
+   * - ``reset_core``
+     - 1
+     - fail, see below
+   * - ``reset_tx``, ``reset_rx``
+     - 1
+     - pass, one retrain each
+   * - ``hot_reset``
+     - 1
+     - fail, checker ``a_pop_order`` of the die B host 1 ingress store fires
+   * - ``perf``
+     - 1
+     - measured, see below
+   * - ``error_rate``
+     - 1
+     - pass, 3 CRC errors counted on each die
+   * - ``lane_swap``
+     - 1
+     - pass, die B LINK_STATUS reads 0x511 (spare for lane 5)
+   * - ``cpl_timeout``
+     - 1
+     - pass, 40 Completer Aborts in the window
+
+In ``reset_core`` two faults are seen. A 4 KB read of die B host 3 that had
+received its first 128-byte completion when die A was reset gets a Completer
+Abort with byte count 3483, although 3611 bytes are still missing at the
+requester. After the tunnels are back, NPs accepted on every host of die A are
+never delivered to die B, while P TLPs are.
+
+.. list-table:: Measurements (``perf``, seed 1)
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - throughput, 256-byte writes, 3 DW headers
+     - 224.2 Gb/s
+     - 205 Gb/s, met
+   * - throughput, 256-byte writes, 4 DW headers
+     - 213.3 Gb/s
+     - 205 Gb/s, met
+   * - latency, requests and completions without data or with up to 64 bytes
+     - 36 to 43 cycles
+     - 48 cycles, met
+   * - latency, 256-byte writes and MsgD
+     - 48 to 52 cycles
+     - 48 cycles, missed except MWr32
+   * - latency, 512-byte writes and MsgD
+     - 61 to 65 cycles
+     - 48 cycles, missed
+   * - longest delivery gap during the lane swap
+     - 607 cycles
+     - 4,000 cycles, met
+
+Latency is measured from the ingress header transfer, so a write includes the
+time its payload takes to enter the store (16 cycles for 512 bytes).
+
+With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
+against 195.8 Gb/s on their own.
