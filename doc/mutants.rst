@@ -1,0 +1,212 @@
+Mutation testing
+================
+
+Mutation testing measures whether the unit tests notice a wrong line of RTL.
+Thirty one-line faults are placed on lines drawn at random across the RTL
+units, half of them in control logic and half in data logic. Each fault is
+applied to a copy of ``rtl/`` and ``dv/`` under ``build/mutants`` and run
+against one test, which must fail. The faults are deliberate test bugs that
+exist only in those copies. None of them is a parameter, define or switch of
+the product.
+
+The faults are kept in ``dv/mutants/mutants.tsv``, one row each. The table is
+committed before any of its rows is run. A row leaves the table only when its
+mutant does not build or its line is gone, and a later draw only adds rows.
+Every unit's own unit tests pass, so every row runs in CI through
+``make mutants``.
+
+Candidate lines
+---------------
+
+Lines are drawn from every ``rtl/lbn_*.sv`` file except the packages, the bound
+checkers and the top (``lbn_d2d.sv``). A candidate line is an ``if``
+condition, an assignment (continuous, blocking or nonblocking) or a
+``return``, including the continuation lines of a statement that spans several
+lines. Declarations, port lists, instances, loop headers, case labels and
+elaboration checks are not candidates.
+
+A line is control when it is an ``if`` condition or belongs to an assignment
+that meets one of these rules:
+
+* it sits in the ``if (!rst_n)`` branch of a flop block,
+* its right-hand side is a constant alone (a clear or a default),
+* it counts its own target up or down by one,
+* the name of its target ends in ``valid``, ``ready``, ``en``, ``enable``,
+  ``req``, ``ack``, ``grant``, ``pop``, ``push``, ``flush``, ``stall``,
+  ``busy``, ``full``, ``empty``, ``state``, ``start``, ``done``, ``hold``,
+  ``up``, ``down``, ``ok``, ``hit`` or ``sel``, or contains ``cnt``,
+  ``count``, ``ptr``, ``credit``, ``avail``, ``timer`` or ``wait`` (stage
+  suffixes such as ``_q`` and ``_d`` are ignored),
+* the statement holds a comparison, ``&&``, ``||`` or ``?:``.
+
+Every other candidate line is data. A multi-line statement takes one kind for
+all its lines.
+
+Operators
+---------
+
+A fault changes one operator or one constant of a line. Only the condition of
+an ``if`` line and the right-hand side of an assignment are changed, and
+nothing inside a bit select, a cast width or a replication count is changed.
+The changes a line offers are listed in this operator order, and the change
+taken is the one at position (line number modulo the number of changes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - equality
+     - ``==`` to ``!=``, ``!=`` to ``==``
+   * - relational
+     - ``<`` to ``<=``, ``<=`` to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+   * - logical
+     - ``&&`` to ``||``, ``||`` to ``&&``
+   * - bitwise
+     - binary ``&`` to ``|``, binary ``|`` to ``&``, ``^`` to ``|``
+   * - arithmetic
+     - binary ``+`` to ``-``, binary ``-`` to ``+`` (so ``+ 1`` becomes ``- 1``)
+   * - negation
+     - a ``!`` or ``~`` removed
+   * - constant
+     - bit 0 of a literal flipped (``'0`` to ``'1``, ``3'd4`` to ``3'd5``),
+       which in a reset branch flips the reset value
+   * - condition
+     - the whole condition of a one-line ``if`` forced to ``1'b0``
+
+Drawing
+-------
+
+``dv/mutants/draw.sh`` lists and classifies the candidate lines, shuffles the
+control and the data lines separately with ``shuf --random-source`` and walks
+each shuffled list until it has 15 rows. A line with no applicable change, or
+one whose text is already in the table, is skipped and the next line is
+drawn. The random source is a byte stream from Python's ``random`` module
+seeded with ``lambarene-d2d-mutants-<first id>-<kind>``, so a draw is
+reproduced exactly from the same sources and the same coreutils.
+
+The script refuses to run when the table exists. ``draw.sh --add N`` appends
+``N`` rows (half control, rounded up) with ids after the last one, drawn with
+the seed of their first id.
+
+Each row names one test. It is the unit testbench named after the file
+(``lbn_<name>_tb``), else ``lbn_wrappers_tb`` for a wrapper, else the
+smallest unit testbench whose file list contains the file. A line under an
+``ifdef`` is given only a testbench whose file list sets the macro the way the
+line needs (``lbn_ram_macro_tb`` for the ``LBN_RAM_MACROS`` tile path). A file
+that no unit testbench contains is given the first top-level test, named as in
+``make test`` (``top_smoke_1``).
+
+.. list-table:: ``dv/mutants/mutants.tsv``
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - ``id``
+     - row number, never reused
+   * - ``file``
+     - RTL file, relative to the repository root
+   * - ``line``
+     - line number at the time of the draw
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``old``
+     - the line as drawn, without its indentation
+   * - ``new``
+     - the line with the fault
+   * - ``test``
+     - the test that must catch the fault
+   * - ``status``
+     - ``drawn``, or the last recorded result in lower case
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.sh`` on every row. Ids given on the
+command line run only those rows, and ``--record`` writes each result into the
+``status`` column. The script takes one snapshot of ``rtl/`` and ``dv/``. For
+every test named in the table it builds and runs the unmutated copy, and for
+every row it builds a copy with the fault. Builds use the Verilator flags of
+``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit of
+1200 s (``TIMEOUT``). ``JOBS`` (default ``nproc``) builds and runs go in
+parallel. Logs are kept in ``build/mutants/logs``.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - ``KILLED``
+     - the test failed: nonzero exit, a ``FAIL`` line, no ``PASS`` line, or a
+       failed assertion (the cycle watchdog counts)
+   * - ``SURVIVED``
+     - the test passed with the fault in place
+   * - ``TIMEOUT``
+     - the wall-clock limit was reached, counted as a survivor
+   * - ``NO-BUILD``
+     - the copy did not build
+   * - ``LINE-GONE``
+     - the line no longer holds the old text
+   * - ``UNCHECKED``
+     - the test fails without a fault, so the row is not judged
+
+The script prints ``N killed, N survived`` and exits nonzero when any
+survivor is not waived, any row is unchecked, or any row is ``NO-BUILD`` or
+``LINE-GONE``. The last two rows leave the table, and ``draw.sh --add`` draws
+their replacements. Note that an edit above a drawn line moves it, so such an
+edit retires the row.
+
+A survivor gets a new test case in the owning unit testbench, or is shown
+equivalent with eqy or mcy. ``dv/mutants/equiv.sh ID`` runs eqy on the
+unit's own module, with and without the fault, at its default parameters and
+with the RAM wrappers as black boxes. At most two survivors are waived, in
+``dv/mutants/waivers.tsv`` (``id`` and ``reason``, one row each). The script
+refuses a waiver without a reason and more than two waivers.
+
+Results
+-------
+
+The 30 rows of the first draw were run once, against the sources they were
+drawn from. 25 were killed and 5 survived. No survivor is waived and none is
+equivalent, because each one changes a unit output, so ``make mutants`` fails
+until the owning testbenches have the cases below.
+
+.. list-table:: Survivors
+   :header-rows: 1
+
+   * - Id
+     - Line
+     - Behaviour changed
+     - Case that catches it
+   * - 2
+     - ``lbn_credit_mgr.sv`` 154
+     - a host re-init sets the far header limit to all ones, so the channel
+       has header credit before the far die sends an update
+     - ``lbn_arbiter_tb``: pulse ``reinit`` for one host with a request at
+       its head and no update. No grant may follow until an update with the
+       new epoch arrives.
+   * - 4
+     - ``lbn_link_tx.sv`` 500
+     - flits already in the pipe at a link reset are sent instead of dropped
+     - ``lbn_link_tx_tb``: raise ``link_reset`` in the cycle after a launch.
+       None of the flits launched before the reset may reach the lanes.
+   * - 8
+     - ``lbn_mgmt.sv`` 339
+     - the reserved fields of a management response are sent as ones
+     - ``lbn_regs_tb``: check that ``rsvd_hi``, ``rsvd_mid`` and ``rsvd_lo``
+       are zero in every message taken from ``mg_pk_msg``, with a remote
+       read in the stimulus.
+   * - 20
+     - ``lbn_link_tx.sv`` 386
+     - the count of flits not yet acknowledged becomes the sum of the two
+       sequence numbers, so the coalescing NOP fires on a wrong count
+     - ``lbn_link_tx_tb``: with ``cfg_ack_timer`` at 0, stop traffic after
+       the last ACK has gone out. No NOP may be launched in the next 1,000
+       cycles.
+   * - 30
+     - ``lbn_egress.sv`` 72
+     - a local completion gets a different IDO hash from the deframer's P
+       entries, so it can pass a posted write of the same ID
+     - ``lbn_rx_tb``: hold a posted write with requester ID ``0x1100`` at the
+       egress, then raise a local UR completion with IDO set and completer
+       ID ``0x1100``. It must leave after the write.
