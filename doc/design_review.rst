@@ -64,7 +64,8 @@ covers it. A test named as not yet written does not exist in the repository.
      - The entry, timestamp and tag are taken when the NP is written into the
        ingress store. An NP that expires while queued is discarded at the
        head and never sent.
-     - tracker unit test; top-level silent-function test not yet written
+     - tracker unit test; top-level test ``cpl_timeout`` (silent far function,
+       every read answered by one Completer Abort inside its window)
    * - R7
      - One-sided quiesce lets the far die refill the rings and lets a TLP in
        flight land under a changed partition.
@@ -87,14 +88,16 @@ covers it. A test named as not yet written does not exist in the repository.
      - The far die stops ingress, completes its entries with Completer Abort,
        drains them within a programmable time, then raises hot reset and sends
        the acknowledgement.
-     - host state unit test; top-level hot-reset test not yet written
+     - host state unit test (20 outstanding reads); top-level test
+       ``hot_reset``, which fails today and is listed as a known issue
    * - R10
      - The latency budget left out the receive CRC wait and the tracker
        lookup, and covered only short TLPs.
      - high
      - CRC folded in the receive word domain and published with the flit.
        Budget 43.2 cycles for requests and 45.2 for completions.
-     - ``make perf`` latency over every TLP type and size
+     - ``make perf`` latency over every TLP type and size; sizes over 48
+       cycles are listed as known issues
    * - R11
      - 24-flit FIFOs add 168 ns to the ACK and credit loops and cap throughput
        near 177 Gb/s.
@@ -134,8 +137,9 @@ covers it. A test named as not yet written does not exist in the repository.
      - high
      - A fresh link layer sets every host's epoch to 0 on both dies before any
        credit update is sent or accepted.
-     - top-level test ``reset_core`` after a hot reset not yet written;
-       credit manager unit test (link reset clears epochs)
+     - credit manager unit test (link reset clears epochs); top-level test
+       ``reset_core`` (fails today, listed as a known issue); a core reset
+       after a hot reset is not yet written
    * - S5
      - Requests that are never answered quarantine tracker entries until the
        host has none left, after which every NP is held at the port without a

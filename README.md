@@ -67,10 +67,39 @@ run the OpenROAD flow. These three run outside CI.
 
 ## Measured results
 
+Figures from the runs of this landing. Each names the make target that measured
+it.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make perf` |
+| same, 3 DW headers | at least 205 Gb/s | 224.2 Gb/s | `make perf` |
+| idle-link latency, header-only requests and completions, and writes up to 64 bytes | at most 48 cycles | 36 to 43 cycles | `make perf` |
+| idle-link latency, worst over every type and size | at most 48 cycles | 65 cycles (512-byte MsgD) | `make perf` |
+| flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
+| link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
+| spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
+| spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
+| replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
+| worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path); register-to-register paths all positive | `make synth UNIT=<unit>` |
+
+The top-level figures were measured by the top-level testbench on fixed seeds
+with the PHY model at zero delay (latency) or at a 200 ns round trip
+(throughput). Synthesis ran unit by unit on ASAP7 with the RAM macros. The
+full-size top was not synthesized to the end and no unit has been placed and
+routed to sign-off.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| Latency above 48 cycles for writes and MsgD of 256 bytes and more (52 to 65 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
+| `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
+| `top_reset_core_1` fails: the link does not recover within the test watchdog after one die's core reset in mid-traffic | Under investigation; the far-host-lost drain on a link reset is new in this landing. |
+| Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
+| Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
+| Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
+| Coverage and formal targets are not built | They join once the top-level regression is complete. |
+| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
+| An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
+| A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
