@@ -340,6 +340,11 @@ module lbn_ingress
         .reject      (fw_reject)
     );
   end else begin : g_no_firewall
+    // the firewall configuration has no reader in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    fw_cfg_t firewall_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign firewall_unused = cfg_firewall;
     assign fw_reject = 1'b0;
   end
 
