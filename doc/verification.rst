@@ -256,7 +256,9 @@ Results
 
 The results below were run on the integrated design with the build command
 above (without ``-CFLAGS -O1 --x-assign unique --x-initial unique``), one run
-per test and seed.
+per test and seed. ``smoke``, ``traffic_random`` (seed 1), ``perf`` and
+``lane_swap`` were run again on the final design and testbench, the other tests
+on the design as integrated shortly before.
 
 .. list-table::
    :header-rows: 1
@@ -320,19 +322,19 @@ never delivered to die B, while P TLPs are.
      - Result
      - Target
    * - throughput, 256-byte writes, 3 DW headers
-     - 224.2 Gb/s
+     - 225.7 Gb/s
      - 205 Gb/s, met
    * - throughput, 256-byte writes, 4 DW headers
      - 213.3 Gb/s
      - 205 Gb/s, met
-   * - latency, requests and completions without data or with up to 64 bytes
-     - 36 to 43 cycles
+   * - latency, reads of any size, and other TLPs with up to 64 bytes
+     - 39 to 44 cycles
      - 48 cycles, met
    * - latency, 256-byte writes and MsgD
-     - 48 to 52 cycles
-     - 48 cycles, missed except MWr32
+     - 50 to 51 cycles
+     - 48 cycles, missed
    * - latency, 512-byte writes and MsgD
-     - 61 to 65 cycles
+     - 64 cycles
      - 48 cycles, missed
    * - longest delivery gap during the lane swap
      - 607 cycles

@@ -73,9 +73,9 @@ it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make perf` |
-| same, 3 DW headers | at least 205 Gb/s | 224.2 Gb/s | `make perf` |
-| idle-link latency, header-only requests and completions, and writes up to 64 bytes | at most 48 cycles | 36 to 43 cycles | `make perf` |
-| idle-link latency, worst over every type and size | at most 48 cycles | 65 cycles (512-byte MsgD) | `make perf` |
+| same, 3 DW headers | at least 205 Gb/s | 225.7 Gb/s | `make perf` |
+| idle-link latency, reads of any size and other TLPs with up to 64 bytes | at most 48 cycles | 39 to 44 cycles | `make perf` |
+| idle-link latency, worst over every type and size | at most 48 cycles | 64 cycles (512-byte writes and MsgD) | `make perf` |
 | flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
 | link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
 | spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
@@ -93,7 +93,7 @@ routed to sign-off.
 
 | Issue | Reason |
 |---|---|
-| Latency above 48 cycles for writes and MsgD of 256 bytes and more (52 to 65 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
+| Latency above 48 cycles for writes and MsgD of 256 bytes and more (50 to 64 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
