@@ -6,7 +6,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT INT TERM
 
-models=${*:-"replay quiesce"}
+default=$(for m in "$here"/*.m; do basename "$m" .m; done)
+models=${*:-$default}
 status=0
 
 for name in $models; do
