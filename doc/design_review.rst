@@ -72,7 +72,7 @@ covers it. A test named as not yet written does not exist in the repository.
      - high
      - Two-sided exchange of DRAINED and STOPPED messages, both dies withhold P
        and NP credits, partitions change only after the exchange.
-     - Rumur quiesce model (not yet in the repository); host state unit test; top-level quiesce test not
+     - Rumur quiesce model (``make model``); host state unit test; top-level quiesce test not
        yet written
    * - R8
      - Late or stray completions dropped at the requester never returned
@@ -122,7 +122,7 @@ covers it. A test named as not yet written does not exist in the repository.
      - After DRAINED both ways, each die sends STOPPED with a flag for any
        grant since its DRAINED and holds the host. Re-initialization happens
        only when both flags are clear, otherwise the drain repeats.
-     - Rumur quiesce model (not yet in the repository); host state unit test
+     - Rumur quiesce model (``make model``); host state unit test
    * - S3
      - A credit update in slot 0 is lost or arrives before the epoch flip, and
        nothing sends the unchanged limits again, so the host stops for good.
@@ -130,7 +130,7 @@ covers it. A test named as not yet written does not exist in the repository.
      - Every channel's current limits are repeated in rotation within the
        credit refresh interval, and NOP flits carry them on an idle link.
      - arbiter and credit manager unit test (rotation period); Rumur quiesce
-       model (not yet in the repository)
+       model (``make model``)
    * - S4
      - A core reset on one die returns its epochs to 0 while the other die
        keeps 1, so after re-initialization the epochs never match again.

@@ -1,5 +1,3 @@
--- go-back-n replay between the link tx of die a and the link rx of die b
-
 const
   SEQ_SPACE: 8;
   PAYLOAD_SPACE: 16;

@@ -1,38 +1,56 @@
 #!/bin/sh
 # translate, build and check every protocol model, or the ones named
+# (a name may carry one constant override, as in quiesce:LIVE_TRAFFIC=true)
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT INT TERM
 
-default=$(for m in "$here"/*.m; do basename "$m" .m; done)
-models=${*:-$default}
+models=${*:-"replay quiesce quiesce:LIVE_TRAFFIC=true"}
 status=0
+count=0
 
-for name in $models; do
-  log="$work/$name.log"
+for entry in $models; do
+  count=$((count + 1))
+  name=${entry%%:*}
+  base="$work/model$count"
+  log="$base.log"
 
-  if ! rumur --quiet --output "$work/$name.c" "$here/$name.m" > "$log" 2>&1 ||
-     ! cc -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread >> "$log" 2>&1; then
-    echo "$name: FAIL, does not build"
+  if [ "$entry" = "$name" ]; then
+    cp "$here/$name.m" "$base.m"
+  else
+    override=${entry#*:}
+    constant=${override%%=*}
+    value=${override#*=}
+    sed "s/^\([[:space:]]*$constant:\).*;/\1 $value;/" "$here/$name.m" > "$base.m"
+    if ! grep -q "^[[:space:]]*$constant: $value;" "$base.m"; then
+      echo "$entry: FAIL, no constant $constant"
+      status=1
+      continue
+    fi
+  fi
+
+  if ! rumur --quiet --output "$base.c" "$base.m" > "$log" 2>&1 ||
+     ! cc -O2 -mcx16 -o "$base" "$base.c" -lpthread >> "$log" 2>&1; then
+    echo "$entry: FAIL, does not build"
     cat "$log"
     status=1
     continue
   fi
 
   start=$(date +%s)
-  "$work/$name" > "$log" 2>&1
+  "$base" > "$log" 2>&1
   result=$?
   seconds=$(( $(date +%s) - start ))
   states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$log" | tail -n 1)
 
   # the verifier exits non-zero on any error, deadlock or uncovered cover
   if [ "$result" -eq 0 ] && grep -q 'No error found' "$log" && ! grep -q 'not hit' "$log"; then
-    echo "$name: PASS, ${states:-?} states, ${seconds} s"
+    echo "$entry: PASS, ${states:-?} states, ${seconds} s"
   else
-    echo "$name: FAIL, ${states:-?} states, ${seconds} s"
-    grep -v 'states explored in' "$log" | grep -v ':Undefined$'
+    echo "$entry: FAIL, ${states:-?} states, ${seconds} s"
+    grep -v -e 'states explored in' -e 'further liveness' -e ':Undefined$' "$log"
     status=1
   fi
 done

@@ -1,0 +1,308 @@
+Protocol models
+===============
+
+Two Rumur models check the link-layer replay protocol and the per-host
+quiesce and hot-reset protocol at the smallest sizes at which their
+requests collide. They were written alongside the RTL of ``lbn_link_tx``,
+``lbn_link_rx`` and ``lbn_host_state``, and the decisions they forced are
+part of the specification below. In both models a message that arrives in
+a state that does not expect it is an error, and every corner case named
+here has a ``cover`` statement, so a run that never reaches one fails.
+
+``make model`` runs ``model/run.sh``, which translates each model, compiles
+it with ``cc -O2 -mcx16`` in a temporary folder and runs it. The quiesce
+model runs twice, the second time with host 1 traffic switched on
+(``quiesce:LIVE_TRAFFIC=true``). The script fails if the verifier reports
+an error, a deadlock, a violated liveness property or a cover that was
+never hit, and prints one line per run. The target is not part of CI.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - model
+     - sizes
+     - states
+     - run time
+   * - ``replay.m``
+     - 3-bit sequence, replay depth 3, two flits in flight each way
+     - 1,693,184
+     - 11 to 14 s
+   * - ``quiesce.m``
+     - two dies, host 0 only, 2-bit credit counters, rings of 1 and 2
+       entries
+     - 3,494,624
+     - 104 to 131 s
+   * - ``quiesce.m`` with ``LIVE_TRAFFIC``
+     - as above, with host 1 running and no liveness properties
+     - 15,008,016
+     - 114 to 143 s
+
+Run times are wall-clock on an 8-thread host shared with other jobs, and
+grow about threefold when that host is fully loaded.
+
+Replay model
+------------
+
+The replay model (``model/replay.m``) holds the link TX of die A, the link
+RX of die B and the slot 0 stream that die B returns. Die A sends DATA
+flits with a 3-bit sequence number and keeps at most three of them
+unacknowledged. Each flit also carries a ghost payload number modulo 16,
+which the protocol never reads and against which every delivery is
+checked. The forward channel holds two flits in order and can deliver a
+flit intact, deliver it with a bad CRC, or lose it. The reverse channel
+holds two slot 0 images (ACK, NAK flag and 2-bit NAK identifier) and can
+lose any of them. A retrain can happen in any state. It empties both
+channels and keeps every sequence number, the replay buffer and the NAK
+state of both dies.
+
+The replay timer is free to expire whenever flits are outstanding,
+including during a replay, which covers any timeout value. The model
+therefore checks safety for every timer setting, and progress only in the
+sense that a timely run always exists.
+
+.. list-table:: Replay model properties
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - payloads are delivered in order 0, 1, 2, ... and each once
+     - assertion on every acceptance
+   * - an ACK releases only flits that were sent, oldest first
+     - assertion in the ACK handler
+   * - the gap and duplicate decisions agree with the ghost payload
+     - assertion in the receiver
+   * - the replay buffer never exceeds its depth
+     - invariant
+   * - from every state the receiver can deliver again, and the replay
+       buffer can empty
+     - liveness
+
+The covers are: NAK mid-replay, timer mid-replay, retrain mid-replay,
+sequence wrap with the replay buffer full, ACK during replay, ACK releasing
+entries under the replay pointer, NAK identifier wrap, a NAK with nothing
+outstanding, a bad CRC with a NAK outstanding, lost ACK progress, a lost
+NAK, a gap and a dropped duplicate.
+
+The following decisions were taken for the model and hold for the RTL:
+
+* Both dies reset the NAK identifier to 0, and the first NAK event sends
+  identifier 1, so the sender acts on it.
+* The ACK of a slot 0 is applied before its NAK, so a NAK replay starts at
+  the receiver's expected flit.
+* When an ACK releases entries that the replay has not yet resent, the
+  replay pointer moves to the new oldest entry, and the replay ends if
+  nothing remains.
+* A NAK seen with nothing outstanding records its identifier and starts no
+  replay.
+* A retrain leaves the NAK state of both dies as it was.
+
+With an in-order link an ACK outside the outstanding window never arrives,
+so the rule that ignores one is defensive. The sequence check classifies a
+flit as newer when its distance from the expected sequence is less than
+half the sequence space. The model passes with a replay depth of half the
+sequence space (4 of 8) and fails with 5 of 8, where a newer flit is
+taken for a duplicate and dropped. The specification's 64 of 1,024 is far inside this
+limit.
+
+The replay model covers one direction of data. The reverse DATA stream,
+the CRC itself, flit contents and the coalescing of ACK NOPs are left out,
+as are core resets.
+
+Quiesce and hot-reset model
+---------------------------
+
+The quiesce model (``model/quiesce.m``) holds two dies and two hosts. Host
+0 is quiesced and hot reset, host 1 keeps running. The host 0 root port
+sits on die A and the host 0 function on die B.
+
+.. list-table:: Quiesce model contents
+   :header-rows: 1
+
+   * - part
+     - contents
+   * - host 0 traffic
+     - root port posted writes (die A to die B), function reads (die B to
+       die A) issued in UP and answered by the root port, one stray
+       completion from the function in each quiesce
+   * - port credits
+     - one P credit at the root port and one NP credit at the function,
+       withheld outside UP, and one ingress slot per die
+   * - link credits
+     - per die and host, cumulative limit, consumed and freed counters
+       modulo 4, one egress ring shared by all classes, die B ring of 1
+       or 2 entries (its partition changes at every re-initialization),
+       die A ring of 1 entry
+   * - link
+     - per direction one sequenced item (TLP or CTRL) in flight, reliable
+       and in order, plus one slot 0 update
+   * - slot 0 updates
+     - one slot 0 carrying the host 0 field (epoch and limit) and the
+       host 1 field, which can be lost and can overtake the sequenced item
+       sent before it, but never a later one
+   * - host 1
+     - posted writes from die A to die B while host 0 is not UP on both
+       dies, one ring slot, counters kept relative to die B's freed count
+       (they never reset), switched on by ``LIVE_TRAFFIC``
+   * - control
+     - quiesce started by software on either die or by a DRAINED, hot
+       reset of host 0 on die A from UP or any quiesce state, the
+       HOST_DOWN, HOST_DOWN_ACK and HOST_UP exchange
+
+An update that a replay would deliver ahead of an earlier flit's payload
+is modelled by the overtaking rule. An update never lags a later flit,
+because slot 0 is applied from the first good copy of the flit that
+carries it.
+
+.. list-table:: Quiesce model properties
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - no egress ring is written while full, for either host
+     - assertion on every arrival
+   * - with both dies in the same epoch, consumed less freed equals the
+       ring occupancy plus the TLPs in flight, and available credits never
+       exceed the free space
+     - invariant
+   * - no available credit count outside 0 to 2 (no negative or
+       overflowing counter)
+     - assertion on every applied update
+   * - no update is applied unless it was sent in the receiver's current
+       epoch (ghost count of flips carried by every update)
+     - assertion on every applied update
+   * - no partition or counter reset with TLPs in the ring
+     - assertion at every epoch flip
+   * - host 1 loses and duplicates nothing (its outstanding count equals
+       its writes in flight and in the ring, and no write lands in a full
+       ring)
+     - invariant and assertion
+   * - a quiesce repeats its DRAINED round at most three times
+     - assertion
+   * - from every state, host 0 can return to UP on both dies and every
+       read can complete (without host 1 traffic only)
+     - liveness
+
+The repeat bound follows from the port credits. While a quiesce runs the
+ports get no new P or NP credits, so the only TLPs that can set a STOPPED
+flag are the root port's one write, the answer to a read issued before the
+quiesce and the stray completion. A read gets exactly one completion by
+construction, because its tracker entry is freed by the first (answer or
+Completer Abort) and any later one takes the stray path.
+
+Host 1 has at most one write outstanding, so it cannot be reordered. Its
+progress is not proved in the run that carries it, because proving
+liveness over 15 million states takes longer than the five minutes allowed
+a model run. That run checks only that no state is a deadlock.
+
+The following decisions were taken for the model and are part of the
+specification:
+
+* Die B enters quiesce on its own software request or on the first DRAINED
+  it receives.
+* After re-initialization the host returns to UP, and P and NP port
+  credits are released again.
+* A die sends STOPPED only once it has received the far DRAINED and its
+  own egress ring for the host is empty. Both dies then decide as soon as
+  STOPPED has passed both ways: if both flags are clear they flip the
+  epoch, reset the link counters, apply the partition and grant the held
+  TLPs, otherwise they drain again.
+* A HOST_DOWN received during a quiesce ends the quiesce. DRAINED and
+  STOPPED received by die A after it sent HOST_DOWN are dropped.
+* On HOST_DOWN, die B drops every TLP queued for the host, completions
+  included.
+* Die B completes its outstanding reads with Completer Abort, and its
+  egress ring for the host drains to the function under the same drain
+  timer. What is left when the timer ends is discarded and counted. Far
+  hot reset rises, and HOST_DOWN_ACK is sent, only when both are empty.
+* HOST_DOWN_ACK carries die B's new epoch, and die A takes that value
+  instead of flipping its own.
+* From sending HOST_DOWN until HOST_DOWN_ACK arrives, die A neither sends
+  nor applies credit updates for the host.
+
+Each slot 0 update field is applied or ignored on its own epoch, so the
+host 1 field of a slot 0 is applied even when its host 0 field is ignored.
+
+The model was cut to run in under five minutes. It leaves out: the class
+split of link credits and rings (one counter and one ring per host and
+die), more than one outstanding read, reads started during a quiesce,
+reads from the root port (and so die A's tracker entries freed by
+HOST_DOWN_ACK), a function-side hot reset, core resets and the fresh-link
+epoch reset, replay, data payloads, more than one sequenced item in flight
+per direction, and host 1 traffic while host 0 is UP on both dies. A stray
+completion is sent only during a quiesce, at most once per quiesce.
+
+Counterexamples
+---------------
+
+The counterexamples below were found in this order, each against the plan
+with the fixes of the rows above it applied, and each forced the decision
+named with it. Each is a directed test at the top level.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+     - seen before the fix
+     - fix
+   * - hot reset with a write in the far ring
+     - Host 0 on die A writes once. The function on die B withholds its
+       posted credits so the write stays in die B's egress ring. Host 0 on
+       die A then enters hot reset.
+     - Die B empties its ring (to the function or by discard) before far
+       hot reset and HOST_DOWN_ACK, and then advertises exactly its new
+       ring.
+     - Die B resets its partition and counters with the write still in
+       the ring, so it advertises one entry more than it has free.
+     - egress ring drained under the Completer Abort drain timer
+   * - second quiesce while the far die waits
+     - Both dies quiesce host 0. A write that die A granted before its
+       DRAINED lands in die B's ring after die B's DRAINED, and the
+       function is slow to take it. STOPPED passes both ways with clear
+       flags. Die A re-initializes at once and its software starts a
+       second quiesce.
+     - Die B finishes the first re-initialization and takes the second
+       DRAINED as the start of the next quiesce.
+     - Die B, still waiting for its ring to empty, receives a DRAINED in
+       a state that does not expect one.
+     - STOPPED only with an empty ring, and an immediate decision
+   * - hot reset after one die re-initialized
+     - Both dies quiesce host 0 with no traffic. Die A sends STOPPED. Die B
+       receives it, sends its own STOPPED and flips its epoch. Host 0 on
+       die A enters hot reset before die B's STOPPED arrives.
+     - Both dies hold the same epoch after the rejoin and credits flow.
+     - Die B flips again after HOST_DOWN_ACK while die A flips once, so
+       the epochs differ, every update is ignored and host 0 never gets
+       credits again.
+     - HOST_DOWN_ACK carries the epoch, which die A takes
+   * - update sent during hot reset
+     - As above, with die A sending a host 0 credit update after its
+       HOST_DOWN.
+     - Die B ignores the update.
+     - The update reaches die B after its second flip, carries the same
+       epoch bit and is applied, giving die B die A's pre-reset limit.
+     - die A silent and deaf for the host until HOST_DOWN_ACK
+   * - completion queued at HOST_DOWN
+     - During a quiesce the function's read takes die B's only link credit
+       to die A and a stray completion queues behind it. Host 0 on die A
+       enters hot reset before die A's host answers the read.
+     - Die B sends HOST_DOWN_ACK and the host rejoins.
+     - Die B holds the completion for HOST_DOWN_ACK but has no credit for
+       it, and die A returns none while it waits for the acknowledgement,
+       so the hot reset never completes.
+     - die B drops queued completions too
+
+The link TX pipeline (slot 0 build against the replay buffer accesses) has
+no cycle-level model.
+
+Status against the RTL
+----------------------
+
+The replay decisions above are implemented by ``lbn_link_tx`` and
+``lbn_link_rx``. Of the quiesce and hot-reset fixes, the STOPPED exchange and
+the drain before far hot reset are implemented by ``lbn_host_state``. The
+epoch carried in HOST_DOWN_ACK, the silence of credit updates between
+HOST_DOWN and HOST_DOWN_ACK, and the drop of queued completions on HOST_DOWN
+are not yet in the RTL or in the CTRL slot format, and the five quiesce
+counterexamples are not yet directed tests.

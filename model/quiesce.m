@@ -1,0 +1,842 @@
+const
+  DIE_A: 0;
+  DIE_B: 1;
+  QUIESCED_HOST: 0;
+  LIVE_HOST: 1;
+  CREDIT_SPACE: 4;
+  MAX_RING: 2;
+  CHANNEL_DEPTH: 2;
+  SEQUENCED_DEPTH: 1;
+  MAX_LEAD: 3;
+  ROUND_LIMIT: 4;
+  LIVE_TRAFFIC: false;
+
+type
+  die_t: 0..1;
+  host_t: 0..1;
+  credit_t: 0..CREDIT_SPACE - 1;
+  ring_size_t: 1..MAX_RING;
+  lead_t: -MAX_LEAD..MAX_LEAD;
+  class_t: enum { POSTED, NONPOSTED, COMPLETION };
+  message_t: enum { DRAINED, STOPPED, HOST_DOWN, HOST_DOWN_ACK, HOST_UP };
+  kind_t: enum { TLP, CTRL, UPDATE };
+  state_t: enum { UP, DRAINING, DRAINED_SENT, STOPPED_SENT, DOWN_SENT, ABORTING, DOWN };
+  tracker_t: enum { FREE, QUEUED, SENT };
+
+  -- lead is a ghost, epoch flips of the sender when it sent less flips of
+  -- the receiver now, kept relative so that repeated re-initializations fold
+  item_t: record
+    kind: kind_t;
+    host: host_t;
+    class: class_t;
+    message: message_t;
+    flag: boolean;
+    epoch: 0..1;
+    limit: credit_t;
+    live_limit: 0..1;
+    lead: lead_t;
+  end;
+
+  channel_t: record
+    count: 0..CHANNEL_DEPTH;
+    item: array [0..CHANNEL_DEPTH - 1] of item_t;
+  end;
+
+  ring_t: record
+    count: 0..MAX_RING;
+    entry: array [0..MAX_RING - 1] of class_t;
+  end;
+
+  tunnel_t: record
+    state: state_t;
+    epoch: 0..1;
+    tx_limit: credit_t;
+    tx_consumed: credit_t;
+    rx_freed: credit_t;
+    ring_size: ring_size_t;
+    ring: ring_t;
+    ingress_full: boolean;
+    ingress: class_t;
+    far_drained: boolean;
+    far_stopped: boolean;
+    far_flag: boolean;
+    granted: boolean;
+    rounds: 0..ROUND_LIMIT - 1;
+    sent_up: boolean;
+    far_up: boolean;
+  end;
+
+var
+  link: array [die_t] of channel_t;
+  tunnel: array [die_t] of tunnel_t;
+
+  -- ghost, flips of die a less flips of die b
+  a_lead: lead_t;
+
+  -- host 0 root port on die a
+  host_posted_credit: boolean;
+
+  -- host 0 function on die b
+  function_nonposted_credit: boolean;
+  function_stray_sent: boolean;
+  tracker: tracker_t;
+  abort_pending: boolean;
+
+  -- host 1 from die a to die b with one ring slot; its counters never
+  -- reset, so they are kept relative to the freed count of die b
+  live_limit: 0..1;
+  live_outstanding: 0..1;
+  live_ring: boolean;
+
+function far(d: die_t): die_t;
+begin
+  return 1 - d;
+end;
+
+function distance(high: credit_t; low: credit_t): credit_t;
+begin
+  return (high + CREDIT_SPACE - low) % CREDIT_SPACE;
+end;
+
+function available(d: die_t): credit_t;
+begin
+  return distance(tunnel[d].tx_limit, tunnel[d].tx_consumed);
+end;
+
+function advertised(d: die_t): credit_t;
+begin
+  return (tunnel[d].rx_freed + tunnel[d].ring_size) % CREDIT_SPACE;
+end;
+
+function in_quiesce(d: die_t): boolean;
+begin
+  return tunnel[d].state = DRAINING | tunnel[d].state = DRAINED_SENT
+       | tunnel[d].state = STOPPED_SENT;
+end;
+
+function port_open(d: die_t): boolean;
+begin
+  return tunnel[d].state = UP | in_quiesce(d);
+end;
+
+function inflight(d: die_t; host: host_t): 0..CHANNEL_DEPTH;
+var
+  count: 0..CHANNEL_DEPTH;
+begin
+  count := 0;
+  for i: 0..CHANNEL_DEPTH - 1 do
+    if i < link[d].count then
+      if link[d].item[i].kind = TLP & link[d].item[i].host = host then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+function first_update(d: die_t): 0..CHANNEL_DEPTH;
+var
+  position: 0..CHANNEL_DEPTH;
+begin
+  position := CHANNEL_DEPTH;
+  for i: 0..CHANNEL_DEPTH - 1 do
+    if position = CHANNEL_DEPTH & i < link[d].count then
+      if link[d].item[i].kind = UPDATE then
+        position := i;
+      end;
+    end;
+  end;
+  return position;
+end;
+
+-- one sequenced item in flight each way, plus one slot 0 update
+function room(d: die_t): boolean;
+begin
+  return link[d].count - (first_update(d) < link[d].count ? 1 : 0) < SEQUENCED_DEPTH;
+end;
+
+-- rings
+
+procedure ring_push(d: die_t; class: class_t);
+begin
+  if tunnel[d].ring.count >= tunnel[d].ring_size then
+    error "egress ring overrun";
+  end;
+  tunnel[d].ring.entry[tunnel[d].ring.count] := class;
+  tunnel[d].ring.count := tunnel[d].ring.count + 1;
+end;
+
+procedure ring_pop(d: die_t);
+begin
+  for i: 0..MAX_RING - 2 do
+    if i + 1 < tunnel[d].ring.count then
+      tunnel[d].ring.entry[i] := tunnel[d].ring.entry[i + 1];
+    end;
+  end;
+  undefine tunnel[d].ring.entry[tunnel[d].ring.count - 1];
+  tunnel[d].ring.count := tunnel[d].ring.count - 1;
+end;
+
+procedure free_slot(d: die_t);
+begin
+  tunnel[d].rx_freed := (tunnel[d].rx_freed + 1) % CREDIT_SPACE;
+end;
+
+-- dropped TLPs return their credits as if drained
+procedure ring_discard(d: die_t);
+begin
+  for i: 0..MAX_RING - 1 do
+    if i < tunnel[d].ring.count then
+      free_slot(d);
+    end;
+  end;
+  undefine tunnel[d].ring.entry;
+  tunnel[d].ring.count := 0;
+end;
+
+procedure ingress_push(d: die_t; class: class_t);
+begin
+  tunnel[d].ingress_full := true;
+  tunnel[d].ingress := class;
+end;
+
+procedure ingress_clear(d: die_t);
+begin
+  tunnel[d].ingress_full := false;
+  undefine tunnel[d].ingress;
+end;
+
+-- link
+
+procedure link_push(d: die_t; item: item_t);
+begin
+  assert link[d].count < CHANNEL_DEPTH "link push with no room";
+  link[d].item[link[d].count] := item;
+  link[d].count := link[d].count + 1;
+end;
+
+procedure link_remove(d: die_t; position: 0..CHANNEL_DEPTH - 1);
+begin
+  for i: 0..CHANNEL_DEPTH - 2 do
+    if i >= position & i + 1 < link[d].count then
+      link[d].item[i] := link[d].item[i + 1];
+    end;
+  end;
+  undefine link[d].item[link[d].count - 1];
+  link[d].count := link[d].count - 1;
+end;
+
+procedure send_ctrl(d: die_t; message: message_t; flag: boolean);
+var
+  item: item_t;
+begin
+  undefine item;
+  item.kind := CTRL;
+  item.host := QUIESCED_HOST;
+  item.message := message;
+  item.flag := flag;
+  link_push(d, item);
+end;
+
+procedure send_tlp(d: die_t; host: host_t; class: class_t);
+var
+  item: item_t;
+begin
+  undefine item;
+  item.kind := TLP;
+  item.host := host;
+  if host = QUIESCED_HOST then
+    item.class := class;
+  end;
+  link_push(d, item);
+end;
+
+-- epochs
+
+procedure shift_lead(d: die_t; flips: lead_t);
+begin
+  if d = DIE_A then
+    a_lead := a_lead + flips;
+  else
+    a_lead := a_lead - flips;
+  end;
+  for i: 0..CHANNEL_DEPTH - 1 do
+    if i < link[far(d)].count then
+      if link[far(d)].item[i].kind = UPDATE
+         | link[far(d)].item[i].kind = CTRL & link[far(d)].item[i].message = HOST_DOWN_ACK then
+        link[far(d)].item[i].lead := link[far(d)].item[i].lead - flips;
+      end;
+    end;
+  end;
+end;
+
+-- die b moves its partition at every re-initialization, die a keeps one slot
+procedure flip_epoch(d: die_t);
+begin
+  if tunnel[d].ring.count > 0 then
+    error "ring partition changed with TLPs in the ring";
+  end;
+  tunnel[d].epoch := 1 - tunnel[d].epoch;
+  shift_lead(d, 1);
+  tunnel[d].tx_limit := 0;
+  tunnel[d].tx_consumed := 0;
+  tunnel[d].rx_freed := 0;
+  if d = DIE_B then
+    tunnel[d].ring_size := MAX_RING + 1 - tunnel[d].ring_size;
+  end;
+end;
+
+procedure release_port_credits(d: die_t);
+begin
+  if d = DIE_A then
+    host_posted_credit := !(tunnel[d].ingress_full & tunnel[d].ingress = POSTED);
+  else
+    function_nonposted_credit := !(tunnel[d].ingress_full & tunnel[d].ingress = NONPOSTED);
+  end;
+end;
+
+-- quiesce
+
+procedure enter_quiesce(d: die_t);
+begin
+  tunnel[d].state := DRAINING;
+  tunnel[d].rounds := 0;
+  if d = DIE_B then
+    function_stray_sent := false;
+  end;
+end;
+
+procedure clear_round(d: die_t);
+begin
+  tunnel[d].far_drained := false;
+  tunnel[d].far_stopped := false;
+  undefine tunnel[d].far_flag;
+  undefine tunnel[d].granted;
+end;
+
+procedure leave_quiesce(d: die_t);
+begin
+  clear_round(d);
+  undefine tunnel[d].rounds;
+  if d = DIE_B then
+    undefine function_stray_sent;
+  end;
+end;
+
+-- after STOPPED both ways
+procedure decide(d: die_t);
+begin
+  if tunnel[d].granted | tunnel[d].far_flag then
+    cover "second DRAINED round" true;
+    if tunnel[d].rounds + 1 >= ROUND_LIMIT then
+      error "quiesce keeps repeating";
+    end;
+    clear_round(d);
+    tunnel[d].rounds := tunnel[d].rounds + 1;
+    tunnel[d].state := DRAINING;
+    return;
+  end;
+
+  if tunnel[d].rounds > 0 then
+    cover "re-initialization after a repeated round" true;
+  end;
+  leave_quiesce(d);
+  flip_epoch(d);
+  tunnel[d].state := UP;
+  release_port_credits(d);
+end;
+
+-- arrivals
+
+procedure receive_tlp(d: die_t; class: class_t);
+begin
+  if tunnel[d].state = DOWN | tunnel[d].state = ABORTING then
+    error "TLP for a host after its HOST_DOWN exchange";
+  end;
+
+  if tunnel[d].state = DOWN_SENT then
+    cover "TLP for a host in hot reset dropped" true;
+    free_slot(d);
+    return;
+  end;
+
+  if class = COMPLETION & !(d = DIE_B & tracker = SENT) then
+    cover "stray completion dropped" true;
+    free_slot(d);
+    return;
+  end;
+
+  -- the first completion frees the entry, so a second one is stray
+  if class = COMPLETION then
+    tracker := FREE;
+  end;
+
+  if tunnel[d].state = DRAINED_SENT | tunnel[d].state = STOPPED_SENT then
+    cover "TLP lands after own DRAINED" true;
+  end;
+  ring_push(d, class);
+end;
+
+procedure receive_ctrl(d: die_t; item: item_t);
+begin
+  switch item.message
+  case DRAINED:
+    if tunnel[d].state = DOWN_SENT then
+      cover "quiesce message dropped in hot reset" true;
+      return;
+    end;
+    if tunnel[d].state = UP then
+      enter_quiesce(d);
+    end;
+    if !in_quiesce(d) | tunnel[d].state = STOPPED_SENT | tunnel[d].far_drained then
+      error "DRAINED not expected";
+    end;
+    tunnel[d].far_drained := true;
+
+  case STOPPED:
+    if tunnel[d].state = DOWN_SENT then
+      cover "quiesce message dropped in hot reset" true;
+      return;
+    end;
+    if !(tunnel[d].state = DRAINED_SENT | tunnel[d].state = STOPPED_SENT)
+       | !tunnel[d].far_drained | tunnel[d].far_stopped then
+      error "STOPPED not expected";
+    end;
+    tunnel[d].far_stopped := true;
+    tunnel[d].far_flag := item.flag;
+    if tunnel[d].state = STOPPED_SENT then
+      decide(d);
+    end;
+
+  case HOST_DOWN:
+    if d != DIE_B | !port_open(d) then
+      error "HOST_DOWN not expected";
+    end;
+    if in_quiesce(d) then
+      cover "hot reset interrupts quiesce" true;
+      leave_quiesce(d);
+    end;
+    tunnel[d].state := ABORTING;
+    function_nonposted_credit := false;
+
+    -- queued completions go too, because die a would drop them and could
+    -- not return their credits while it waits for HOST_DOWN_ACK
+    if tunnel[d].ingress_full & tunnel[d].ingress = COMPLETION then
+      cover "queued completion dropped on HOST_DOWN" true;
+    end;
+    ingress_clear(d);
+    if tracker != FREE then
+      cover "completer abort for an outstanding request" true;
+      tracker := FREE;
+      abort_pending := true;
+    end;
+
+  case HOST_DOWN_ACK:
+    if d != DIE_A | tunnel[d].state != DOWN_SENT then
+      error "HOST_DOWN_ACK not expected";
+    end;
+
+    -- take the epoch of die b rather than flipping, because a quiesce cut
+    -- short by the reset can leave die b one flip ahead
+    flip_epoch(d);
+    if tunnel[d].epoch != item.epoch then
+      cover "epoch taken from HOST_DOWN_ACK" true;
+    end;
+    tunnel[d].epoch := item.epoch;
+    shift_lead(d, item.lead - 1);
+    tunnel[d].state := DOWN;
+    tunnel[d].sent_up := false;
+    tunnel[d].far_up := false;
+
+  case HOST_UP:
+    if tunnel[d].state != DOWN | tunnel[d].far_up then
+      error "HOST_UP not expected";
+    end;
+    tunnel[d].far_up := true;
+    if tunnel[d].sent_up then
+      tunnel[d].state := UP;
+      undefine tunnel[d].sent_up;
+      undefine tunnel[d].far_up;
+      release_port_credits(d);
+    end;
+  end;
+end;
+
+procedure receive_update(d: die_t; item: item_t);
+begin
+  if d = DIE_A & LIVE_TRAFFIC then
+    if item.live_limit < live_outstanding then
+      error "live host credit counter negative";
+    end;
+    live_limit := item.live_limit;
+  end;
+
+  -- die a takes its epoch from HOST_DOWN_ACK, so it trusts no update before it
+  if tunnel[d].state = DOWN_SENT then
+    cover "update ignored while waiting for HOST_DOWN_ACK" true;
+    return;
+  end;
+  if item.epoch != tunnel[d].epoch then
+    cover "update from the other epoch ignored" true;
+    return;
+  end;
+  if item.lead != 0 then
+    error "stale credit update applied";
+  end;
+  tunnel[d].tx_limit := item.limit;
+  if available(d) > MAX_RING then
+    error "credit counter overflow";
+  end;
+end;
+
+startstate "both dies up"
+begin
+  for d: die_t do
+    undefine link[d];
+    link[d].count := 0;
+
+    undefine tunnel[d];
+    tunnel[d].state := UP;
+    tunnel[d].epoch := 0;
+    tunnel[d].tx_limit := 0;
+    tunnel[d].tx_consumed := 0;
+    tunnel[d].rx_freed := 0;
+    tunnel[d].ring_size := 1;
+    tunnel[d].ring.count := 0;
+    tunnel[d].ingress_full := false;
+    clear_round(d);
+  end;
+  a_lead := 0;
+
+  host_posted_credit := true;
+
+  function_nonposted_credit := true;
+  undefine function_stray_sent;
+  tracker := FREE;
+  abort_pending := false;
+
+  live_limit := 0;
+  live_outstanding := 0;
+  live_ring := false;
+end;
+
+-- host 0 controllers
+
+rule "host writes"
+  host_posted_credit & port_open(DIE_A) & !tunnel[DIE_A].ingress_full
+==>
+begin
+  host_posted_credit := false;
+  ingress_push(DIE_A, POSTED);
+end;
+
+rule "host answers a read"
+  port_open(DIE_A) & tunnel[DIE_A].ring.count > 0 & !tunnel[DIE_A].ingress_full
+==>
+begin
+  assert tunnel[DIE_A].ring.entry[0] = NONPOSTED "die a ring holds reads only";
+  ring_pop(DIE_A);
+  free_slot(DIE_A);
+  ingress_push(DIE_A, COMPLETION);
+end;
+
+-- reads start only in UP, which keeps the run short
+rule "function reads"
+  function_nonposted_credit & tracker = FREE & tunnel[DIE_B].state = UP
+  & !tunnel[DIE_B].ingress_full
+==>
+begin
+  function_nonposted_credit := false;
+  tracker := QUEUED;
+  ingress_push(DIE_B, NONPOSTED);
+end;
+
+-- one per quiesce, where it can set the STOPPED flag
+rule "function sends a stray completion"
+  in_quiesce(DIE_B) & !function_stray_sent & !tunnel[DIE_B].ingress_full
+==>
+begin
+  function_stray_sent := true;
+  ingress_push(DIE_B, COMPLETION);
+end;
+
+rule "function takes a TLP from its ring"
+  tunnel[DIE_B].ring.count > 0
+  & (port_open(DIE_B) | tunnel[DIE_B].state = ABORTING)
+==>
+begin
+  ring_pop(DIE_B);
+  free_slot(DIE_B);
+end;
+
+-- host 0 arbiter
+
+ruleset d: die_t do
+  rule "grant host 0"
+    tunnel[d].ingress_full & available(d) > 0 & room(d)
+    & (tunnel[d].state = UP | tunnel[d].state = DRAINING
+       | tunnel[d].state = DRAINED_SENT | tunnel[d].state = ABORTING)
+  ==>
+  var
+    class: class_t;
+  begin
+    class := tunnel[d].ingress;
+    ingress_clear(d);
+    send_tlp(d, QUIESCED_HOST, class);
+    tunnel[d].tx_consumed := (tunnel[d].tx_consumed + 1) % CREDIT_SPACE;
+
+    if tunnel[d].state = DRAINED_SENT then
+      cover "grant after own DRAINED" true;
+      tunnel[d].granted := true;
+    end;
+    if class = NONPOSTED then
+      tracker := SENT;
+    end;
+    if tunnel[d].state = UP then
+      release_port_credits(d);
+    end;
+  end;
+end;
+
+-- credit updates, one slot 0 carrying both hosts' limits
+
+ruleset d: die_t do
+  -- die a stays silent between HOST_DOWN and HOST_DOWN_ACK, because die b
+  -- can flip twice in that time and would take its old epoch as current
+  rule "send credit update"
+    link[d].count < CHANNEL_DEPTH & first_update(d) = CHANNEL_DEPTH
+    & tunnel[d].state != DOWN_SENT
+  ==>
+  var
+    item: item_t;
+  begin
+    undefine item;
+    item.kind := UPDATE;
+    item.host := QUIESCED_HOST;
+    item.epoch := tunnel[d].epoch;
+    item.limit := advertised(d);
+    item.lead := (d = DIE_A ? a_lead : -a_lead);
+    if d = DIE_B & LIVE_TRAFFIC then
+      item.live_limit := 1;
+    end;
+    link_push(d, item);
+  end;
+end;
+
+-- delivery
+
+ruleset d: die_t do
+  rule "deliver sequenced item"
+    link[d].count > 0 & link[d].item[0].kind != UPDATE
+  ==>
+  var
+    item: item_t;
+  begin
+    item := link[d].item[0];
+    link_remove(d, 0);
+    if item.kind = CTRL then
+      receive_ctrl(far(d), item);
+    elsif item.host = QUIESCED_HOST then
+      receive_tlp(far(d), item.class);
+    else
+      if live_ring | live_outstanding = 0 then
+        error "live host TLP duplicated";
+      end;
+      live_ring := true;
+    end;
+  end;
+
+  -- slot 0 of a later flit can be applied before a replayed earlier flit
+  rule "deliver update"
+    first_update(d) < link[d].count
+  ==>
+  var
+    item: item_t;
+  begin
+    item := link[d].item[first_update(d)];
+    if first_update(d) > 0 then
+      cover "update overtakes the sequenced stream" true;
+    end;
+    link_remove(d, first_update(d));
+    receive_update(far(d), item);
+  end;
+
+  rule "lose update"
+    first_update(d) < link[d].count
+  ==>
+  begin
+    link_remove(d, first_update(d));
+  end;
+end;
+
+-- quiesce
+
+ruleset d: die_t do
+  rule "software quiesces host 0"
+    tunnel[d].state = UP
+  ==>
+  begin
+    enter_quiesce(d);
+  end;
+
+  rule "send DRAINED"
+    tunnel[d].state = DRAINING & !tunnel[d].ingress_full
+    & tunnel[d].ring.count = 0 & (d = DIE_A | tracker = FREE)
+    & room(d)
+  ==>
+  begin
+    send_ctrl(d, DRAINED, false);
+    tunnel[d].state := DRAINED_SENT;
+    tunnel[d].granted := false;
+  end;
+
+  -- an empty ring here means a clear exchange finds it empty too
+  rule "send STOPPED"
+    tunnel[d].state = DRAINED_SENT & tunnel[d].far_drained
+    & tunnel[d].ring.count = 0 & room(d)
+  ==>
+  begin
+    send_ctrl(d, STOPPED, tunnel[d].granted);
+    tunnel[d].state := STOPPED_SENT;
+    if tunnel[d].far_stopped then
+      cover "far STOPPED before own" true;
+      decide(d);
+    end;
+  end;
+end;
+
+-- hot reset
+
+rule "host 0 hot reset on die a"
+  port_open(DIE_A) & room(DIE_A)
+==>
+begin
+  if in_quiesce(DIE_A) then
+    cover "hot reset during quiesce" true;
+    leave_quiesce(DIE_A);
+  end;
+  host_posted_credit := false;
+  ingress_clear(DIE_A);
+  ring_discard(DIE_A);
+  send_ctrl(DIE_A, HOST_DOWN, false);
+  tunnel[DIE_A].state := DOWN_SENT;
+end;
+
+rule "completer abort leaves the port"
+  abort_pending
+==>
+begin
+  abort_pending := false;
+end;
+
+-- the egress ring goes under the same drain timer as the aborts, because
+-- a TLP left in it would be counted against the re-initialized credits
+rule "drain timer expires"
+  tunnel[DIE_B].state = ABORTING & (abort_pending | tunnel[DIE_B].ring.count > 0)
+==>
+begin
+  if abort_pending then
+    cover "completer abort discarded" true;
+    abort_pending := false;
+  end;
+  if tunnel[DIE_B].ring.count > 0 then
+    cover "egress ring discarded before far hot reset" true;
+    ring_discard(DIE_B);
+  end;
+end;
+
+-- far hot reset rises with the acknowledgement
+rule "send HOST_DOWN_ACK"
+  tunnel[DIE_B].state = ABORTING & !abort_pending & tunnel[DIE_B].ring.count = 0
+  & !tunnel[DIE_B].ingress_full & room(DIE_B)
+==>
+var
+  item: item_t;
+begin
+  flip_epoch(DIE_B);
+  undefine item;
+  item.kind := CTRL;
+  item.host := QUIESCED_HOST;
+  item.message := HOST_DOWN_ACK;
+  item.flag := false;
+  item.epoch := tunnel[DIE_B].epoch;
+  item.lead := -a_lead;
+  link_push(DIE_B, item);
+  tunnel[DIE_B].state := DOWN;
+  tunnel[DIE_B].sent_up := false;
+  tunnel[DIE_B].far_up := false;
+end;
+
+ruleset d: die_t do
+  rule "send HOST_UP"
+    tunnel[d].state = DOWN & !tunnel[d].sent_up & room(d)
+  ==>
+  begin
+    send_ctrl(d, HOST_UP, false);
+    tunnel[d].sent_up := true;
+    if tunnel[d].far_up then
+      tunnel[d].state := UP;
+      undefine tunnel[d].sent_up;
+      undefine tunnel[d].far_up;
+      release_port_credits(d);
+    end;
+  end;
+end;
+
+-- host 1
+
+-- host 1 runs while host 0 is in a quiesce or hot reset on either die
+rule "grant host 1"
+  LIVE_TRAFFIC & live_limit > live_outstanding & room(DIE_A)
+  & (tunnel[DIE_A].state != UP | tunnel[DIE_B].state != UP)
+==>
+begin
+  send_tlp(DIE_A, LIVE_HOST, POSTED);
+  live_outstanding := 1;
+end;
+
+rule "host 1 function takes a TLP"
+  live_ring
+==>
+begin
+  live_ring := false;
+  live_outstanding := 0;
+  live_limit := 0;
+  for i: 0..CHANNEL_DEPTH - 1 do
+    if i < link[DIE_B].count then
+      if link[DIE_B].item[i].kind = UPDATE then
+        if link[DIE_B].item[i].live_limit = 0 then
+          error "live host credit counter overflow";
+        end;
+        link[DIE_B].item[i].live_limit := 0;
+      end;
+    end;
+  end;
+end;
+
+-- properties
+
+invariant "host 0 credits conserved"
+  a_lead = 0
+  ->
+  forall d: die_t do
+    distance(tunnel[d].tx_consumed, tunnel[far(d)].rx_freed)
+      = tunnel[far(d)].ring.count + inflight(d, QUIESCED_HOST)
+    & available(d) + tunnel[far(d)].ring.count + inflight(d, QUIESCED_HOST)
+      <= tunnel[far(d)].ring_size
+  end;
+
+invariant "dies two epochs apart only until HOST_DOWN_ACK"
+  a_lead < -1 | a_lead > 1 -> tunnel[DIE_A].state = DOWN_SENT;
+
+invariant "host 1 credits conserved"
+  live_outstanding = (live_ring ? 1 : 0) + inflight(DIE_A, LIVE_HOST)
+  & live_limit >= live_outstanding;
+
+-- the configuration with host 1 running skips these, because proving them
+-- is most of the run time
+liveness "host 0 returns to UP on both dies"
+  LIVE_TRAFFIC | tunnel[DIE_A].state = UP & tunnel[DIE_B].state = UP;
+
+liveness "every read completes"
+  LIVE_TRAFFIC | tracker = FREE & !abort_pending;

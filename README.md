@@ -81,6 +81,7 @@ it.
 | spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
+| quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path); register-to-register paths all positive | `make synth UNIT=<unit>` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
@@ -103,6 +104,7 @@ routed to sign-off.
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
+| The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
