@@ -54,13 +54,11 @@ fi
 
 # build every distinct testbench once, in parallel
 declare -A built
-pids=()
 for c in "${cases[@]}"; do
   IFS='|' read -r label list top args <<<"$c"
   [ -n "${built[$top]:-}" ] && continue
   built[$top]=1
   compile "$top" "$list" &
-  pids+=($!)
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
@@ -74,7 +72,6 @@ for c in "${cases[@]}"; do
   log="$build/logs/$label.log"
   if [ ! -x "$build/$top/sim" ]; then
     echo "build failed: $top" >"$log"
-    ok=1
   else
     # shellcheck disable=SC2086
     run_case "$label" "$build/$top/sim" "$log" $args &

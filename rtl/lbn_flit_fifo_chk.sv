@@ -80,7 +80,6 @@ module lbn_flit_fifo_chk #(
     end
   end
 
-
   // write side
   a_wr_valid_known :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) !$isunknown(
