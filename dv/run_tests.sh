@@ -44,12 +44,12 @@ if [ "$mode" != "--perf" ]; then
     cases+=("$n|$f|$n|")
   done
 fi
-if [ -f dv/tests/cases/top_tests.txt ] && [ -f dv/tb/lbn_top_tb.f ]; then
+if [ -f dv/tb/lbn_top_tb.f ]; then
   while read -r t seed rest; do
     [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
     if [ "$mode" = "--perf" ] && [ "$t" != "perf" ]; then continue; fi
     cases+=("top_${t}_${seed}|dv/tb/lbn_top_tb.f|lbn_top_tb|+test=$t +seed=$seed $rest")
-  done <dv/tests/cases/top_tests.txt
+  done < <(cat dv/tests/cases/top_tests*.txt)
 fi
 
 # build every distinct testbench once, in parallel

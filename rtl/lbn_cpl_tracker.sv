@@ -7,6 +7,7 @@ module lbn_cpl_tracker
 
     input logic       [NumHosts-1:0][TsW-1:0] cfg_timeout,
     input logic       [         9:0]          cfg_expired_limit,
+    input logic                               cfg_test_time,
     input host_ctrl_t [NumHosts-1:0]          hs_ctrl,
 
     // allocation at ingress
@@ -66,7 +67,7 @@ module lbn_cpl_tracker
     end else begin
       scan_ptr_q <= scan_ptr_q + 1'b1;
       if (scan_ptr_q == TrkIdxW'(ScanPeriodCycles - 1)) begin
-        scan_now_q <= scan_now_q + 1'b1;
+        scan_now_q <= scan_now_q + (cfg_test_time ? TsW'(TestTimeStep) : TsW'(1));
       end
     end
   end

@@ -765,6 +765,7 @@ module lbn_d2d
       .link_reset            (tc_link_reset),
       .cfg_timeout           (cfg.cpl_timeout),
       .cfg_expired_limit     (cfg.expired_limit),
+      .cfg_test_time         (cfg.trk_test_time),
       .hs_ctrl               (hs_ctrl),
       .ing_trk_alloc_valid   (ing_trk_alloc_valid),
       .ing_trk_alloc         (ing_trk_alloc),

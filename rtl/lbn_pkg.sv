@@ -100,6 +100,7 @@ package lbn_pkg;
   localparam int TagBase = 256;
   localparam int TsW = 18;
   localparam int ScanPeriodCycles = 512;
+  localparam int TestTimeStep = 64;
   localparam int ByteCountW = 13;
 
   // registers
@@ -325,6 +326,7 @@ package lbn_pkg;
     logic [7:0]                    crc_retrain_limit;
     logic [15:0]                   drain_time;
     logic [9:0]                    expired_limit;
+    logic                          trk_test_time;
   } lbn_cfg_t;
 
   // link and lane status

@@ -232,6 +232,7 @@ module lbn_regs
     c.crc_retrain_limit  = gw[GwCrcRetrain][7:0];
     c.drain_time         = gw[GwDrainTime][15:0];
     c.expired_limit      = gw[GwExpiredLimit][9:0];
+    c.trk_test_time      = 1'b0;
     for (int h = 0; h < NumHosts; h++) begin
       c.drr_quantum[h]     = hw[h][HwQuantum][11:0];
       c.cpl_timeout[h]     = hw[h][HwTimeout][TsW-1:0];

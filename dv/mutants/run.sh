@@ -64,7 +64,7 @@ resolve() {
       echo "dv/tb/lbn_top_tb.f|lbn_top_tb|+test=$name +seed=$seed $rest"
       return 0
     fi
-  done <dv/tests/cases/top_tests.txt
+  done < <(cat dv/tests/cases/top_tests*.txt)
   return 1
 }
 

@@ -1,4 +1,5 @@
 -f rtl/lbn_d2d.f
++incdir+dv/tb
 -f rtl/lbn_sim_chk.f
 --timescale 1ps/1ps
 dv/dpi/lbn_zlib_dpi.c

@@ -1020,6 +1020,10 @@ module lbn_top_tb;
     end
   endtask
 
+  // tests of the recovery and reconfiguration areas
+`include "lbn_top_tests_recovery.svh"
+`include "lbn_top_tests_reconfig.svh"
+
   initial begin
     sb = get_sb();
     void'($value$plusargs("test=%s", test_name));
@@ -1056,7 +1060,12 @@ module lbn_top_tb;
       "lane_swap": test_lane_swap();
       "cpl_timeout": test_cpl_timeout();
       "hot_reset": test_hot_reset();
-      default: finish_test($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found = 1'b0;
+        run_recovery_test(test_name, found);
+        if (!found) run_reconfig_test(test_name, found);
+        if (!found) finish_test($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     sb.summary();

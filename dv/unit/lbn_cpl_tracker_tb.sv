@@ -21,6 +21,7 @@ module lbn_cpl_tracker_tb;
 
   logic       [NumHosts-1:0][       TsW-1:0] cfg_timeout;
   logic       [         9:0]                 cfg_expired_limit;
+  logic                                      cfg_test_time;
   host_ctrl_t [NumHosts-1:0]                 hs_ctrl;
 
   logic       [NumHosts-1:0]                 ing_trk_alloc_valid;
@@ -638,6 +639,7 @@ module lbn_cpl_tracker_tb;
     hs_ctrl = '0;
     for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
     cfg_expired_limit = 10'd0;
+    cfg_test_time = 1'b0;
     arb_trk_grant_host = '0;
     arb_trk_grant_idx = '0;
     arb_trk_grant_hdr = '0;
