@@ -6,8 +6,9 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 mode=${1:-all}
+only=${TESTS:-.}
 known=dv/tests/cases/known_failures.txt
-flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -LDFLAGS -lz
+flags=(--binary -j "${VJOBS:-4}" --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -LDFLAGS -lz
        -CFLAGS -O1 --x-assign unique --x-initial unique)
 mkdir -p "$build/logs"
 
@@ -51,6 +52,13 @@ if [ -f dv/tb/lbn_top_tb.f ]; then
     cases+=("top_${t}_${seed}|dv/tb/lbn_top_tb.f|lbn_top_tb|+test=$t +seed=$seed $rest")
   done < <(cat dv/tests/cases/top_tests*.txt)
 fi
+
+# TESTS selects cases by a regular expression on their labels
+selected=()
+for c in "${cases[@]}"; do
+  [[ ${c%%|*} =~ $only ]] && selected+=("$c")
+done
+cases=("${selected[@]}")
 
 # build every distinct testbench once, in parallel
 declare -A built
