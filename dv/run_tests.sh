@@ -12,10 +12,14 @@ flags=(--binary -j "${VJOBS:-4}" --timing --assert -Wno-fatal -Wno-lint -Wno-sty
        -CFLAGS -O1 --x-assign unique --x-initial unique)
 mkdir -p "$build/logs"
 
+# a testbench named top@build is built against the defines of rtl/build.f
 compile() {
-  local name=$1 list=$2
-  verilator "${flags[@]}" --top-module "$name" -Mdir "$build/$name" -o sim -f "$list" \
-    >"$build/logs/$name.build.log" 2>&1
+  local name=$1 list=$2 top=${1%@*} defines=()
+  if [ "$name" != "$top" ]; then
+    mapfile -t defines < <(grep '^+define+' "rtl/${name#*@}.f")
+  fi
+  verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$build/$name" -o sim \
+    -f "$list" >"$build/logs/$name.build.log" 2>&1
 }
 
 run_case() {
@@ -49,7 +53,14 @@ if [ -f dv/tb/lbn_top_tb.f ]; then
   while read -r t seed rest; do
     [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
     if [ "$mode" = "--perf" ] && [ "$t" != "perf" ]; then continue; fi
-    cases+=("top_${t}_${seed}|dv/tb/lbn_top_tb.f|lbn_top_tb|+test=$t +seed=$seed $rest")
+    tb=lbn_top_tb
+    label=top_${t}_${seed}
+    if [[ ${rest:-} =~ ^build=([a-z0-9_]+)\ *(.*)$ ]]; then
+      tb=lbn_top_tb@${BASH_REMATCH[1]}
+      label=${label}_${BASH_REMATCH[1]#lbn_d2d_}
+      rest=${BASH_REMATCH[2]}
+    fi
+    cases+=("$label|dv/tb/lbn_top_tb.f|$tb|+test=$t +seed=$seed $rest")
   done < <(cat dv/tests/cases/top_tests*.txt)
 fi
 
