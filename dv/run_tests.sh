@@ -52,7 +52,7 @@ fi
 if [ -f dv/tb/lbn_top_tb.f ]; then
   while read -r t seed rest; do
     [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
-    if [ "$mode" = "--perf" ] && [ "$t" != "perf" ]; then continue; fi
+    if [ "$mode" = "--perf" ] && [ "${t#perf}" = "$t" ]; then continue; fi
     tb=lbn_top_tb
     label=top_${t}_${seed}
     if [[ ${rest:-} =~ ^build=([a-z0-9_]+)\ *(.*)$ ]]; then

@@ -1023,6 +1023,7 @@ module lbn_top_tb;
   // tests of the recovery and reconfiguration areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
+`include "lbn_top_tests_options.svh"
 
   initial begin
     sb = get_sb();
@@ -1064,6 +1065,7 @@ module lbn_top_tb;
         bit found = 1'b0;
         run_recovery_test(test_name, found);
         if (!found) run_reconfig_test(test_name, found);
+        if (!found) run_options_test(test_name, found);
         if (!found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
