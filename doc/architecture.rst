@@ -203,3 +203,146 @@ flits, NOP flits and bubbles may cost at most 3.9%.
 
 At a flit error rate of 1e-4 each error costs about one round trip of replayed
 flits, about 35 flits at a 200 ns round trip, a goodput loss near 0.35%.
+
+Cut-through forwarding
+----------------------
+
+The data path above is store and forward per TLP, so a 512-byte write waits
+for its last port beat at the ingress and misses the 48-cycle latency target.
+This section specifies the cut-through data path that replaces it. It is not
+yet in the RTL. The interface specification changes as stated here when the
+RTL lands, and until then the store-and-forward rules of the interface
+specification hold.
+
+Host ports
+~~~~~~~~~~
+
+Both data channels gain a discontinue flag, ``host_ing_data_discontinue`` (in)
+and ``host_egr_data_discontinue`` (out), one bit per host. It is valid only on
+a beat with the last marker set. A TLP whose last beat carries discontinue is
+abandoned by its sender: the receiver discards it whole, header included, and
+it may carry fewer data beats than its Length implies. A discontinued TLP never
+counts as malformed. Discontinue never ends an NP, because an NP is taken whole
+before anything of it is sent.
+
+A pause in the controller's data is legal and never ends a TLP. On egress the
+adapter may leave gaps in ``host_egr_data_valid`` between the beats of one TLP.
+
+Ingress
+~~~~~~~
+
+A TLP with data enters its class ring once its header and its first data beat
+are in the ingress store. It is marked incomplete until its last beat is
+written. An NP carries at most one beat of data and enters its ring complete.
+Ingress data credits of an incomplete TLP are released as its slots are read
+by the packer, and its header credit with its last segment.
+
+An open TLP is one that has entered its ring and whose last segment has not
+been sent. It ends with a nullify marker only in these cases:
+
+* its controller discontinues it,
+* its host goes down or hot-resets,
+* the far host is lost,
+* its data count disagrees with its Length. Too few beats (last marker early)
+  or too many (no last marker on the beat its Length ends with) is logged as
+  malformed, and beats up to the last marker are then dropped.
+
+A TLP that has not been granted yet when it ends this way is discarded from
+its ring and never sent. Its credits return to the controller.
+
+Arbiter
+~~~~~~~
+
+Complete heads are granted first. An incomplete head is eligible only when no
+complete head of any host is eligible and its host has no open TLP in the
+packer, so each host has at most one incomplete TLP open at a time. The
+starvation bound applies to complete heads. Ordering, credits and completion
+space are checked at grant exactly as for a complete TLP, and the grant
+consumes the far die's header and data credits for the whole TLP. Grants still
+in flight count against the credit and completion-space checks of the next
+grant, so one ring can be granted on consecutive cycles.
+
+Packer and flit format
+~~~~~~~~~~~~~~~~~~~~~~
+
+The packer never waits on a host. The first segment of an open TLP carries its
+prefix, its header and the data slots that are in the store when the prefix is
+built. When the next data of an open TLP is not yet in the store, the packer
+pads the rest of the beat and carries other traffic. It resumes the TLP in a
+later beat with a continuation segment, which has its own prefix and carries
+the data slots in the store when that prefix is built. TLPs still start on
+slot boundaries and may span flits.
+
+The tunnel prefix gains four fields in its reserved bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 17
+     - cont
+     - continuation segment, no header slots; host and class name the open
+       TLP, and ``length_dw`` is zero
+   * - 18
+     - end
+     - this segment carries the last data slot of its TLP
+   * - 19
+     - nullify
+     - the TLP ends here and must be discarded; the segment carries no data
+   * - 25:20
+     - seg_slots
+     - data slots carried by this segment, 0 to 32
+
+A segment that ends its TLP with no data left to carry, and a nullify marker,
+are prefix-only slots. The beat rules gain one case: a segment that stops
+before the end of its TLP is followed by padding to the end of its beat, so
+the data written to one host's ring in one beat stays contiguous. A
+continuation or nullify prefix counts against the one prefix per beat. A TLP
+that is complete at grant is sent as one segment with ``end`` set, as before.
+
+Deframer and egress
+~~~~~~~~~~~~~~~~~~~
+
+The deframer allocates the whole TLP's header entry and data slots in the
+egress ring at its first segment, so later TLPs of the same ring are written
+behind the space held for it. Per host it keeps the open TLP's class, next slot
+and remaining slots, and writes each continuation segment there. A
+continuation or nullify for a host with no open TLP, or one that names another
+class, is a protocol error that is counted and dropped. A nullify marker is
+handled whatever the state of the host it names.
+
+The egress offers a header once the header and the first data beat are in the
+egress store, and its data follows as it arrives. Egress ordering applies to
+the order in which headers are offered. A TLP ends on the port with
+discontinue on its last data beat when it ends nullified, or when its
+remainder can no longer arrive (link reset, far host lost) after its header
+has been taken. One whose header has not been taken is dropped silently. When
+the local host goes down, a TLP in progress on its port is abandoned at once
+and one that has not started is dropped. The link credits of every such TLP
+are returned as if it had been written and drained, including data that
+arrives for it later.
+
+A host's drain, before DRAINED or HOST_DOWN_ACK, also waits until the host has
+no open TLP in the packer and none in progress on its egress port.
+
+Completion tracker
+~~~~~~~~~~~~~~~~~~
+
+A completion is matched, and its tag restored, when its header arrives. Its
+bytes count against the entry when its last beat arrives good. A nullified
+completion ends its request at once with a Completer Abort, its bytes come off
+what the entry still waits for, and later completions of that request are
+dropped as late, so the entry leaves quarantine as usual. If an entry expires
+while one of its completions is in progress on the port, the egress ends that
+completion with discontinue and the Completer Abort follows it. Either way the
+request gets exactly one completion that ends it, by its timeout plus one scan
+period.
+
+Latency
+~~~~~~~
+
+With cut-through the latency budget of every TLP type and size is the one
+above for a TLP with at most one port beat of data, 43.2 cycles for requests
+and 45.2 for completions.
