@@ -148,3 +148,72 @@ covers it. A test named as not yet written does not exist in the repository.
      - When a host's quarantined entries reach a programmable limit, the far
        host is declared lost and the host-down exchange frees them.
      - host state unit test (expired-limit host loss); tracker unit test
+
+Cut-through change
+------------------
+
+The cut-through data path (architecture, "Cut-through forwarding") was
+reviewed before its RTL from the specification and the change alone. Its RTL
+is not yet built, so the tests named below are not yet written unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A read's timeout fires while its 512-byte completion is half delivered
+       at the port. The Completer Abort is queued, the completion then
+       finishes good, and the requester gets two completions, the second
+       possibly on a reused tag.
+     - high
+     - A completion in progress on the port when its entry expires is ended
+       with discontinue, and the Completer Abort follows it.
+     - directed top-level test, not yet written
+   * - C2
+     - A stall timer nullifies a posted write whose controller only paused,
+       so the write is lost and a read stamped behind it returns stale data.
+       A longer timer would hold the packer's one open slot and push the
+       other hosts back to store-and-forward latency.
+     - high
+     - A pause never ends a TLP. Nullify only on discontinue, host down or
+       hot reset, far host lost, or a data count that disagrees with the
+       Length. Each host has its own open TLP.
+     - directed top-level test with a long mid-TLP pause while three hosts
+       run at full rate, not yet written
+   * - C3
+     - A nullified completion counted as not received keeps its entry in
+       quarantine for bytes that never come, which in time declares a healthy
+       far host lost. In a split read it also gives a second terminating
+       completion.
+     - high
+     - A nullified completion ends its request at once with a Completer
+       Abort, its bytes come off what the entry waits for, and later
+       completions of the request are dropped as late.
+     - directed tests with a nullified single completion and a nullified
+       middle completion of a split read, not yet written
+   * - C4
+     - The receiving host hot-resets with a TLP half delivered at its port.
+       The sending die acknowledges without ending its open TLP, the nullify
+       arrives after the host is down and is dropped, and the host's egress
+       hangs for good.
+     - high
+     - A local host down abandons the TLP in progress on its port at once,
+       far host lost nullifies the host's open TLP at once, the drain waits
+       for no open TLP, and a nullify marker is handled in any host state.
+     - directed test of a receiving-host hot reset with a TLP partly
+       delivered, then rejoin, not yet written
+   * - C5
+     - With the arbiter pipelined so one ring can be granted on consecutive
+       cycles, two grants pass the same stale credit check and 32 slots go
+       into 20 at the far ring.
+     - high
+     - Grants still in flight count against the credit and completion-space
+       checks of the next grant.
+     - arbiter unit test with one ring at its last credits and back-to-back
+       small TLPs; bound assertion that credits and reservations never go
+       below zero
