@@ -150,7 +150,7 @@ module lbn_credit_mgr
             far_data_limit_next[h][c] = lrx_cm_upd[f].data_limit;
           end
         end
-        if (hs_ctrl[h].reinit) begin
+        if (hs_ctrl[h].reinit || hs_ctrl[h].credit_mute) begin
           far_hdr_limit_next[h][c]  = '0;
           far_data_limit_next[h][c] = '0;
           far_hdr_used_next[h][c]   = '0;
@@ -185,7 +185,9 @@ module lbn_credit_mgr
       mgmt_used_q      <= '0;
     end else begin
       for (int h = 0; h < NumHosts; h++) begin
-        epoch_q[h] <= epoch_q[h] ^ hs_ctrl[h].reinit;
+        if (hs_ctrl[h].reinit) begin
+          epoch_q[h] <= hs_ctrl[h].epoch_load ? hs_ctrl[h].epoch : !epoch_q[h];
+        end
       end
       far_hdr_limit_q  <= far_hdr_limit_next;
       far_data_limit_q <= far_data_limit_next;
@@ -333,7 +335,7 @@ module lbn_credit_mgr
     changed  = '0;
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
-        chan_upd[h*NumClasses+c].valid = 1'b1;
+        chan_upd[h*NumClasses+c].valid = !hs_ctrl[h].credit_mute;
         chan_upd[h*NumClasses+c].chan = CredChanW'(h);
         chan_upd[h*NumClasses+c].tlp_class = ClassW'(c);
         chan_upd[h*NumClasses+c].epoch = epoch_q[h];
@@ -352,15 +354,19 @@ module lbn_credit_mgr
     end
   end
 
-  // changed channels, then old ones in the first field, the rotation always in the second
+  // changed channels, then old ones in the first field, the rotation always in the second.
+  // A muted channel is left to the rotation, which sends it invalid and moves on, so the
+  // other hosts keep their refresh period.
   always_comb begin
-    logic [ChanIdxW:0] due_pick;
-    logic [ChanIdxW:0] dirty_pick;
+    logic      [ChanIdxW:0] due_pick;
+    logic      [ChanIdxW:0] dirty_pick;
+    chan_vec_t              dirty_live;
     for (int k = 0; k < NumCredChans; k++) begin
-      due[k] = (age_q[k] >= (AgeW'(cfg_credit_refresh) >> 1));
+      due[k] = (age_q[k] >= (AgeW'(cfg_credit_refresh) >> 1)) && chan_upd[k].valid;
+      dirty_live[k] = dirty_q[k] && chan_upd[k].valid;
     end
     due_pick   = find_from(due, rotate_q);
-    dirty_pick = find_from(dirty_q, rotate_q);
+    dirty_pick = find_from(dirty_live, rotate_q);
     if (!dirty_pick[ChanIdxW]) begin
       pick_first = dirty_pick[ChanIdxW-1:0];
     end else if (!due_pick[ChanIdxW]) begin
@@ -416,7 +422,7 @@ module lbn_credit_mgr
           age_q[k] <= age_q[k] + 1'b1;
         end
       end
-      if (ltx_cm_upd_taken && upd_q[1].valid) begin
+      if (ltx_cm_upd_taken) begin
         rotate_q <= chan_wrap(32'(sent_chan[1]) + 1);
       end
     end

@@ -111,6 +111,17 @@ module lbn_credit_mgr_chk
     )) && (cm_arb_cpl_data_avail[h] <= $past(
         eg_cm_cpl_free_data[h]
     )));
+
+    // a muted host neither sends an update nor holds credit
+    a_mute_silent :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset) $past(
+        hs_ctrl[h].credit_mute
+    ) |-> !(cm_ltx_upd[0].valid && (cm_ltx_upd[0].chan == CredChanW'(h))) &&
+        !(cm_ltx_upd[1].valid && (cm_ltx_upd[1].chan == CredChanW'(h))));
+    a_mute_no_credit :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset) $past(
+        hs_ctrl[h].credit_mute
+    ) |-> (cm_arb_hdr_avail[h] == '0) && (cm_arb_data_avail[h] == '0));
   end
 
   a_update_fields :

@@ -468,6 +468,8 @@ module lbn_d2d
     assign hs_stat[h].trk_sent_empty   = trk_hs_sent_empty[h];
     assign hs_stat[h].granted          = arb_hs_granted[h];
     assign hs_stat[h].trk_expired_over = trk_hs_expired_over[h];
+    // the tracker has no quarantine output yet, so a quiesce here never sees one
+    assign hs_stat[h].trk_quarantine   = 1'b0;
   end
 
   // credits and arbitration

@@ -93,6 +93,8 @@ module lbn_host_state
     logic                              far_lost_q;
     logic                              local_down_q;
     logic                              link_drain_q;
+    logic                              epoch_q;
+    logic                              mute_q;
     logic                              link_lost;
     logic                              far_done;
 
@@ -109,6 +111,8 @@ module lbn_host_state
     logic                              rcv_host_down;
     logic                              rcv_down_ack;
     logic                              expired_rise;
+    logic                              quarantine_lost;
+    logic                              host_lost;
     logic                              local_fall;
     logic                              quiesce_repeat;
     logic                              quiesce_clear;
@@ -140,12 +144,17 @@ module lbn_host_state
     assign rcv_host_down = my_rcvd && (rcv_type == CTRL_HOST_DOWN);
     assign rcv_down_ack = my_rcvd && (rcv_type == CTRL_DOWN_ACK);
     assign expired_rise = hs_stat[h].trk_expired_over && !expired_over_q && is_up;
+    assign host_lost = expired_rise || quarantine_lost;
     assign local_fall = is_up && !local_ok;
 
     assign far_settled = drain_timer_q >= 16'(FarSettleCycles);
     assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
     assign far_done = (state_q == HS_FAR_DRAIN) && ((far_settled && far_empty) || drain_timeout);
+
+    // late completions may never come, so a quiesce left with only quarantined
+    // entries declares the far host lost instead of waiting for them
+    assign quarantine_lost = (state_q == HS_Q_DRAIN) && far_empty && hs_stat[h].trk_quarantine;
 
     assign quiesce_repeat = (state_q == HS_Q_HOLD) && stopped_sent_q && stopped_rcvd_q &&
                             (my_flag_q || far_flag_q);
@@ -161,6 +170,7 @@ module lbn_host_state
           req              = 1'b1;
           req_msg.msg_type = CTRL_DOWN_ACK;
           req_msg.flag     = lost_q;
+          req_msg.epoch    = !epoch_q;
         end
         HS_DOWN: begin
           if (up_sent_q && !local_ok) begin
@@ -176,7 +186,7 @@ module lbn_host_state
           req_msg.msg_type = CTRL_QUIESCE;
         end
         HS_Q_DRAIN: begin
-          if (!drained_sent_q && far_empty) begin
+          if (!drained_sent_q && far_empty && !hs_stat[h].trk_quarantine) begin
             req = 1'b1;
             req_msg.msg_type = CTRL_DRAINED;
           end
@@ -252,7 +262,7 @@ module lbn_host_state
       if (rcv_down_ack && rcv_flag && is_up) begin
         state_d = HS_DOWN;
       end
-      if (rcv_host_down || expired_rise) begin
+      if (rcv_host_down || host_lost) begin
         state_d = HS_FAR_DRAIN;
       end
     end
@@ -297,13 +307,13 @@ module lbn_host_state
           up_sent_q <= 1'b0;
         end else if (rcv_down_ack && rcv_flag) begin
           up_sent_q <= 1'b0;
-        end else if (expired_rise) begin
+        end else if (host_lost) begin
           up_sent_q <= 1'b0;
         end
 
         if (my_rcvd && (rcv_type == CTRL_HOST_UP)) begin
           up_rcvd_q <= 1'b1;
-        end else if (rcv_host_down || rcv_down_ack || expired_rise) begin
+        end else if (rcv_host_down || rcv_down_ack || host_lost) begin
           up_rcvd_q <= 1'b0;
         end
 
@@ -315,7 +325,7 @@ module lbn_host_state
 
         if (rcv_host_down) begin
           lost_q <= 1'b0;
-        end else if (expired_rise) begin
+        end else if (host_lost) begin
           lost_q <= 1'b1;
         end
       end
@@ -462,6 +472,36 @@ module lbn_host_state
       end
     end
 
+    // credit epoch, taken from a DOWN_ACK either way and flipped by a finished quiesce
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_q <= 1'b0;
+      end else if (link_reset) begin
+        epoch_q <= 1'b0;
+      end else if (rcv_down_ack) begin
+        epoch_q <= dfr_hs_ctrl.payload.epoch;
+      end else if (my_sent && (sent_type == CTRL_DOWN_ACK)) begin
+        epoch_q <= out_msg_q.payload.epoch;
+      end else if (finish_pulse) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+
+    // credit updates of the host are neither sent nor applied from HOST_DOWN until the
+    // re-initialization after DOWN_ACK, because the far die may already be in the epoch
+    // that this die held before the reset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mute_q <= 1'b0;
+      end else if (link_reset) begin
+        mute_q <= 1'b0;
+      end else if (out_load && (out_host == HostW'(h)) && (req_msg.msg_type == CTRL_HOST_DOWN)) begin
+        mute_q <= 1'b1;
+      end else if (reinit_q && !down_wait_q) begin
+        mute_q <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         far_lost_q   <= 1'b0;
@@ -470,7 +510,7 @@ module lbn_host_state
         far_lost_q   <= link_lost;
         local_down_q <= 1'b0;
       end else begin
-        far_lost_q   <= rcv_host_down || expired_rise;
+        far_lost_q   <= rcv_host_down || host_lost;
         local_down_q <= rcv_down_ack;
       end
     end
@@ -483,6 +523,9 @@ module lbn_host_state
     assign hs_ctrl[h].stop_req_credits = in_quiesce;
     assign hs_ctrl[h].arb_hold = {NumClasses{(state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH)}};
     assign hs_ctrl[h].reinit = reinit_q;
+    assign hs_ctrl[h].epoch_load = reinit_q;
+    assign hs_ctrl[h].epoch = epoch_q;
+    assign hs_ctrl[h].credit_mute = mute_q;
     assign hs_ctrl[h].far_lost = far_lost_q;
     assign hs_ctrl[h].local_down = local_down_q;
 

@@ -47,6 +47,10 @@ module lbn_host_state_chk
       hs_pk_ctrl_valid |-> (hs_pk_ctrl.payload.msg_type inside {CTRL_HOST_UP, CTRL_HOST_DOWN,
       CTRL_DOWN_ACK, CTRL_QUIESCE, CTRL_DRAINED, CTRL_STOPPED}) &&
       (hs_pk_ctrl.payload.rsvd == '0));
+  a_epoch_only_in_ack :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      hs_pk_ctrl_valid && (hs_pk_ctrl.payload.msg_type != CTRL_DOWN_ACK) |->
+      !hs_pk_ctrl.payload.epoch);
   a_ctrl_data_known :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_pk_ctrl_valid |-> !$isunknown(
       hs_pk_ctrl
@@ -84,6 +88,9 @@ module lbn_host_state_chk
         (hs_rg_state[h] == 2'd2));
     a_up_without_far_reset :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].up |-> !host_far_hot_reset[h]);
+    a_mute_while_down :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl[h].credit_mute |-> !hs_ctrl[h].up);
     a_local_down_flushes :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         !host_link_up[h] || host_hot_reset[h] |-> hs_ctrl[h].ing_flush && hs_ctrl[h].egr_flush);

@@ -232,7 +232,8 @@ package lbn_pkg;
   } ctrl_type_e;
 
   typedef struct packed {
-    logic [90:0] rsvd;
+    logic [89:0] rsvd;
+    logic        epoch;
     logic        flag;
     ctrl_type_e  msg_type;
   } ctrl_payload_t;
@@ -351,6 +352,9 @@ package lbn_pkg;
     logic                  stop_req_credits;
     logic [NumClasses-1:0] arb_hold;
     logic                  reinit;
+    logic                  epoch_load;
+    logic                  epoch;
+    logic                  credit_mute;
     logic                  far_lost;
     logic                  local_down;
   } host_ctrl_t;
@@ -362,6 +366,7 @@ package lbn_pkg;
     logic trk_sent_empty;
     logic granted;
     logic trk_expired_over;
+    logic trk_quarantine;
   } host_stat_t;
 
   // event pulses for counters and logs

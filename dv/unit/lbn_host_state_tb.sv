@@ -75,6 +75,12 @@ module lbn_host_state_tb;
   int    traffic_pct         [Dies][NumHosts];
   bit    drain_on            [Dies][NumHosts];
   bit    expired_over        [Dies][NumHosts];
+  bit    quarantine          [Dies][NumHosts];
+  bit    hold_rx             [Dies];
+  bit    down_open           [Dies][NumHosts];
+  bit    ack_seen            [Dies][NumHosts];
+  bit    ack_epoch           [Dies][NumHosts];
+  bit    cm_epoch            [Dies][NumHosts];
   bit    granted             [Dies][NumHosts];
   int    generated           [Dies][NumHosts];
   int    delivered           [Dies][NumHosts];
@@ -120,6 +126,7 @@ module lbn_host_state_tb;
         hs_stat[d][h].trk_sent_empty   = (trk_out[d][h] == 0) && (ca_pending[d][h] == 0);
         hs_stat[d][h].granted          = granted[d][h];
         hs_stat[d][h].trk_expired_over = expired_over[d][h];
+        hs_stat[d][h].trk_quarantine   = quarantine[d][h];
       end
     end
   end
@@ -130,7 +137,10 @@ module lbn_host_state_tb;
         chan[d].delete();
         dfr_valid[d] <= 1'b0;
         pk_ready[d]  <= 1'b0;
-        for (int h = 0; h < NumHosts; h++) granted[d][h] <= 1'b0;
+        for (int h = 0; h < NumHosts; h++) begin
+          granted[d][h]  <= 1'b0;
+          cm_epoch[d][h] = 1'b0;
+        end
       end
     end else begin
       cycle <= cycle + 1;
@@ -143,6 +153,10 @@ module lbn_host_state_tb;
           t = int'(pk_msg[d].payload.msg_type);
           if (t == int'(CTRL_DOWN_ACK) && !far_hot_reset[d][h]) begin
             fail($sformatf("die %0d host %0d sent DOWN_ACK before raising far hot reset", d, h));
+          end
+          if (t == int'(CTRL_HOST_DOWN)) down_open[d][h] = 1'b1;
+          if (t != int'(CTRL_DOWN_ACK) && pk_msg[d].payload.epoch) begin
+            fail($sformatf("die %0d host %0d sent an epoch outside DOWN_ACK", d, h));
           end
           sent_count[d][h][t]++;
           last_sent_flag[d][h][t] = pk_msg[d].payload.flag;
@@ -158,10 +172,12 @@ module lbn_host_state_tb;
 
         for (int h = 0; h < NumHosts; h++) begin
           // grants go behind anything accepted in the same cycle; link credits
-          // exist only while both dies have the same epoch for the host
+          // exist only while both credit managers have the same epoch for the
+          // host and neither has muted its credit updates
           granted[d][h] <= 1'b0;
           if (hs_ctrl[d][h].up && hs_ctrl[d][h].arb_hold == '0 && ing_q[d][h] > 0 &&
-              (reinits[d][h] % 2 == reinits[1-d][h] % 2) && $urandom_range(
+              !hs_ctrl[d][h].credit_mute && !hs_ctrl[1-d][h].credit_mute &&
+              (cm_epoch[d][h] == cm_epoch[1-d][h]) && $urandom_range(
                   1
               ) == 1) begin
             ing_q[d][h]--;
@@ -200,7 +216,9 @@ module lbn_host_state_tb;
           // tracker, a link reset aborts every outstanding read on its own
           if (link_reset[d]) begin
             ca_pending[d][h] += trk_out[d][h];
-            trk_out[d][h] = 0;
+            trk_out[d][h]   = 0;
+            down_open[d][h] = 1'b0;
+            ack_seen[d][h]  = 1'b0;
           end
           if (hs_ctrl[d][h].far_lost) begin
             far_losts[d][h]++;
@@ -217,7 +235,23 @@ module lbn_host_state_tb;
             egr_ca[d][h]++;
           end
 
+          // credit updates stay muted from HOST_DOWN to the reinit after DOWN_ACK,
+          // which takes the epoch that the DOWN_ACK carried
+          if (down_open[d][h] && !hs_ctrl[d][h].credit_mute) begin
+            fail($sformatf("die %0d host %0d credit updates not muted after HOST_DOWN", d, h));
+          end
+          if (hs_ctrl[d][h].reinit && ack_seen[d][h]) begin
+            if (hs_ctrl[d][h].epoch != ack_epoch[d][h]) begin
+              fail($sformatf("die %0d host %0d did not take the DOWN_ACK epoch", d, h));
+            end
+            down_open[d][h] = 1'b0;
+            ack_seen[d][h]  = 1'b0;
+          end
+          if (hs_ctrl[d][h].far_lost || hs_ctrl[d][h].local_down) quarantine[d][h] = 1'b0;
+
+          if (link_reset[d]) cm_epoch[d][h] = 1'b0;
           if (hs_ctrl[d][h].reinit) begin
+            cm_epoch[d][h] = hs_ctrl[d][h].epoch;
             reinits[d][h]++;
             if (strict_quiesce) begin
               if (egr_tlp[d][h] != 0 || tlp_in_flight(d, h)) begin
@@ -243,9 +277,14 @@ module lbn_host_state_tb;
 
         // delivery from the far die, one item per cycle
         dfr_valid[d] <= 1'b0;
-        if (chan[1-d].size() > 0 && chan[1-d][0].due <= cycle) begin
+        if (chan[1-d].size() > 0 && chan[1-d][0].due <= cycle && !hold_rx[d]) begin
           item_t it;
           it = chan[1-d].pop_front();
+          if (!it.is_tlp && it.msg.payload.msg_type == CTRL_DOWN_ACK && !it.msg.payload.flag &&
+              down_open[d][it.host]) begin
+            ack_seen[d][it.host]  = 1'b1;
+            ack_epoch[d][it.host] = it.msg.payload.epoch;
+          end
           if (it.is_tlp) begin
             if (hs_ctrl[d][it.host].up) begin
               egr_tlp[d][it.host]++;
@@ -264,6 +303,7 @@ module lbn_host_state_tb;
 
   task automatic clear_model();
     for (int d = 0; d < Dies; d++) begin
+      hold_rx[d] = 1'b0;
       for (int h = 0; h < NumHosts; h++) begin
         ing_q[d][h] = 0;
         egr_tlp[d][h] = 0;
@@ -274,6 +314,9 @@ module lbn_host_state_tb;
         traffic_pct[d][h] = 0;
         drain_on[d][h] = 1'b1;
         expired_over[d][h] = 1'b0;
+        quarantine[d][h] = 1'b0;
+        down_open[d][h] = 1'b0;
+        ack_seen[d][h] = 1'b0;
         generated[d][h] = 0;
         delivered[d][h] = 0;
         dropped[d][h] = 0;
@@ -328,6 +371,9 @@ module lbn_host_state_tb;
 
   task automatic check_epochs(input string what);
     for (int h = 0; h < NumHosts; h++) begin
+      if (hs_ctrl[0][h].epoch != hs_ctrl[1][h].epoch) begin
+        fail($sformatf("%s: host %0d epochs differ", what, h));
+      end
       if (reinits[0][h] != reinits[1][h]) begin
         fail($sformatf(
              "%s: host %0d reinit count %0d on die 0 and %0d on die 1",
@@ -594,6 +640,109 @@ module lbn_host_state_tb;
     $display("crossed host down: %0d reinits per die", reinits[0][host]);
   endtask
 
+  // die 1 finishes a quiesce and flips its epoch while its STOPPED is still on the
+  // way, and then the host on die 0 goes into hot reset
+  task automatic test_reset_after_reinit();
+    int host = 0;
+    bit start_epoch;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "reset after reinit setup");
+    start_epoch = hs_ctrl[0][host].epoch;
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (hs_ctrl[0][host].arb_hold == '0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("reset after reinit: die 0 never holds");
+    end
+    hold_rx[0] = 1'b1;
+    while (reinits[1][host] == 0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("reset after reinit: die 1 never re-initializes");
+    end
+    if (sent_count[1][host][CTRL_STOPPED] != 1 || reinits[0][host] != 0) begin
+      fail("reset after reinit: die 0 saw the far STOPPED too early");
+    end
+    host_hot_reset[0][host] <= 1'b1;
+    while (sent_count[0][host][CTRL_HOST_DOWN] == 0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("reset after reinit: no HOST_DOWN");
+    end
+    wait_cycles(100);
+    hold_rx[0] = 1'b0;
+    while (local_downs[0][host] == 0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("reset after reinit: no DOWN_ACK");
+    end
+    host_hot_reset[0][host] <= 1'b0;
+    wait_all_up(host, "reset after reinit rejoin");
+    settle();
+    if (reinits[1][host] != 2 || reinits[0][host] != 1) begin
+      fail($sformatf("reset after reinit: %0d and %0d reinits", reinits[0][host], reinits[1][host]));
+    end
+    for (int d = 0; d < Dies; d++) begin
+      if (hs_ctrl[d][host].epoch != start_epoch) begin
+        fail($sformatf("reset after reinit: die %0d epoch %0d, expected %0d", d,
+                       hs_ctrl[d][host].epoch, start_epoch));
+      end
+    end
+    for (int d = 0; d < Dies; d++) traffic_pct[d][host] = 30;
+    wait_cycles(300);
+    for (int d = 0; d < Dies; d++) traffic_pct[d][host] = 0;
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      while (ing_q[d][host] != 0) begin
+        @(posedge clk);
+        if (++n > 4 * STEP_LIMIT) fail("reset after reinit: no credits after the rejoin");
+      end
+    end
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      if (generated[d][host] == 0 || generated[d][host] != delivered[d][host]) begin
+        fail($sformatf("reset after reinit: die %0d generated %0d delivered %0d", d,
+                       generated[d][host], delivered[d][host]));
+      end
+    end
+    for (int h = 1; h < NumHosts; h++) check_untouched(h, "reset after reinit");
+    $display("reset after reinit: both dies back in epoch %0d, %0d TLPs each way", start_epoch,
+             generated[0][host]);
+  endtask
+
+  // die 1 holds only quarantined entries when the quiesce reaches it
+  task automatic test_quiesce_quarantine();
+    int host = 1;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "quiesce with quarantine setup");
+    quarantine[1][host] = 1'b1;
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (!far_hot_reset[1][host]) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("quiesce with quarantine: far host never declared lost");
+    end
+    wait_all_up(host, "quiesce with quarantine");
+    settle();
+    check_epochs("quiesce with quarantine");
+    if (quarantine[1][host]) fail("quiesce with quarantine: entries not freed");
+    if (far_losts[1][host] != 1 || local_downs[0][host] != 1) begin
+      fail("quiesce with quarantine: far_lost or local_down count");
+    end
+    if (sent_count[1][host][CTRL_DOWN_ACK] != 1 || !last_sent_flag[1][host][CTRL_DOWN_ACK]) begin
+      fail("quiesce with quarantine: no flagged DOWN_ACK");
+    end
+    if (sent_count[1][host][CTRL_DRAINED] != 0) begin
+      fail("quiesce with quarantine: DRAINED sent with quarantined entries");
+    end
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 0) fail("quiesce with quarantine: HOST_DOWN sent");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "quiesce with quarantine");
+    end
+    $display("quiesce with quarantine: far host declared lost, quiesce ended in %0d cycles", n);
+  endtask
+
   // die 1 loses its core, die 0 drains its four tunnels and brings them up again
   task automatic test_link_reset();
     int slow = 2;
@@ -706,6 +855,8 @@ module lbn_host_state_tb;
     test_quiesce_random();
     test_expired_over();
     test_crossed_down();
+    test_reset_after_reinit();
+    test_quiesce_quarantine();
     test_link_reset();
 
     $display("PASS lbn_host_state_tb");
