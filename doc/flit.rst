@@ -78,7 +78,11 @@ Link credits count header entries and 16-byte data slots of the receiver's
 egress rings. They work as PCIe flow-control credits: the receiver advertises a
 cumulative limit, and the sender counts cumulative consumption and may send
 while limit minus consumed, modulo 4096, covers the TLP. An update is applied
-only if its epoch matches the receiver's own epoch for that host. Every channel
+only if its epoch matches the receiver's own epoch for that host. Both dies
+start every host in epoch 0 after a link reset. A finished quiesce flips the
+epoch on each die, and a host-down exchange sets both dies to the value carried
+in DOWN_ACK. A die that has sent HOST_DOWN for a host sends no update for that
+host, and applies none, until it has re-initialized on the DOWN_ACK. Every channel
 is repeated at least once per credit refresh interval whether or not it has
 changed, so a lost update is repaired. A TLP that crosses the link and is then
 dropped (host down, late or stray completion) returns its credits as if it had
@@ -159,8 +163,14 @@ payload in bits 127:32 (bit numbers below are relative to bit 32).
      - flag
      - STOPPED: a TLP of the host was granted since the sender's DRAINED, or
        the sender's ingress is not empty. DOWN_ACK: the sender declared the
-       receiver's host lost (expired limit).
-   * - 95:5
+       receiver's host lost (expired limit, or quarantined requests left in
+       a quiesce).
+   * - 5
+     - epoch
+     - DOWN_ACK: the sender's credit epoch for the host after this
+       exchange, which the receiver takes as its own. Zero in every other
+       type.
+   * - 95:6
      - reserved
      - zero
 

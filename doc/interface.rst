@@ -343,6 +343,29 @@ outstanding request toward it is answered with exactly one Completer Abort.
 Every NP therefore gets exactly one completion, real or synthesized, within its
 timeout plus one scan period.
 
+A request that timed out after it was sent is quarantined. Its tag stays out of
+use until its late completions have all arrived, so that a late completion
+never matches a newer request. When EXPIRED_LIMIT requests of a host are
+quarantined, the die declares the far host lost. A quiesce does not wait for
+quarantined requests either, because their completions may never come. When a
+die in a quiesce has drained its own ingress, egress and sent requests for the
+host and still holds quarantined requests, it declares the far host lost in the
+same way instead of sending DRAINED. In both cases the die drains as for a far
+hot reset, the quarantined requests are freed, and both dies re-initialize the
+host and bring it up again. The quiesce then ends without a DRAINED exchange,
+and ``host_far_link_up`` falls and rises again on both dies.
+
+Test mode. Setting TEST_CTRL.TRK_TEST_TIME makes the completion timeout run 64
+times faster, for tests that must see a timeout within a short simulation. The
+time base then advances by 64 units every 960 ns, so a programmed timeout of
+``T`` units times a request out no earlier than ``960 ns x ceil(T / 64)`` and
+no later than 960 ns after that (for the default 10417, between 156.5 us and
+157.4 us, and for the minimum 11, between 960 ns and 1.92 us). Every other rule
+of this section holds unchanged. The bit takes effect at a commit like the
+rest of the shadow configuration, and should be changed only while no request
+is outstanding, because the age of a request already outstanding grows at the
+new rate from then on. It must be clear in normal operation.
+
 Flit format
 -----------
 

@@ -384,6 +384,13 @@ Shadow configuration
      - RW
      - 256
      - [9:0] expired requests after which the far host is declared lost
+   * - 0x124
+     - TEST_CTRL
+     - RW
+     - 0
+     - [0] TRK_TEST_TIME: test mode, the completion timeout time base
+       advances 64 times faster (see the completion timeout rules). Must be
+       0 in normal operation.
 
 The RW configuration registers, global and per host, are a shadow copy. The
 logic uses an active copy that changes only when software writes 1 to

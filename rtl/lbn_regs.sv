@@ -95,7 +95,7 @@ module lbn_regs
   localparam int IrqBits = 6;
 
   // shadow configuration words, global block at 0x100
-  localparam int GlobalWords = 9;
+  localparam int GlobalWords = 10;
   localparam int GwStarve = 0;
   localparam int GwMaxPayload = 1;
   localparam int GwAckCoalesce = 2;
@@ -105,6 +105,7 @@ module lbn_regs
   localparam int GwCrcRetrain = 6;
   localparam int GwDrainTime = 7;
   localparam int GwExpiredLimit = 8;
+  localparam int GwTestCtrl = 9;
 
   localparam logic [31:0] GlobalReset[GlobalWords] = '{
       32'd1024,
@@ -115,7 +116,8 @@ module lbn_regs
       32'd256,
       32'd16,
       32'd4096,
-      32'd256
+      32'd256,
+      32'd0
   };
   localparam logic [31:0] GlobalMask[GlobalWords] = '{
       32'hffff,
@@ -126,7 +128,8 @@ module lbn_regs
       32'hffff,
       32'hff,
       32'hffff,
-      32'h3ff
+      32'h3ff,
+      32'h1
   };
 
   // shadow configuration words in each host block
@@ -232,7 +235,7 @@ module lbn_regs
     c.crc_retrain_limit  = gw[GwCrcRetrain][7:0];
     c.drain_time         = gw[GwDrainTime][15:0];
     c.expired_limit      = gw[GwExpiredLimit][9:0];
-    c.trk_test_time      = 1'b0;
+    c.trk_test_time      = gw[GwTestCtrl][0];
     for (int h = 0; h < NumHosts; h++) begin
       c.drr_quantum[h]     = hw[h][HwQuantum][11:0];
       c.cpl_timeout[h]     = hw[h][HwTimeout][TsW-1:0];

@@ -68,6 +68,9 @@
 #define LBN_DRAIN_TIME              0x011cu
 #define LBN_EXPIRED_LIMIT           0x0120u
 #define LBN_EXPIRED_LIMIT_MASK      0x3ffu
+/* test mode only, the completion timeout then runs 64 times faster */
+#define LBN_TEST_CTRL               0x0124u
+#define LBN_TEST_CTRL_TRK_TEST_TIME (1u << 0)
 #define LBN_TIMER_MASK              0xffffu
 
 /* per-host block */

@@ -241,6 +241,11 @@ module lbn_regs_tb;
         if (pk_valid[d] && pk_ready[d]) begin
           // below 100 percent, no two slots in a row are lost in one direction
           bit lose;
+          if (pk_msg[d].payload.rsvd_hi != '0 || pk_msg[d].payload.rsvd_mid != '0 ||
+              pk_msg[d].payload.rsvd_lo != '0) begin
+            fail($sformatf("die %0d sent a management %s with reserved bits set", d,
+                           pk_msg[d].is_resp ? "response" : "request"));
+          end
           if (!pk_msg[d].is_resp) begin
             requests_seen[d]++;
             lose = ($urandom_range(99) < drop_req_pct[d]) &&
@@ -381,6 +386,7 @@ module lbn_regs_tb;
     add_reg(16'h118, "CRC_RETRAIN_LIMIT", ACC_RW, 32'd16, 32'hff);
     add_reg(16'h11c, "DRAIN_TIME", ACC_RW, 32'd4096, 32'hffff);
     add_reg(16'h120, "EXPIRED_LIMIT", ACC_RW, 32'd256, 32'h3ff);
+    add_reg(16'h124, "TEST_CTRL", ACC_RW, 32'd0, 32'h1);
     for (int h = 0; h < NumHosts; h++) begin
       int b = host_base(h);
       add_reg(b + 16'h00, "HOST_STATE", ACC_RO, 32'h0, '0);
@@ -468,6 +474,7 @@ module lbn_regs_tb;
     c.crc_retrain_limit  = model[16'h118][7:0];
     c.drain_time         = model[16'h11c][15:0];
     c.expired_limit      = model[16'h120][9:0];
+    c.trk_test_time      = model[16'h124][0];
     for (int h = 0; h < NumHosts; h++) begin
       int b = host_base(h);
       c.drr_quantum[h]     = model[b+16'h40][11:0];
@@ -724,6 +731,30 @@ module lbn_regs_tb;
       end
     end
     $display("shadow commit: applied at the flit boundary, partitions at reinit");
+  endtask
+
+  // the tracker test time base follows TEST_CTRL through the shadow commit
+  task automatic test_test_time();
+    logic [31:0] rdata;
+    logic err;
+    for (int pass = 0; pass < 2; pass++) begin
+      bit value = !cfg[0].trk_test_time;
+      expect_write(16'h124, {31'($urandom()), value}, 4'h1, 1'b0, "test time");
+      model[16'h124] = {31'h0, value};
+      expect_read(16'h124, {31'h0, value}, "test time");
+      repeat (5) @(posedge clk);
+      if (cfg[0].trk_test_time !== !value) fail("test time: applied before the commit");
+      expect_write(16'h018, 32'h1, 4'hf, 1'b0, "test time commit");
+      flit_boundary[0] <= 1'b1;
+      @(posedge clk);
+      flit_boundary[0] <= 1'b0;
+      @(posedge clk);
+      if (cfg[0].trk_test_time !== value) fail("test time: not applied at the flit boundary");
+      if (cfg[0] !== cfg_model()) fail("test time: other configuration moved");
+    end
+    rd(16'h124, rdata, err);
+    if (err || rdata !== model[16'h124]) fail("test time: TEST_CTRL read back");
+    $display("test time: TEST_CTRL.TRK_TEST_TIME toggled twice through commits");
   endtask
 
   task automatic pulse_events(input int count, input int h, input int which);
@@ -1032,6 +1063,7 @@ module lbn_regs_tb;
     test_unmapped();
     test_first_cycle();
     test_commit();
+    test_test_time();
     test_counters();
     test_irq_and_logs();
     test_remote();
