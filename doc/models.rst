@@ -300,9 +300,36 @@ Status against the RTL
 ----------------------
 
 The replay decisions above are implemented by ``lbn_link_tx`` and
-``lbn_link_rx``. Of the quiesce and hot-reset fixes, the STOPPED exchange and
-the drain before far hot reset are implemented by ``lbn_host_state``. The
-epoch carried in HOST_DOWN_ACK, the silence of credit updates between
-HOST_DOWN and HOST_DOWN_ACK, and the drop of queued completions on HOST_DOWN
-are not yet in the RTL or in the CTRL slot format, and the five quiesce
-counterexamples are not yet directed tests.
+``lbn_link_rx``. Of the quiesce and hot-reset decisions, ``lbn_host_state``
+implements the STOPPED exchange, the drain before far hot reset, the epoch
+carried in DOWN_ACK (bit 5 of the CTRL payload, taken by the receiver) and the
+silence of credit updates between HOST_DOWN and DOWN_ACK. The silence is
+driven by ``credit_mute`` and applied by ``lbn_credit_mgr``, which sends the
+host's channels invalid and holds its far credits at 0 until the
+re-initialization that follows DOWN_ACK. The drop of queued completions on
+HOST_DOWN belongs to the ingress store and is not part of the control-plane
+changes.
+
+.. list-table:: Counterexamples as directed tests
+   :header-rows: 1
+
+   * - counterexample
+     - unit test
+   * - hot reset after one die re-initialized
+     - ``lbn_host_state_tb`` (reset after reinit), checked for equal epochs
+       and traffic after the rejoin; ``lbn_credit_mgr_tb`` (update during hot
+       reset), the rejoin at the fresh partition
+   * - update sent during hot reset
+     - ``lbn_credit_mgr_tb`` (update during hot reset), checked for no update
+       of the muted host and no credit applied on either die;
+       ``lbn_host_state_tb`` monitor of ``credit_mute`` in every test
+
+Both tests were also run against a copy of the RTL without the fix. The host
+state test fails on its epoch check when each die flips its own epoch at
+DOWN_ACK, and the credit manager test fails when the mute is removed from
+either the sending or the applying of updates. The
+other three counterexamples (hot reset with a write in the far ring, second
+quiesce while the far die waits, completion queued at HOST_DOWN) are not yet
+directed tests, and none of the five is a top-level test. The RTL was not
+checked against the model state by state, and the model leaves out the
+quiesce that ends on quarantined tracker entries.

@@ -420,3 +420,20 @@ repeated request with the stored response, so a write is applied exactly once.
 ``pslverr`` is returned after the fifth attempt without a response. It is
 returned at once when the link is down before the request is sent, and when the
 link is reset while the request waits.
+
+Local and remote accesses share one access port of the register file. When a
+local APB access and a request from the far die ask for it in the same cycle,
+the side that was not served most recently goes first (the local access after
+reset) and the other follows in the next cycle, so the two are executed one
+after the other with the rules above. For two writes to the same register the
+value of the second one stays, a read returns the value left by the access
+executed before it, and the effects of W1C, WC and WO writes are all applied.
+
+Copies of one remote request (same tag, write flag, address, data and strobes)
+that reach the far die, because a response was lost and the request was sent
+again, are executed once. The first copy is executed and its response stored,
+and every later copy gets the stored response without a register access. A
+write is therefore applied exactly once however many copies arrive, and a
+local write to the same register between two copies is not undone. The
+requester completes the access on the first response with the current tag and
+drops the others.

@@ -40,6 +40,12 @@ it.
    * - ``reinit``
      - one cycle per DOWN_ACK sent, per DOWN_ACK received and per finished
        quiesce, with at least one idle cycle between two pulses
+   * - ``epoch_load``, ``epoch``
+     - ``epoch_load`` with every ``reinit``, so that the credit manager takes
+       ``epoch`` as the host's credit epoch instead of flipping its own
+   * - ``credit_mute``
+     - from the cycle after HOST_DOWN is loaded into the output register
+       until the cycle after the ``reinit`` that follows DOWN_ACK
    * - ``far_lost``
      - one cycle on HOST_DOWN received, on the far host declared lost, and in
        the cycle after a link reset for every host that was up or draining
@@ -64,7 +70,14 @@ Host down
 When the local host goes down (hot reset or link-down), the die stops the
 ingress, flushes both directions and sends HOST_DOWN. It then waits for
 DOWN_ACK, pulses ``local_down`` and ``reinit`` on its arrival, and sends
-HOST_UP again once its host is back.
+HOST_UP again once its host is back. While it waits, ``credit_mute`` makes the
+credit manager send the host's credit channels with the valid bit clear and
+hold the host's far limits and consumed counts at 0, so no update crosses in
+either direction. This is needed because the far die may already hold the
+epoch that this die had before the reset (a quiesce that finished on the far
+die only), and would otherwise apply this die's old limits after its own
+re-initialization. The mute ends only after the ``reinit`` pulse, when the
+credit manager has taken the new epoch and reset its advertisement.
 
 The die that receives HOST_DOWN pulses ``far_lost``, stops and flushes the
 ingress of the host and enters DRAIN. It waits for its ingress, egress and sent
@@ -73,18 +86,29 @@ its port. The empty flags are sampled from 8 cycles after ``far_lost``, which
 gives the tracker time to start. If they are not empty after DRAIN_TIME cycles,
 the egress is flushed instead. The die then raises ``host_far_hot_reset``,
 sends DOWN_ACK, pulses ``reinit`` and returns to DOWN, where it sends HOST_UP
-because its own host is still up. The sent-entries flag of the tracker stays
+because its own host is still up. DOWN_ACK carries the inverse of the die's
+epoch at the time the message is built, and the die takes that value when the
+message is sent. The die that receives DOWN_ACK takes the carried value, so
+both dies leave the exchange in the same epoch even when a quiesce had
+re-initialized only one of them. The sent-entries flag of the tracker stays
 low until the far-lost sweep has handed every Completer Abort to the egress,
 so the drain also waits for the aborts of requests that were still queued.
 
 Both hosts can go down at once. Each die then answers the other's HOST_DOWN
-while it waits for its own DOWN_ACK, and both see two re-initializations.
-The rule that keeps the epochs equal is that each die pulses ``reinit`` once
-for every DOWN_ACK it sends and once for every DOWN_ACK it receives.
+while it waits for its own DOWN_ACK, and both see two re-initializations. Each
+DOWN_ACK is built before its sender has received the other one, so both carry
+the same value when the dies started the exchange in the same epoch, and both
+dies end in that value whatever the order of the four events. A crossed
+host-down that starts with the epochs unequal (one die re-initialized by a
+quiesce and the other not) is not covered by this rule and has not been
+modelled.
 
 When ``trk_expired_over`` rises for a host in UP or QUIESCE, the far host is
-declared lost. The die runs the same drain as for a received HOST_DOWN and
-sends DOWN_ACK with the flag set. The far die treats that DOWN_ACK as a loss of
+declared lost. The same happens in the drain step of a quiesce when the
+ingress, egress and sent tracker entries are empty and ``trk_quarantine``
+shows quarantined entries, which may never be answered. The die runs the same
+drain as for a received HOST_DOWN, whose ``far_lost`` pulse frees the
+quarantined entries, and sends DOWN_ACK with the flag set. The far die treats that DOWN_ACK as a loss of
 its own host. It leaves UP, pulses ``local_down`` and ``reinit``, and sends
 HOST_UP again, because its host port has not gone down.
 
@@ -114,7 +138,9 @@ dies stop releasing P and NP credits to their controller. The exchange runs in
 rounds:
 
 #. Each die sends DRAINED once its ingress, egress and sent tracker entries
-   for the host are empty.
+   for the host are empty and it holds no quarantined entries. With only
+   quarantined entries left it declares the far host lost instead, as
+   described under host down.
 #. After sending and receiving DRAINED, each die asserts ``arb_hold`` for all
    classes, waits 4 cycles so that a grant in progress is seen, and sends
    STOPPED. Its flag is set if the host had a grant since 4 cycles before its
@@ -160,3 +186,44 @@ is dropped.
 The register file serves the APB port and the target through one access port.
 When both ask in the same cycle they take turns, so neither waits more than
 one cycle for the other.
+
+Verification
+------------
+
+``make test`` runs the testbenches below. Each prints its seed and a PASS or
+FAIL line.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Testbench
+     - Coverage
+   * - ``lbn_host_state_tb``
+     - Two host state managers joined by a message channel with random
+       latency, each with a model of its stores and tracker. Bring-up, hot
+       reset with outstanding reads, drain timeout, quiesce with a TLP behind
+       DRAINED, random quiesces under traffic, expired limit, crossed host
+       down and link reset. A quiesce that finishes on die 1 while its
+       STOPPED is held back and die 0 then enters hot reset, checked for equal
+       epochs (the starting one) and traffic after the rejoin. A quiesce
+       reaching a die that holds only quarantined entries, checked for the
+       flagged DOWN_ACK, no DRAINED and the rejoin. In every test a monitor
+       checks ``credit_mute`` from HOST_DOWN to the re-initialization after
+       DOWN_ACK, the epoch taken at that re-initialization, and no epoch in
+       any message but DOWN_ACK.
+   * - ``lbn_credit_mgr_tb``
+     - Two credit managers whose update fields cross a link with a fixed
+       delay. Bring-up to the far partition. A re-initialization with the
+       link held and then against the old epoch, with no credit until the
+       far die moves to the new epoch. A quiesce re-initialization on die 1,
+       then die 0 muted and die 1 moved back to die 0's epoch, checked for
+       no credit on either die, no update of the muted host and every other
+       channel refreshed within CREDIT_REFRESH, then the rejoin at exactly
+       the fresh partition. Link reset back to epoch 0.
+   * - ``lbn_regs_tb``
+     - Two register files with their management channels over a lossy slot
+       channel. Reset values and access types of every register, holes, the
+       first cycle after reset, shadow commit and partitions at reinit,
+       TEST_CTRL through two commits, counters, interrupts and logs, remote
+       access with lost requests and responses, retries and link reset. Every
+       management slot is checked for zero reserved fields.

@@ -210,6 +210,13 @@ module lbn_regs_tb;
   int    quiesce_pulses[Dies] [NumHosts];
   int    retrain_pulses[Dies];
   bit    last_lost     [Dies] [       2];
+  bit    hold_mgmt     [Dies];
+  int    drop_rsp_next [Dies];
+  bit    collided;
+
+  always @(posedge clk) begin
+    if (g_die[1].u_regs.apb_local && g_die[1].u_regs.mg_rg_tgt_valid) collided = 1'b1;
+  end
 
   always_comb begin
     for (int d = 0; d < Dies; d++) begin
@@ -260,6 +267,10 @@ module lbn_regs_tb;
           end else begin
             lose = ($urandom_range(99) < drop_rsp_pct[d]) &&
                 (drop_rsp_pct[d] >= 100 || !last_lost[d][1]);
+            if (drop_rsp_next[d] > 0) begin
+              lose = 1'b1;
+              drop_rsp_next[d]--;
+            end
             last_lost[d][1] = lose;
             if (lose) begin
               responses_lost[d]++;
@@ -271,7 +282,7 @@ module lbn_regs_tb;
         pk_ready[d]  <= ($urandom_range(3) != 0);
 
         dfr_valid[d] <= 1'b0;
-        if (chan[1-d].size() > 0 && chan[1-d][0].due <= cycle) begin
+        if (chan[1-d].size() > 0 && chan[1-d][0].due <= cycle && !hold_mgmt[d]) begin
           slot_t s;
           s = chan[1-d].pop_front();
           dfr_valid[d] <= 1'b1;
@@ -994,6 +1005,73 @@ module lbn_regs_tb;
     $display("remote: PSLVERR after %0d attempts and at once with the link down", RETRY_LIMIT + 1);
   endtask
 
+  // a remote access meets a local one on the same register, and a remote write is
+  // repeated twice after its responses are lost
+  task automatic test_collision();
+    logic [31:0] rdata;
+    logic err;
+    int met[2];
+    for (int order = 0; order < 2; order++) begin
+      met[order] = 0;
+      for (int offset = 0; offset < 8; offset++) begin
+        logic [31:0] remote_value = 32'($urandom_range(1, 2047));
+        logic [31:0] local_value = remote_value + 32'd2048;
+        logic remote_err;
+        logic local_err;
+        bit remote_done;
+
+        // the side served last goes second when both ask in one cycle
+        if (order == 0) begin
+          apb(1, 1'b0, 16'h0000, '0, '0, rdata, err);
+        end else begin
+          remote(1'b0, 16'h000, '0, rdata, err);
+        end
+        hold_mgmt[1] = 1'b1;
+        collided = 1'b0;
+        remote_done = 1'b0;
+        fork
+          begin
+            logic [31:0] unused;
+            remote(1'b1, 16'h440, remote_value, unused, remote_err);
+            remote_done = 1'b1;
+          end
+        join_none
+        while (chan[0].size() == 0 || chan[0][0].due > cycle) @(posedge clk);
+        @(posedge clk);
+        hold_mgmt[1] = 1'b0;
+        repeat (offset) @(posedge clk);
+        apb(1, 1'b1, 16'h0440, local_value, 4'hf, rdata, local_err);
+        while (!remote_done) @(posedge clk);
+        if (remote_err || local_err) fail("collision: access failed");
+        apb(1, 1'b0, 16'h0440, '0, '0, rdata, err);
+        if (collided) begin
+          met[order]++;
+          if (rdata !== (order == 0 ? local_value : remote_value)) begin
+            fail($sformatf("collision: %s first, register holds %0d (remote %0d, local %0d)",
+                           order == 0 ? "remote" : "local", rdata, remote_value, local_value));
+          end
+        end else if (rdata !== remote_value && rdata !== local_value) begin
+          fail("collision: register holds neither write");
+        end
+      end
+      if (met[order] == 0) fail($sformatf("collision: no same-cycle meeting in order %0d", order));
+    end
+
+    // two retries of one write: the write is applied once and answered
+    for (int h = 0; h < NumHosts; h++) quiesce_pulses[1][h] = 0;
+    requests_seen[0] = 0;
+    drop_rsp_next[1] = 2;
+    remote(1'b1, host_base(2) + 16'h04, 32'h1, rdata, err);
+    repeat (50) @(posedge clk);
+    if (err) fail("repeated write: PSLVERR");
+    if (requests_seen[0] != 3) fail($sformatf("repeated write: %0d attempts", requests_seen[0]));
+    if (quiesce_pulses[1][2] != 1) begin
+      fail($sformatf("repeated write applied %0d times", quiesce_pulses[1][2]));
+    end
+    $display("collision: %0d and %0d same-cycle meetings, repeated write applied once", met[0],
+             met[1]);
+  endtask
+
   // a link reset ends a waiting access with an error and leaves both sides usable
   task automatic test_link_reset();
     logic [31:0] rdata;
@@ -1045,6 +1123,8 @@ module lbn_regs_tb;
       tc_status[d] = '0;
       tc_status[d].link_up = 1'b1;
       drop_req_pct[d] = 0;
+      hold_mgmt[d] = 1'b0;
+      drop_rsp_next[d] = 0;
       drop_rsp_pct[d] = 0;
       requests_seen[d] = 0;
       requests_lost[d] = 0;
@@ -1067,6 +1147,7 @@ module lbn_regs_tb;
     test_counters();
     test_irq_and_logs();
     test_remote();
+    test_collision();
     test_link_reset();
 
     $display("PASS lbn_regs_tb");
