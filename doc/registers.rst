@@ -46,7 +46,8 @@ ignore writes.
    * - WC
      - current count
      - any write clears the counter, whatever the data and strobes, and an
-       event in the same cycle leaves a count of 1
+       event in the same cycle leaves a count of 1. A counter stops at its
+       maximum value.
 
 Address map
 ~~~~~~~~~~~
