@@ -100,13 +100,14 @@ routed to sign-off.
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
-| Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
+| Mutants: 3 of 30 survive (rows 4, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The three need the test cases listed in the mutant notes. Until they exist the target fails. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
-| The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
+| The drop of queued completions on HOST_DOWN found by the quiesce model is not in the RTL, and three of its five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
-| A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
+| A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
+| A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
