@@ -22,9 +22,12 @@ After training, flits are sent back to back with no gap. A flit is read from
 the TX FIFO only when all four of its beats are there. Otherwise an idle flit
 is sent. Its slot 0 holds a flit header with ``kind`` = ``FLIT_IDLE`` and every
 other field zero, bytes 12 to 15 hold the CRC ``0xA190A937`` (little-endian)
-and the other 240 bytes are zero. The receiver drops idle flits. Flits in the
-TX FIFO while the link trains are discarded, because the link layer replays
-them afterwards.
+and the other 240 bytes are zero. The receiver drops an idle flit only once its
+CRC is known to be good. A flit whose CRC fails is a bad flit whatever its
+kind field holds, and it is answered with a NAK, so a real flit whose kind
+was corrupted into ``FLIT_IDLE`` is replayed rather than lost. Flits in the TX
+FIFO while the link trains are discarded, because the link layer replays them
+afterwards.
 
 The lane map turns logical lanes into physical lanes:
 

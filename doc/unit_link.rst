@@ -109,10 +109,12 @@ consecutive cycles. Beat 0 is classified in the cycle it is read:
      - gap (``seq_error``), NAK event
    * - CRC good, DATA, sequence number behind
      - ``duplicate``, dropped
-   * - CRC bad
+   * - CRC bad, any kind
      - ``crc_error``, NAK event
    * - CRC good, NOP
      - header fields only
+   * - CRC good, IDLE
+     - dropped
 
 A NAK event with no NAK outstanding sets ``local_nak``, increments
 ``local_nak_id`` and pulses ``nak_due`` and the ``nak_sent`` event. From every

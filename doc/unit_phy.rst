@@ -40,10 +40,11 @@ Receiver
      - 1
 
 The CRC verdict (``prx_fifo_crc_ok``) is written with the last beat of the
-flit, one word clock after that beat left the lane map. The kind field of
-beat 0 decides whether a flit is dropped as idle. A flit that finds no room
-in the RX FIFO is dropped, which cannot happen in normal operation because
-the core reads faster than the link writes.
+flit, one word clock after that beat left the lane map. Idle flits are
+written to the RX FIFO like any other flit, because their kind field cannot be
+trusted before the CRC verdict, and the link RX drops those with a good CRC.
+A flit that finds no room in the RX FIFO is dropped, which cannot happen in
+normal operation because the core reads faster than the link writes.
 
 Status
 ------

@@ -471,7 +471,7 @@ module lbn_phy_rx
   logic                  flit_lost_q;
   logic                  beat_keep;
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the kind and the crc are read here
+  // only the crc is read here
   flit_hdr_t             beat_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -485,9 +485,10 @@ module lbn_phy_rx
       .out_crc  (crc)
   );
 
-  assign beat_hdr = beat[SlotW-1:0];
-  assign beat_keep = (beat_idx == '0) ? (beat_hdr.kind != FLIT_IDLE) && fifo_prx_flit_space
-                                      : flit_keep_q;
+  // Idle flits are written like any other. The link layer drops one only
+  // when its crc is good, so a real flit with a corrupted kind is never lost.
+  assign beat_hdr  = beat[SlotW-1:0];
+  assign beat_keep = (beat_idx == '0) ? fifo_prx_flit_space : flit_keep_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
