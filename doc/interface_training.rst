@@ -218,6 +218,13 @@ Training restarts from the first step when it has not finished within 8,192
 core cycles, when the decision fails, or when the die is sending flits and
 the far die advertises ``TS_HUNT`` or ``TS_DECIDED``.
 
+It also restarts when the die has spent 1,024 core cycles in step 4 or later
+without receiving flits, counted from the cycle in which it decided to send
+its ``TS_SOD`` set. This covers a start-of-data set lost on the lanes. The far
+die then sends flits that this receiver does not frame, and the training
+words of the restart make the far die retrain as well. The round trip of the
+lanes must be well below this wait, or a healthy link will restart.
+
 Retrain
 -------
 

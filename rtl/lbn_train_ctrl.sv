@@ -19,7 +19,9 @@ module lbn_train_ctrl
 );
 
   localparam int TrainTimeout = 8192;
+  localparam int SodTimeout = 1024;
   localparam int TimerW = $clog2(TrainTimeout + 1);
+  localparam int SodTimerW = $clog2(SodTimeout + 1);
   localparam int HalfLanes = DataLanes / 2;
 
   typedef enum logic [2:0] {
@@ -130,20 +132,22 @@ module lbn_train_ctrl
   end
 
   // training sequence
-  train_fsm_e                    state_q;
-  logic           [  TimerW-1:0] timer_q;
-  logic                          local_fresh_q;
-  logic                          far_fresh_q;
-  logic                          link_up_q;
-  logic                          link_reset_q;
-  logic                          replay_q;
-  logic           [NumLanes-1:0] lane_good_q;
-  logic           [        15:0] retrain_count_q;
-  lane_decision_t                decision;
-  logic                          far_ready;
-  logic                          far_behind;
-  logic                          link_fault;
-  logic                          timeout;
+  train_fsm_e                     state_q;
+  logic           [   TimerW-1:0] timer_q;
+  logic           [SodTimerW-1:0] sod_timer_q;
+  logic                           local_fresh_q;
+  logic                           far_fresh_q;
+  logic                           link_up_q;
+  logic                           link_reset_q;
+  logic                           replay_q;
+  logic           [ NumLanes-1:0] lane_good_q;
+  logic           [         15:0] retrain_count_q;
+  lane_decision_t                 decision;
+  logic                           far_ready;
+  logic                           far_behind;
+  logic                           link_fault;
+  logic                           timeout;
+  logic                           sod_timeout;
 
   assign decision = decide(snap_q.lane_good);
   assign far_ready  = snap_q.receiving ||
@@ -151,6 +155,7 @@ module lbn_train_ctrl
   assign far_behind = !snap_q.receiving && snap_q.far_valid &&
       (snap_q.far_adv.state == TS_HUNT || snap_q.far_adv.state == TS_DECIDED);
   assign timeout = (timer_q == TimerW'(TrainTimeout));
+  assign sod_timeout = (sod_timer_q == SodTimerW'(SodTimeout));
 
   assign link_fault = lrx_tc_retrain_req || lrx_tc_far_retrain || rg_tc_retrain_req ||
       !tx_stat_s.sending ||
@@ -197,6 +202,7 @@ module lbn_train_ctrl
     if (!rst_n) begin
       state_q         <= T_START;
       timer_q         <= '0;
+      sod_timer_q     <= '0;
       local_fresh_q   <= 1'b1;
       far_fresh_q     <= 1'b0;
       link_up_q       <= 1'b0;
@@ -211,6 +217,13 @@ module lbn_train_ctrl
         timer_q <= '0;
       end else if (!timeout) begin
         timer_q <= timer_q + 1'b1;
+      end
+      // A lost start-of-data set leaves the far die sending flits while this
+      // receiver still waits for it, so the wait is cut short.
+      if (state_q != T_SOD) begin
+        sod_timer_q <= '0;
+      end else if (!sod_timeout) begin
+        sod_timer_q <= sod_timer_q + 1'b1;
       end
       if (state_q inside {T_HUNT, T_DECIDED, T_READY, T_SOD} && !busy && snap_q.far_valid &&
           snap_q.far_adv.fresh) begin
@@ -254,7 +267,7 @@ module lbn_train_ctrl
           if (!busy && tx_stat_s.sending && snap_q.receiving) begin
             state_q      <= T_LINK;
             link_reset_q <= local_fresh_q || far_fresh_q;
-          end else if (timeout || (!busy && far_behind)) begin
+          end else if (timeout || sod_timeout || (!busy && far_behind)) begin
             state_q <= T_START;
           end
         end
