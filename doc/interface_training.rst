@@ -257,6 +257,12 @@ A retrain starts the sequence again. The far die joins when its receiver sees
 the training words. The link layer keeps its sequence numbers, replay buffer
 and credits, and replays when the link is back.
 
+A sender may keep the retrain bit set in any number of flits. A receiver takes
+a request only from a good flit whose retrain bit is set when the bit of the
+last good flit before it was clear. That last bit is kept while the link
+retrains and cleared by a link reset, so one request causes exactly one
+retrain.
+
 Resets
 ------
 

@@ -121,10 +121,12 @@ A NAK event with no NAK outstanding sets ``local_nak``, increments
 flit with a good CRC and kind DATA or NOP (duplicates included) the link RX
 pulses ``lrx_ltx.ack_valid``, ``lrx_cm_upd_valid`` with both credit fields and,
 if the NAK bit is set, ``lrx_ltx.nak_valid``. ``ack_seq`` and ``nak_id`` hold
-their last values. The retrain bit of a good flit pulses
-``lrx_tc_far_retrain``. ``ack_due`` pulses each time ``cfg_ack_coalesce`` more
-flits have been accepted. ``cfg_crc_retrain_limit`` consecutive bad flits pulse
-``lrx_tc_retrain_req`` (0 disables it). The ``replay`` bit of ``lrx_rg_event``
+their last values. A good flit pulses ``lrx_tc_far_retrain`` when its retrain
+bit is set and the bit of the last good flit was clear. The last bit is kept
+through a retrain and cleared by ``link_reset``, so a far die that holds the
+bit over many flits asks for one retrain. ``ack_due`` pulses each time
+``cfg_ack_coalesce`` more flits have been accepted. ``cfg_crc_retrain_limit``
+consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The ``replay`` bit of ``lrx_rg_event``
 is always zero.
 
 Timers and limits

@@ -151,6 +151,21 @@ module lbn_link_rx
     end
   end
 
+  // The far die may hold the retrain bit over many flits and across the
+  // retrain itself. Only a rising bit is a new request, and the last bit is
+  // kept while the link retrains so that a held request retrains once.
+  logic far_retrain_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_retrain_held_q <= 1'b0;
+    end else if (link_reset) begin
+      far_retrain_held_q <= 1'b0;
+    end else if (flit_good) begin
+      far_retrain_held_q <= header.retrain_req;
+    end
+  end
+
   // far slot 0 fields from every good flit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +176,7 @@ module lbn_link_rx
     end else begin
       far_ack_valid_q <= flit_good && !link_reset;
       far_nak_valid_q <= flit_good && header.nak && !link_reset;
-      far_retrain_q   <= flit_good && header.retrain_req && !link_reset;
+      far_retrain_q   <= flit_good && header.retrain_req && !far_retrain_held_q && !link_reset;
       upd_valid_q     <= flit_good && !link_reset;
     end
   end
