@@ -89,11 +89,17 @@ lane-repair build and, in parallel, a build without lane repair.
    * - Case
      - Result
    * - bring-up, random skew, 400 flits each way
-     - up in 398 core cycles, no flit lost
+     - up in 398 core cycles, no flit lost, idle flits reach the link layer
+       with a good CRC and the exact idle content
+   * - kind field of one data flit turned into idle on lane 0
+     - the flit arrives as a bad flit and is replayed
+   * - start-of-data set toward die 1 removed on every lane
+     - die 1 restarts after the 1,024-cycle wait, link up in 1,819 core
+       cycles
    * - bit offsets 0 to 31 on every lane, skew 0 to 16 UI
      - all 32 trainings clean
    * - lane 5 stuck, spare substitution
-     - link stalled 585 core cycles
+     - link stalled 578 core cycles
    * - lane 11 valid dropped
      - spare substitution
    * - spare lane stuck
@@ -110,7 +116,8 @@ lane-repair build and, in parallel, a build without lane repair.
      - link stays down, then returns without link reset
 
 The stall is counted from the fault to both dies being up again and must stay
-under 4,000 core cycles. Run the test with::
+under 4,000 core cycles. The lost start-of-data case must come up within
+1,024 core cycles plus three bring-up times. Run the test with::
 
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
     -LDFLAGS -lz --top-module lbn_phy_tb -Mdir build/lbn_phy_tb -o sim \

@@ -26,6 +26,7 @@ module lbn_phy_tb_end
     output int                                    rewinds,
     output int                                    delivered,
     output int                                    bad_crc,
+    output int                                    idles,
     output int                                    gaps,
     output int                                    link_resets,
     output int                                    replays,
@@ -41,6 +42,7 @@ module lbn_phy_tb_end
   localparam int FlitBytes = 256;
   localparam int MessageBytes = 252;
   localparam int SeqSpan = 1 << SeqW;
+  localparam logic [31:0] IdleCrc = 32'hA190_A937;
 
   typedef logic [FlitBeats-1:0][BeatW-1:0] flit_t;
 
@@ -349,6 +351,7 @@ module lbn_phy_tb_end
   initial begin
     delivered = 0;
     bad_crc = 0;
+    idles = 0;
     gaps = 0;
     rewinds = 0;
     link_resets = 0;
@@ -393,6 +396,16 @@ module lbn_phy_tb_end
     if (!crc_match) begin
       bad_crc++;
       rewinds++;
+      return;
+    end
+    if (hdr.kind == FLIT_IDLE) begin
+      expected = '0;
+      expected[0][1:0] = FLIT_IDLE;
+      expected[0][8*12+:32] = IdleCrc;
+      if (rx_flit != expected) begin
+        fail("idle flit with a good crc differs from the idle pattern");
+      end
+      idles++;
       return;
     end
     if (hdr.kind != FLIT_DATA) begin
@@ -440,6 +453,7 @@ module lbn_phy_tb_pair
   localparam int TrainLimit = 20_000;
   localparam int SwapStallLimit = 4000;
   localparam int MaxSkew = 16;
+  localparam int SodRetryCycles = 1024;
 
   task automatic fail(input string reason);
     $display("FAIL lbn_phy_tb: %s", reason);
@@ -488,6 +502,7 @@ module lbn_phy_tb_pair
   int                                         rewinds    [2];
   int                                         delivered  [2];
   int                                         bad_crc    [2];
+  int                                         idles      [2];
   int                                         gaps       [2];
   int                                         link_resets[2];
   int                                         replays    [2];
@@ -517,6 +532,7 @@ module lbn_phy_tb_pair
         .rewinds       (rewinds[s]),
         .delivered     (delivered[s]),
         .bad_crc       (bad_crc[s]),
+        .idles         (idles[s]),
         .gaps          (gaps[s]),
         .link_resets   (link_resets[s]),
         .replays       (replays[s]),
@@ -526,19 +542,52 @@ module lbn_phy_tb_pair
   end
 
   // lane model: serial bits, bit 0 first, delayed per lane and cut into words at the far clock
-  int          lane_delay[2] [NumLanes];
-  logic        lane_stuck[2] [NumLanes];
-  logic        lane_drop [2] [NumLanes];
-  int unsigned error_rate[2];
+  int          lane_delay    [2] [NumLanes];
+  logic        lane_stuck    [2] [NumLanes];
+  logic        lane_drop     [2] [NumLanes];
+  int unsigned error_rate    [2];
+  int          kind_flip_req [2];
+  int          kind_flip_done[2];
+  int          sod_kill_req  [2];
+  int          sod_kill_done [2];
 
   for (genvar d = 0; d < 2; d++) begin : g_dir
     logic [NumLanes-1:0][4*LaneW-1:0] history;
+    logic                             first_word_q;
+    logic                             sod_word_q;
+    bit                               sod_killing = 1'b0;
+
+    // lane 0 carries the kind field of beat 0 in x16 without the spare
+    always @(posedge clk_tx[d]) begin
+      first_word_q <= g_end[d].u_end.u_phy_tx.flit_start && g_end[d].u_end.u_phy_tx.flit_take;
+      sod_word_q   <= int'(g_end[d].u_end.u_phy_tx.mode_q) == 1;
+    end
+
+    // the whole start-of-data set lost on every lane
+    always @(posedge clk_tx[d]) begin
+      if (sod_word_q && sod_kill_done[d] < sod_kill_req[d]) begin
+        sod_killing = 1'b1;
+      end else if (!sod_word_q && sod_killing) begin
+        sod_killing = 1'b0;
+        sod_kill_done[d]++;
+      end
+    end
 
     always @(posedge clk_tx[d]) begin
       for (int l = 0; l < NumLanes; l++) begin
         logic [4*LaneW-1:0] bits;
         logic [  LaneW-1:0] word;
-        bits = {tx_data[d][l], history[l][4*LaneW-1:LaneW]};
+        logic [  LaneW-1:0] sent;
+        sent = tx_data[d][l];
+        if (l == 0 && first_word_q && kind_flip_done[d] < kind_flip_req[d]) begin
+          // data (01) becomes idle (10)
+          sent[1:0] = sent[1:0] ^ 2'b11;
+          kind_flip_done[d]++;
+        end
+        if (sod_word_q && sod_kill_done[d] < sod_kill_req[d]) begin
+          sent = '0;
+        end
+        bits = {sent, history[l][4*LaneW-1:LaneW]};
         history[l] <= bits;
         word = bits[3*LaneW-lane_delay[d][l]+:LaneW];
         if (error_rate[d] != 0 && $urandom_range(error_rate[d] - 1) == 0) begin
@@ -576,6 +625,18 @@ module lbn_phy_tb_pair
         lane_drop[d][l]  = 1'b0;
       end
       error_rate[d] = 0;
+    end
+  endtask
+
+  task automatic wait_kind_flip(input int d);
+    int waited;
+    waited = 0;
+    while (kind_flip_done[d] != kind_flip_req[d]) begin
+      @(posedge clk_core[1]);
+      waited++;
+      if (waited > TrainLimit) begin
+        fail("corrupted kind: no data flit was sent");
+      end
     end
   endtask
 
@@ -676,6 +737,10 @@ module lbn_phy_tb_pair
 
   initial begin
     done = 1'b0;
+    kind_flip_req = '{default: 0};
+    kind_flip_done = '{default: 0};
+    sod_kill_req = '{default: 0};
+    sod_kill_done = '{default: 0};
     process::self().srandom(Seed);
     $display("lbn_phy_tb: %sseed %0h", build_name(), Seed);
     traffic_en     = '0;
@@ -706,6 +771,48 @@ module lbn_phy_tb_pair
     bad1 = bad_crc[1] + gaps[1];
     run_traffic("bring-up", 400);
     expect_clean("bring-up", bad0, bad1);
+    if (idles[0] == 0 || idles[1] == 0) begin
+      fail("bring-up: no idle flit reached the link layer");
+    end
+
+    // A data flit whose kind turns into idle on the wire must arrive as a bad
+    // flit and be replayed. A dropped flit would show only as sequence gaps,
+    // which the flits already in flight behind a bad flit also cause.
+    bad0 = bad_crc[0] + gaps[0];
+    bad1 = bad_crc[1];
+    kind_flip_req[0]++;
+    wait_kind_flip(0);
+    run_traffic("corrupted kind", 200);
+    if (bad_crc[1] != bad1 + 1) begin
+      fail($sformatf("corrupted kind: %0d bad flits at the far die, expected 1", bad_crc[1] - bad1
+           ));
+    end
+    expect_clean("corrupted kind", bad0, bad_crc[1] + gaps[1]);
+    $display("lbn_phy_tb: data flit with its kind corrupted into idle arrived as a bad flit");
+
+    // A start-of-data set lost on its way to die 1 leaves die 1 waiting while
+    // die 0 sends flits. Die 1 must retry after the start-of-data wait, not
+    // after the whole training timeout.
+    random_delays($urandom_range(LaneW - 1));
+    sod_kill_req[0]++;
+    full_reset();
+    wait_up("lost start of data", stall);
+    if (sod_kill_done[0] != sod_kill_req[0]) begin
+      fail("lost start of data: no start-of-data set was removed");
+    end
+    $display("lbn_phy_tb: start-of-data set lost, link up after %0d core cycles", stall);
+    if (stall > SodRetryCycles + 3 * up_cycles) begin
+      fail($sformatf(
+           "lost start of data: up after %0d cycles, limit %0d",
+           stall,
+           SodRetryCycles + 3 * up_cycles
+           ));
+    end
+    expect_x16("lost start of data");
+    bad0 = bad_crc[0] + gaps[0];
+    bad1 = bad_crc[1] + gaps[1];
+    run_traffic("lost start of data", 200);
+    expect_clean("lost start of data", bad0, bad1);
 
     // every bit offset on every lane, skew spread 0 to 16 UI
     for (int t = 0; t < LaneW; t++) begin
