@@ -237,6 +237,61 @@ end the scoreboard must be empty after a drain timeout.
        NPs of every kind must each end with one Completer Abort in the
        timeout window, and TIMEOUT_COUNT must read 40.
 
+Replay release proof
+--------------------
+
+``dv/formal/replay_release.sby`` proves with SymbiYosys that ``lbn_link_tx``
+releases replay entries in order, exactly once, and only on an ACK that covers
+them. The harness ``lbn_replay_release_harness`` instantiates the unit with
+4-bit sequence numbers (``SEQ_W``) and a window (``REPLAY_FLITS``) of 4 flits
+in task ``window4`` and 8 flits in task ``window8``. A stub replaces the replay
+buffer, because flit contents play no part in the release. Every other input is
+free, which covers link up and down, link resets, replay requests, NAKs, ACK
+and NAK due pulses, packer beats and TX FIFO backpressure. The replay and ACK
+timers are set to 0, because the free replay request and due pulses already
+start a replay or a NOP flit in any cycle.
+
+The channel is modelled in the harness. A launched flit reaches the far
+receiver or is lost, and a corrupted flit counts as lost because it fails its
+CRC there. The far receiver takes only the flit it expects next. ACKs return
+in order and may be lost or repeated, and a corrupted ACK counts as lost, so an
+ACK never runs ahead of the far receiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``released_were_live``
+     - an entry is released only while it is stored and not yet released
+   * - ``release_on_ack``
+     - the ACK pointer moves only to the value of the ACK taken in the cycle
+       before
+   * - ``window_ack_taken``
+     - an ACK that lies inside the window releases every entry up to its
+       value
+   * - ``release_received``
+     - no entry is released that the far receiver has not accepted
+   * - ``oldest_first``
+     - the stored entries are exactly those after the ACK pointer, at most
+       ``REPLAY_FLITS`` of them
+   * - ``store_free``
+     - a new flit never overwrites a stored entry
+   * - ``pointers_in_window``
+     - the next sequence number, the far receiver, the last ACK on the
+       channel, the ACK in the input register and the replay pointer stay
+       inside the window
+
+Both tasks were proven by k-induction (``smtbmc yices``, depth 12), an
+unbounded proof, in under 10 s each. The proof was also run on three faulty
+copies, and each failed in its base case: mutant rows 18 and 19 of
+``lbn_link_tx`` and a channel that lets an ACK run one flit ahead of the far
+receiver. Every rule except ``release_received`` and ``pointers_in_window``,
+which need the channel model, is also a concurrent assertion in
+``lbn_link_tx_chk`` at the default 10-bit sequence numbers and 64-flit window,
+so every simulation that binds the checker runs it. Run the
+proof from the repository root with ``sby -f dv/formal/replay_release.sby``.
+
 Running
 -------
 

@@ -1,6 +1,9 @@
 module lbn_link_tx
   import lbn_pkg::*;
-(
+#(
+    parameter int SEQ_W        = SeqW,
+    parameter int REPLAY_FLITS = ReplayFlits
+) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    link_reset,
@@ -25,8 +28,8 @@ module lbn_link_tx
     output logic                    ltx_rg_replay
 );
 
-  localparam int ReplayIdxW = $clog2(ReplayFlits);
-  localparam int OutstandingW = $clog2(ReplayFlits + 1);
+  localparam int ReplayIdxW = $clog2(REPLAY_FLITS);
+  localparam int OutstandingW = $clog2(REPLAY_FLITS + 1);
   localparam int TimerW = 16;
   localparam int CrcW = 32;
   localparam int CrcLsb = 96;
@@ -35,7 +38,7 @@ module lbn_link_tx
   localparam int AheadW = 2;
   localparam logic [AheadW-1:0] MaxAhead = AheadW'(2);
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(FlitBeats - 1);
-  localparam logic [OutstandingW-1:0] WindowFlits = OutstandingW'(ReplayFlits);
+  localparam logic [OutstandingW-1:0] WindowFlits = OutstandingW'(REPLAY_FLITS);
   localparam logic [TimerW-1:0] TimerMax = '1;
 
   typedef enum logic [1:0] {
@@ -45,37 +48,35 @@ module lbn_link_tx
   } source_e;
 
   // sequence window
-  logic      [                   SeqW-1:0] next_seq_q;
-  logic      [                   SeqW-1:0] acked_seq_q;
+  logic      [                  SEQ_W-1:0] next_seq_q;
+  logic      [                  SEQ_W-1:0] acked_seq_q;
   logic      [           OutstandingW-1:0] outstanding_q;
   logic      [           OutstandingW-1:0] outstanding_next;
-  logic      [                   SeqW-1:0] acked_seq_next;
-
-  // far ack and nak
+  logic      [                  SEQ_W-1:0] acked_seq_next;
   logic                                    far_ack_valid_q;
-  logic      [                   SeqW-1:0] far_ack_seq_q;
+  logic      [                  SEQ_W-1:0] far_ack_seq_q;
   logic                                    far_nak_valid_q;
   logic      [                 NakIdW-1:0] far_nak_id_q;
   logic      [                 NakIdW-1:0] acted_nak_id_q;
-  logic      [                   SeqW-1:0] ack_released;
+  logic      [                  SEQ_W-1:0] ack_released;
   logic                                    ack_take;
   logic                                    nak_take;
 
   // replay control
   logic                                    replay_active_q;
-  logic      [                   SeqW-1:0] replay_seq_q;
+  logic      [                  SEQ_W-1:0] replay_seq_q;
   logic      [                 TimerW-1:0] replay_timer_q;
   logic                                    replay_timer_expired;
   logic                                    replay_start;
-  logic      [                   SeqW-1:0] replay_seq_launched;
-  logic      [                   SeqW-1:0] replay_offset;
-  logic      [                   SeqW-1:0] replay_seq_next;
+  logic      [                  SEQ_W-1:0] replay_seq_launched;
+  logic      [                  SEQ_W-1:0] replay_offset;
+  logic      [                  SEQ_W-1:0] replay_seq_next;
 
   // flit issue
   logic                                    issue_active_q;
   source_e                                 issue_source_q;
   logic      [               BeatIdxW-1:0] issue_idx_q;
-  logic      [                   SeqW-1:0] issue_seq_q;
+  logic      [                  SEQ_W-1:0] issue_seq_q;
   logic                                    issue_flush_q;
   logic                                    replay_tail_q;
   logic                                    launch_open;
@@ -89,7 +90,6 @@ module lbn_link_tx
   logic                                    packer_beat_take;
   logic                                    issue_step;
 
-  // replay buffer ports
   logic                                    buf_wr_valid;
   logic      [             ReplayIdxW-1:0] buf_wr_slot;
   logic      [               BeatIdxW-1:0] buf_wr_beat_idx;
@@ -99,13 +99,13 @@ module lbn_link_tx
   logic      [                  BeatW-1:0] buf_rd_beat;
   logic                                    buf_valid_q;
   logic      [               BeatIdxW-1:0] buf_idx_q;
-  logic      [                   SeqW-1:0] buf_seq_q;
+  logic      [                  SEQ_W-1:0] buf_seq_q;
 
   // slot 0 build
   logic                                    beat_valid;
   logic      [               BeatIdxW-1:0] beat_idx;
   source_e                                 beat_source;
-  logic      [                   SeqW-1:0] beat_seq;
+  logic      [                  SEQ_W-1:0] beat_seq;
   logic      [                  BeatW-1:0] beat_raw;
   logic                                    header_build;
   flit_hdr_t                               header;
@@ -162,7 +162,7 @@ module lbn_link_tx
       far_nak_id_q  <= '0;
     end else begin
       if (lrx_ltx.ack_valid) begin
-        far_ack_seq_q <= lrx_ltx.ack_seq;
+        far_ack_seq_q <= SEQ_W'(lrx_ltx.ack_seq);
       end
       if (lrx_ltx.nak_valid) begin
         far_nak_id_q <= lrx_ltx.nak_id;
@@ -173,7 +173,7 @@ module lbn_link_tx
   // ack release, an ack outside the window is ignored
   assign ack_released = far_ack_seq_q - acked_seq_q;
   assign ack_take = far_ack_valid_q && (ack_released != '0) &&
-      (ack_released <= SeqW'(outstanding_q));
+      (ack_released <= SEQ_W'(outstanding_q));
   assign acked_seq_next = ack_take ? far_ack_seq_q : acked_seq_q;
   assign outstanding_next = outstanding_q + OutstandingW'(launch_packer) -
       (ack_take ? OutstandingW'(ack_released) : '0);
@@ -353,7 +353,7 @@ module lbn_link_tx
   always_comb begin
     header             = '0;
     header.kind        = (beat_source == SRC_NOP) ? FLIT_NOP : FLIT_DATA;
-    header.seq         = beat_seq;
+    header.seq         = SeqW'(beat_seq);
     header.ack_seq     = lrx_ltx.local_ack_seq;
     header.nak         = lrx_ltx.local_nak;
     header.nak_id      = lrx_ltx.local_nak_id;

@@ -1,6 +1,10 @@
 module lbn_link_tx_chk
   import lbn_pkg::*;
-(
+#(
+    parameter  int SEQ_W        = SeqW,
+    parameter  int REPLAY_FLITS = ReplayFlits,
+    localparam int OutstandingW = $clog2(REPLAY_FLITS + 1)
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    link_reset,
@@ -25,24 +29,28 @@ module lbn_link_tx_chk
     input logic                    ltx_rg_replay,
 
     // internal state
-    input logic [SeqW-1:0] acked_seq_q,
-    input logic [     6:0] outstanding_q,
-    input logic            buf_wr_valid,
-    input logic            buf_rd_valid,
-    input logic            issue_active_q,
-    input logic            issue_packer,
-    input logic            issue_flush_q,
-    input logic            built_valid_q,
-    input logic            beat_fifo_ready,
-    input logic            beat_fifo_valid,
-    input logic            crc_valid,
-    input logic            crc_fifo_ready,
-    input logic            out_active_q,
-    input logic [     1:0] out_idx_q,
-    input logic            out_start,
-    input logic [     3:0] beat_fifo_count,
-    input logic [     1:0] crc_fifo_count,
-    input logic [     1:0] ahead_q
+    input logic [       SEQ_W-1:0] acked_seq_q,
+    input logic [       SEQ_W-1:0] next_seq_q,
+    input logic [       SEQ_W-1:0] far_ack_seq_q,
+    input logic                    far_ack_valid_q,
+    input logic                    launch_packer,
+    input logic [OutstandingW-1:0] outstanding_q,
+    input logic                    buf_wr_valid,
+    input logic                    buf_rd_valid,
+    input logic                    issue_active_q,
+    input logic                    issue_packer,
+    input logic                    issue_flush_q,
+    input logic                    built_valid_q,
+    input logic                    beat_fifo_ready,
+    input logic                    beat_fifo_valid,
+    input logic                    crc_valid,
+    input logic                    crc_fifo_ready,
+    input logic                    out_active_q,
+    input logic [             1:0] out_idx_q,
+    input logic                    out_start,
+    input logic [             3:0] beat_fifo_count,
+    input logic [             1:0] crc_fifo_count,
+    input logic [             1:0] ahead_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -52,10 +60,10 @@ module lbn_link_tx_chk
 
   localparam logic [1:0] LastBeat = 2'd3;
 
-  logic [SeqW-1:0] acked_prev_q;
-  logic [     6:0] outstanding_prev_q;
-  logic            link_reset_prev_q;
-  logic [SeqW-1:0] acked_step;
+  logic [       SEQ_W-1:0] acked_prev_q;
+  logic [OutstandingW-1:0] outstanding_prev_q;
+  logic                    link_reset_prev_q;
+  logic [       SEQ_W-1:0] acked_step;
 
   always_ff @(posedge clk) begin
     acked_prev_q       <= acked_seq_q;
@@ -79,12 +87,84 @@ module lbn_link_tx_chk
 
   // window and ack release
   a_window_bound :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) outstanding_q <= 7'(ReplayFlits));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      outstanding_q <= OutstandingW'(REPLAY_FLITS));
   a_ack_release_in_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !link_reset_prev_q && (acked_seq_q != acked_prev_q) |->
-      (acked_step <= SeqW'(outstanding_prev_q)) &&
-      (outstanding_q <= outstanding_prev_q - 7'(acked_step) + 7'd1));
+      (acked_step <= SEQ_W'(outstanding_prev_q)) &&
+      (outstanding_q <= outstanding_prev_q - OutstandingW'(acked_step) + OutstandingW'(1)));
+
+  // Replay entries by sequence number, stored at launch and released when the
+  // acked pointer passes them. The replay release proof checks the same rules
+  // at 4-bit sequence numbers.
+  localparam int SeqSpan = 1 << SEQ_W;
+  localparam int CountW = SEQ_W + 1;
+
+  logic [SeqSpan-1:0] live_q;
+  logic [ CountW-1:0] live_count_q;
+  logic               restart_prev_q;
+  logic               ack_valid_prev_q;
+  logic [  SEQ_W-1:0] ack_seq_prev_q;
+  logic               ack_in_window_prev_q;
+  logic               release_check;
+  logic [  SEQ_W-1:0] release_step;
+  logic               released_were_live;
+  logic               window_live;
+
+  assign release_check = rst_n && !restart_prev_q;
+  assign release_step  = release_check ? acked_step : '0;
+
+  always_comb begin
+    released_were_live = 1'b1;
+    window_live = 1'b1;
+    for (int k = 0; k < REPLAY_FLITS; k++) begin
+      if (SEQ_W'(k) < release_step) begin
+        released_were_live &= live_q[SEQ_W'(acked_prev_q+SEQ_W'(k)+1'b1)];
+      end
+      window_live &= live_q[SEQ_W'(acked_seq_q+SEQ_W'(k)+1'b1)] ==
+          (OutstandingW'(k) < outstanding_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    restart_prev_q <= !rst_n || link_reset;
+    ack_valid_prev_q <= far_ack_valid_q;
+    ack_seq_prev_q <= far_ack_seq_q;
+    ack_in_window_prev_q <= !link_reset && far_ack_valid_q && (far_ack_seq_q != acked_seq_q) &&
+        (SEQ_W'(far_ack_seq_q - acked_seq_q) <= SEQ_W'(outstanding_q));
+    if (!rst_n || link_reset) begin
+      live_q       <= '0;
+      live_count_q <= '0;
+    end else begin
+      for (int k = 0; k < REPLAY_FLITS; k++) begin
+        if (SEQ_W'(k) < release_step) begin
+          live_q[SEQ_W'(acked_prev_q+SEQ_W'(k)+1'b1)] <= 1'b0;
+        end
+      end
+      if (launch_packer) begin
+        live_q[next_seq_q] <= 1'b1;
+      end
+      live_count_q <= live_count_q - CountW'(release_step) + CountW'(launch_packer);
+    end
+  end
+
+  // released exactly once, in order, and only up to an ack just received,
+  // and an ack inside the window releases up to its value
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !release_check) released_were_live);
+  a_release_on_ack :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !release_check)
+      (acked_seq_q != acked_prev_q) |-> ack_valid_prev_q && (acked_seq_q == ack_seq_prev_q));
+  a_window_ack_taken :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !release_check)
+      ack_in_window_prev_q |-> (acked_seq_q == ack_seq_prev_q));
+  a_release_oldest_first :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !release_check)
+      window_live && (live_count_q == CountW'(outstanding_q) + CountW'(release_step)));
+  a_store_free_entry :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !release_check)
+      launch_packer |-> !live_q[next_seq_q]);
   a_ready_held_in_flit :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) issue_packer |-> ltx_pk_ready);
 
@@ -128,4 +208,7 @@ module lbn_link_tx_chk
 
 endmodule
 
-bind lbn_link_tx lbn_link_tx_chk u_chk (.*);
+bind lbn_link_tx lbn_link_tx_chk #(
+    .SEQ_W       (SEQ_W),
+    .REPLAY_FLITS(REPLAY_FLITS)
+) u_chk (.*);
