@@ -122,3 +122,9 @@ under 4,000 core cycles. The lost start-of-data case must come up within
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
     -LDFLAGS -lz --top-module lbn_phy_tb -Mdir build/lbn_phy_tb -o sim \
     -f dv/unit/lbn_phy_tb.f && build/lbn_phy_tb/sim
+
+``lbn_wrappers_tb`` also drives a TX flit FIFO wired as ``lbn_d2d`` wires it,
+with both sides reset by the core reset and the transmit word reset, each
+through its own synchronizer. One and then three beats of a flit are left in
+the FIFO and the core reset and then the transmit word reset is pulsed. No
+beat of the cut flit may be read, and six whole flits must pass afterwards.

@@ -12,6 +12,8 @@ module lbn_wrappers_tb;
   localparam int SyncCycles = 2000;
   localparam int HandshakeWords = 2000;
   localparam int FlitCount = 3000;
+  localparam int CutFlits = 6;
+  localparam int CutWaitCycles = 2000;
 
   localparam int NumRam2 = 2;
   localparam int NumSyncFifo = 4;
@@ -37,6 +39,7 @@ module lbn_wrappers_tb;
   logic [NumRstSync-1:0] rst_sync_done;
   logic [NumHandshake-1:0] handshake_done;
   logic [NumFlitFifo-1:0] flit_fifo_done;
+  logic flit_cut_done;
 
   task automatic fail(input string reason);
     $display("FAIL lbn_wrappers_tb: %s", reason);
@@ -71,7 +74,7 @@ module lbn_wrappers_tb;
 
   initial begin
     wait (&{ram2_done, ram1_done, sync_fifo_done, sync_bit_done, rst_sync_done, handshake_done,
-            flit_fifo_done});
+            flit_fifo_done, flit_cut_done});
     $display("PASS lbn_wrappers_tb");
     $finish;
   end
@@ -869,6 +872,185 @@ module lbn_wrappers_tb;
         done <= 1'b1;
       end
     end
+  end
+
+  // Tx flit fifo as the top wires it: both sides are reset by the core reset
+  // and by the word clock reset, each through its own synchronizer. A flit
+  // left half written must never leave, and whole flits must follow.
+  localparam int CutBeatW = 64;
+
+  logic                cut_core_rst_n;
+  logic                cut_word_rst_n;
+  logic                cut_wr_rst_n;
+  logic                cut_rd_rst_n;
+  logic                cut_wr_valid;
+  logic                cut_wr_ready;
+  logic [CutBeatW-1:0] cut_wr_beat;
+  logic                cut_rd_valid;
+  logic [CutBeatW-1:0] cut_rd_beat;
+  logic [         1:0] cut_rd_beat_idx;
+  logic                cut_wr_flit_space;
+  logic                cut_rd_flit_avail;
+  int                  cut_wr_left;
+  int                  cut_wr_index;
+  int                  cut_wr_id;
+  int                  cut_rd_index;
+  int                  cut_read;
+  int                  cut_queue         [$];
+
+  lbn_rst_sync u_cut_wr_rst (
+      .clk      (clk_core),
+      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
+      .rst_n_out(cut_wr_rst_n)
+  );
+
+  lbn_rst_sync u_cut_rd_rst (
+      .clk      (clk_word),
+      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
+      .rst_n_out(cut_rd_rst_n)
+  );
+
+  lbn_flit_fifo #(
+      .BEAT_W(CutBeatW),
+      .SIDE_W(1),
+      .BEATS (4),
+      .FLITS (3)
+  ) u_cut_fifo (
+      .wr_clk       (clk_core),
+      .wr_rst_n     (cut_wr_rst_n),
+      .wr_valid     (cut_wr_valid),
+      .wr_ready     (cut_wr_ready),
+      .wr_beat      (cut_wr_beat),
+      .wr_side      (1'b0),
+      .rd_clk       (clk_word),
+      .rd_rst_n     (cut_rd_rst_n),
+      .rd_flush     (1'b0),
+      .rd_valid     (cut_rd_valid),
+      .rd_ready     (1'b1),
+      .rd_beat      (cut_rd_beat),
+      .rd_side      (),
+      .rd_beat_idx  (cut_rd_beat_idx),
+      .wr_flit_space(cut_wr_flit_space),
+      .rd_flit_avail(cut_rd_flit_avail)
+  );
+
+  // writer, beats carry the flit id and the beat index
+  always @(posedge clk_core) begin
+    if (!cut_wr_rst_n) begin
+      if (cut_wr_ready || cut_wr_flit_space) fail("cut flit fifo open during reset");
+      if (cut_wr_index != 0) cut_wr_id++;
+      cut_wr_index = 0;
+      cut_wr_left  = 0;
+      cut_wr_valid <= 1'b0;
+    end else begin
+      if (cut_wr_valid && cut_wr_ready) begin
+        cut_wr_left--;
+        cut_wr_index++;
+        if (cut_wr_index == 4) begin
+          cut_queue.push_back(cut_wr_id);
+          cut_wr_id++;
+          cut_wr_index = 0;
+        end
+      end
+      cut_wr_valid <= (cut_wr_left > 0);
+      cut_wr_beat  <= {32'(cut_wr_id), 32'(cut_wr_index)};
+    end
+  end
+
+  // reader, every beat must belong to the oldest whole flit written
+  always @(posedge clk_word) begin
+    if (!cut_rd_rst_n) begin
+      cut_rd_index = 0;
+    end else if (cut_rd_valid) begin
+      if (cut_queue.size() == 0) fail("cut flit fifo let a flit out that was never written whole");
+      if (int'(cut_rd_beat_idx) != cut_rd_index) begin
+        fail($sformatf("cut flit fifo beat index %0d, expected %0d", cut_rd_beat_idx, cut_rd_index
+             ));
+      end
+      if (cut_rd_beat != {32'(cut_queue[0]), 32'(cut_rd_index)}) begin
+        fail($sformatf(
+             "cut flit fifo beat %h, expected flit %0d beat %0d",
+             cut_rd_beat,
+             cut_queue[0],
+             cut_rd_index
+             ));
+      end
+      cut_rd_index++;
+      if (cut_rd_index == 4) begin
+        void'(cut_queue.pop_front());
+        cut_read++;
+        cut_rd_index = 0;
+      end
+    end
+  end
+
+  task automatic cut_whole_flits(input string what, input int count);
+    int target;
+    int waited;
+    @(negedge clk_core);
+    if (!cut_wr_flit_space) fail($sformatf("cut flit fifo: no room for a whole flit %s", what));
+    target = cut_read + count;
+    cut_wr_left = 4 * count;
+    waited = 0;
+    while (cut_read != target) begin
+      @(posedge clk_core);
+      waited++;
+      if (waited > CutWaitCycles) begin
+        fail($sformatf(
+             "cut flit fifo: %0d of %0d whole flits read %s",
+             count - (target - cut_read),
+             count,
+             what
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    int read_before;
+    cut_core_rst_n = 1'b1;
+    cut_word_rst_n = 1'b1;
+    cut_wr_left = 0;
+    cut_wr_index = 0;
+    cut_wr_id = 0;
+    cut_rd_index = 0;
+    cut_read = 0;
+    flit_cut_done = 1'b0;
+    #1.0;
+    cut_core_rst_n = 1'b0;
+    cut_word_rst_n = 1'b0;
+    #5000.0;
+    cut_core_rst_n = 1'b1;
+    cut_word_rst_n = 1'b1;
+    wait (cut_wr_rst_n && cut_rd_rst_n);
+    repeat (4) @(posedge clk_core);
+
+    for (int d = 0; d < 2; d++) begin
+      cut_whole_flits("before the cut", CutFlits);
+
+      // one or three beats of the next flit, then the writer stops
+      @(negedge clk_core);
+      cut_wr_left = 1 + 2 * d;
+      while (cut_wr_left != 0) @(posedge clk_core);
+      read_before = cut_read;
+      repeat (50) @(posedge clk_word);
+      if (cut_read != read_before || cut_rd_valid) fail("cut flit fifo showed a partial flit");
+
+      // reset from the core side, then from the word clock side
+      #($urandom_range(900) + 0.3);
+      if (d == 0) cut_core_rst_n = 1'b0;
+      else cut_word_rst_n = 1'b0;
+      #($urandom_range(4000) + 100.0);
+      cut_core_rst_n = 1'b1;
+      cut_word_rst_n = 1'b1;
+      wait (cut_wr_rst_n && cut_rd_rst_n);
+      repeat (4) @(posedge clk_core);
+      if (cut_queue.size() != 0) fail("cut flit fifo: a whole flit was still queued at the reset");
+      cut_whole_flits(d == 0 ? "after a core reset" : "after a word clock reset", CutFlits);
+    end
+    $display(
+        "flit_fifo cut: partial flits of 1 and 3 beats dropped by a core and a word clock reset");
+    flit_cut_done = 1'b1;
   end
 
 endmodule
