@@ -126,8 +126,8 @@ bit is set and the bit of the last good flit was clear. The last bit is kept
 through a retrain and cleared by ``link_reset``, so a far die that holds the
 bit over many flits asks for one retrain. ``ack_due`` pulses each time
 ``cfg_ack_coalesce`` more flits have been accepted. ``cfg_crc_retrain_limit``
-consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The ``replay`` bit of ``lrx_rg_event``
-is always zero.
+consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The
+``replay`` bit of ``lrx_rg_event`` is always zero.
 
 Timers and limits
 -----------------
@@ -183,10 +183,20 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
      - delivery, NOP flits while idle
    * - retrain bit
      - exactly one ``lrx_tc_far_retrain`` at the far die
+   * - retrain bit held in every flit for 2,000 cycles, with a retrain on
+       every far request
+     - exactly one ``lrx_tc_far_retrain``, no retrain loop
+   * - ``link_reset`` on both dies in the cycle after a launch, link down
+     - the first eight flits written to each TX FIFO afterwards number from
+       0, so no flit launched before the reset is sent
+   * - ACK timer at 0 on a quiet link after the last ACK went out
+     - no NOP flit for 1,000 cycles
    * - 1 % corrupted and 0.2 % dropped flits
      - CRC error count equals corrupted flits, NAK during a replay, duplicates
    * - one dropped flit
      - one sequence error and exactly one NAK replay, no timer replay
+   * - one DATA flit arriving with kind IDLE and a bad CRC
+     - one CRC error and exactly one NAK replay
    * - far flits blocked for 3,000 cycles
      - window full at 64, timer replay, ACK releasing flits ahead of a replay
    * - lost NAK

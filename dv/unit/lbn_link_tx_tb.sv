@@ -19,6 +19,7 @@ module lbn_link_tx_tb;
   localparam int PpmScale = 1_000_000;
   localparam int GoodputFlits = 100000;
   localparam int TxLatencyCycles = 6;
+  localparam int RenumberFlits = 8;
 
   typedef logic [FlitBeats-1:0][BeatW-1:0] flit_t;
 
@@ -26,6 +27,7 @@ module lbn_link_tx_tb;
     longint due;
     flit_t  flit;
     bit     corrupt;
+    bit     kind_idle;
   } wire_flit_t;
 
   // clocks and resets
@@ -222,6 +224,12 @@ module lbn_link_tx_tb;
   longint cov_nak_idle;
   longint forged_sent;
   longint dropped[Sides];
+  int kind_idle_req[Sides];
+  bit hold_retrain[Sides];
+  logic [Sides-1:0] renumber_check;
+  logic [SeqW-1:0] renumber_seq[Sides];
+  int renumber_flits[Sides];
+  int kind_idle_done[Sides];
   longint launch_cycle_q[Sides][$];
   logic [SeqW-1:0] first_seq[Sides];
   longint latency_min;
@@ -347,8 +355,19 @@ module lbn_link_tx_tb;
             wire_flit_t sent;
             check_flit(s, ptx_flit[s]);
             sent.flit = ptx_flit[s];
+            if (hold_retrain[s]) begin
+              // a far link layer that keeps the retrain bit set in every flit
+              sent.flit[0][25] = 1'b1;
+              sent.flit[0][8*CrcByte+:32] = reference_crc(sent.flit);
+            end
             sent.due = word_cycle + WireDelayWords + extra_delay[s];
             sent.corrupt = chance(corrupt_ppm[s]);
+            sent.kind_idle = 1'b0;
+            if (kind_idle_done[s] != kind_idle_req[s] && ptx_flit[s][0][1:0] == FLIT_DATA) begin
+              sent.corrupt   = 1'b1;
+              sent.kind_idle = 1'b1;
+              kind_idle_done[s]++;
+            end
             if (sent.corrupt) corrupt_marked[s]++;
             if (!block_all[s] && !chance(drop_ppm[s])) begin
               wire_q[s].push_back(sent);
@@ -399,7 +418,11 @@ module lbn_link_tx_tb;
           int flip_beat;
           int flip_bit;
           arriving = wire_q[s].pop_front();
-          if (arriving.corrupt) begin
+          if (arriving.kind_idle) begin
+            // the crc covers the kind, so the verdict is bad
+            arriving.flit[0][1:0] = FLIT_IDLE;
+            corrupt_written[r]++;
+          end else if (arriving.corrupt) begin
             flip_beat = $urandom_range(FlitBeats - 1, 0);
             flip_bit = $urandom_range(BeatW - 1, 0);
             arriving.flit[flip_beat][flip_bit] = !arriving.flit[flip_beat][flip_bit];
@@ -560,6 +583,19 @@ module lbn_link_tx_tb;
       end else begin
         if (pk_valid[s] && pk_ready[s] && pk_sof[s]) begin
           launch_cycle_q[s].push_back(cycle);
+        end
+        if (renumber_check[s] && renumber_flits[s] < RenumberFlits && ltx_valid[s] &&
+            ltx_ready[s] && !g_side[s].u_tx.out_active_q) begin
+          if (written_header.seq != renumber_seq[s]) begin
+            fail($sformatf(
+                 "side %0d wrote a flit with sequence %0d after a link reset, expected %0d",
+                 s,
+                 written_header.seq,
+                 renumber_seq[s]
+                 ));
+          end
+          if (written_header.kind == FLIT_DATA) renumber_seq[s] = renumber_seq[s] + 1'b1;
+          renumber_flits[s]++;
         end
         if (ltx_valid[s] && ltx_ready[s] && !g_side[s].u_tx.out_active_q &&
             written_header.kind == FLIT_DATA && written_header.seq == first_seq[s]) begin
@@ -733,6 +769,7 @@ module lbn_link_tx_tb;
     forged.flit[0][8*CrcByte+:32] = reference_crc(forged.flit);
     forged.due = word_cycle;
     forged.corrupt = 1'b0;
+    forged.kind_idle = 1'b0;
     wire_q[side].push_back(forged);
     forged_sent++;
   endtask
@@ -779,6 +816,9 @@ module lbn_link_tx_tb;
     longint nak_replays_before;
     longint timer_replays_before;
     logic [1:0] cut_beat;
+    longint nop_before;
+    longint far_before[Sides];
+    int held_waited;
 
     void'($urandom(Seed));
     $display("lbn_link_tx_tb: seed %08x", Seed);
@@ -791,6 +831,10 @@ module lbn_link_tx_tb;
     traffic_on = 1'b0;
     gap_max = 6;
     set_errors(0, 0);
+    kind_idle_req = '{default: 0};
+    hold_retrain = '{default: 1'b0};
+    renumber_check = '0;
+    kind_idle_done = '{default: 0};
     block_all = '{default: 1'b0};
     extra_delay = '{default: 0};
     credit_serial = '{default: 0};
@@ -987,6 +1031,103 @@ module lbn_link_tx_tb;
              goodput_clean, goodput_errors, 100.0 * (1.0 - goodput_errors / goodput_clean));
     if (goodput_clean < 0.97) fail("error-free goodput below 97% of the link");
     if (goodput_errors < 0.98 * goodput_clean) fail("goodput loss over 2% at 1e-4");
+
+    // A data flit whose kind reads idle has a bad crc, so it must count as a
+    // crc error and be replayed by one nak. The flits behind it still show
+    // as sequence errors until the replay arrives.
+    traffic_on = 1'b1;
+    gap_max = 0;
+    wait_cycles(500);
+    crc_before = crc_events;
+    nak_replays_before = nak_replays[0];
+    timer_replays_before = timer_replays[0];
+    kind_idle_req[0]++;
+    while (kind_idle_done[0] != kind_idle_req[0]) wait_cycles(1);
+    drain("kind read as idle");
+    if (crc_events[1] != crc_before[1] + 1) begin
+      fail($sformatf("kind read as idle: %0d crc errors, expected 1", crc_events[1] - crc_before[1]
+           ));
+    end
+    if (nak_replays[0] != nak_replays_before + 1 || timer_replays[0] != timer_replays_before) begin
+      fail("kind read as idle: not recovered by exactly one nak replay");
+    end
+
+    // A retrain bit that a sends in every flit, before and after the retrain
+    // it causes, must be one request. The testbench retrains on every far
+    // request as the training control would, so a repeat would loop.
+    traffic_on = 1'b1;
+    wait_cycles(200);
+    far_before = far_retrain_seen;
+    hold_retrain[0] = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      held_waited = 0;
+      while (far_retrain_seen[1] == far_before[1] + r && held_waited < 1000) begin
+        wait_cycles(1);
+        held_waited++;
+      end
+      if (far_retrain_seen[1] == far_before[1] + r) break;
+      retrain(1'b0, 40);
+    end
+    wait_cycles(1000);
+    hold_retrain[0] = 1'b0;
+    wait_cycles(200);
+    if (far_retrain_seen[1] != far_before[1] + 1 || far_retrain_seen[0] != far_before[0]) begin
+      fail($sformatf(
+           "held retrain bit: %0d requests seen at b, expected 1",
+           far_retrain_seen[1] - far_before[1]
+           ));
+    end
+    drain("held retrain bit");
+
+    // A link reset in the cycle after a launch drops every flit still in the
+    // pipe. After the reset the flits written to the tx fifo must number
+    // from 0 again, so an older flit shows by its sequence number.
+    traffic_on = 1'b1;
+    gap_max = 0;
+    wait_cycles(300);
+    do
+    @(negedge clk);
+    while (!(g_side[0].u_tx.launch && g_side[0].u_tx.next_seq_q >= 10'd8 &&
+             g_side[0].u_tx.next_seq_q < 10'd500));
+    // the packer stays quiet while the link tx flushes the flit it cut
+    @(negedge clk);
+    traffic_on = 1'b0;
+    link_up = 1'b0;
+    link_reset = '1;
+    renumber_check = '1;
+    renumber_seq = '{default: '0};
+    renumber_flits = '{default: 0};
+    @(negedge clk);
+    link_reset = '0;
+    wait_cycles(40);
+    flush_wire();
+    pulse_fifo_reset('1, '1);
+    @(negedge clk);
+    link_up = 1'b1;
+    traffic_on = 1'b1;
+    while (renumber_flits[0] < RenumberFlits || renumber_flits[1] < RenumberFlits) begin
+      wait_cycles(1);
+    end
+    renumber_check = '0;
+    drain("link reset after a launch");
+
+    // With the ack timer off and every ack sent, nothing asks for a nop
+    cfg_ack_timer = 16'd0;
+    held_waited   = 0;
+    while (g_side[0].u_tx.sent_ack_seq_q != rx_to_tx[0].local_ack_seq ||
+           g_side[1].u_tx.sent_ack_seq_q != rx_to_tx[1].local_ack_seq) begin
+      wait_cycles(1);
+      held_waited++;
+      if (held_waited > DrainCycles) fail("last ack never sent with the ack timer off");
+    end
+    wait_cycles(100);
+    nop_before = nop_seen;
+    wait_cycles(1000);
+    if (nop_seen != nop_before) begin
+      fail($sformatf("%0d nop flits on a quiet link with the ack timer off", nop_seen - nop_before
+           ));
+    end
+    cfg_ack_timer = 16'd64;
 
     $display("  packer to tx fifo: %0d cycles at least, %0d at most", latency_min, latency_max);
     if (latency_min > TxLatencyCycles) fail("link tx slower than its latency budget");
