@@ -183,20 +183,10 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
      - delivery, NOP flits while idle
    * - retrain bit
      - exactly one ``lrx_tc_far_retrain`` at the far die
-   * - retrain bit held in every flit for 2,000 cycles, with a retrain on
-       every far request
-     - exactly one ``lrx_tc_far_retrain``, no retrain loop
-   * - ``link_reset`` on both dies in the cycle after a launch, link down
-     - the first eight flits written to each TX FIFO afterwards number from
-       0, so no flit launched before the reset is sent
-   * - ACK timer at 0 on a quiet link after the last ACK went out
-     - no NOP flit for 1,000 cycles
    * - 1 % corrupted and 0.2 % dropped flits
      - CRC error count equals corrupted flits, NAK during a replay, duplicates
    * - one dropped flit
      - one sequence error and exactly one NAK replay, no timer replay
-   * - one DATA flit arriving with kind IDLE and a bad CRC
-     - one CRC error and exactly one NAK replay
    * - far flits blocked for 3,000 cycles
      - window full at 64, timer replay, ACK releasing flits ahead of a replay
    * - lost NAK
@@ -213,6 +203,16 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
      - delivery restarts with the first new flit
    * - goodput, both directions saturated
      - loss under 2 % at a flit error rate of 1e-4
+   * - one DATA flit arriving with kind IDLE and a bad CRC
+     - one CRC error and exactly one NAK replay
+   * - retrain bit set by the testbench in every flit of one die, before and
+       after the retrain that the testbench runs on each far request
+     - exactly one ``lrx_tc_far_retrain``, no retrain loop
+   * - ``link_reset`` on both dies in the cycle after a launch, link down
+     - the first eight flits written to each TX FIFO afterwards number from
+       0, so no flit launched before the reset is sent
+   * - ACK timer at 0 on a quiet link after the last ACK went out
+     - no NOP flit for 1,000 cycles
 
 Measured with seed ``0x1b5a0d2d``:
 
