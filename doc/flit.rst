@@ -17,7 +17,8 @@ Flit header (slot 0)
    * - 1:0
      - kind
      - 0 NOP (slot 0 only, unsequenced), 1 DATA (sequenced), 2 IDLE (inserted
-       and removed by the PHY side), 3 reserved
+       by the PHY side, dropped by the receiving link layer when its CRC is
+       good), 3 reserved
    * - 11:2
      - seq
      - sequence number of a DATA flit; the next DATA sequence number in a NOP
