@@ -222,11 +222,22 @@ and ``host_egr_data_discontinue`` (out), one bit per host. It is valid only on
 a beat with the last marker set. A TLP whose last beat carries discontinue is
 abandoned by its sender: the receiver discards it whole, header included, and
 it may carry fewer data beats than its Length implies. A discontinued TLP never
-counts as malformed. Discontinue never ends an NP, because an NP is taken whole
-before anything of it is sent.
+counts as malformed.
+
+A controller never sends a TLP again after it has discontinued it. A
+discontinued egress TLP consumes the controller's credits when its header is
+taken, like any TLP, and the controller returns them when it discards it.
+
+An NP whose only data beat carries discontinue is dropped before it takes a
+tracker entry, with no completion and no counter, and its credits are
+returned.
 
 A pause in the controller's data is legal and never ends a TLP. On egress the
 adapter may leave gaps in ``host_egr_data_valid`` between the beats of one TLP.
+A TLP that the adapter ends early on egress gets one more beat with
+``host_egr_data_last`` and ``host_egr_data_discontinue`` set and zero data. A
+beat already offered stays offered until it is taken, except while the host's
+``host_hot_reset`` is high, when the adapter may drop valid at once.
 
 Ingress
 ~~~~~~~
@@ -235,7 +246,11 @@ A TLP with data enters its class ring once its header and its first data beat
 are in the ingress store. It is marked incomplete until its last beat is
 written. An NP carries at most one beat of data and enters its ring complete.
 Ingress data credits of an incomplete TLP are released as its slots are read
-by the packer, and its header credit with its last segment.
+by the packer, and its header credit with its last segment. When a TLP ends
+with a nullify, its unread slots are freed and every data credit of its Length
+not yet released is returned with its header credit. Later beats of the TLP
+are taken from the port and dropped up to its last marker, also across a
+down and up of its host, and are never written.
 
 An open TLP is one that has entered its ring and whose last segment has not
 been sent. It ends with a nullify marker only in these cases:
@@ -248,15 +263,21 @@ been sent. It ends with a nullify marker only in these cases:
   malformed, and beats up to the last marker are then dropped.
 
 A TLP that has not been granted yet when it ends this way is discarded from
-its ring and never sent. Its credits return to the controller.
+its ring and never sent. Its credits return to the controller, and its place
+in the host's posted order retires at the discard. A link reset closes every
+open TLP without a nullify. A host's nullify always precedes its own
+HOST_DOWN, DRAINED and STOPPED messages in the flit stream.
 
 Arbiter
 ~~~~~~~
 
 Complete heads are granted first. An incomplete head is eligible only when no
 complete head of any host is eligible and its host has no open TLP in the
-packer, so each host has at most one incomplete TLP open at a time. The
-starvation bound applies to complete heads. Ordering, credits and completion
+packer, so each host has at most one incomplete TLP open at a time. No later
+TLP of a ring is granted while that ring has an open TLP, so the segments of
+one ring reach the far die in allocation order. An NP or Cpl stamped behind
+an open P becomes eligible at that P's grant. The starvation bound applies to
+complete heads. Ordering, credits and completion
 space are checked at grant exactly as for a complete TLP, and the grant
 consumes the far die's header and data credits for the whole TLP. Grants still
 in flight count against the credit and completion-space checks of the next
@@ -270,8 +291,11 @@ prefix, its header and the data slots that are in the store when the prefix is
 built. When the next data of an open TLP is not yet in the store, the packer
 pads the rest of the beat and carries other traffic. It resumes the TLP in a
 later beat with a continuation segment, which has its own prefix and carries
-the data slots in the store when that prefix is built. TLPs still start on
-slot boundaries and may span flits.
+the data slots in the store when that prefix is built. A pending continuation
+goes ahead of new grants once three of its data slots, or its last slot, are
+in the store. Continuation prefixes and the padding they cause are charged to
+the host's DRR deficit. TLPs still start on slot boundaries and may span
+flits.
 
 The tunnel prefix gains four fields in its reserved bits.
 
@@ -295,8 +319,11 @@ The tunnel prefix gains four fields in its reserved bits.
      - seg_slots
      - data slots carried by this segment, 0 to 32
 
-A segment that ends its TLP with no data left to carry, and a nullify marker,
-are prefix-only slots. The beat rules gain one case: a segment that stops
+The first segment's ``length_dw`` is the whole TLP's Length, and
+``seg_slots`` counts data slots only, never header slots. A nullify marker has
+``cont`` and ``nullify`` set, ``end`` clear and ``seg_slots`` and ``hdr_4dw``
+zero. ``end`` and ``nullify`` are never both set. A segment that ends its TLP
+with no data left to carry, and a nullify marker, are prefix-only slots. The beat rules gain one case: a segment that stops
 before the end of its TLP is followed by padding to the end of its beat, so
 the data written to one host's ring in one beat stays contiguous. A
 continuation or nullify prefix counts against the one prefix per beat. A TLP
@@ -309,23 +336,31 @@ The deframer allocates the whole TLP's header entry and data slots in the
 egress ring at its first segment, so later TLPs of the same ring are written
 behind the space held for it. Per host it keeps the open TLP's class, next slot
 and remaining slots, and writes each continuation segment there. A
-continuation or nullify for a host with no open TLP, or one that names another
-class, is a protocol error that is counted and dropped. A nullify marker is
-handled whatever the state of the host it names.
+continuation for a host with no open TLP, or one that names another class, is
+a protocol error that is counted and dropped. A nullify marker is handled
+whatever the state of the host it names, and one that names a host with no
+open TLP is dropped without counting.
 
 The egress offers a header once the header and the first data beat are in the
-egress store, and its data follows as it arrives. Egress ordering applies to
-the order in which headers are offered. A TLP ends on the port with
+egress store and every earlier TLP of its port has all its data in the store
+or has ended. Local completions without data are exempt. So at most one TLP
+per port is waiting for data from the link, and a later TLP never waits
+behind a paused one on the data channel. Its data follows as it arrives.
+Egress ordering applies to the order in which headers are offered. A TLP ends on the port with
 discontinue on its last data beat when it ends nullified, or when its
 remainder can no longer arrive (link reset, far host lost) after its header
 has been taken. One whose header has not been taken is dropped silently. When
 the local host goes down, a TLP in progress on its port is abandoned at once
-and one that has not started is dropped. The link credits of every such TLP
-are returned as if it had been written and drained, including data that
-arrives for it later.
+and one that has not started is dropped. When such a TLP is dropped, the
+whole space allocated for it is freed and its link credits are returned once.
+The deframer keeps that host's open state in a discard mode until the TLP's
+end or nullify segment arrives, writing none of its data and returning no
+further credits.
 
 A host's drain, before DRAINED or HOST_DOWN_ACK, also waits until the host has
-no open TLP in the packer and none in progress on its egress port.
+no open TLP in the packer and none in progress on its egress port. The drain
+timer bounds this wait: an open TLP left when it ends is nullified on the
+sending side and abandoned on the receiving side.
 
 Completion tracker
 ~~~~~~~~~~~~~~~~~~
@@ -338,7 +373,14 @@ dropped as late, so the entry leaves quarantine as usual. If an entry expires
 while one of its completions is in progress on the port, the egress ends that
 completion with discontinue and the Completer Abort follows it. Either way the
 request gets exactly one completion that ends it, by its timeout plus one scan
-period.
+period. An entry whose completion is still open on the link stays out of the
+free list until that completion's end or nullify segment arrives. The expiry
+counts in the timeout counter, and the remainder of the ended completion is
+dropped without counting as late.
+
+Deframer protocol errors are counted in a per-die counter of their own, and
+a malformed TLP ended after its grant logs its header as any malformed TLP
+does.
 
 Latency
 ~~~~~~~

@@ -217,3 +217,96 @@ is not yet built, so the tests named below are not yet written unless stated.
      - arbiter unit test with one ring at its last credits and back-to-back
        small TLPs; bound assertion that credits and reservations never go
        below zero
+
+A second review of the change, by a reviewer who had only the specification
+and the change, found the faults below. The change was fixed as stated before
+any of its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - A 512-byte write is granted after its first beat and then
+       discontinued after its third. Only the slots the packer read return
+       their credits, so 28 data credits are lost each time and after nine
+       such writes the host has no room for another.
+     - high
+     - A nullify frees the TLP's unread slots and returns every data credit
+       of its Length not yet released, with its header credit.
+     - ingress unit test and top-level discontinue test, not yet written
+   * - X2
+     - A 512-byte write is granted with 2 slots and a 64-byte write of the
+       same ring is packed before its continuation. One beat then writes
+       far ring slots 35 and 3, which sit in the same bank of the egress data
+       store, and the deframer cannot stall.
+     - high
+     - No later TLP of a ring is granted while the ring has an open TLP, so
+       segments of one ring arrive in allocation order.
+     - packer bound assertion (one bank per beat per ring) and arbiter unit
+       test, not yet written
+   * - X3
+     - A completion is offered on the far port after a paused write whose
+       data is still missing. Its entry expires, but its discontinue beat
+       must wait behind the write's data, so the Completer Abort comes long
+       after timeout plus one scan period.
+     - high
+     - A header is offered only when every earlier TLP of its port has all
+       its data in the egress store or has ended. Local completions without
+       data are exempt.
+     - directed top-level test with a paused write ahead of an expiring
+       completion, not yet written
+   * - X4
+     - A controller that forwards cut-through discontinues a completion after
+       a link error of its own and sends it again. The requester gets a
+       Completer Abort for a read whose data was delivered in full, and the
+       resent completions count as late.
+     - medium
+     - No change to the completion rule. A controller never sends a TLP
+       again after discontinuing it, which the host port rules now state, so
+       a nullified completion ends its request at once.
+     - none; the controller model never resends a discontinued TLP
+   * - X5
+     - A write granted incomplete on an idle link waits for its continuation
+       while three other hosts keep a complete head ready every cycle. The
+       starvation bound covers complete heads only, so the continuation and
+       every later data TLP of the host on the far port wait indefinitely.
+     - medium
+     - A pending continuation goes ahead of new grants once three of its
+       data slots, or its last one, are in the store. Continuation prefixes
+       and their padding are charged to the host's DRR deficit.
+     - directed top-level test with a paused host under full traffic, not
+       yet written
+   * - X6
+     - An open completion is dropped at the far die after its header was
+       taken. Freeing its space while its continuation data still arrives
+       lets that data overwrite later completions after the ring wraps, and
+       returning credits for it as well lets the sender run 30 slots ahead.
+     - high
+     - At the drop the whole allocation is freed and its credits are
+       returned once. The deframer discards the rest of the TLP without
+       writing it or returning credits, and the tracker entry stays out of
+       the free list until the end or nullify segment arrives.
+     - deframer unit test and top-level timeout-during-delivery test, not
+       yet written
+   * - X7
+     - An atomic operation arrives with discontinue on its only beat. Either
+       it executes and then executes again when resent, or it is dropped
+       with its tracker entry and completion header still reserved.
+     - medium
+     - Such an NP is dropped before tracker allocation, with no completion
+       and no counter, and its credits are returned.
+     - ingress unit test, not yet written
+   * - X8
+     - A core reset on one die while the other has a TLP open makes the
+       other die send a nullify on the fresh link, which the reset die counts
+       as a protocol error for a legal sequence.
+     - low
+     - A link reset closes every open TLP without a nullify, and a nullify
+       for a host with no open TLP is dropped without counting.
+     - top-level core reset test with a TLP open, not yet written
