@@ -39,6 +39,9 @@ foreach {clock ports} $clock_ports {
 }
 
 # asynchronous domains
+# The clocks have no phase relation. Every crossing goes through lbn_sync_bit,
+# lbn_sync_handshake, lbn_rst_sync or the gray pointers of lbn_flit_fifo, so no
+# path between them is timed.
 set clock_groups {}
 foreach clock {clk_core clk_tx clk_rx} {
   if {[llength [get_clocks -quiet $clock]] > 0} {
