@@ -72,4 +72,38 @@ set detail $::env(REPORTS_DIR)/lbn_paths_$stage.rpt
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $detail
 
+# worst setup path per pair of start and end instance
+# The ten worst endpoints of a group usually share one bus, so the pairs of
+# top-level instances among its 2,000 worst endpoints are listed as well.
+proc instance_of {pin} {
+  set parts [split [get_full_name $pin] /]
+  switch [llength $parts] {
+    1 { return port }
+    2 { return $::env(DESIGN_NAME) }
+    default { return [lindex $parts 0] }
+  }
+}
+
+set out [open $detail a]
+puts $out "\nWorst setup path per start and end instance (WC)"
+foreach group [concat [lmap clock [all_clocks] {get_name $clock}] ports] {
+  set paths [find_timing_paths -path_delay max -corner WC -path_group $group \
+               -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+  array unset seen
+  set listed 0
+  foreach path $paths {
+    set start [get_property $path startpoint]
+    set end [get_property $path endpoint]
+    set pair "[instance_of $start] -> [instance_of $end]"
+    if {[info exists seen($pair)] || $listed >= 10} {
+      continue
+    }
+    set seen($pair) 1
+    incr listed
+    puts $out [format "%-9s %8.1f  %s  (%s -> %s)" $group [get_property $path slack] $pair \
+                 [get_full_name $start] [get_full_name $end]]
+  }
+}
+close $out
+
 puts [exec cat $report]
