@@ -34,7 +34,10 @@ the cell count, the macro count per macro type, and the worst setup and hold
 slack per clock and corner. Internal paths (register or macro to register or
 macro) and port paths are given on separate lines, because port paths carry
 the budgets of the constraints below. The path report lists the ten worst
-setup paths of each group at the slow corner with fanout, load and slew.
+setup paths of each group at the slow corner with fanout, load and slew. It
+then lists, for each group, the worst setup path of each pair of top-level
+start and end instances among the group's 2,000 worst endpoints, because the
+ten worst endpoints usually belong to one bus.
 
 ``NUM_CORES`` defaults to the ``nproc`` count and can be lowered on the command
 line on a shared machine (``make pnr UNIT=lbn_link_tx NUM_CORES=2``).
@@ -68,6 +71,11 @@ Configuration
      - 1
      - ABC maps each module above the platform keep size on its own instead
        of the flat top in one run
+   * - ``ABC_AREA``
+     - 1 for ``lbn_d2d``, ``lbn_cpl_tracker`` and ``lbn_trk_host``, 0 for
+       every other unit
+     - the speed script keeps the full top in ABC for hours (see Run time of
+       the full top)
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192
      - the flit FIFOs (6,144 bits) and the packer beat buffer (4,104 bits) are
@@ -244,13 +252,280 @@ tile path is the one built.
 Results
 -------
 
-All figures below were measured with ``make synth UNIT=<module>`` on the RTL
-in the working tree at the time of each run. They are post-synthesis, with
-ideal clocks and no wire load. Slack
-is in ps at the slow (WC) and fast (BC) corners. "Internal" is the worst path
-between registers or macros, and "port" the worst path that starts or ends at
-a port and so carries a port budget. Units marked flat were synthesized
-before ``SYNTH_HIERARCHICAL`` was set and are otherwise identical runs.
+All figures below were measured with ``make synth`` (``UNIT=<module>`` for a
+unit) on the RTL in the working tree at the time of each run. They are
+post-synthesis, with ideal clocks and no wire load. Slack is in ps at the slow
+(WC) and fast (BC) corners. "Internal" is the worst path between registers or
+macros, and "port" the worst path that starts or ends at a port and so carries
+a port budget.
+
+Full top
+~~~~~~~~
+
+``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
+whose load average stayed between 15 and 30 on its 8 cores during the run.
+Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
+conversion to OpenROAD one minute and the timing report six minutes. The
+synthesis check reported no problem.
+
+.. list-table:: Full top after synthesis (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 746,095
+   * - ``fakeregfile_128x64`` macros
+     - 248
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, standard cells
+     - 98,263 um2, of which 35,428 um2 in sequential cells
+   * - Area, macros
+     - 73,750 um2
+   * - Area, total
+     - 172,013 um2
+
+.. list-table:: Post-synthesis slack of the full top (``make synth``)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``clk_core``
+     - 31.5
+     - 21.8
+     - 1019.1
+     - 708.2
+   * - ``clk_tx``
+     - 1122.2
+     - 1502.0
+     - 1578.0
+     - 1555.3
+   * - ``clk_rx``
+     - 768.2
+     - 1470.0
+     - 1407.4
+     - 1485.9
+
+Every clock meets its period at both corners after synthesis. The worst hold
+slack is -1.3 ps at BC, from the ingress header output to the write data of
+its header tile, and is left to hold repair after clock tree synthesis.
+
+.. list-table:: Worst setup paths of the full top at WC (``make synth``)
+   :header-rows: 1
+
+   * - Clock
+     - Start
+     - End
+     - Slack
+   * - ``clk_core``
+     - port ``host_link_up[1]``
+     - ``g_host[1].u_egress/u_store/g_ido.pending_q[29]``
+     - 21.8
+   * - ``clk_core``
+     - ``g_host[3].u_egress/u_store/posted_committed_q[0]``
+     - ``g_host[3].u_egress/u_store/g_queue[2].u_queue/unread_q[8]``
+     - 31.5
+   * - ``clk_core``
+     - port ``host_hot_reset[2]``
+     - ``g_host[2].u_egress/u_store/g_ido.pending_q[29]``
+     - 38.7
+   * - ``clk_core``
+     - ``u_cpl_tracker/scan_ptr_q[4]``
+     - write data of a scan RAM tile of ``u_cpl_tracker/g_host[0].u_host``
+     - 66.4
+   * - ``clk_core``
+     - ``u_arbiter/arb_pk_entry[1]``
+     - ``u_cpl_tracker/g_host[2].u_host/p1_dyn_fwd_data_q[7]``
+     - 104.0
+   * - ``clk_core``
+     - ``g_host[1].u_ing_store/posted_committed_q[0]``
+     - ``u_arbiter/arb_pk_entry[173]``
+     - 125.5
+   * - ``clk_rx``
+     - ``u_phy_rx/ctrl_map_q[7]``
+     - ``u_phy_rx/u_watch/train_seen``
+     - 768.2
+   * - ``clk_tx``
+     - ``u_tx_fifo/rd_slot_q[1]``
+     - ``u_phy_tx/phy_tx_data[532]``
+     - 1122.2
+
+The egress ordering path is the same in the four hosts (87.8 ps in hosts 0
+to 2). The ports ``host_link_up`` and ``host_hot_reset`` reach the egress
+flush without a register (``lbn_host_state`` drives ``egr_flush`` from
+``!local_ok``), and the flush decides the pop that updates the ID-based
+ordering table of the store in the same cycle. Registering ``local_ok`` in
+``lbn_host_state`` removes this port path.
+
+The unit port paths listed for the designers below become internal paths in
+the full top, where the far side is real logic instead of a port budget. They
+were checked between the two instances on the netlist of ``make synth``.
+
+.. list-table:: Unit port paths in the full top, WC setup (netlist of ``make synth``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst path
+     - Slack
+   * - ``u_deframer``
+     - ``g_host[*].u_egress``
+     - ``dfr_eg_hdr_valid[3]`` (a flop) to the header tile address
+     - 260.8
+   * - ``g_host[*].u_ing_store``
+     - ``u_arbiter``
+     - ``posted_committed_q[0]`` to ``arb_pk_entry``
+     - 125.5
+   * - ``u_cpl_tracker``
+     - ``u_arbiter``
+     - ``state_q[437]`` of host 2 to ``deficit_q[15]``
+     - 888.5
+   * - ``u_arbiter``
+     - ``u_cpl_tracker``
+     - ``arb_pk_entry[1]`` to ``p1_dyn_fwd_data_q[7]`` of host 2
+     - 104.0
+   * - ``u_deframer``
+     - ``u_cpl_tracker``
+     - ``active_q`` to ``p1_grant_fwd_q`` of host 1
+     - 208.8
+   * - ``u_regs``
+     - ``u_link_tx``
+     - ``cfg[67]`` to ``built_beat_q``
+     - 1032.8
+   * - ``u_link_tx``
+     - ``u_credit_mgr``
+     - ``idle_timer_q[2]`` to ``age_q[8]``
+     - 724.4
+   * - ``u_regs``
+     - ``u_credit_mgr``
+     - ``cfg[49]`` to ``cm_ltx_upd``
+     - 642.7
+
+The egress input path that misses by 34 ps in the unit run keeps 260.8 ps in
+the full top, because the deframer already drives ``dfr_eg_hdr_valid`` from a
+flop and the unit run charges it the full 560 ps input budget. The arbiter's
+-358 ps unit path likewise keeps 125.5 ps from the ingress stores.
+
+The RAM wrappers put every array above 4,096 bits into tiles. The arrays
+below became macros, and every other array (the flit FIFOs, the packer and
+link-layer beat FIFOs and the small queues) stays in flops.
+
+.. list-table:: Arrays built from macros in the full top (``make synth``)
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Shape (words x bits)
+     - Tiles each
+     - Tiles in all
+   * - egress store header RAM (``u_hdr_ram``)
+     - 4
+     - 640 x 184
+     - 15
+     - 60
+   * - egress store data banks (``u_data_ram``)
+     - 16
+     - 256 x 128
+     - 4
+     - 64
+   * - ingress store header RAM
+     - 4
+     - 128 x 184
+     - 3
+     - 12
+   * - ingress store data banks
+     - 16
+     - 128 x 128
+     - 2
+     - 32
+   * - tracker static, grant, dynamic and scan RAMs
+     - 16
+     - 512 x 52, 512 x 21, 512 x 34, 512 x 18
+     - 4
+     - 64
+   * - tracker free list
+     - 4
+     - 512 x 9
+     - 4
+     - 16
+   * - replay buffer (``fakeram7_256x256``)
+     - 1
+     - 256 x 512
+     - 2
+     - 2
+
+The tracker RAMs are 512 words deep, so each takes four tiles however narrow
+it is. The free list uses 9 of the 64 bits of its tiles.
+
+.. list-table:: Largest modules of the full top (``make synth``)
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells in all
+     - What dominates
+   * - ``lbn_trk_host``
+     - 4
+     - 147,915
+     - the state, pending, doomed and stale flops of 512 entries, their
+       index decodes and 512-to-1 reads
+   * - ``lbn_order_queue``
+     - 24
+     - 85,504
+     - the two-entry head prefetch of 184-bit header entries and the
+       ordering check of each class queue
+   * - ``lbn_sync_fifo``
+     - 6
+     - 74,356
+     - the packer output FIFO and the link-layer beat FIFO (8 beats of 512
+       bits, 18,100 cells each) and the four egress beat FIFOs (9,534 each)
+   * - ``lbn_flit_fifo``
+     - 2
+     - 68,039
+     - 6,144 storage flops each and the read multiplexer of the 512-bit beat
+   * - ``lbn_tlp_store``
+     - 8
+     - 66,212
+     - the ordering state of each store (posted stamps and the ID-based
+       ordering pending table) and the header RAM arbitration
+   * - ``lbn_ram_1r1w``
+     - 60
+     - 39,264
+     - the read select and hold register of the tiled wrappers
+
+Run time of the full top
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+ABC maps the kept modules one after another in a single process, so the run
+time of the full top is the sum over its 155 modules. With the speed
+script, ``make synth UNIT=lbn_trk_host`` spent 502 s of CPU in ABC for one
+host, most of it in the choice computation that the script repeats six
+times, and took 25 minutes on the shared machine. The top holds four hosts.
+The structure that makes the choice computation slow is the per-entry state of
+``lbn_trk_host``: each of the 512 entries has its own flops, written under a
+decode of one of four 9-bit indices (``p1_idx_q``, ``grant_idx``,
+``alloc_idx``, ``s1_ptr_q``), and such decoded signals are zero in almost
+every random simulation pattern, so ABC must separate them with SAT calls.
+The area script computes choices once and maps with ``map``. It is therefore
+used for the tracker and for every build that contains it. With it, the four
+hosts took about 11 minutes of the full-top run between them.
+
+The area script costs timing. In the full top the egress ordering path
+(``posted_committed_q`` to ``unread_q`` of a queue) keeps 31.5 ps, while the
+same unit mapped with the speed script kept 269 ps from ``posted_popped_q`` to
+``unread_q``. Every other unit keeps the speed script.
+
+Units
+~~~~~
+
+Every unit in the table below was mapped with the speed script, except
+``lbn_cpl_tracker``, which uses the area script as the full top does. Units
+marked flat were synthesized before ``SYNTH_HIERARCHICAL`` was set and are
+otherwise identical runs.
 
 .. list-table:: Post-synthesis timing per unit (``make synth UNIT=<module>``)
    :header-rows: 1
@@ -439,9 +714,17 @@ before ``SYNTH_HIERARCHICAL`` was set and are otherwise identical runs.
      - 847
      - 1561
      - 1094
+   * - ``lbn_trk_host``
+     - ``clk_core``
+     - 35,077
+     - 20
+     - 203
+     - 81
+     - 1002
+     - 558
 
 Every unit meets its clock between registers at both corners after synthesis.
-Two port paths fail (``lbn_arbiter`` and ``lbn_egress``), and five more
+Two port paths fail (``lbn_arbiter`` and ``lbn_egress``), and six more
 port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
 
 .. list-table:: Paths for the designers
@@ -495,6 +778,14 @@ port paths have less than 250 ps left. Each is listed below with the RTL structu
        prefix selection) drives the tracker request and its header without a
        register, so the parse and the tracker's first lookup stage share one
        cycle. Registering the request at the deframer output removes it.
+   * - ``lbn_trk_host``
+     - ``grant_idx`` to ``resv_total_slots_q``
+     - 81 (port), 203 from ``p1_idx_q`` to the free list pointers (internal)
+     - The grant is applied only if the entry is queued, which is a 512-to-1
+       read of ``state_q`` at ``grant_idx``, and the reservation totals add
+       the grant in the same cycle. Internally, stage 1 reads the entry state
+       at ``p1_idx_q``, decides the commit and pushes the index into the free
+       list in one cycle.
    * - ``lbn_credit_mgr``
      - ``cfg_credit_refresh`` to ``cm_ltx_upd``
      - 131 (port)
@@ -517,15 +808,6 @@ run gives its inputs only the 40 ps minimum delay.
 Detailed routing had started when these figures were written down, so no
 routed figure, router DRC count or sign-off slack is given for it.
 
-``make synth`` on the full-size top (``lbn_d2d``) did not complete. With
-hierarchical synthesis, ABC had mapped 85 modules after 72 minutes of
-synthesis, in name order up to the data RAMs of the egress stores. The modules
-later in name order remained, among them the ``lbn_tlp_store`` instances,
-``lbn_trk_free_list`` and the four ``lbn_trk_host`` instances. One
-``lbn_trk_host`` takes about 15 minutes in ABC on the shared machine (measured
-in the ``lbn_cpl_tracker`` run, which was stopped after its first host). No
-cell count or slack of the top is claimed.
-
 Not run
 -------
 
@@ -533,5 +815,7 @@ The following were not run, and nothing here is claimed for them:
 
 * the gate-level test of the synthesized netlist in Icarus
 * layout of any unit other than ``lbn_link_tx``, and its detailed routing
-* synthesis of ``lbn_cpl_tracker`` and the full top, and of the small wrappers
-  on their own
+* synthesis of the small wrappers on their own
+* layout of the full top, which ``make pnr`` refuses
+* recovery and removal checks, which wait for the buffered reset nets of a
+  layout
