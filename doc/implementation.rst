@@ -72,8 +72,7 @@ Configuration
      - ABC maps each module above the platform keep size on its own instead
        of the flat top in one run
    * - ``ABC_AREA``
-     - 1 for ``lbn_d2d``, ``lbn_cpl_tracker`` and ``lbn_trk_host``, 0 for
-       every other unit
+     - 1 for ``lbn_d2d`` and ``lbn_cpl_tracker``, 0 for every other unit
      - the speed script keeps the full top in ABC for hours (see Run time of
        the full top)
    * - ``SYNTH_MEMORY_MAX_BITS``
@@ -266,7 +265,9 @@ Full top
 whose load average stayed between 15 and 30 on its 8 cores during the run.
 Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
 conversion to OpenROAD one minute and the timing report six minutes. The
-synthesis check reported no problem.
+synthesis check reported no problem. The list of worst paths per pair of
+instances was added to the report after this run and was produced by running
+the report step again on the same netlist.
 
 .. list-table:: Full top after synthesis (``make synth``)
    :header-rows: 1
@@ -501,23 +502,31 @@ Run time of the full top
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ABC maps the kept modules one after another in a single process, so the run
-time of the full top is the sum over its 155 modules. With the speed
-script, ``make synth UNIT=lbn_trk_host`` spent 502 s of CPU in ABC for one
-host, most of it in the choice computation that the script repeats six
-times, and took 25 minutes on the shared machine. The top holds four hosts.
-The structure that makes the choice computation slow is the per-entry state of
-``lbn_trk_host``: each of the 512 entries has its own flops, written under a
+time of the full top is the sum over its 155 modules. With the speed script,
+``make synth UNIT=lbn_trk_host`` spent 502 s of CPU in ABC for one host, most
+of it in the choice computation that the script repeats six times, and took
+25 minutes on the shared machine. The top holds four hosts.
+
+The choice computation is slow because of the per-entry state of
+``lbn_trk_host``. Each of the 512 entries has its own flops, written under a
 decode of one of four 9-bit indices (``p1_idx_q``, ``grant_idx``,
-``alloc_idx``, ``s1_ptr_q``), and such decoded signals are zero in almost
-every random simulation pattern, so ABC must separate them with SAT calls.
-The area script computes choices once and maps with ``map``. It is therefore
-used for the tracker and for every build that contains it. With it, the four
-hosts took about 11 minutes of the full-top run between them.
+``alloc_idx`` and ``s1_ptr_q``). Such decoded signals are zero in almost every
+random simulation pattern, so ABC has to separate them with SAT calls. The
+area script computes choices once and then maps with ``map``. It is used for
+``lbn_cpl_tracker`` and the full top, which hold four hosts each, and with it
+the four hosts took about 11 minutes of the full-top run.
 
 The area script costs timing. In the full top the egress ordering path
 (``posted_committed_q`` to ``unread_q`` of a queue) keeps 31.5 ps, while the
 same unit mapped with the speed script kept 269 ps from ``posted_popped_q`` to
-``unread_q``. Every other unit keeps the speed script.
+``unread_q``. Within one host of the tracker the worst internal path keeps
+132.5 ps with the area script (``make synth UNIT=lbn_cpl_tracker``, from
+``p1_idx_q`` to ``p1_dyn_fwd_data_q``) against 203 ps with the speed script
+(``make synth UNIT=lbn_trk_host``). Every other unit keeps the speed script.
+
+``make synth UNIT=lbn_cpl_tracker`` took 34 minutes on the shared machine,
+with 876 s of CPU in Yosys. The unit is 40,680 um2, of which 22,015 um2 are
+its 80 tiles.
 
 Units
 ~~~~~
@@ -546,6 +555,14 @@ otherwise identical runs.
      - -358
      - 1088
      - 502
+   * - ``lbn_cpl_tracker``
+     - ``clk_core``
+     - 153,438
+     - 80
+     - 44
+     - -0.1
+     - 1042
+     - 638
    * - ``lbn_crc32`` (flat)
      - ``clk_core``
      - 4,899
@@ -724,8 +741,8 @@ otherwise identical runs.
      - 558
 
 Every unit meets its clock between registers at both corners after synthesis.
-Two port paths fail (``lbn_arbiter`` and ``lbn_egress``), and six more
-port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
+Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
+``lbn_egress``), and six more port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
 
 .. list-table:: Paths for the designers
    :header-rows: 1
@@ -778,6 +795,16 @@ port paths have less than 250 ps left. Each is listed below with the RTL structu
        prefix selection) drives the tracker request and its header without a
        register, so the parse and the tracker's first lookup stage share one
        cycle. Registering the request at the deframer output removes it.
+   * - ``lbn_cpl_tracker``
+     - ``arb_trk_grant_idx`` to ``p1_dyn_fwd_data_q`` of a host
+     - -0.1 (port), 44 from ``scan_ptr_q`` to the scan RAM write data
+       (internal)
+     - The grant index is compared with the stage-1 index and the entry state
+       (``grant_now``), and the reservation left after a partial completion
+       is computed from the grant data in the same cycle. In the full top the
+       grant leaves a flop of the arbiter and the path keeps 104.0 ps.
+       Internally, the allocation timestamp compares ``alloc_idx`` with
+       ``scan_ptr`` and increments ``scan_now`` before the tile write.
    * - ``lbn_trk_host``
      - ``grant_idx`` to ``resv_total_slots_q``
      - 81 (port), 203 from ``p1_idx_q`` to the free list pointers (internal)

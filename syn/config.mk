@@ -23,12 +23,12 @@ export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE    :=
 
-# The tracker and the builds that contain it are mapped with ABC's area script.
+# The four-host tracker and the full top are mapped with ABC's area script.
 # The speed script computes structural choices six times per module, and in
 # lbn_trk_host half of the SAT calls behind them separate the index decodes of
 # its 512 entries. One host then took over 8 minutes of CPU in ABC, and the full
 # top did not finish within the hour. The area script computes choices once.
-ifneq ($(filter lbn_d2d lbn_cpl_tracker lbn_trk_host,$(UNIT)),)
+ifneq ($(filter lbn_d2d lbn_cpl_tracker,$(UNIT)),)
 export ABC_AREA ?= 1
 endif
 
