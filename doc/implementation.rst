@@ -759,8 +759,9 @@ Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
        eligibility, the class and host round robin, the selection of the
        picked head entry, its cost add and the deficit update with its clamp
        (about 30 levels). The path closes only if ``st_arb_head`` leaves a
-       flop with less than about 200 ps of logic. The expired flag can be
-       registered with the head prefetch, as ``np_need_*_q`` already is.
+       flop with less than about 200 ps of logic, and in the full top it keeps
+       125.5 ps from the ingress stores. The expired flag can be registered
+       with the head prefetch, as ``np_need_*_q`` already is.
    * - ``lbn_link_tx``
      - ``cfg_ack_timer`` to ``ltx_cm_upd_taken``
      - 57 (port)
@@ -784,8 +785,10 @@ Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
      - ``dfr_eg_hdr_valid`` to ``data_used_q`` of a queue
      - -34 (port), 269 from ``posted_popped_q`` to ``unread_q`` (internal)
      - The deframer's header valid adds the TLP's slot count to the queue
-       usage counter in the same cycle. It closes if the deframer drives
-       ``dfr_eg_hdr_valid`` from a flop. Internally, the ordering check
+       usage counter in the same cycle. The deframer already drives
+       ``dfr_eg_hdr_valid`` from a flop, and in the full top the path keeps
+       260.8 ps, so the unit miss comes from the 560 ps input budget.
+       Internally, the ordering check
        (``head.stamp - posted_popped`` and its compare) decides the pop that
        updates ``unread_q`` in one cycle.
    * - ``lbn_deframer``
