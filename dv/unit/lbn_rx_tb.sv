@@ -177,6 +177,8 @@ module lbn_rx_tb;
   bit in_hand[NumHosts];
   int aborts = 0;
   item_t stale_pnp[NumHosts][$];
+  bit port_log_on = 1'b0;
+  tlp_hdr_t port_log[NumHosts][$];
 
   function automatic void fail(input string reason);
     $display("FAIL lbn_rx_tb: %s (cycle %0d)", reason, cycle);
@@ -546,7 +548,10 @@ module lbn_rx_tb;
           if (reset_cycle < 0 || cycle != reset_cycle + 3) fail("abort away from a link reset");
           aborts++;
         end
-        if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) check_header(h, host_egr_hdr[h]);
+        if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) begin
+          if (port_log_on) port_log[h].push_back(host_egr_hdr[h]);
+          check_header(h, host_egr_hdr[h]);
+        end
         if (host_egr_data_valid[h] && host_egr_data_ready[h])
           check_beat(h, host_egr_data[h], host_egr_data_last[h]);
         if (eg_cm_rel_valid[h]) begin
@@ -808,6 +813,82 @@ module lbn_rx_tb;
     end
   endtask
 
+  // a local completion with IDO set must wait for a posted write whose requester ID is its
+  // completer ID; the non-posted request in front leaves the round robin pointing at Cpl
+  task automatic ido_local_phase();
+    item_t np;
+    item_t p;
+    tlp_hdr_t ur;
+    tlp_dw0_t dw0;
+    int p_at;
+    int ur_at;
+    bit taken;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b1;
+    np.kind = IT_TLP;
+    np.host = 0;
+    np.cls = CLASS_NP;
+    np.hdr_4dw = 1'b0;
+    np.len_dw = 0;
+    np.hdr = random_hdr(CLASS_NP, 1'b0, 0);
+    np.out_hdr = np.hdr;
+    np.drop = 1'b0;
+    np.local_cpl = 1'b0;
+    np.data.delete();
+    emit_item(np);
+    np.beat = prefix_beat;
+    np.last_beat = (slots.size() - 1) / BeatSlots;
+    gen_items.push_back(np);
+    p = np;
+    p.cls = CLASS_P;
+    p.len_dw = 2;
+    p.hdr = random_hdr(CLASS_P, 1'b0, 2);
+    p.hdr[63:48] = 16'h1100;
+    p.out_hdr = p.hdr;
+    p.data.delete();
+    p.data.push_back($urandom);
+    p.data.push_back($urandom);
+    emit_item(p);
+    p.beat = prefix_beat;
+    p.last_beat = (slots.size() - 1) / BeatSlots;
+    gen_items.push_back(p);
+    pad_flit();
+    register_items();
+    for (int h = 0; h < NumHosts; h++) port_log[h].delete();
+    port_log_on = 1'b1;
+    port_hold = 1'b1;
+    send_stream();
+    repeat (20) @(posedge clk);
+    #0.5;
+    ur = random_hdr(CLASS_CPL, 1'b0, 0);
+    dw0 = ur[31:0];
+    dw0.attr_ido = 1'b1;
+    ur[31:0] = dw0;
+    ur[63:48] = 16'h1100;
+    ing_eg_ur_valid[0] = 1'b1;
+    ing_eg_ur_hdr[0] = ur;
+    do begin
+      @(negedge clk);
+      taken = eg_ing_ur_ready[0];
+      @(posedge clk);
+    end while (!taken);
+    #0.5 ing_eg_ur_valid[0] = 1'b0;
+    repeat (20) @(posedge clk);
+    #0.5 port_hold = 1'b0;
+    wait_idle();
+    port_log_on = 1'b0;
+    p_at  = -1;
+    ur_at = -1;
+    foreach (port_log[0][k]) begin
+      if (port_log[0][k] === p.out_hdr) p_at = k;
+      if (port_log[0][k] === ur) ur_at = k;
+    end
+    if (p_at < 0 || ur_at < 0) fail("ido phase: posted write or local completion not seen");
+    if (ur_at < p_at) fail("ido phase: local completion with IDO passed a posted write of its ID");
+    $display("ido phase: posted write at %0d, local completion at %0d", p_at, ur_at);
+  endtask
+
   // header-only tlp on an idle link, beat in to header out
   task automatic measure_latency();
     item_t  it;
@@ -891,6 +972,7 @@ module lbn_rx_tb;
     run_phase("all hosts up", NumItems, 0, -1);
     run_phase("stray completions", NumItems, 30, -1);
     run_phase("host 1 down", NumItems, 10, 1);
+    ido_local_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
     $display("PASS lbn_rx_tb");
