@@ -69,7 +69,9 @@ Each egress contains an ``lbn_tlp_store`` with 640 header entries and 1,024
 data slots. The deframer owns the store write port. Local completions
 (Unsupported Request from the ingress, Completer Abort from the tracker) are
 committed in cycles without a deframer commit, alternating between the two
-sources, with ``local_cpl`` set and no data.
+sources, with ``local_cpl`` set and no data. The write port, including the
+abort, is registered at the egress input, so the ring accounting of the store
+starts from a flop. This adds one cycle to every TLP from the link.
 
 The dispatcher picks one head per cycle, round robin over the classes whose
 head is valid, eligible by the store's ordering rule and covered by the
@@ -93,8 +95,8 @@ until the store is empty, so TLPs that crossed the link still return their
 credits. A TLP already handed to the port is finished.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
-It also lowers ``eg_hs_empty`` for 4 cycles, which covers the last commits
-and the abort from the deframer. While the content is stale, P and NP heads
+It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits
+and the abort from the deframer and the input register. While the content is stale, P and NP heads
 are popped and released without going to the port as soon as they are
 eligible, and controller credits are not needed for them. Cpl heads still go
 to the port under the usual rules. These completions were matched by the
@@ -113,7 +115,7 @@ content remains.
      - Cycles
    * - Beat 0 at the deframer to header valid at the port, header-only posted
        TLP, idle port
-     - 5
+     - 6
 
 Completion tracker
 ------------------

@@ -123,10 +123,56 @@ module lbn_egress
     end
   end
 
-  // space is promised by link credits, so ready only feeds assertions
-  assign eg_dfr_ready = (!dfr_eg_data_valid
-      || (st_free_data[dfr_eg_data_class] >= (RingSlotW + 1)'(dfr_eg_data_count)))
-      && (!dfr_eg_hdr_valid || (st_free_hdr[dfr_eg_hdr.tlp_class] != '0));
+  // the store write port is registered, so its ring accounting starts from a flop
+  logic wr_data_valid_q;
+  logic [ClassW-1:0] wr_data_class_q;
+  logic [2:0] wr_data_count_q;
+  logic [BeatW-1:0] wr_data_q;
+  logic wr_hdr_valid_q;
+  hdr_entry_t wr_hdr_q;
+  logic wr_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_data_valid_q <= 1'b0;
+      wr_hdr_valid_q  <= 1'b0;
+      wr_abort_q      <= 1'b0;
+    end else begin
+      wr_data_valid_q <= dfr_eg_data_valid;
+      wr_hdr_valid_q  <= st_hdr_valid;
+      wr_abort_q      <= dfr_eg_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dfr_eg_data_valid) begin
+      wr_data_class_q <= dfr_eg_data_class;
+      wr_data_count_q <= dfr_eg_data_count;
+      wr_data_q <= dfr_eg_data;
+    end
+    if (st_hdr_valid) begin
+      wr_hdr_q <= st_hdr;
+    end
+  end
+
+  // space is promised by link credits, so ready only feeds assertions; it counts the write
+  // still in the input register
+  logic [ RingSlotW:0] data_room;
+  logic [RingHdrW-1:0] hdr_room;
+
+  always_comb begin
+    data_room = st_free_data[dfr_eg_data_class];
+    if (wr_data_valid_q && (wr_data_class_q == dfr_eg_data_class)) begin
+      data_room = data_room - (RingSlotW + 1)'(wr_data_count_q);
+    end
+    hdr_room = st_free_hdr[dfr_eg_hdr.tlp_class];
+    if (wr_hdr_valid_q && (wr_hdr_q.tlp_class == dfr_eg_hdr.tlp_class)) begin
+      hdr_room = hdr_room - 1'b1;
+    end
+  end
+
+  assign eg_dfr_ready = (!dfr_eg_data_valid || (data_room >= (RingSlotW + 1)'(dfr_eg_data_count)))
+      && (!dfr_eg_hdr_valid || (hdr_room != '0));
 
   // store
   logic [NumClasses-1:0] head_valid;
@@ -158,13 +204,13 @@ module lbn_egress
       .cfg_ring        (cfg_ring),
       .cfg_apply       (hs_ctrl.reinit),
       .flush           (1'b0),
-      .wr_data_valid   (dfr_eg_data_valid),
-      .wr_data_class   (dfr_eg_data_class),
-      .wr_data_count   (dfr_eg_data_count),
-      .wr_data         (dfr_eg_data),
-      .wr_hdr_valid    (st_hdr_valid),
-      .wr_hdr          (st_hdr),
-      .wr_abort        (dfr_eg_abort),
+      .wr_data_valid   (wr_data_valid_q),
+      .wr_data_class   (wr_data_class_q),
+      .wr_data_count   (wr_data_count_q),
+      .wr_data         (wr_data_q),
+      .wr_hdr_valid    (wr_hdr_valid_q),
+      .wr_hdr          (wr_hdr_q),
+      .wr_abort        (wr_abort_q),
       .free_hdr        (st_free_hdr),
       .free_data       (st_free_data),
       .rd_head_valid   (head_valid),
@@ -255,7 +301,7 @@ module lbn_egress
 
   // after a link reset the old link's posted and non-posted TLPs are dropped, its completions
   // still answer requests that the tracker has already matched, so they go to the port
-  localparam int SettleCycles = 4;
+  localparam int SettleCycles = 5;
   localparam int SettleW = $clog2(SettleCycles + 1);
 
   logic stale_q;
@@ -475,7 +521,7 @@ module lbn_egress
     end
   end
 
-  assign eg_hs_empty = st_empty && !hdr_valid_q && (reads_left_q == '0)
+  assign eg_hs_empty = st_empty && !wr_hdr_valid_q && !wr_data_valid_q && !hdr_valid_q && (reads_left_q == '0)
       && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0)
       && (settle_q == '0);
 
