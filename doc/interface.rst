@@ -330,6 +330,44 @@ original host port. The tracker counts the remaining byte count over split
 completions; the entry ends with the completion that carries the last bytes or
 with any completion whose status is not Successful Completion.
 
+The tracker holds 512 entries per host, but fewer requests may be on the link
+at once, because an NP is sent only when the requester's egress completion
+ring can hold its worst-case completions. An NP reserves one header entry when
+it is written into the ingress store and, when it is sent, n - 1 further
+header entries and S data slots, where n and S are the completion count and
+data slots of its worst-case completions (64-byte read completion boundary,
+16-byte slots). For a memory read of L DW at DW offset a = Addr[5:2] in its
+64-byte block, n = floor((a + L + 15) / 16), S = ceil(L / 4) when n = 1, and
+S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
+when n > 1. Two header entries of the ring are kept back. With the egress
+completion ring at H header entries and D data slots, and no completion
+waiting in it, a host with Q NPs queued but not yet sent can have at most N
+reads of one size sent and outstanding::
+
+   N = min(512 - Q, floor((H - 2 - Q) / n), floor(D / S))
+
+With the reset ring sizes (H = 544, D = 704) and Q = 0:
+
+.. list-table:: Outstanding reads per host, reset ring sizes
+   :header-rows: 1
+
+   * - Read
+     - n
+     - S
+     - N
+   * - 4 bytes
+     - 1
+     - 1
+     - 512
+   * - 64 bytes, 64-byte aligned
+     - 1
+     - 4
+     - 176
+   * - 64 bytes, one DW past a 64-byte boundary
+     - 2
+     - 5
+     - 140
+
 Each host has a completion timeout, programmed in units of 512 core cycles
 (960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the
 NP is written into the ingress store. A request is timed out no earlier than its
