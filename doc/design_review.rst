@@ -148,3 +148,17 @@ covers it. A test named as not yet written does not exist in the repository.
      - When a host's quarantined entries reach a programmable limit, the far
        host is declared lost and the host-down exchange frees them.
      - host state unit test (expired-limit host loss); tracker unit test
+   * - S6
+     - A timeout is taken only when the scan finds room in the operation
+       queue, and a full queue repeats the visit one scan period later. With
+       every entry of a host expiring in one period while the egress holds
+       aborts back, timeouts land periods late and completions still match.
+     - high
+     - The scan decides the timeout in the entry's flags at the visit, with
+       no queue room needed, and a lookup meeting the decision is late. The
+       abort follows through the queue, and a late completion that comes
+       first keeps the abort's byte count (state LATE_OWED).
+     - tracker unit test (all 2,048 entries timing out in one period with
+       the aborts held back and with the port open, every timeout checked
+       against its window, a completion in the timeout's own cycle); formal
+       job ``trk_exactly_once``

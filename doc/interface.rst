@@ -368,18 +368,31 @@ With the reset ring sizes (H = 544, D = 704) and Q = 0:
      - 5
      - 140
 
-Each host has a completion timeout, programmed in units of 512 core cycles
+Each host has a completion timeout T, programmed in units of 512 core cycles
 (960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the
-NP is written into the ingress store. A request is timed out no earlier than its
-timeout and no later than its timeout plus 960 ns. On timeout the requester
-receives exactly one completion with status Completer Abort, no data, byte count
-equal to the remaining bytes and the original tag. Completions that arrive
-later are dropped and counted as late. Completions that match no entry are
-dropped and counted as stray. A dropped completion never reaches a host port.
+NP is written into the ingress store. The request is timed out in a cycle
+between 512 x T + 1 and 512 x (T + 1) cycles after that write, whatever the
+traffic and whatever the backpressure of any port. From that cycle on a
+completion for it is late. On timeout the requester receives exactly one
+completion with status Completer Abort, no data, byte count equal to the
+remaining bytes and the original tag. Completions that arrive later are
+dropped and counted as late. Completions that match no entry are dropped and
+counted as stray. A dropped completion never reaches a host port.
+
+The bound is measured to the timeout itself, because the Completer Abort then
+waits for the requester's port like any other completion. It leaves the
+tracker at most 4 cycles after the timeout while the requester's egress
+accepts aborts (``eg_trk_ca_ready`` high, which holds when no TLP from the link
+and no Unsupported Request completion is written into that host's egress
+store) and no completion for the same host is being looked up. When the egress
+has held aborts back, every abort still owed leaves the tracker within one scan
+period after the egress accepts an abort in every cycle again, and reaches the
+port behind the completions queued before it.
+
 When the far host is lost (its hot reset, link-down, or a link reset), every
 outstanding request toward it is answered with exactly one Completer Abort.
-Every NP therefore gets exactly one completion, real or synthesized, within its
-timeout plus one scan period.
+Every NP therefore gets exactly one completion, real or synthesized, and no
+real completion is delivered after its timeout plus one scan period.
 
 Flit format
 -----------

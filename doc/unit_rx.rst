@@ -144,7 +144,7 @@ list, four RAMs with one writer each and a flop array of entry states.
      - Timestamp, read only by the scanner
    * - Flops, 512 x 6
      - All
-     - State, expiry pending, sweep mark, link-reset mark
+     - State, timed out, sweep mark, link-reset mark
 
 .. list-table:: Entry states
    :header-rows: 1
@@ -164,6 +164,11 @@ list, four RAMs with one writer each and a flop array of entry states.
        arbiter's discard
    * - QUARANTINE
      - Timed out after the grant, waits until the remaining bytes have arrived
+   * - LATE_OWED
+     - Timed out after the grant and met by a late completion before its
+       Completer Abort was queued. The reservation is already released, and
+       the dynamic word holds the abort's byte count beside the bytes still
+       to come
 
 The free list hands out indices 0 to 511 from a counter after reset, so it
 needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
@@ -193,7 +198,10 @@ entry RAMs. Stage 1 reads the state flops, decides, writes the dynamic RAM and
 the state, pushes the free list and the Completer Abort queue, and registers
 the lookup answer, which reaches the deframer two cycles after its request.
 The dynamic RAM word written in stage 1 and a grant of the same or the
-previous cycle are forwarded to the next operation.
+previous cycle are forwarded to the next operation. An allocation is not
+forwarded. A scan operation left over from an entry's previous use that meets
+its new allocation in stage 0 is dropped instead, and a sweep mark on the new
+entry is queued again at its next visit.
 
 .. list-table:: Pipeline operations, in priority order
    :header-rows: 1
@@ -209,11 +217,12 @@ previous cycle are forwarded to the next operation.
      - EXPIRED to FREE, otherwise nothing
    * - Expire
      - Scanner, four-entry queue, issued only with room for its abort
-     - QUEUED to EXPIRED, SENT or PARTIAL to QUARANTINE, one Completer Abort
+     - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
+       QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort
    * - Far lost
      - Scanner during a sweep, same queue
-     - Completer Abort for QUEUED, SENT and PARTIAL, then FREE for every
-       state
+     - Completer Abort for QUEUED, SENT, PARTIAL and LATE_OWED, then FREE for
+       every state
 
 A tag matches an entry when Tag[9] and Tag[8] differ (tags 256 to 767), the
 entry index is Tag[9] followed by Tag[7:0], and the completion's requester ID
@@ -228,6 +237,11 @@ data, or when it carries at least the remaining byte count.
      - Response
      - Entry
      - Event
+   * - SENT or PARTIAL and timed out, or LATE_OWED, ID matches
+     - No match, TLP dropped
+     - LATE_OWED, remaining bytes reduced (to zero if last), reservation
+       released
+     - ``late_cpl``, header logged
    * - SENT or PARTIAL, ID matches, last
      - Match, original tag restored
      - FREE, whole reservation released
@@ -254,20 +268,28 @@ Timeout scan
 
 A scan pointer common to all hosts visits index ``cycle mod 512`` of every
 host, and a time counter advances when the pointer wraps, so one time unit is
-512 cycles. An entry allocated before the scanner passes its index in the
-current period gets the current time as its timestamp, and one allocated at or
-after that point gets the next one. An entry in QUEUED, SENT or PARTIAL
-expires at the first visit where ``now - timestamp >= cfg_timeout``, which
-places the expiry between ``512 x cfg_timeout`` and
-``512 x (cfg_timeout + 1)`` cycles after the allocation. The scanner marks
-the entry pending and queues an expire operation. A completion that meets the
-expiry is ordered against it in the pipeline, so either the completion
-matches and the expire operation finds the entry no longer pending, or the
-expiry commits first and the completion is late.
+512 cycles. An entry allocated at an index that the scanner has not passed in
+the current period, or reads in the allocation cycle, gets the current time as
+its timestamp, and one allocated at an index already passed gets the next one.
+The visit in the allocation cycle is skipped. An entry in QUEUED, SENT or
+PARTIAL times out at the first visit where ``now - timestamp >= cfg_timeout``,
+which falls between ``512 x cfg_timeout + 1`` and ``512 x (cfg_timeout + 1)``
+cycles after the allocation.
 
-A visit that finds the operation queue full is repeated on the next pass, so
-the bound above holds only while that host's pipeline has free cycles and the
-egress accepts the aborts.
+The timeout is decided at the visit itself, in the entry's flags, and needs no
+queue room, so neither a full queue, nor lookups, nor a port that holds aborts
+back can delay it. From that cycle a lookup of the entry is late. A lookup in
+stage 1 in the same cycle as the visit also counts as late, so exactly one of
+the two wins. The visit queues an expire operation when the scan queue has
+room, and otherwise a later visit queues it. The expire operation sends the
+Completer Abort and moves the entry out of its live state. A late completion
+that arrives before it takes the entry to LATE_OWED, which keeps the abort's
+byte count, and the expire operation then sends that count.
+
+The abort leaves the tracker at most 4 cycles after the timeout while the
+egress takes an abort in every cycle and the host's pipeline has no lookups or
+discards. When the egress has held aborts back, every abort still owed leaves
+within one scan period after the egress takes an abort in every cycle again.
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -303,8 +325,9 @@ Host and link events
        ``trk_cm_unreserve_*`` are dropped.
 
 ``trk_hs_sent_empty`` is registered. It is high when the host has no entry in
-SENT or PARTIAL, no entry waiting for a far-lost or link-reset sweep, and no
-Completer Abort waiting for the egress. The host state manager therefore sees
+SENT or PARTIAL, no entry waiting for a far-lost or link-reset sweep, no
+timed-out entry whose abort is still owed, and no Completer Abort waiting for
+the egress. The host state manager therefore sees
 the host busy until every abort of a sweep has been handed to the egress,
 which takes up to one scan period.
 
@@ -322,11 +345,18 @@ FAIL line.
    * - ``lbn_cpl_tracker_tb``
      - Random allocation, grant and completion with splits at 64-byte
        boundaries, error status, header-only and stray completions. 512
-       outstanding reads on all four hosts at once. Timeouts of sent and
-       unsent entries with the expiry window checked (one scan period later
-       for each visit that found the operation queue full), quarantine with
-       entry reuse, discards, late completions. A completion sent at every
-       offset across its own timeout window, exactly one outcome each. Far
+       outstanding reads on all four hosts at once. All 2,048 entries timing
+       out within one scan period, twice: with the aborts held back by the
+       egress for the whole period and a late completion sent to every sent
+       entry of host 0 just past its bound, and with the egress taking an
+       abort in every cycle, where each abort must leave within 4 cycles of
+       its timeout. Every timeout of every test is checked against the window
+       of 512 x T + 1 to 512 x (T + 1) cycles. Timeouts of sent and unsent
+       entries, quarantine with entry reuse, discards, late completions. A
+       completion sent at every offset across its own timeout window, exactly
+       one outcome each, with the lookup in stage 1 in the cycle of the
+       timeout at least once and the outcome checked against the cycle order
+       at every offset. Far
        lost and local down. Link reset with queued, sent, partial, expired and
        quarantined entries on every host and an allocation in the reset
        cycle, checked for exactly one Completer Abort per live entry, freed

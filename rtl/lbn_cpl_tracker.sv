@@ -1,6 +1,9 @@
 module lbn_cpl_tracker
   import lbn_pkg::*;
-(
+#(
+    parameter  int ENTRIES = TrkEntries,
+    localparam int IdxW    = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
     input logic link_reset,
@@ -11,21 +14,21 @@ module lbn_cpl_tracker
     input host_ctrl_t [NumHosts-1:0]          hs_ctrl,
 
     // allocation at ingress
-    input  logic       [NumHosts-1:0]              ing_trk_alloc_valid,
-    input  trk_alloc_t [NumHosts-1:0]              ing_trk_alloc,
-    output logic       [NumHosts-1:0][TrkIdxW-1:0] trk_ing_alloc_idx,
-    output logic       [NumHosts-1:0][  TrkIdxW:0] trk_ing_free_count,
+    input  logic       [NumHosts-1:0]           ing_trk_alloc_valid,
+    input  trk_alloc_t [NumHosts-1:0]           ing_trk_alloc,
+    output logic       [NumHosts-1:0][IdxW-1:0] trk_ing_alloc_idx,
+    output logic       [NumHosts-1:0][  IdxW:0] trk_ing_free_count,
 
     // grant and discard at the arbiter
-    input  logic                                arb_trk_grant_valid,
-    input  logic [   HostW-1:0]                 arb_trk_grant_host,
-    input  logic [ TrkIdxW-1:0]                 arb_trk_grant_idx,
-    input  logic [RingHdrW-1:0]                 arb_trk_grant_hdr,
-    input  logic [ RingSlotW:0]                 arb_trk_grant_slots,
-    input  logic                                arb_trk_discard_valid,
-    input  logic [   HostW-1:0]                 arb_trk_discard_host,
-    input  logic [ TrkIdxW-1:0]                 arb_trk_discard_idx,
-    output logic [NumHosts-1:0][TrkEntries-1:0] trk_arb_expired,
+    input  logic                             arb_trk_grant_valid,
+    input  logic [   HostW-1:0]              arb_trk_grant_host,
+    input  logic [    IdxW-1:0]              arb_trk_grant_idx,
+    input  logic [RingHdrW-1:0]              arb_trk_grant_hdr,
+    input  logic [ RingSlotW:0]              arb_trk_grant_slots,
+    input  logic                             arb_trk_discard_valid,
+    input  logic [   HostW-1:0]              arb_trk_discard_host,
+    input  logic [    IdxW-1:0]              arb_trk_discard_idx,
+    output logic [NumHosts-1:0][ENTRIES-1:0] trk_arb_expired,
 
     // completion lookup
     input  logic                 dfr_trk_req_valid,
@@ -53,9 +56,9 @@ module lbn_cpl_tracker
     output tlp_hdr_t                  trk_rg_log_hdr
 );
 
-  // shared scan position and coarse time, one period is 512 cycles
-  logic [TrkIdxW-1:0] scan_ptr_q;
-  logic [TsW-1:0] scan_now_q;
+  // shared scan position and coarse time, one period is one cycle per entry
+  logic [IdxW-1:0] scan_ptr_q;
+  logic [ TsW-1:0] scan_now_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,7 +69,7 @@ module lbn_cpl_tracker
       scan_now_q <= '0;
     end else begin
       scan_ptr_q <= scan_ptr_q + 1'b1;
-      if (scan_ptr_q == TrkIdxW'(ScanPeriodCycles - 1)) begin
+      if (scan_ptr_q == IdxW'(ENTRIES - 1)) begin
         scan_now_q <= scan_now_q + (cfg_test_time ? TsW'(TestTimeStep) : TsW'(1));
       end
     end
@@ -81,7 +84,9 @@ module lbn_cpl_tracker
   logic     [   HostW-1:0]               unres_turn_q;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
-    lbn_trk_host u_host (
+    lbn_trk_host #(
+        .ENTRIES(ENTRIES)
+    ) u_host (
         .clk              (clk),
         .rst_n            (rst_n),
         .link_reset       (link_reset),

@@ -1,30 +1,30 @@
-module lbn_trk_free_list
-  import lbn_pkg::*;
-(
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               clear,
-    input  logic               push_valid,
-    input  logic [TrkIdxW-1:0] push_idx,
-    input  logic               pop,
-    output logic               head_valid,
-    output logic [TrkIdxW-1:0] head_idx,
-    output logic [  TrkIdxW:0] free_count
+module lbn_trk_free_list #(
+    parameter  int ENTRIES = lbn_pkg::TrkEntries,
+    localparam int IdxW    = $clog2(ENTRIES)
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            clear,
+    input  logic            push_valid,
+    input  logic [IdxW-1:0] push_idx,
+    input  logic            pop,
+    output logic            head_valid,
+    output logic [IdxW-1:0] head_idx,
+    output logic [  IdxW:0] free_count
 );
 
   localparam int PrefetchDepth = 2;
-  localparam logic [TrkIdxW:0] AllFresh = (TrkIdxW + 1)'(TrkEntries);
+  localparam logic [IdxW:0] AllFresh = (IdxW + 1)'(ENTRIES);
 
   // fresh indices are handed out before the ram, so no fill is needed after reset
-  logic [TrkIdxW:0] fresh_q;
-  logic [TrkIdxW-1:0] wr_ptr_q;
-  logic [TrkIdxW-1:0] rd_ptr_q;
-  logic [TrkIdxW:0] ram_count_q;
+  logic [IdxW:0] fresh_q;
+  logic [IdxW-1:0] wr_ptr_q;
+  logic [IdxW-1:0] rd_ptr_q;
+  logic [IdxW:0] ram_count_q;
   logic inflight_q;
-  logic [TrkIdxW-1:0] ram_rd_data;
-  logic [PrefetchDepth-1:0][TrkIdxW-1:0] prefetch_q;
+  logic [IdxW-1:0] ram_rd_data;
+  logic [PrefetchDepth-1:0][IdxW-1:0] prefetch_q;
   logic [1:0] prefetch_count_q;
-
   logic [1:0] kept;
   logic [1:0] space;
   logic take_arrival;
@@ -32,13 +32,13 @@ module lbn_trk_free_list
   logic take_fresh;
   logic issue_read;
   logic ram_push;
-  logic [PrefetchDepth-1:0][TrkIdxW-1:0] prefetch_next;
+  logic [PrefetchDepth-1:0][IdxW-1:0] prefetch_next;
   logic [1:0] prefetch_count_next;
 
   assign head_valid = (prefetch_count_q != 2'd0);
   assign head_idx = prefetch_q[0];
-  assign free_count = (AllFresh - fresh_q) + ram_count_q + (TrkIdxW + 1)'(inflight_q)
-      + (TrkIdxW + 1)'(prefetch_count_q);
+  assign free_count = (AllFresh - fresh_q) + ram_count_q + (IdxW + 1)'(inflight_q)
+      + (IdxW + 1)'(prefetch_count_q);
 
   // refill order: ram arrival, direct push, fresh index, new ram read
   always_comb begin
@@ -67,7 +67,7 @@ module lbn_trk_free_list
       prefetch_count_next = prefetch_count_next + 2'd1;
     end
     if (take_fresh) begin
-      prefetch_next[prefetch_count_next[0]] = fresh_q[TrkIdxW-1:0];
+      prefetch_next[prefetch_count_next[0]] = fresh_q[IdxW-1:0];
       prefetch_count_next = prefetch_count_next + 2'd1;
     end
   end
@@ -99,7 +99,7 @@ module lbn_trk_free_list
       if (issue_read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      ram_count_q <= ram_count_q + (TrkIdxW + 1)'(ram_push) - (TrkIdxW + 1)'(issue_read);
+      ram_count_q <= ram_count_q + (IdxW + 1)'(ram_push) - (IdxW + 1)'(issue_read);
     end
   end
 
@@ -108,14 +108,14 @@ module lbn_trk_free_list
   end
 
   lbn_ram_1r1w #(
-      .DEPTH(TrkEntries),
-      .WIDTH(TrkIdxW)
+      .DEPTH(ENTRIES),
+      .WIDTH(IdxW)
   ) u_ram (
       .wr_clk (clk),
       .wr_en  (ram_push),
       .wr_addr(wr_ptr_q),
       .wr_data(push_idx),
-      .wr_mask({TrkIdxW{1'b1}}),
+      .wr_mask({IdxW{1'b1}}),
       .rd_clk (clk),
       .rd_en  (issue_read),
       .rd_addr(rd_ptr_q),

@@ -1,35 +1,38 @@
 module lbn_trk_host
   import lbn_pkg::*;
   import lbn_trk_pkg::*;
-(
+#(
+    parameter  int ENTRIES = TrkEntries,
+    localparam int IdxW    = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
     input logic link_reset,
     input logic far_lost,
     input logic local_down,
 
-    input logic [    TsW-1:0] cfg_timeout,
-    input logic [        9:0] cfg_expired_limit,
-    input logic [TrkIdxW-1:0] scan_ptr,
-    input logic [    TsW-1:0] scan_now,
+    input logic [ TsW-1:0] cfg_timeout,
+    input logic [     9:0] cfg_expired_limit,
+    input logic [IdxW-1:0] scan_ptr,
+    input logic [ TsW-1:0] scan_now,
 
-    input  logic                     alloc_valid,
+    input  logic                  alloc_valid,
     // the completion type is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  trk_alloc_t               alloc,
+    input  trk_alloc_t            alloc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [TrkIdxW-1:0] alloc_idx,
-    output logic       [  TrkIdxW:0] free_count,
+    output logic       [IdxW-1:0] alloc_idx,
+    output logic       [  IdxW:0] free_count,
 
     input logic                grant_valid,
-    input logic [ TrkIdxW-1:0] grant_idx,
+    input logic [    IdxW-1:0] grant_idx,
     input logic [RingHdrW-1:0] grant_hdr,
     input logic [ RingSlotW:0] grant_slots,
 
-    input logic               discard_valid,
-    input logic [TrkIdxW-1:0] discard_idx,
+    input logic            discard_valid,
+    input logic [IdxW-1:0] discard_idx,
 
-    output logic [TrkEntries-1:0] expired,
+    output logic [ENTRIES-1:0] expired,
 
     input  logic     lookup_valid,
     input  tlp_hdr_t lookup_hdr,
@@ -56,13 +59,13 @@ module lbn_trk_host
   localparam int StaticW = $bits(trk_static_t);
   localparam int GrantW = $bits(trk_grant_t);
   localparam int DynW = $bits(trk_dyn_t);
-  localparam int CountW = TrkIdxW + 1;
+  localparam int CountW = IdxW + 1;
 
   // entry state in flops, shared by lookup and scan
-  trk_state_e [TrkEntries-1:0] state_q;
-  logic [TrkEntries-1:0] pending_q;
-  logic [TrkEntries-1:0] doomed_q;
-  logic [TrkEntries-1:0] stale_q;
+  trk_state_e [ENTRIES-1:0] state_q;
+  logic [ENTRIES-1:0] pending_q;
+  logic [ENTRIES-1:0] doomed_q;
+  logic [ENTRIES-1:0] stale_q;
   logic sent_empty_q;
 
   logic far_lost_q;
@@ -111,10 +114,10 @@ module lbn_trk_host
   // pipeline registers
   logic p0_valid;
   trk_op_e p0_op;
-  logic [TrkIdxW-1:0] p0_idx;
+  logic [IdxW-1:0] p0_idx;
   logic p1_valid_q;
   trk_op_e p1_op_q;
-  logic [TrkIdxW-1:0] p1_idx_q;
+  logic [IdxW-1:0] p1_idx_q;
   tlp_hdr_t p1_hdr_q;
   logic p1_dyn_fwd_q;
   trk_dyn_t p1_dyn_fwd_data_q;
@@ -126,28 +129,14 @@ module lbn_trk_host
   logic ca_room;
   logic select_discard;
   logic select_scan_op;
-
-  // free list
+  logic scan_set_pending;
+  logic [IdxW-1:0] s1_ptr_q;
   logic free_push;
-
-  lbn_trk_free_list u_free_list (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .push_valid(free_push),
-      .push_idx  (p1_idx_q),
-      .pop       (alloc_valid),
-      .head_valid(alloc_head_valid),
-      .head_idx  (alloc_idx),
-      .free_count(free_count)
-  );
 
   // entry rams, one writer each
   trk_static_t static_rd;
   trk_grant_t  grant_rd;
   trk_dyn_t    dyn_rd;
-  logic [TsW-1:0] ts_rd;
-  logic [TsW-1:0] alloc_ts;
   trk_static_t alloc_static;
   logic dyn_write;
   trk_dyn_t dyn_wdata;
@@ -163,11 +152,8 @@ module lbn_trk_host
     alloc_static.byte_count = alloc.byte_count;
   end
 
-  // the first visit counts only if the scan reaches this index after the write
-  assign alloc_ts = (alloc_idx > scan_ptr) ? scan_now : scan_now + 1'b1;
-
   lbn_ram_1r1w #(
-      .DEPTH(TrkEntries),
+      .DEPTH(ENTRIES),
       .WIDTH(StaticW)
   ) u_static_ram (
       .wr_clk (clk),
@@ -182,7 +168,7 @@ module lbn_trk_host
   );
 
   lbn_ram_1r1w #(
-      .DEPTH(TrkEntries),
+      .DEPTH(ENTRIES),
       .WIDTH(GrantW)
   ) u_grant_ram (
       .wr_clk (clk),
@@ -197,7 +183,7 @@ module lbn_trk_host
   );
 
   lbn_ram_1r1w #(
-      .DEPTH(TrkEntries),
+      .DEPTH(ENTRIES),
       .WIDTH(DynW)
   ) u_dyn_ram (
       .wr_clk (clk),
@@ -209,21 +195,6 @@ module lbn_trk_host
       .rd_en  (p0_valid),
       .rd_addr(p0_idx),
       .rd_data(dyn_rd)
-  );
-
-  lbn_ram_1r1w #(
-      .DEPTH(TrkEntries),
-      .WIDTH(TsW)
-  ) u_scan_ram (
-      .wr_clk (clk),
-      .wr_en  (alloc_valid),
-      .wr_addr(alloc_idx),
-      .wr_data(alloc_ts),
-      .wr_mask({TsW{1'b1}}),
-      .rd_clk (clk),
-      .rd_en  (1'b1),
-      .rd_addr(scan_ptr),
-      .rd_data(ts_rd)
   );
 
   // queued discards and scan operations
@@ -247,7 +218,7 @@ module lbn_trk_host
   logic [$clog2(CaDepth+1)-1:0] ca_count;
 
   assign discard_wr.gen = gen_q;
-  assign discard_wr.idx = discard_idx;
+  assign discard_wr.idx = TrkIdxW'(discard_idx);
 
   lbn_sync_fifo #(
       .WIDTH($bits(trk_discard_t)),
@@ -312,17 +283,25 @@ module lbn_trk_host
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
   assign scan_op_pop = scan_op_head_valid && (select_scan_op || !scan_op_ok);
 
+  // a smaller tracker leaves the upper tags of the range unmatched
+  logic [TrkIdxW-1:0] lookup_tag_idx;
+  logic lookup_tag_fits;
+  logic p1_tag_fits_q;
+
+  assign lookup_tag_idx  = {lookup_hdr[23], lookup_hdr[79:72]};
+  assign lookup_tag_fits = (32'(lookup_tag_idx) < ENTRIES);
+
   always_comb begin
     p0_valid = lookup_valid || select_discard || select_scan_op;
     if (lookup_valid) begin
       p0_op  = OP_LOOKUP;
-      p0_idx = {lookup_hdr[23], lookup_hdr[79:72]};
+      p0_idx = IdxW'(lookup_tag_idx);
     end else if (select_discard) begin
       p0_op  = OP_DISCARD;
-      p0_idx = discard_head.idx;
+      p0_idx = IdxW'(discard_head.idx);
     end else begin
       p0_op  = scan_op_head.lost ? OP_LOST : OP_EXPIRE;
-      p0_idx = scan_op_head.idx;
+      p0_idx = IdxW'(scan_op_head.idx);
     end
   end
 
@@ -331,7 +310,9 @@ module lbn_trk_host
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP));
+      // a leftover scan operation that meets a new allocation of its entry is dropped
+      p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP))
+          && ((p0_op == OP_LOOKUP) || !(alloc_valid && (alloc_idx == p0_idx)));
     end
   end
 
@@ -340,6 +321,7 @@ module lbn_trk_host
       p1_op_q <= p0_op;
       p1_idx_q <= p0_idx;
       p1_hdr_q <= lookup_hdr;
+      p1_tag_fits_q <= lookup_tag_fits;
       p1_dyn_fwd_q <= dyn_write && (p1_idx_q == p0_idx);
       p1_dyn_fwd_data_q <= dyn_wdata;
       p1_grant_fwd_q <= grant_valid && (grant_idx == p0_idx);
@@ -359,7 +341,6 @@ module lbn_trk_host
   logic [ByteCountW-1:0] remaining;
   logic [RingHdrW-1:0] resv_hdr;
   logic [RingSlotW:0] resv_slots;
-
   /* verilator lint_off UNUSEDSIGNAL */
   tlp_dw0_t cpl_dw0;
   tlp_cpl_dw1_t cpl_dw1;
@@ -373,7 +354,8 @@ module lbn_trk_host
   logic cpl_last;
   logic cpl_id_ok;
   logic was_sent;
-
+  trk_dyn_owed_t dyn_owed;
+  logic [ByteCountW-1:0] abort_bytes;
   logic commit_state;
   trk_state_e next_state;
   logic clear_flags;
@@ -389,7 +371,8 @@ module lbn_trk_host
 
   always_comb begin
     cur_state   = state_q[p1_idx_q];
-    cur_pending = pending_q[p1_idx_q];
+    // a timeout decided by the scan in this cycle already counts
+    cur_pending = pending_q[p1_idx_q] || (scan_set_pending && (s1_ptr_q == p1_idx_q));
     cur_doomed  = doomed_q[p1_idx_q];
     cur_stale   = stale_q[p1_idx_q];
     grant_now   = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
@@ -402,13 +385,17 @@ module lbn_trk_host
       grant_eff = grant_rd;
     end
     dyn_eff  = p1_dyn_fwd_q ? p1_dyn_fwd_data_q : dyn_rd;
+    dyn_owed = trk_dyn_owed_t'(dyn_eff);
     was_sent = (eff_state == TRK_SENT) || (eff_state == TRK_PARTIAL);
 
     if ((eff_state == TRK_PARTIAL) || (eff_state == TRK_QUARANTINE)) begin
       remaining = dyn_eff.remaining;
+    end else if (eff_state == TRK_LATE_OWED) begin
+      remaining = dyn_owed.remaining;
     end else begin
       remaining = static_rd.byte_count;
     end
+    abort_bytes = (eff_state == TRK_LATE_OWED) ? dyn_owed.abort_bytes : remaining;
     case (eff_state)
       TRK_QUEUED: begin
         resv_hdr   = RingHdrW'(1);
@@ -432,7 +419,7 @@ module lbn_trk_host
     cpl_dw0 = p1_hdr_q[31:0];
     cpl_dw1 = p1_hdr_q[63:32];
     cpl_dw2 = p1_hdr_q[95:64];
-    cpl_in_range = cpl_dw0.tag9 ^ cpl_dw0.tag8;
+    cpl_in_range = (cpl_dw0.tag9 ^ cpl_dw0.tag8) && p1_tag_fits_q;
     cpl_has_data = cpl_dw0.fmt[1];
     cpl_len_dw = (cpl_dw0.length == '0) ? (LenW + 1)'(1024) : {1'b0, cpl_dw0.length};
     cpl_room = cpl_has_data ? ({cpl_len_dw, 2'b00} - ByteCountW'(cpl_dw2.lower_addr[1:0])) : '0;
@@ -462,7 +449,20 @@ module lbn_trk_host
     if (p1_valid_q) begin
       case (p1_op_q)
         OP_LOOKUP: begin
-          if (cpl_id_ok && was_sent) begin
+          if (cpl_id_ok && (was_sent || (eff_state == TRK_LATE_OWED)) && cur_pending) begin
+            // timed out before its abort: release now, keep the abort's byte count
+            event_d.late_cpl = 1'b1;
+            commit_state = 1'b1;
+            next_state = TRK_LATE_OWED;
+            unres_add_hdr = resv_hdr;
+            unres_add_slots = resv_slots;
+            sent_dec = was_sent;
+            quarantine_inc = was_sent;
+            dyn_write = 1'b1;
+            dyn_wdata = trk_dyn_t'({
+              (cpl_last ? ByteCountW'(0) : remaining - cpl_room), abort_bytes, dyn_owed.unused
+            });
+          end else if (cpl_id_ok && was_sent) begin
             rsp_match_d = 1'b1;
             rsp_hdr_d[23] = static_rd.orig_tag[9];
             rsp_hdr_d[19] = static_rd.orig_tag[8];
@@ -507,7 +507,13 @@ module lbn_trk_host
 
         OP_EXPIRE: begin
           clear_pending = 1'b1;
-          if (cur_pending && (was_sent || (eff_state == TRK_QUEUED))) begin
+          if (cur_pending && (eff_state == TRK_LATE_OWED)) begin
+            commit_state = 1'b1;
+            ca_push = 1'b1;
+            event_d.timeout = 1'b1;
+            next_state = (remaining == '0) ? TRK_FREE : TRK_QUARANTINE;
+            quarantine_dec = (remaining == '0);
+          end else if (cur_pending && (was_sent || (eff_state == TRK_QUEUED))) begin
             commit_state = 1'b1;
             ca_push = 1'b1;
             event_d.timeout = 1'b1;
@@ -529,11 +535,11 @@ module lbn_trk_host
           if (cur_doomed && (eff_state != TRK_FREE)) begin
             commit_state = 1'b1;
             next_state = TRK_FREE;
-            ca_push = was_sent || (eff_state == TRK_QUEUED);
+            ca_push = was_sent || (eff_state == TRK_QUEUED) || (eff_state == TRK_LATE_OWED);
             unres_add_hdr = resv_hdr;
             unres_add_slots = resv_slots;
             sent_dec = was_sent;
-            quarantine_dec = (eff_state == TRK_QUARANTINE);
+            quarantine_dec = (eff_state == TRK_QUARANTINE) || (eff_state == TRK_LATE_OWED);
           end
         end
       endcase
@@ -564,19 +570,31 @@ module lbn_trk_host
   end
 
   assign ca_wr.gen = gen_q;
-  assign ca_wr.hdr = ca_header(static_rd, remaining);
+  assign ca_wr.hdr = ca_header(static_rd, abort_bytes);
+
+  // freed entries return to the free list
+  lbn_trk_free_list #(
+      .ENTRIES(ENTRIES)
+  ) u_free_list (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .push_valid(free_push),
+      .push_idx  (p1_idx_q),
+      .pop       (alloc_valid),
+      .head_valid(alloc_head_valid),
+      .head_idx  (alloc_idx),
+      .free_count(free_count)
+  );
 
   // per-entry state
-  logic scan_set_pending;
-  logic [TrkIdxW-1:0] s1_ptr_q;
-
-  for (genvar i = 0; i < TrkEntries; i++) begin : g_entry
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic commit_hit;
     logic live;
-    assign commit_hit = p1_valid_q && (p1_idx_q == TrkIdxW'(i));
+    assign commit_hit = p1_valid_q && (p1_idx_q == IdxW'(i));
 
     // an allocation in the cycle of the event is swept as well
-    assign live = (state_q[i] != TRK_FREE) || (alloc_valid && (alloc_idx == TrkIdxW'(i)));
+    assign live = (state_q[i] != TRK_FREE) || (alloc_valid && (alloc_idx == IdxW'(i)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -592,15 +610,15 @@ module lbn_trk_host
       end else begin
         if (commit_hit && commit_state) begin
           state_q[i] <= next_state;
-        end else if (grant_apply && (grant_idx == TrkIdxW'(i))) begin
+        end else if (grant_apply && (grant_idx == IdxW'(i))) begin
           state_q[i] <= TRK_SENT;
-        end else if (alloc_valid && (alloc_idx == TrkIdxW'(i))) begin
+        end else if (alloc_valid && (alloc_idx == IdxW'(i))) begin
           state_q[i] <= TRK_QUEUED;
         end
 
         if (commit_hit && (clear_flags || clear_pending)) begin
           pending_q[i] <= 1'b0;
-        end else if (scan_set_pending && (s1_ptr_q == TrkIdxW'(i))) begin
+        end else if (scan_set_pending && (s1_ptr_q == IdxW'(i))) begin
           pending_q[i] <= 1'b1;
         end
 
@@ -665,7 +683,8 @@ module lbn_trk_host
     if (!rst_n) begin
       sent_empty_q <= 1'b1;
     end else begin
-      sent_empty_q <= (sent_count_q == '0) && !(|doomed_q) && (ca_count == '0) && !ca_push;
+      sent_empty_q <= (sent_count_q == '0) && !(|doomed_q) && !(|pending_q) && (ca_count == '0)
+          && !ca_push;
     end
   end
 
@@ -691,11 +710,33 @@ module lbn_trk_host
   end
 
   // timeout scan, one entry per cycle
+  logic [TsW-1:0] ts_rd;
+  logic [TsW-1:0] alloc_ts;
+
+  // an index the scan has not passed yet, or reads in this cycle, counts from this period
+  assign alloc_ts = (alloc_idx >= scan_ptr) ? scan_now : scan_now + 1'b1;
+
+  lbn_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(TsW)
+  ) u_scan_ram (
+      .wr_clk (clk),
+      .wr_en  (alloc_valid),
+      .wr_addr(alloc_idx),
+      .wr_data(alloc_ts),
+      .wr_mask({TsW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (1'b1),
+      .rd_addr(scan_ptr),
+      .rd_data(ts_rd)
+  );
+
   logic [TsW-1:0] s1_now_q;
   logic s1_alloc_hit_q;
   trk_state_e scan_state;
   logic scan_live;
   logic scan_expire;
+  logic scan_owed;
   logic scan_lost;
   logic [TsW-1:0] scan_age;
 
@@ -716,15 +757,17 @@ module lbn_trk_host
     scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
         || (scan_state == TRK_PARTIAL)) && !s1_alloc_hit_q;
     scan_age = s1_now_q - ts_rd;
-    scan_expire = scan_live && !pending_q[s1_ptr_q] && (scan_age >= cfg_timeout);
     scan_lost = doomed_q[s1_ptr_q];
+    scan_expire = scan_live && !scan_lost && !pending_q[s1_ptr_q] && (scan_age >= cfg_timeout);
+    scan_owed = pending_q[s1_ptr_q] && !scan_lost;
   end
 
-  // a visit that finds the queue full is retried on the next pass
-  assign scan_op_push = (scan_expire || scan_lost) && scan_op_wr_ready && !clear;
+  // the timeout is decided at the visit whatever the queues hold, and its abort operation is
+  // queued at this visit or, if the queue is full, at a later one
+  assign scan_set_pending = scan_expire && !clear;
+  assign scan_op_push = (scan_expire || scan_owed || scan_lost) && scan_op_wr_ready && !clear;
   assign scan_op_wr.gen = gen_q;
   assign scan_op_wr.lost = scan_lost;
-  assign scan_op_wr.idx = s1_ptr_q;
-  assign scan_set_pending = scan_op_push && !scan_lost;
+  assign scan_op_wr.idx = TrkIdxW'(s1_ptr_q);
 
 endmodule

@@ -7,7 +7,8 @@ package lbn_trk_pkg;
     TRK_SENT       = 3'd2,
     TRK_PARTIAL    = 3'd3,
     TRK_EXPIRED    = 3'd4,
-    TRK_QUARANTINE = 3'd5
+    TRK_QUARANTINE = 3'd5,
+    TRK_LATE_OWED  = 3'd6
   } trk_state_e;
 
   typedef enum logic [1:0] {
@@ -41,6 +42,13 @@ package lbn_trk_pkg;
     logic [RingHdrW-1:0]   resv_hdr;
     logic [RingSlotW:0]    resv_slots;
   } trk_dyn_t;
+
+  // the same word once a late completion met a timed-out entry before its abort left
+  typedef struct packed {
+    logic [ByteCountW-1:0]                      remaining;
+    logic [ByteCountW-1:0]                      abort_bytes;
+    logic [RingHdrW+RingSlotW+1-ByteCountW-1:0] unused;
+  } trk_dyn_owed_t;
 
   typedef struct packed {
     logic               gen;

@@ -5,6 +5,9 @@ module lbn_cpl_tracker_tb;
   localparam int Seed = 5150;
   localparam int Watchdog = 6_000_000;
   localparam int Period = ScanPeriodCycles;
+  localparam int WorstTimeout = 6;
+  // timeout to abort at the tracker output, port open and pipeline idle
+  localparam int AbortDelayMax = 4;
 
   typedef enum int {
     M_FREE,
@@ -57,13 +60,15 @@ module lbn_cpl_tracker_tb;
 
   lbn_cpl_tracker dut (.*);
 
-  // a scan visit that finds the operation queue full is repeated one pass later
+  // the cycle a timeout is decided, read from the scan, for the race and the worst case
+  logic [NumHosts-1:0] scan_decide;
   logic [NumHosts-1:0] scan_full;
   logic [NumHosts-1:0][TrkIdxW-1:0] scan_idx;
 
   for (genvar g = 0; g < NumHosts; g++) begin : g_scan
+    assign scan_decide[g] = dut.g_host[g].u_host.scan_set_pending;
     assign scan_full[g] = !dut.g_host[g].u_host.scan_op_wr_ready;
-    assign scan_idx[g]  = dut.g_host[g].u_host.s1_ptr_q;
+    assign scan_idx[g] = dut.g_host[g].u_host.s1_ptr_q;
   end
 
   // model, written from the tracker rules
@@ -79,7 +84,12 @@ module lbn_cpl_tracker_tb;
   int m_resv_slots[NumHosts][TrkEntries];
   longint m_alloc_cycle[NumHosts][TrkEntries];
   int m_ca_count[NumHosts][TrkEntries];
+  int m_stall[NumHosts][TrkEntries];
   int m_blocked[NumHosts][TrkEntries];
+  int m_busy[NumHosts][TrkEntries];
+  longint m_decided[NumHosts][TrkEntries];
+  int m_ca_bc[NumHosts][TrkEntries];
+  int m_timeout[NumHosts][TrkEntries];
   bit m_race[NumHosts][TrkEntries];
   bit m_doomed[NumHosts][TrkEntries];
   bit m_tag_used[NumHosts][1024];
@@ -112,6 +122,11 @@ module lbn_cpl_tracker_tb;
   rsp_exp_t rsp_queue[$];
   bit last_race_match;
   int race_responses;
+  int decisions = 0;
+  int race_exact;
+  int ca_delay_max = 0;
+  bit ca_hold = 1'b0;
+  bit ca_open = 1'b0;
 
   function automatic void fail(input string reason);
     $display("FAIL lbn_cpl_tracker_tb: %s (cycle %0d)", reason, cycle);
@@ -224,7 +239,12 @@ module lbn_cpl_tracker_tb;
         m_resv_slots[h][i] = 0;
         m_alloc_cycle[h][i] = cycle;
         m_ca_count[h][i] = 0;
+        m_stall[h][i] = 0;
         m_blocked[h][i] = 0;
+        m_busy[h][i] = 0;
+        m_decided[h][i] = -1;
+        m_ca_bc[h][i] = -1;
+        m_timeout[h][i] = int'(cfg_timeout[h]);
         m_race[h][i] = 1'b0;
         reserved_hdr[h] += 1;
         idx[h] = i;
@@ -301,7 +321,18 @@ module lbn_cpl_tracker_tb;
     e.hdr = hdr;
     if (!race) begin
       last = (dw1.status != CplStatusSc) || !has_data || (room >= m_bc[h][i]);
-      if (in_range && (int'(dw2.requester_id) == m_rid[h][i]) && (m_state[h][i] == M_SENT)) begin
+      if (in_range && (int'(dw2.requester_id) == m_rid[h][i]) && (m_state[h][i] == M_SENT)
+          && (m_decided[h][i] >= 0)) begin
+        // timed out before its abort left: late, and the reservation goes at once
+        exp_late[h]++;
+        if (m_ca_bc[h][i] < 0) m_ca_bc[h][i] = m_bc[h][i];
+        exp_unres_hdr[h] += m_resv_hdr[h][i];
+        exp_unres_slots[h] += m_resv_slots[h][i];
+        m_resv_hdr[h][i] = 0;
+        m_resv_slots[h][i] = 0;
+        m_bc[h][i] = last ? 0 : m_bc[h][i] - room;
+      end else if (in_range && (int'(dw2.requester_id) == m_rid[h][i])
+                   && (m_state[h][i] == M_SENT)) begin
         e.match = 1'b1;
         e.hdr   = with_tag(hdr, m_tag[h][i]);
         if (last) begin
@@ -411,10 +442,40 @@ module lbn_cpl_tracker_tb;
         end
       end
 
+      // cycles the port held back an abort delay every abort still owed on that host
       for (int h = 0; h < NumHosts; h++) begin
-        if (scan_full[h] && (m_state[h][scan_idx[h]] == M_QUEUED
-            || m_state[h][scan_idx[h]] == M_SENT)) begin
+        if (scan_decide[h]) begin
+          int k;
+          longint age;
+          k = int'(scan_idx[h]);
+          age = cycle - m_alloc_cycle[h][k];
+          if (m_decided[h][k] >= 0) fail("second timeout decision for one entry");
+          m_decided[h][k] = cycle;
+          // the timeout may be reprogrammed while entries are live, those are not judged
+          if (m_timeout[h][k] == int'(cfg_timeout[h])
+              && (age <= longint'(m_timeout[h][k]) * Period
+              || age > longint'(m_timeout[h][k] + 1) * Period))
+            fail($sformatf(
+                 "host %0d entry %0d timed out after %0d cycles, outside %0d to %0d",
+                 h,
+                 k,
+                 age,
+                 m_timeout[h][k] * Period + 1,
+                 (m_timeout[h][k] + 1) * Period
+                 ));
+          decisions++;
+        end
+        if (trk_eg_ca_valid[h] && !eg_trk_ca_ready[h]) begin
+          for (int k = 0; k < TrkEntries; k++)
+          if (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT) m_stall[h][k]++;
+        end
+        // an abort owed waits for a free pipeline cycle and, if the queue was full, a later visit
+        if (scan_full[h] && m_decided[h][scan_idx[h]] >= 0 && m_ca_count[h][scan_idx[h]] == 0)
           m_blocked[h][scan_idx[h]]++;
+        if ((dfr_trk_req_valid && dfr_trk_req_host == HostW'(h))
+            || (arb_trk_discard_valid && arb_trk_discard_host == HostW'(h))) begin
+          for (int k = 0; k < TrkEntries; k++)
+          if (m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) m_busy[h][k]++;
         end
       end
 
@@ -450,7 +511,8 @@ module lbn_cpl_tracker_tb;
       fail("completer abort is not a Cpl without data");
     if (dw1.status != CplStatusCa || dw1.completer_id != 0 || dw1.bcm != 0)
       fail("completer abort status or completer ID");
-    if (int'(dw1.byte_count) != (m_bc[h][i] % 4096)) fail("completer abort byte count");
+    if (int'(dw1.byte_count) != (((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096))
+      fail("completer abort byte count");
     if (int'(dw2.requester_id) != m_rid[h][i] || int'(dw2.lower_addr) != m_la[h][i])
       fail("completer abort requester ID or lower address");
     if (int'(dw0.tc) != m_tc[h][i] || {dw0.attr_ido, dw0.attr_ro, dw0.attr_ns} != 3'(m_attr[h][i]))
@@ -469,12 +531,29 @@ module lbn_cpl_tracker_tb;
     end else begin
       if (age < longint'(cfg_timeout[h]) * Period)
         fail($sformatf("timeout after %0d cycles, earlier than %0d", age, cfg_timeout[h] * Period));
-      if (age > longint'(cfg_timeout[h]) * Period + longint'(1 + m_blocked[h][i]) * Period + 12)
+      if (m_decided[h][i] < 0) fail("completer abort without a timeout decision");
+      // an abort held back by the port follows within one pass once the port takes it again,
+      // and one held back by lookups, discards or a full queue waits for them
+      if (age > m_decided[h][i] - m_alloc_cycle[h][i] + 12 + m_busy[h][i]
+          + longint'(m_blocked[h][i]) * Period
+          + ((m_stall[h][i] != 0) ? longint'(m_stall[h][i]) + Period : 0))
         fail($sformatf(
-             "host %0d entry %0d timeout after %0d cycles, past one scan period", h, i, age));
+             "host %0d entry %0d abort %0d cycles after its timeout, stalled %0d, busy %0d, blocked %0d",
+             h,
+             i,
+             cycle - m_decided[h][i],
+             m_stall[h][i],
+             m_busy[h][i],
+             m_blocked[h][i]
+             ));
+      if (m_stall[h][i] == 0 && m_busy[h][i] == 0 && m_blocked[h][i] == 0
+          && int'(cycle - m_decided[h][i]) > ca_delay_max)
+        ca_delay_max = int'(cycle - m_decided[h][i]);
       exp_timeout[h]++;
       if (m_race[h][i]) race_ca[h]++;
-      m_state[h][i] = (m_state[h][i] == M_QUEUED) ? M_EXPIRED : M_QUARANTINE;
+      if (m_state[h][i] == M_QUEUED) m_state[h][i] = M_EXPIRED;
+      else if (m_ca_bc[h][i] >= 0 && m_bc[h][i] == 0) free_entry(h, i);
+      else m_state[h][i] = M_QUARANTINE;
     end
   endfunction
 
@@ -623,8 +702,82 @@ module lbn_cpl_tracker_tb;
 
   // ca ready toggles at random
   always @(negedge clk) begin
-    eg_trk_ca_ready <= NumHosts'($urandom) | NumHosts'($urandom);
+    if (ca_hold) eg_trk_ca_ready <= '0;
+    else if (ca_open) eg_trk_ca_ready <= '1;
+    else eg_trk_ca_ready <= NumHosts'($urandom) | NumHosts'($urandom);
   end
+
+  // every entry of every host times out within one scan period; the port holds every abort
+  // back, or takes each at once, and host 0 gets a completion for each sent entry just after
+  // its timeout bound, which must be late
+  task automatic all_expire(input bit hold_port, input bit probe);
+    int idx[NumHosts];
+    int order[NumHosts][$];
+    int late_before;
+    longint last_alloc;
+    bit last;
+    ca_delay_max = 0;
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(WorstTimeout);
+    for (int n = 0; n < TrkEntries; n++) begin
+      alloc_hosts('1, 256, idx);
+      for (int h = 0; h < NumHosts; h++) order[h].push_back(idx[h]);
+    end
+    last_alloc = cycle - 1;
+    ca_hold = hold_port;
+    ca_open = !hold_port;
+    for (int h = 0; h < NumHosts; h++)
+    foreach (order[h][k]) if (k % 4 != 3) grant(h, order[h][k], 3, 8);
+    for (int k = 0; k < TrkEntries; k += 4) complete_part(1, order[1][k], 1'b1, last);
+    if (cycle > last_alloc - TrkEntries + WorstTimeout * Period)
+      fail("worst case set up too slowly");
+    // completions that ended a request leave it out
+    for (int h = 0; h < NumHosts; h++)
+    for (int k = order[h].size() - 1; k >= 0; k--)
+    if (m_state[h][order[h][k]] == M_FREE) order[h].delete(k);
+    late_before = exp_late[0];
+    if (probe) begin
+      foreach (order[0][k]) begin
+        int i = order[0][k];
+        if (m_state[0][i] != M_SENT) continue;
+        while (cycle <= m_alloc_cycle[0][i] + longint'(WorstTimeout + 1) * Period) step();
+        if (m_decided[0][i] < 0) fail("probe reached an entry with no timeout decided");
+        lookup(0, make_cpl(m_rid[0][i], TagBase + i, CplStatusSc, m_bc[0][i], m_addr[0][i],
+                           (m_bc[0][i] + 3) / 4, 1'b1), 1'b0);
+      end
+    end
+    while (cycle <= last_alloc + longint'(WorstTimeout + 1) * Period + 2) step();
+    for (int h = 0; h < NumHosts; h++)
+    foreach (order[h][k])
+    if (m_decided[h][order[h][k]] < 0)
+      fail($sformatf("host %0d entry %0d not timed out within the bound", h, order[h][k]));
+    if (probe && exp_late[0] - late_before < TrkEntries / 2)
+      fail("too few completions probed the timeout bound");
+    // the port takes an abort in every cycle from now on
+    ca_hold = 1'b0;
+    ca_open = 1'b1;
+    wait_cycles(Period + 40);
+    ca_open = 1'b0;
+    for (int h = 0; h < NumHosts; h++)
+    foreach (order[h][k])
+    if (m_ca_count[h][order[h][k]] != 1)
+      fail($sformatf(
+           "host %0d entry %0d has %0d completer aborts", h, order[h][k], m_ca_count[h][order[h][k]]
+           ));
+    $display("all expire, port %s: %0d timeouts, abort at most %0d cycles after its timeout",
+             hold_port ? "held" : "open", NumHosts * TrkEntries, ca_delay_max);
+    if (!hold_port && ca_delay_max > AbortDelayMax)
+      fail($sformatf("abort %0d cycles after its timeout with the port open", ca_delay_max));
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
+    checkpoint("all expired");
+    for (int h = 0; h < NumHosts; h++) begin
+      foreach (order[h][k]) begin
+        int i = order[h][k];
+        if (m_state[h][i] == M_EXPIRED) discard(h, i);
+        else if (m_state[h][i] == M_QUARANTINE) late_drain(h, i);
+      end
+    end
+    checkpoint("all expired drained");
+  endtask
 
   task automatic run_tests();
     int ca_count_before;
@@ -682,6 +835,9 @@ module lbn_cpl_tracker_tb;
       complete_all(h, i);
     end
     checkpoint("full tracker completed");
+
+    all_expire(1'b1, 1'b1);
+    all_expire(1'b0, 1'b0);
 
     // timeout of sent and unsent entries, quarantine and reuse
     for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(2 + h);
@@ -757,17 +913,31 @@ module lbn_cpl_tracker_tb;
     // completion against its own timeout, every offset across the window
     cfg_timeout[1] = TsW'(1);
     race_responses = 0;
+    race_exact = 0;
     for (int off = Period - 40; off < 2 * Period + 40; off++) begin
       int ca_before;
       longint start;
+      longint p1;
       alloc_one(1, 8, i);
       start = cycle - 1;
       grant(1, i, 0, 1);
       m_race[1][i] = 1'b1;
       ca_before = race_ca[1];
       while (cycle < start + off) step();
+      // the lookup decides in stage 1, one cycle after it is presented
+      p1 = cycle + 1;
       lookup(1, make_cpl(m_rid[1][i], TagBase + i, CplStatusSc, 8, m_la[1][i], 3, 1'b1), 1'b1);
       wait_cycles(2 * Period + 40);
+      if (m_decided[1][i] < 0 && !last_race_match) fail("race lost with no timeout decided");
+      if (m_decided[1][i] >= 0 && (last_race_match != (p1 < m_decided[1][i])))
+        fail($sformatf(
+             "race at offset %0d: stage 1 in cycle %0d, timeout in cycle %0d, match %0d",
+             off,
+             p1,
+             m_decided[1][i],
+             last_race_match
+             ));
+      if (m_decided[1][i] == p1) race_exact++;
       if (last_race_match) begin
         if (race_ca[1] != ca_before)
           fail($sformatf("completion and timeout both won at offset %0d", off));
@@ -784,9 +954,11 @@ module lbn_cpl_tracker_tb;
       if (off % 64 == 0) checkpoint("race");
     end
     checkpoint("race done");
-    $display("race window: %0d offsets, %0d won by the timeout", race_responses, race_ca[1]);
+    $display("race window: %0d offsets, %0d won by the timeout, %0d in the timeout's own cycle",
+             race_responses, race_ca[1], race_exact);
     if (race_ca[1] == 0 || race_ca[1] == race_responses)
       fail("race sweep did not cover both outcomes");
+    if (race_exact == 0) fail("no completion met its timeout in the same cycle");
     cfg_timeout[1] = TsW'(100000);
 
     // far host lost, entries in every state
