@@ -237,6 +237,40 @@ end the scoreboard must be empty after a drain timeout.
        NPs of every kind must each end with one Completer Abort in the
        timeout window, and TIMEOUT_COUNT must read 40.
 
+Formal proof
+------------
+
+``dv/formal/trk_exactly_once.sby`` checks one host of the completion tracker
+(``lbn_trk_host``) at 8 entries (parameter ``ENTRIES``, 512 by default), with
+the tracker's scan counter, a timeout of 2 units of 8 cycles and the harness
+``trk_exactly_once``. The harness gives every allocation an original tag made
+of the entry index and an incarnation count, and keeps ghost state of the
+requests still open. It assumes one reset, allocation only from a non-empty
+free list and not in the three cycles after a reset or a local-down edge, a
+grant only of an entry queued for at least two cycles and not expired, a
+discard only of a queued and expired entry, and fields the tracker does not
+decide on held at zero (requester IDs of one bit, byte counts below 16,
+lookup headers with only the format, tag, length, status, requester ID and
+lower address bits free). Link reset, far lost, local down, lookups and the
+abort ready are free in every cycle.
+
+It asserts that a Completer Abort is only given to an open request, at most
+once and never after the completion that ended it; that a completion is only
+matched to the open request of its entry, so a late one is never delivered;
+and that no request is still open once the port has taken aborts and the
+host's pipeline has been idle for 24 cycles and the request is older than its
+timeout bound plus those 24 cycles. The same exactly-once rule runs in
+simulation as the concurrent assertions ``a_end_once`` and
+``a_no_late_delivery`` of ``lbn_trk_host_chk``.
+
+The job is a bounded check of 13 cycles from reset (``abc bmc3``). Runs of
+``abc pdr`` for an unbounded proof did not finish within about 25 minutes and
+are not part of the job. A request cannot reach its timeout bound (24 cycles
+at this size) within 13 cycles, so the timeout path and the assertion that
+every request ends are not reached by the check. The at-most-once and
+late-completion assertions hold for every trace of that length, including
+link resets, far-lost sweeps and local-down clears.
+
 Running
 -------
 

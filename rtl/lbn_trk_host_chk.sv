@@ -1,21 +1,29 @@
 module lbn_trk_host_chk
   import lbn_pkg::*;
   import lbn_trk_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        clear,
-    input logic                        alloc_valid,
-    input logic       [   TrkIdxW-1:0] alloc_idx,
-    input logic                        free_push,
-    input logic       [   TrkIdxW-1:0] p1_idx_q,
-    input logic                        ca_push,
-    input logic                        ca_wr_ready,
-    input logic                        discard_valid,
-    input logic                        discard_wr_ready,
-    input logic                        scan_op_push,
-    input logic                        scan_op_wr_ready,
-    input trk_state_e [TrkEntries-1:0] state_q
+#(
+    parameter  int ENTRIES = TrkEntries,
+    localparam int IdxW    = $clog2(ENTRIES)
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clear,
+    input logic                     alloc_valid,
+    input logic       [   IdxW-1:0] alloc_idx,
+    input logic                     free_push,
+    input logic                     p1_valid_q,
+    input trk_op_e                  p1_op_q,
+    input logic       [   IdxW-1:0] p1_idx_q,
+    input logic                     rsp_match_d,
+    input logic                     cpl_last,
+    input logic                     cur_pending,
+    input logic                     ca_push,
+    input logic                     ca_wr_ready,
+    input logic                     discard_valid,
+    input logic                     discard_wr_ready,
+    input logic                     scan_op_push,
+    input logic                     scan_op_wr_ready,
+    input trk_state_e [ENTRIES-1:0] state_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -24,20 +32,31 @@ module lbn_trk_host_chk
   always @(posedge clk) clk_armed_q <= 1'b1;
 
   // shadow copies of the free list and of the aborts sent since allocation
-  logic [TrkEntries-1:0] in_free_q;
-  logic [TrkEntries-1:0] ca_sent_q;
+  logic [ENTRIES-1:0] in_free_q;
+  logic [ENTRIES-1:0] ca_sent_q;
+  logic [ENTRIES-1:0] ended_q;
+  logic ends;
+
+  // a request ends with its abort or with the completion that carries its last bytes
+  assign ends = p1_valid_q && (ca_push || ((p1_op_q == OP_LOOKUP) && rsp_match_d && cpl_last));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_free_q <= '1;
       ca_sent_q <= '0;
+      ended_q   <= '0;
     end else if (clear) begin
       in_free_q <= '1;
       ca_sent_q <= '0;
+      ended_q   <= '0;
     end else begin
+      if (ends) begin
+        ended_q[p1_idx_q] <= 1'b1;
+      end
       if (alloc_valid) begin
         in_free_q[alloc_idx] <= 1'b0;
         ca_sent_q[alloc_idx] <= 1'b0;
+        ended_q[alloc_idx]   <= 1'b0;
       end
       if (free_push) begin
         in_free_q[p1_idx_q] <= 1'b1;
@@ -58,6 +77,15 @@ module lbn_trk_host_chk
   a_one_abort_per_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
 
+  // exactly once: a request ends once, and no completion is delivered after its end or its
+  // timeout
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ends |-> !ended_q[p1_idx_q]);
+
+  a_no_late_delivery :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      p1_valid_q && (p1_op_q == OP_LOOKUP) && rsp_match_d |-> !ended_q[p1_idx_q] && !cur_pending);
+
   a_abort_queue_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ca_push |-> ca_wr_ready);
 
@@ -69,4 +97,4 @@ module lbn_trk_host_chk
 
 endmodule
 
-bind lbn_trk_host lbn_trk_host_chk u_chk (.*);
+bind lbn_trk_host lbn_trk_host_chk #(.ENTRIES(ENTRIES)) u_chk (.*);
