@@ -96,16 +96,17 @@ routed to sign-off.
 |---|---|
 | Latency above 48 cycles for writes and MsgD of 256 bytes and more (50 to 64 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
-| `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
+| `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not fully diagnosed. In a run of seed 1 every NP that die A sends after the tunnels return, on all four hosts, stays undelivered at die B while die A's posted writes arrive. A matched completion that the link reset cuts in the deframer loses its data, and when it was the last one its freed entry gets no Completer Abort, which fits the lost completion but was not seen in that run. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
-| Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
+| Input-port path of `lbn_egress` missed 533 MHz by 34 ps after synthesis; the unit has not been synthesized again since its store write port was registered | The register adds one cycle to every TLP from the link, and the latency figures above were measured before it. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
 | The drop of queued completions on HOST_DOWN found by the quiesce model is not in the RTL, and three of its five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
+| The tracker's exactly-once formal job (`dv/formal/trk_exactly_once.sby`) is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends | Unbounded runs of `abc pdr` did not finish within about 25 minutes; the bounded depth is the one that finished on this machine. |
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
 | A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
