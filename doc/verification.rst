@@ -291,8 +291,8 @@ which need the channel model, is also a concurrent assertion in
 ``lbn_link_tx_chk`` at the default 10-bit sequence numbers and 64-flit window,
 so every simulation that binds the checker runs it. Run the
 proof from the repository root with ``sby -f dv/formal/replay_release.sby``.
-Formal proof
-------------
+Completion tracker proof
+------------------------
 
 ``dv/formal/trk_exactly_once.sby`` checks one host of the completion tracker
 (``lbn_trk_host``) at 8 entries (parameter ``ENTRIES``, 512 by default), with
