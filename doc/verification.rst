@@ -291,6 +291,7 @@ which need the channel model, is also a concurrent assertion in
 ``lbn_link_tx_chk`` at the default 10-bit sequence numbers and 64-flit window,
 so every simulation that binds the checker runs it. Run the
 proof from the repository root with ``sby -f dv/formal/replay_release.sby``.
+
 Completion tracker proof
 ------------------------
 
