@@ -352,8 +352,8 @@ die in a quiesce has drained its own ingress, egress and sent requests for the
 host and still holds quarantined requests, it declares the far host lost in the
 same way instead of sending DRAINED. In both cases the die drains as for a far
 hot reset, the quarantined requests are freed, and both dies re-initialize the
-host and bring it up again. The quiesce then ends without a DRAINED exchange,
-and ``host_far_link_up`` falls and rises again on both dies.
+host and bring it up again. The quiesce ends in that exchange, and
+``host_far_link_up`` falls and rises again on both dies.
 
 Test mode. Setting TEST_CTRL.TRK_TEST_TIME makes the completion timeout run 64
 times faster, for tests that must see a timeout within a short simulation. The

@@ -110,4 +110,5 @@ routed to sign-off.
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
+| A die that receives a flagged DOWN_ACK (its host declared lost by the far die, by the expired limit or by quarantined entries in a quiesce) frees its own outstanding requests with `local_down`, so they get no completion although its host is still up | They should be aborted as on `far_lost`; the host state unit test still expects `local_down` here. |
 | A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
