@@ -52,6 +52,7 @@ module lbn_cpl_tracker
     // status and events
     output logic       [NumHosts-1:0] trk_hs_sent_empty,
     output logic       [NumHosts-1:0] trk_hs_expired_over,
+    output logic       [NumHosts-1:0] trk_hs_quarantined,
     output trk_event_t [NumHosts-1:0] trk_rg_event,
     output tlp_hdr_t                  trk_rg_log_hdr
 );
@@ -120,6 +121,7 @@ module lbn_cpl_tracker
         .unres_take       (unres_take[h]),
         .sent_empty       (trk_hs_sent_empty[h]),
         .expired_over     (trk_hs_expired_over[h]),
+        .quarantined      (trk_hs_quarantined[h]),
         .event_pulse      (trk_rg_event[h])
     );
 

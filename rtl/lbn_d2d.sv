@@ -238,6 +238,7 @@ module lbn_d2d
   logic       [RingSlotW:0]                  trk_cm_unreserve_slots;
   logic       [NumHosts-1:0]                 trk_hs_sent_empty;
   logic       [NumHosts-1:0]                 trk_hs_expired_over;
+  logic       [NumHosts-1:0]                 trk_hs_quarantined;
 
   // unsupported requests to the local egress
   logic     [NumHosts-1:0] ing_eg_ur_valid;
@@ -468,8 +469,7 @@ module lbn_d2d
     assign hs_stat[h].trk_sent_empty   = trk_hs_sent_empty[h];
     assign hs_stat[h].granted          = arb_hs_granted[h];
     assign hs_stat[h].trk_expired_over = trk_hs_expired_over[h];
-    // the tracker has no quarantine output yet, so a quiesce here never sees one
-    assign hs_stat[h].trk_quarantine   = 1'b0;
+    assign hs_stat[h].trk_quarantine   = trk_hs_quarantined[h];
   end
 
   // credits and arbitration
@@ -797,6 +797,7 @@ module lbn_d2d
       .trk_cm_unreserve_slots(trk_cm_unreserve_slots),
       .trk_hs_sent_empty     (trk_hs_sent_empty),
       .trk_hs_expired_over   (trk_hs_expired_over),
+      .trk_hs_quarantined    (trk_hs_quarantined),
       .trk_rg_event          (trk_rg_event),
       .trk_rg_log_hdr        (trk_rg_log_hdr)
   );

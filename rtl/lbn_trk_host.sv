@@ -50,6 +50,7 @@ module lbn_trk_host
 
     output logic       sent_empty,
     output logic       expired_over,
+    output logic       quarantined,
     output trk_event_t event_pulse
 );
 
@@ -689,6 +690,8 @@ module lbn_trk_host
   end
 
   assign sent_empty = sent_empty_q;
+  assign quarantined = (quarantine_count_q != '0);
+
   assign expired_over = (cfg_expired_limit != '0)
       && (quarantine_count_q >= CountW'(cfg_expired_limit));
 

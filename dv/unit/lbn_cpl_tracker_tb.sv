@@ -55,6 +55,7 @@ module lbn_cpl_tracker_tb;
   logic       [ RingSlotW:0]                 trk_cm_unreserve_slots;
   logic       [NumHosts-1:0]                 trk_hs_sent_empty;
   logic       [NumHosts-1:0]                 trk_hs_expired_over;
+  logic       [NumHosts-1:0]                 trk_hs_quarantined;
   trk_event_t [NumHosts-1:0]                 trk_rg_event;
   tlp_hdr_t                                  trk_rg_log_hdr;
 
@@ -875,6 +876,7 @@ module lbn_cpl_tracker_tb;
     end
     for (int h = 0; h < NumHosts; h++) begin
       if (trk_hs_expired_over[h] != (count_state(h, M_QUARANTINE) >= 6)) fail("expired_over wrong");
+      if (trk_hs_quarantined[h] != (count_state(h, M_QUARANTINE) != 0)) fail("quarantined wrong");
     end
     cfg_expired_limit = 10'd2;
     wait_cycles(2);
