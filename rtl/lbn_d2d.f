@@ -32,6 +32,7 @@ rtl/lbn_sync_bit.sv
 rtl/lbn_sync_fifo.sv
 rtl/lbn_sync_handshake.sv
 rtl/lbn_tlp_store.sv
+rtl/lbn_tlp_store_core.sv
 rtl/lbn_train_ctrl.sv
 rtl/lbn_trk_free_list.sv
 rtl/lbn_trk_host.sv

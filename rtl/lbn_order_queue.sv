@@ -3,7 +3,8 @@ module lbn_order_queue
 #(
     parameter tlp_class_e TLP_CLASS = CLASS_P,
     parameter bit RO_EN = RoEnDefault,
-    parameter bit IDO_EN = IdoEnDefault
+    parameter bit IDO_EN = IdoEnDefault,
+    parameter int PREFETCH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +42,8 @@ module lbn_order_queue
     output logic       head_valid,
     output logic       head_eligible,
     output hdr_entry_t head,
+    output logic       next_valid,
+    output hdr_entry_t next,
     input  logic       pop,
 
     // ordering state of the store
@@ -49,8 +52,8 @@ module lbn_order_queue
     input logic [(1<<IdoHashW)-1:0] ido_clear
 );
 
-  localparam int PrefetchDepth = 2;
-  localparam int CountW = 2;
+  localparam int PrefetchDepth = PREFETCH;
+  localparam int CountW = $clog2(PREFETCH + 1);
 
   logic       [RingSlotW-1:0] spec_tail_q;
   logic       [RingSlotW-1:0] commit_tail_q;
@@ -125,7 +128,8 @@ module lbn_order_queue
   assign free_data = data_size - data_used_q;
 
   // header ring pointers
-  assign prefetch_room = ({1'b0, buffer_count_q} + 3'(inflight_q)) < 3'(PrefetchDepth);
+  assign prefetch_room = ({1'b0, buffer_count_q} + (CountW + 1)'(inflight_q)) <
+      (CountW + 1)'(PrefetchDepth);
   assign ram_rd_req = (unread_q != '0) && prefetch_room;
   assign ram_rd_ptr = hdr_rd_q;
   assign issue = ram_rd_req && ram_rd_grant;
@@ -194,6 +198,8 @@ module lbn_order_queue
 
   assign head_valid = (buffer_count_q != '0);
   assign head = buffer_q[0];
+  assign next_valid = (buffer_count_q > CountW'(1));
+  assign next = buffer_q[1];
 
   // eligibility
   // A distance of zero or beyond the posted backlog means every earlier P has left. Aliasing

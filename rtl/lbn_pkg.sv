@@ -85,6 +85,8 @@ package lbn_pkg;
   // stores, per host
   localparam int IngHdrDepth = 128;
   localparam int IngDataSlots = 512;
+  // entries each ingress ring holds in flops for back-to-back grants
+  localparam int IngPrefetch = 4;
   localparam int EgrHdrDepth = 640;
   localparam int EgrDataSlots = 1024;
   localparam int RingHdrW = 10;

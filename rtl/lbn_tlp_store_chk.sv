@@ -23,6 +23,8 @@ module lbn_tlp_store_chk
     input logic       [NumClasses-1:0]               rd_head_valid,
     input logic       [NumClasses-1:0]               rd_head_eligible,
     input hdr_entry_t [NumClasses-1:0]               rd_head,
+    input logic       [NumClasses-1:0]               rd_next_valid,
+    input hdr_entry_t [NumClasses-1:0]               rd_next,
     input logic       [NumClasses-1:0]               rd_pop,
     input logic                                      rd_data_req,
     input logic       [    ClassW-1:0]               rd_data_class,
@@ -129,6 +131,23 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
   a_pop_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !order_violation);
+  a_next_valid :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_next_valid & ~rd_head_valid) == '0);
+  a_next_moves_up :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[0] && rd_pop[0] && !clear) |=> rd_head_valid[0] && (rd_head[0] == $past(
+      rd_next[0]
+  )));
+  a_next_moves_up_np :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[1] && rd_pop[1] && !clear) |=> rd_head_valid[1] && (rd_head[1] == $past(
+      rd_next[1]
+  )));
+  a_next_moves_up_cpl :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[2] && rd_pop[2] && !clear) |=> rd_head_valid[2] && (rd_head[2] == $past(
+      rd_next[2]
+  )));
   a_head_stable :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_head_valid[0] && !rd_pop[0] && !clear) |=> $stable(
@@ -181,7 +200,7 @@ module lbn_tlp_store_chk
 
 endmodule
 
-bind lbn_tlp_store lbn_tlp_store_chk #(
+bind lbn_tlp_store_core lbn_tlp_store_chk #(
     .HDR_DEPTH (HDR_DEPTH),
     .DATA_SLOTS(DATA_SLOTS),
     .RO_EN     (RO_EN),

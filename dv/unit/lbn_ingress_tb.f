@@ -5,6 +5,7 @@ rtl/lbn_firewall.sv
 rtl/lbn_ingress.sv
 rtl/lbn_order_queue.sv
 rtl/lbn_tlp_store.sv
+rtl/lbn_tlp_store_core.sv
 rtl/lbn_ram_1r1w_chk.sv
 rtl/lbn_sync_fifo_chk.sv
 rtl/lbn_ingress_chk.sv

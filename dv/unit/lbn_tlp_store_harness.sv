@@ -7,6 +7,7 @@ module lbn_tlp_store_harness
     parameter bit RO_EN = 1'b1,
     parameter bit IDO_EN = 1'b1,
     parameter int unsigned SEED = 1,
+    parameter int PREFETCH = 2,
     parameter int CYCLES = 50000,
     parameter int HOLD_CYCLES = 14000
 ) (
@@ -49,6 +50,8 @@ module lbn_tlp_store_harness
   logic       [NumClasses-1:0]               rd_head_valid;
   logic       [NumClasses-1:0]               rd_head_eligible;
   hdr_entry_t [NumClasses-1:0]               rd_head;
+  logic       [NumClasses-1:0]               rd_next_valid;
+  hdr_entry_t [NumClasses-1:0]               rd_next;
   logic       [NumClasses-1:0]               rd_pop;
   logic                                      rd_data_req;
   logic       [    ClassW-1:0]               rd_data_class;
@@ -64,44 +67,92 @@ module lbn_tlp_store_harness
   logic       [DataSlotsW-1:0]               rel_slots;
   logic                                      empty;
 
-  lbn_tlp_store #(
-      .HDR_DEPTH (HDR_DEPTH),
-      .DATA_SLOTS(DATA_SLOTS),
-      .RO_EN     (RO_EN),
-      .IDO_EN    (IDO_EN)
-  ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_ring        (cfg_ring),
-      .cfg_apply       (cfg_apply),
-      .flush           (flush),
-      .wr_data_valid   (wr_data_valid),
-      .wr_data_class   (wr_data_class),
-      .wr_data_count   (wr_data_count),
-      .wr_data         (wr_data),
-      .wr_hdr_valid    (wr_hdr_valid),
-      .wr_hdr          (wr_hdr),
-      .wr_abort        (wr_abort),
-      .free_hdr        (free_hdr),
-      .free_data       (free_data),
-      .rd_head_valid   (rd_head_valid),
-      .rd_head_eligible(rd_head_eligible),
-      .rd_head         (rd_head),
-      .rd_pop          (rd_pop),
-      .rd_data_req     (rd_data_req),
-      .rd_data_class   (rd_data_class),
-      .rd_data_ptr     (rd_data_ptr),
-      .rd_data_count   (rd_data_count),
-      .rd_data_valid   (rd_data_valid),
-      .rd_data         (rd_data),
-      .rd_release      (rd_release),
-      .rd_release_class(rd_release_class),
-      .rd_release_slots(rd_release_slots),
-      .rel_valid       (rel_valid),
-      .rel_class       (rel_class),
-      .rel_slots       (rel_slots),
-      .empty           (empty)
-  );
+  // the default depth goes through the wrapper the egress uses
+  if (PREFETCH == 2) begin : g_wrapper
+    lbn_tlp_store #(
+        .HDR_DEPTH (HDR_DEPTH),
+        .DATA_SLOTS(DATA_SLOTS),
+        .RO_EN     (RO_EN),
+        .IDO_EN    (IDO_EN)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_ring        (cfg_ring),
+        .cfg_apply       (cfg_apply),
+        .flush           (flush),
+        .wr_data_valid   (wr_data_valid),
+        .wr_data_class   (wr_data_class),
+        .wr_data_count   (wr_data_count),
+        .wr_data         (wr_data),
+        .wr_hdr_valid    (wr_hdr_valid),
+        .wr_hdr          (wr_hdr),
+        .wr_abort        (wr_abort),
+        .free_hdr        (free_hdr),
+        .free_data       (free_data),
+        .rd_head_valid   (rd_head_valid),
+        .rd_head_eligible(rd_head_eligible),
+        .rd_head         (rd_head),
+        .rd_pop          (rd_pop),
+        .rd_data_req     (rd_data_req),
+        .rd_data_class   (rd_data_class),
+        .rd_data_ptr     (rd_data_ptr),
+        .rd_data_count   (rd_data_count),
+        .rd_data_valid   (rd_data_valid),
+        .rd_data         (rd_data),
+        .rd_release      (rd_release),
+        .rd_release_class(rd_release_class),
+        .rd_release_slots(rd_release_slots),
+        .rel_valid       (rel_valid),
+        .rel_class       (rel_class),
+        .rel_slots       (rel_slots),
+        .empty           (empty)
+    );
+
+    assign rd_next_valid = '0;
+    assign rd_next       = '0;
+  end else begin : g_core
+    lbn_tlp_store_core #(
+        .HDR_DEPTH (HDR_DEPTH),
+        .DATA_SLOTS(DATA_SLOTS),
+        .RO_EN     (RO_EN),
+        .IDO_EN    (IDO_EN),
+        .PREFETCH  (PREFETCH)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_ring        (cfg_ring),
+        .cfg_apply       (cfg_apply),
+        .flush           (flush),
+        .wr_data_valid   (wr_data_valid),
+        .wr_data_class   (wr_data_class),
+        .wr_data_count   (wr_data_count),
+        .wr_data         (wr_data),
+        .wr_hdr_valid    (wr_hdr_valid),
+        .wr_hdr          (wr_hdr),
+        .wr_abort        (wr_abort),
+        .free_hdr        (free_hdr),
+        .free_data       (free_data),
+        .rd_head_valid   (rd_head_valid),
+        .rd_head_eligible(rd_head_eligible),
+        .rd_head         (rd_head),
+        .rd_next_valid   (rd_next_valid),
+        .rd_next         (rd_next),
+        .rd_pop          (rd_pop),
+        .rd_data_req     (rd_data_req),
+        .rd_data_class   (rd_data_class),
+        .rd_data_ptr     (rd_data_ptr),
+        .rd_data_count   (rd_data_count),
+        .rd_data_valid   (rd_data_valid),
+        .rd_data         (rd_data),
+        .rd_release      (rd_release),
+        .rd_release_class(rd_release_class),
+        .rd_release_slots(rd_release_slots),
+        .rel_valid       (rel_valid),
+        .rel_class       (rel_class),
+        .rel_slots       (rel_slots),
+        .empty           (empty)
+    );
+  end
 
   // reference model, written from the store rules
   int                 hdr_size         [NumClasses];
@@ -138,6 +189,7 @@ module lbn_tlp_store_harness
   int                 commits;
   int                 aborts;
   int                 data_checks;
+  int                 next_checks;
   int                 alias_waits;
   longint             max_behind;
   int                 ro_passes;
@@ -272,6 +324,13 @@ module lbn_tlp_store_harness
         t = committed[c][0];
         if (rd_head[c] !== t.entry) begin
           fail($sformatf("class %0d head %h, expected %h", c, rd_head[c], t.entry));
+        end
+        if (rd_next_valid[c]) begin
+          next_checks++;
+          if (committed[c].size() < 2) fail($sformatf("class %0d next valid behind a lone head", c));
+          else if (rd_next[c] !== committed[c][1].entry) begin
+            fail($sformatf("class %0d next %h, expected %h", c, rd_next[c], committed[c][1].entry));
+          end
         end
         model_ok = model_eligible(c, t, by_attr);
         if (rd_head_eligible[c] && !model_ok) begin
@@ -595,10 +654,13 @@ module lbn_tlp_store_harness
     if (!RO_EN && ro_passes != 0) fail("relaxed ordering used while disabled");
     if (resets == 0 || flushes == 0 || applies == 0) fail("reset, flush or apply not exercised");
     for (int k = 0; k < 4; k++) if (lane_seen[k] == 0) fail("a write alignment never seen");
+    if (PREFETCH > 2 && next_checks < 1000) fail("the entry behind the head was rarely shown");
     $display("%s: commits %0d aborts %0d pops %0d/%0d/%0d reads %0d ro %0d ido %0d", NAME, commits,
              aborts, pops[0], pops[1], pops[2], data_checks, ro_passes, ido_passes);
     $display("%s: resets %0d flushes %0d applies %0d head lag max %0d alias waits %0d behind %0d",
              NAME, resets, flushes, applies, max_head_lag, alias_waits, max_behind);
+    $display("%s: prefetch %0d, entry behind the head checked %0d times", NAME, PREFETCH,
+             next_checks);
     done = 1'b1;
   end
 

@@ -8,7 +8,7 @@ module lbn_tlp_store_tb;
   localparam int WatchdogCycles = 400000;
 
   logic       clk;
-  logic [3:0] done;
+  logic [4:0] done;
   int         cycles;
 
   initial begin
@@ -16,7 +16,8 @@ module lbn_tlp_store_tb;
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
-  // ingress sizes, egress sizes, and a build without relaxed or ID-based ordering
+  // ingress sizes with the ingress prefetch depth and the default, egress sizes, and a build
+  // without relaxed or ID-based ordering
   lbn_tlp_store_harness #(
       .NAME      ("ingress"),
       .HDR_DEPTH (IngHdrDepth),
@@ -57,6 +58,17 @@ module lbn_tlp_store_tb;
   ) u_egress_2 (
       .clk (clk),
       .done(done[3])
+  );
+
+  lbn_tlp_store_harness #(
+      .NAME      ("ingress_prefetch"),
+      .HDR_DEPTH (IngHdrDepth),
+      .DATA_SLOTS(IngDataSlots),
+      .PREFETCH  (IngPrefetch),
+      .SEED      (32'd53)
+  ) u_ingress_prefetch (
+      .clk (clk),
+      .done(done[4])
   );
 
   initial begin
