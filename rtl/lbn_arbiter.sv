@@ -11,6 +11,8 @@ module lbn_arbiter
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid,
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible,
     input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head,
+    input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid,
+    input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next,
     output logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop,
 
     input logic [NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail,
@@ -50,58 +52,82 @@ module lbn_arbiter
 
   typedef logic signed [DeficitW-1:0] deficit_t;
 
-  // completion space per np head, one cycle ahead of the decision
-  logic       [NumHosts-1:0]                            np_need_valid_q;
-  logic       [NumHosts-1:0][   TrkIdxW-1:0]            np_need_idx_q;
-  logic       [NumHosts-1:0][  RingHdrW-1:0]            np_need_hdr_q;
-  logic       [NumHosts-1:0][   RingSlotW:0]            np_need_slots_q;
-  logic       [NumHosts-1:0][  RingHdrW-1:0]            np_need_hdr;
-  logic       [NumHosts-1:0][   RingSlotW:0]            np_need_slots;
+  localparam int CredSumW = CredDataW + 2;
+  localparam int NeedHdrW = RingHdrW + 1;
+  localparam int NeedSlotW = RingSlotW + 2;
+
+  // stage 1 sees the head and the entry behind it
+  localparam int Head = 0;
+  localparam int Next = 1;
+  localparam int NumViews = 2;
 
   // candidates, one cycle ahead of the decision
-  logic       [NumHosts-1:0][NumClasses-1:0]            head_live;
-  logic       [NumHosts-1:0][NumClasses-1:0]            send_next;
-  logic       [NumHosts-1:0]                            discard_next;
-  logic       [NumHosts-1:0]                            np_expired;
-  logic       [NumHosts-1:0]                            np_space_ok;
-  logic       [NumHosts-1:0][NumClasses-1:0][CostW-1:0] cost_next;
-  logic       [NumHosts-1:0][NumClasses-1:0]            send_q;
-  logic       [NumHosts-1:0]                            discard_q;
-  logic       [NumHosts-1:0]                            expired_q;
-  logic       [NumHosts-1:0][NumClasses-1:0][CostW-1:0] cost_q;
-  deficit_t   [NumHosts-1:0][NumClasses-1:0]            refill_cost_q;
+  hdr_entry_t [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            view;
+  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            view_valid;
+  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            send_next;
+  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0][CostW-1:0] cost_next;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                           discard_next;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                           np_expired;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ RingHdrW-1:0]            np_need_hdr;
+  logic       [  NumHosts-1:0][  NumViews-1:0][  RingSlotW:0]            np_need_slots;
+  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            send_q;
+  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0][CostW-1:0] cost_q;
+  deficit_t   [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            refill_cost_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                           discard_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                           expired_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][  TrkIdxW-1:0]            np_idx_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ RingHdrW-1:0]            np_need_hdr_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][  RingSlotW:0]            np_need_slots_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ NeedHdrW-1:0]            np_space_hdr_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][NeedSlotW-1:0]            np_space_slots_q;
 
-  // decision inputs
-  logic       [NumHosts-1:0][NumClasses-1:0]            head_ok;
-  logic       [NumHosts-1:0][NumClasses-1:0]            can_go;
-  logic       [NumHosts-1:0]                            expired_now;
-  logic       [NumHosts-1:0]                            expiry_moved;
-  logic       [NumHosts-1:0]                            host_can;
-  logic       [NumHosts-1:0]                            host_waiting;
-  logic       [NumHosts-1:0][    ClassW-1:0]            class_pick;
+  // grant of the previous cycle, not yet in the credit and completion counts
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           popped_q;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           charged_q;
+  logic       [DataSlotsW-1:0]                                           charged_slots_q;
+
+  // decision inputs, the view is the head when the ring was not popped last cycle
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           take_next;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           send_pick;
+  logic       [  NumHosts-1:0][NumClasses-1:0][    CostW-1:0]            cost_pick;
+  deficit_t   [  NumHosts-1:0][NumClasses-1:0]                           refill_cost_pick;
+  logic       [  NumHosts-1:0]                                           discard_pick;
+  logic       [  NumHosts-1:0]                                           expired_pick;
+  logic       [  NumHosts-1:0][   TrkIdxW-1:0]                           np_idx_pick;
+  logic       [  NumHosts-1:0][  RingHdrW-1:0]                           np_need_hdr_pick;
+  logic       [  NumHosts-1:0][   RingSlotW:0]                           np_need_slots_pick;
+  logic       [  NumHosts-1:0][  NeedHdrW-1:0]                           np_space_hdr_pick;
+  logic       [  NumHosts-1:0][ NeedSlotW-1:0]                           np_space_slots_pick;
+  logic       [  NumHosts-1:0]                                           np_space_ok;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           head_ok;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           can_go;
+  logic       [  NumHosts-1:0]                                           expired_now;
+  logic       [  NumHosts-1:0]                                           expiry_moved;
+  logic       [  NumHosts-1:0]                                           host_can;
+  logic       [  NumHosts-1:0]                                           host_waiting;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                           class_pick;
 
   // drr and starvation state
-  deficit_t   [NumHosts-1:0]                            deficit_q;
-  deficit_t   [NumHosts-1:0]                            deficit_next;
-  logic       [NumHosts-1:0][          15:0]            wait_q;
-  logic       [NumHosts-1:0][          15:0]            wait_next;
-  logic       [NumHosts-1:0]                            starving_next;
-  logic       [NumHosts-1:0]                            starving_q;
-  logic       [NumHosts-1:0][    ClassW-1:0]            class_ptr_q;
-  logic       [   HostW-1:0]                            host_ptr_q;
-  logic       [NumHosts-1:0]                            popped_q;
-  logic       [NumHosts-1:0]                            host_active;
+  deficit_t   [  NumHosts-1:0]                                           deficit_q;
+  deficit_t   [  NumHosts-1:0]                                           deficit_next;
+  logic       [  NumHosts-1:0][          15:0]                           wait_q;
+  logic       [  NumHosts-1:0][          15:0]                           wait_next;
+  logic       [  NumHosts-1:0]                                           starving_next;
+  logic       [  NumHosts-1:0]                                           starving_q;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                           class_ptr_q;
+  logic       [     HostW-1:0]                                           host_ptr_q;
+  logic       [  NumHosts-1:0]                                           host_active;
 
   // decision
-  logic                                                 out_free;
-  logic                                                 decide;
-  logic                                                 replenish;
-  logic       [NumHosts-1:0]                            tier_starve;
-  logic       [NumHosts-1:0]                            tier_credit;
-  logic       [   HostW-1:0]                            host_pick;
-  logic       [  ClassW-1:0]                            pick_class;
-  hdr_entry_t                                           pick_entry;
-  logic                                                 pick_discard;
+  logic                                                                  out_free;
+  logic                                                                  decide;
+  logic                                                                  replenish;
+  logic       [  NumHosts-1:0]                                           tier_starve;
+  logic       [  NumHosts-1:0]                                           tier_credit;
+  logic       [     HostW-1:0]                                           host_pick;
+  logic       [    ClassW-1:0]                                           pick_class;
+  hdr_entry_t                                                            pick_entry;
+  logic                                                                  pick_discard;
 
   // worst-case completions of a non-posted request, split at 64-byte boundaries
   function automatic void cpl_need(input logic with_data, input logic [4:0] tlp_type,
@@ -137,54 +163,62 @@ module lbn_arbiter
     end
   endfunction
 
+  // worst-case completions of the head and of the entry behind it
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      // only format, type and length of the request are read
-      /* verilator lint_off UNUSEDSIGNAL */
-      tlp_dw0_t dw0;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic [3:0] offset;
-      dw0 = tlp_dw0_t'(st_arb_head[h][CLASS_NP].hdr[31:0]);
-      offset = dw0.fmt[0] ? st_arb_head[h][CLASS_NP].hdr[101:98] :
-          st_arb_head[h][CLASS_NP].hdr[69:66];
-      cpl_need(dw0.fmt[1], dw0.tlp_type, dw0.length, offset, np_need_hdr[h], np_need_slots[h]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      np_need_valid_q <= '0;
-    end else begin
-      for (int h = 0; h < NumHosts; h++) begin
-        np_need_valid_q[h] <= st_arb_head_valid[h][CLASS_NP] && !arb_st_pop[h][CLASS_NP];
+      for (int c = 0; c < NumClasses; c++) begin
+        view[h][c][Head] = st_arb_head[h][c];
+        view[h][c][Next] = st_arb_next[h][c];
+        view_valid[h][c][Head] = st_arb_head_valid[h][c];
+        view_valid[h][c][Next] = st_arb_next_valid[h][c];
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int h = 0; h < NumHosts; h++) begin
-      np_need_idx_q[h]   <= st_arb_head[h][CLASS_NP].trk_idx;
-      np_need_hdr_q[h]   <= np_need_hdr[h];
-      np_need_slots_q[h] <= np_need_slots[h];
+      for (int v = 0; v < NumViews; v++) begin
+        // only format, type and length of the request are read
+        /* verilator lint_off UNUSEDSIGNAL */
+        tlp_dw0_t dw0;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic [3:0] offset;
+        dw0 = tlp_dw0_t'(view[h][CLASS_NP][v].hdr[31:0]);
+        offset = dw0.fmt[0] ? view[h][CLASS_NP][v].hdr[101:98] : view[h][CLASS_NP][v].hdr[69:66];
+        cpl_need(dw0.fmt[1], dw0.tlp_type, dw0.length, offset, np_need_hdr[h][v],
+                 np_need_slots[h][v]);
+        np_expired[h][v] = trk_arb_expired[h][view[h][CLASS_NP][v].trk_idx];
+      end
     end
   end
 
   // candidate checks
+  // The head is checked against the credits less the grant of the previous cycle, which the
+  // credit manager has not counted yet. The entry behind it is checked for the case that the
+  // head is granted in this cycle, so its cost is added as well. Either way the grant that
+  // follows never spends a credit or a completion slot twice.
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      np_expired[h] = trk_arb_expired[h][st_arb_head[h][CLASS_NP].trk_idx];
       for (int c = 0; c < NumClasses; c++) begin
-        head_live[h][c] = st_arb_head_valid[h][c] && !arb_st_pop[h][c];
-        send_next[h][c] = head_live[h][c] && st_arb_head_eligible[h][c] &&
-            (cm_arb_hdr_avail[h][c] != '0) &&
-            (cm_arb_data_avail[h][c] >= CredDataW'(st_arb_head[h][c].data_slots));
-        cost_next[h][c] = CostW'(st_arb_head[h][c].hdr_4dw ? 2 : 1) +
-            CostW'(st_arb_head[h][c].data_slots);
+        logic [CredSumW-1:0] hdr_spent;
+        logic [CredSumW-1:0] data_spent;
+        logic                head_charged;
+        hdr_spent = CredSumW'(charged_q[h][c]);
+        data_spent = charged_q[h][c] ? CredSumW'(charged_slots_q) : '0;
+        head_charged = (ClassW'(c) != CLASS_NP) || !np_expired[h][Head];
+        for (int v = 0; v < NumViews; v++) begin
+          logic charged;
+          charged = (ClassW'(c) != CLASS_NP) || !np_expired[h][v];
+          if (v == Next) begin
+            hdr_spent  = hdr_spent + CredSumW'(head_charged);
+            data_spent = data_spent + (head_charged ? CredSumW'(view[h][c][Head].data_slots) : '0);
+          end
+          send_next[h][c][v] = view_valid[h][c][v] && charged &&
+              (CredSumW'(cm_arb_hdr_avail[h][c]) > hdr_spent) &&
+              (CredSumW'(cm_arb_data_avail[h][c]) >= data_spent +
+               CredSumW'(view[h][c][v].data_slots));
+          cost_next[h][c][v] = charged ? CostW'(view[h][c][v].hdr_4dw ? 2 : 1) +
+              CostW'(view[h][c][v].data_slots) : '0;
+        end
+        send_next[h][c][Head] = send_next[h][c][Head] && st_arb_head_eligible[h][c];
       end
-      send_next[h][CLASS_NP] = send_next[h][CLASS_NP] && !np_expired[h];
-      discard_next[h] = head_live[h][CLASS_NP] && np_expired[h];
-      if (np_expired[h]) begin
-        cost_next[h][CLASS_NP] = '0;
+      for (int v = 0; v < NumViews; v++) begin
+        discard_next[h][v] = view_valid[h][CLASS_NP][v] && np_expired[h][v];
       end
     end
   end
@@ -204,33 +238,87 @@ module lbn_arbiter
     cost_q    <= cost_next;
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
-        refill_cost_q[h][c] <= deficit_t'({1'b0, cfg_drr_quantum[h]}) -
-            deficit_t'({1'b0, cost_next[h][c]});
+        for (int v = 0; v < NumViews; v++) begin
+          refill_cost_q[h][c][v] <= deficit_t'({1'b0, cfg_drr_quantum[h]}) -
+              deficit_t'({1'b0, cost_next[h][c][v]});
+        end
       end
     end
   end
 
+  // completion space for the decision, the entry behind the head adds the head's reservation
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      logic head_sent;
+      head_sent = !np_expired[h][Head];
+      for (int v = 0; v < NumViews; v++) begin
+        np_idx_q[h][v]         <= view[h][CLASS_NP][v].trk_idx;
+        np_need_hdr_q[h][v]    <= np_need_hdr[h][v];
+        np_need_slots_q[h][v]  <= np_need_slots[h][v];
+        np_space_hdr_q[h][v]   <= NeedHdrW'(np_need_hdr[h][v]);
+        np_space_slots_q[h][v] <= NeedSlotW'(np_need_slots[h][v]);
+      end
+      if (head_sent) begin
+        np_space_hdr_q[h][Next] <= NeedHdrW'(np_need_hdr[h][Next]) +
+            NeedHdrW'(np_need_hdr[h][Head]) - 1'b1;
+        np_space_slots_q[h][Next] <= NeedSlotW'(np_need_slots[h][Next]) +
+            NeedSlotW'(np_need_slots[h][Head]);
+      end
+    end
+  end
+
+  // the grant of this cycle, seen by the candidate checks of the next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q  <= '0;
+      charged_q <= '0;
+    end else begin
+      popped_q  <= arb_st_pop;
+      charged_q <= '0;
+      if (decide && !pick_discard) begin
+        charged_q[host_pick][pick_class] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      charged_slots_q <= pick_entry.data_slots;
+    end
+  end
+
   // which heads can go
-  // a ring popped in either of the last two cycles is masked, by the pop itself and then by
-  // its candidate, because the store can show the next head before its checks are registered.
-  // the expired bit is read again and the decision waits a cycle when it moved.
+  // The expired bit of the NP head is read again and the decision waits a cycle when it moved.
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      expired_now[h] = trk_arb_expired[h][np_need_idx_q[h]];
-      np_space_ok[h] = np_need_valid_q[h] &&
-          (np_need_idx_q[h] == st_arb_head[h][CLASS_NP].trk_idx) &&
-          ((RingHdrW + 1)'(cm_arb_cpl_hdr_avail[h]) + (RingHdrW + 1)'(1) >=
-           (RingHdrW + 1)'(np_need_hdr_q[h])) &&
-          (cm_arb_cpl_data_avail[h] >= np_need_slots_q[h]);
-      expiry_moved[h] = (send_q[h][CLASS_NP] || discard_q[h]) && (expired_now[h] != expired_q[h]);
       for (int c = 0; c < NumClasses; c++) begin
-        head_ok[h][c] = st_arb_head_valid[h][c] && !arb_st_pop[h][c] && hs_ctrl[h].up &&
-            !hs_ctrl[h].arb_hold[c];
+        take_next[h][c] = popped_q[h][c];
+        send_pick[h][c] = send_q[h][c][take_next[h][c]];
+        cost_pick[h][c] = cost_q[h][c][take_next[h][c]];
+        refill_cost_pick[h][c] = refill_cost_q[h][c][take_next[h][c]];
+      end
+      discard_pick[h] = discard_q[h][take_next[h][CLASS_NP]];
+      expired_pick[h] = expired_q[h][take_next[h][CLASS_NP]];
+      np_idx_pick[h] = np_idx_q[h][take_next[h][CLASS_NP]];
+      np_need_hdr_pick[h] = np_need_hdr_q[h][take_next[h][CLASS_NP]];
+      np_need_slots_pick[h] = np_need_slots_q[h][take_next[h][CLASS_NP]];
+      np_space_hdr_pick[h] = np_space_hdr_q[h][take_next[h][CLASS_NP]];
+      np_space_slots_pick[h] = np_space_slots_q[h][take_next[h][CLASS_NP]];
+
+      expired_now[h] = trk_arb_expired[h][st_arb_head[h][CLASS_NP].trk_idx];
+      np_space_ok[h] = (np_idx_pick[h] == st_arb_head[h][CLASS_NP].trk_idx) &&
+          (NeedHdrW'(cm_arb_cpl_hdr_avail[h]) + NeedHdrW'(1) >= np_space_hdr_pick[h]) &&
+          (NeedSlotW'(cm_arb_cpl_data_avail[h]) >= np_space_slots_pick[h]);
+      expiry_moved[h] = (send_pick[h][CLASS_NP] || discard_pick[h]) &&
+          (expired_now[h] != expired_pick[h]);
+      for (int c = 0; c < NumClasses; c++) begin
+        head_ok[h][c] = st_arb_head_valid[h][c] && hs_ctrl[h].up && !hs_ctrl[h].arb_hold[c];
         can_go[h][c] = head_ok[h][c] && st_arb_head_eligible[h][c] &&
-            (cm_arb_hdr_avail[h][c] != '0) && send_q[h][c];
+            (cm_arb_hdr_avail[h][c] != '0) && send_pick[h][c];
       end
       can_go[h][CLASS_NP] = (can_go[h][CLASS_NP] && np_space_ok[h]) ||
-          (head_ok[h][CLASS_NP] && discard_q[h]);
+          (head_ok[h][CLASS_NP] && discard_pick[h] &&
+           (np_idx_pick[h] == st_arb_head[h][CLASS_NP].trk_idx));
       host_can[h] = |can_go[h];
       host_waiting[h] = |(st_arb_head_valid[h] & st_arb_head_eligible[h]);
     end
@@ -272,23 +360,13 @@ module lbn_arbiter
     decide = out_free && (host_can != '0) && (expiry_moved == '0);
     pick_class = class_pick[host_pick];
     pick_entry = st_arb_head[host_pick][pick_class];
-    pick_discard = (pick_class == ClassW'(CLASS_NP)) && discard_q[host_pick];
+    pick_discard = (pick_class == ClassW'(CLASS_NP)) && discard_pick[host_pick];
   end
 
   // a host stays active while its next head is being fetched after a pop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      popped_q <= '0;
-    end else begin
-      for (int h = 0; h < NumHosts; h++) begin
-        popped_q[h] <= |arb_st_pop[h];
-      end
-    end
-  end
-
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      host_active[h] = (|st_arb_head_valid[h]) || (|arb_st_pop[h]) || popped_q[h];
+      host_active[h] = (|st_arb_head_valid[h]) || (|popped_q[h]);
     end
   end
 
@@ -307,8 +385,9 @@ module lbn_arbiter
       idle = (current > 0) ? '0 : current;
       refill = (current > 0) ? quantum : current + quantum;
       for (int c = 0; c < NumClasses; c++) begin
-        charged[c] = current - deficit_t'({1'b0, cost_q[h][c]});
-        refill_charged[c] = (current > 0) ? refill_cost_q[h][c] : current + refill_cost_q[h][c];
+        charged[c] = current - deficit_t'({1'b0, cost_pick[h][c]});
+        refill_charged[c] = (current > 0) ? refill_cost_pick[h][c] :
+            current + refill_cost_pick[h][c];
         charged[c] = (charged[c] < DeficitFloor) ? DeficitFloor : charged[c];
         refill_charged[c] = (refill_charged[c] < DeficitFloor) ? DeficitFloor : refill_charged[c];
       end
@@ -384,22 +463,28 @@ module lbn_arbiter
     end
   end
 
+  // The pop leaves in the decision cycle so that the store shows the entry behind the head
+  // in the next cycle, when its checks are already registered.
+  always_comb begin
+    arb_st_pop = '0;
+    if (decide) begin
+      arb_st_pop[host_pick][pick_class] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_st_pop            <= '0;
       arb_cm_grant_valid    <= 1'b0;
       arb_trk_grant_valid   <= 1'b0;
       arb_trk_discard_valid <= 1'b0;
       arb_hs_granted        <= '0;
     end else begin
-      arb_st_pop            <= '0;
       arb_hs_granted        <= '0;
       arb_cm_grant_valid    <= decide && !pick_discard;
       arb_trk_grant_valid   <= decide && !pick_discard && (pick_class == ClassW'(CLASS_NP));
       arb_trk_discard_valid <= decide && pick_discard;
       if (decide) begin
-        arb_st_pop[host_pick][pick_class] <= 1'b1;
-        arb_hs_granted[host_pick]         <= !pick_discard;
+        arb_hs_granted[host_pick] <= !pick_discard;
       end
     end
   end
@@ -411,13 +496,13 @@ module lbn_arbiter
       arb_cm_grant_slots   <= pick_entry.data_slots;
       arb_trk_grant_host   <= host_pick;
       arb_trk_grant_idx    <= pick_entry.trk_idx;
-      arb_trk_grant_hdr    <= np_need_hdr_q[host_pick] - 1'b1;
-      arb_trk_grant_slots  <= np_need_slots_q[host_pick];
+      arb_trk_grant_hdr    <= np_need_hdr_pick[host_pick] - 1'b1;
+      arb_trk_grant_slots  <= np_need_slots_pick[host_pick];
       arb_trk_discard_host <= host_pick;
       arb_trk_discard_idx  <= pick_entry.trk_idx;
       if ((pick_class == ClassW'(CLASS_NP)) && !pick_discard) begin
-        arb_cm_resv_hdr   <= np_need_hdr_q[host_pick] - 1'b1;
-        arb_cm_resv_slots <= np_need_slots_q[host_pick];
+        arb_cm_resv_hdr   <= np_need_hdr_pick[host_pick] - 1'b1;
+        arb_cm_resv_slots <= np_need_slots_pick[host_pick];
       end else begin
         arb_cm_resv_hdr   <= '0;
         arb_cm_resv_slots <= '0;

@@ -11,6 +11,8 @@ module lbn_arbiter_chk
     input logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid,
     input logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible,
     input hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head,
+    input logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid,
+    input hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next,
     input logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop,
 
     input logic [NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail,
@@ -58,7 +60,10 @@ module lbn_arbiter_chk
   logic       [NumHosts-1:0][   RingSlotW:0]                cpl_data_avail_q;
   host_ctrl_t [NumHosts-1:0]                                ctrl_q;
   logic       [NumHosts-1:0][TrkEntries-1:0]                expired_q;
+  logic       [NumHosts-1:0][NumClasses-1:0]                pop_q;
   logic                                                     rst_seen_q;
+  logic                                                     grant_counted;
+  logic                                                     resv_counted;
 
   always_ff @(posedge clk) begin
     valid_q          <= st_arb_head_valid;
@@ -70,7 +75,14 @@ module lbn_arbiter_chk
     cpl_data_avail_q <= cm_arb_cpl_data_avail;
     ctrl_q           <= hs_ctrl;
     expired_q        <= trk_arb_expired;
+    pop_q            <= arb_st_pop;
   end
+
+  // a re-initialization or a host going down clears the counts under a grant in flight
+  assign grant_counted = arb_cm_grant_valid && hs_ctrl[arb_cm_grant_host].up &&
+      !hs_ctrl[arb_cm_grant_host].reinit && !ctrl_q[arb_cm_grant_host].reinit;
+  assign resv_counted = arb_trk_grant_valid && hs_ctrl[arb_trk_grant_host].up &&
+      !hs_ctrl[arb_trk_grant_host].reinit && !ctrl_q[arb_trk_grant_host].reinit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,10 +95,16 @@ module lbn_arbiter_chk
   a_one_grant :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(arb_st_pop));
   a_pop_with_output :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (arb_st_pop != '0) |-> arb_pk_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (arb_st_pop != '0) |=> arb_pk_valid);
   a_pop_matches_output :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (arb_st_pop != '0) |-> arb_st_pop[arb_pk_host][arb_pk_entry.tlp_class]);
+      (arb_st_pop != '0) |=> pop_q[arb_pk_host][arb_pk_entry.tlp_class]);
+  a_pop_is_head :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (arb_st_pop != '0) |=> (arb_pk_entry == head_q[arb_pk_host][arb_pk_entry.tlp_class]));
+  a_next_behind_head :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (st_arb_next_valid & ~st_arb_head_valid) == '0);
   a_output_held :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_pk_valid && !pk_arb_ready |=> arb_pk_valid && $stable(
@@ -99,7 +117,7 @@ module lbn_arbiter_chk
   a_new_output_pops :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $rose(
       arb_pk_valid
-  ) |-> (arb_st_pop != '0));
+  ) |-> (pop_q != '0));
 
   a_grant_has_credits :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
@@ -114,13 +132,26 @@ module lbn_arbiter_chk
       ctrl_q[arb_cm_grant_host].up && !ctrl_q[arb_cm_grant_host].arb_hold[arb_cm_grant_class]);
   a_grant_matches_pop :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      arb_cm_grant_valid |-> arb_st_pop[arb_cm_grant_host][arb_cm_grant_class] && !arb_pk_discard &&
+      arb_cm_grant_valid |-> pop_q[arb_cm_grant_host][arb_cm_grant_class] && !arb_pk_discard &&
       (arb_cm_grant_slots == arb_pk_entry.data_slots));
   a_np_has_cpl_space :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_grant_valid |->
       (cpl_hdr_avail_q[arb_trk_grant_host] >= arb_trk_grant_hdr) &&
       (cpl_data_avail_q[arb_trk_grant_host] >= arb_trk_grant_slots));
+  // The counts seen with a grant include every earlier grant but not this one, so they must
+  // still cover it. Back-to-back grants of one ring are checked here.
+  a_credit_not_negative :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
+      grant_counted |->
+      (cm_arb_hdr_avail[arb_cm_grant_host][arb_cm_grant_class] != '0) &&
+      (cm_arb_data_avail[arb_cm_grant_host][arb_cm_grant_class] >= CredDataW'(arb_cm_grant_slots)));
+  a_reservation_not_negative :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
+      resv_counted |->
+      ((RingHdrW + 1)'(cm_arb_cpl_hdr_avail[arb_trk_grant_host]) + (RingHdrW + 1)'(1) >=
+       (RingHdrW + 1)'(arb_trk_grant_hdr)) &&
+      (cm_arb_cpl_data_avail[arb_trk_grant_host] >= arb_trk_grant_slots));
   a_np_grant_pairs :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_trk_grant_valid |-> arb_cm_grant_valid && (arb_cm_grant_class == ClassW'(CLASS_NP)) &&
@@ -132,7 +163,7 @@ module lbn_arbiter_chk
   a_discard_not_sent :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_trk_discard_valid |-> arb_pk_discard && !arb_cm_grant_valid && (arb_hs_granted == '0) &&
-      arb_st_pop[arb_trk_discard_host][CLASS_NP]);
+      pop_q[arb_trk_discard_host][CLASS_NP]);
   a_discard_was_expired :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_discard_valid |-> expired_q[arb_trk_discard_host][arb_trk_discard_idx]);

@@ -168,6 +168,8 @@ module lbn_d2d
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible;
   hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head;
+  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid;
+  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next;
   logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop;
   logic       [NumHosts-1:0]                 pk_st_rd_req;
   logic       [NumHosts-1:0][ClassW-1:0]     pk_st_rd_class;
@@ -381,11 +383,12 @@ module lbn_d2d
         .ing_rg_log_hdr         (ing_rg_log_hdr[h])
     );
 
-    lbn_tlp_store #(
+    lbn_tlp_store_core #(
         .HDR_DEPTH (IngHdrDepth),
         .DATA_SLOTS(IngDataSlots),
         .RO_EN     (RO_EN),
-        .IDO_EN    (IDO_EN)
+        .IDO_EN    (IDO_EN),
+        .PREFETCH  (IngPrefetch)
     ) u_ing_store (
         .clk               (clk_core),
         .rst_n             (core_rst_n),
@@ -404,6 +407,8 @@ module lbn_d2d
         .rd_head_valid     (st_arb_head_valid[h]),
         .rd_head_eligible  (st_arb_head_eligible[h]),
         .rd_head           (st_arb_head[h]),
+        .rd_next_valid     (st_arb_next_valid[h]),
+        .rd_next           (st_arb_next[h]),
         .rd_pop            (arb_st_pop[h]),
         .rd_data_req       (pk_st_rd_req[h]),
         .rd_data_class     (pk_st_rd_class[h]),
@@ -522,6 +527,8 @@ module lbn_d2d
       .st_arb_head_valid    (st_arb_head_valid),
       .st_arb_head_eligible (st_arb_head_eligible),
       .st_arb_head          (st_arb_head),
+      .st_arb_next_valid    (st_arb_next_valid),
+      .st_arb_next          (st_arb_next),
       .arb_st_pop           (arb_st_pop),
       .cm_arb_hdr_avail     (cm_arb_hdr_avail),
       .cm_arb_data_avail    (cm_arb_data_avail),

@@ -46,6 +46,8 @@ module lbn_arbiter_tb;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_head_valid;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_head_eligible;
   hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_head;
+  logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_next_valid;
+  hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_next;
   logic        [  NumHosts-1:0][NumClasses-1:0]                arb_st_pop;
   logic        [  NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail;
   logic        [  NumHosts-1:0][NumClasses-1:0][CredDataW-1:0] cm_arb_data_avail;
@@ -147,6 +149,8 @@ module lbn_arbiter_tb;
       .st_arb_head_valid    (st_arb_head_valid),
       .st_arb_head_eligible (st_arb_head_eligible),
       .st_arb_head          (st_arb_head),
+      .st_arb_next_valid    (st_arb_next_valid),
+      .st_arb_next          (st_arb_next),
       .arb_st_pop           (arb_st_pop),
       .cm_arb_hdr_avail     (cm_arb_hdr_avail),
       .cm_arb_data_avail    (cm_arb_data_avail),
@@ -189,6 +193,12 @@ module lbn_arbiter_tb;
   // store heads
   req_c                                  queue           [  NumHosts] [  NumClasses] [$];
   int                                    head_delay      [  NumHosts] [  NumClasses];
+  int                                    next_delay      [  NumHosts] [  NumClasses];
+  req_c                                  just_popped     [  NumHosts] [  NumClasses];
+  longint                                last_pop        [  NumHosts] [  NumClasses];
+  longint                                pops_seen;
+  bit                                    next_prompt;
+  longint                                pops_back_to_back;
 
   // far receiver, cumulative counts per host and class
   int                                    far_ring_hdr    [NumClasses];
@@ -344,6 +354,28 @@ module lbn_arbiter_tb;
     return r;
   endfunction
 
+  // a posted write of one to eight dwords, always in order
+  function automatic req_c make_small(input int host);
+    req_c r;
+    r = make_req(host, CLASS_P, 1'b0);
+    r.entry.length_dw = LenW'($urandom_range(8, 1));
+    r.entry.data_slots = data_slots_of(r.entry.length_dw);
+    r.entry.hdr[9:0] = r.entry.length_dw;
+    r.entry.hdr_4dw = 1'b0;
+    r.entry.hdr[29] = 1'b0;
+    return r;
+  endfunction
+
+  // one ring kept full of small writes for a number of cycles
+  task automatic stream_small(input int host, input int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      while (queue[host][CLASS_P].size() < 8) begin
+        queue[host][CLASS_P].push_back(make_small(host));
+      end
+    end
+  endtask
+
   // clock
   initial begin
     clk = 1'b0;
@@ -357,30 +389,31 @@ module lbn_arbiter_tb;
     end
   end
 
-  // heads as the store shows them, the next one a cycle or two after a pop
+  // heads as the store shows them: the entry behind the head moves up at once after a pop when
+  // it was shown, otherwise the new head comes a cycle or two later
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
         st_arb_head_valid[h][c]    = (queue[h][c].size() != 0) && (head_delay[h][c] == 0);
         st_arb_head_eligible[h][c] = st_arb_head_valid[h][c] && queue[h][c][0].eligible;
         st_arb_head[h][c]          = (queue[h][c].size() != 0) ? queue[h][c][0].entry : '0;
+        st_arb_next_valid[h][c]    = st_arb_head_valid[h][c] && (queue[h][c].size() > 1) &&
+            (next_delay[h][c] == 0);
+        st_arb_next[h][c]          = (queue[h][c].size() > 1) ? queue[h][c][1].entry : '0;
       end
     end
   end
 
-  // grant side checks
+  // grant side checks, the outputs follow a pop by one cycle
   always @(posedge clk) begin
     if (rst_n) begin
       for (int h = 0; h < NumHosts; h++) begin
         for (int c = 0; c < NumClasses; c++) begin
-          if (arb_st_pop[h][c]) begin
+          if (just_popped[h][c] != null) begin
             req_c r;
-            if (queue[h][c].size() == 0) begin
-              fail("pop of an empty queue");
-            end
-            r = queue[h][c].pop_front();
-            head_delay[h][c] = $urandom_range(1);
-            if (arb_pk_host != HostW'(h) || arb_pk_entry != r.entry) begin
+            r = just_popped[h][c];
+            just_popped[h][c] = null;
+            if (!arb_pk_valid || arb_pk_host != HostW'(h) || arb_pk_entry != r.entry) begin
               fail("packer grant does not carry the popped head");
             end
             if (arb_pk_discard) begin
@@ -444,6 +477,27 @@ module lbn_arbiter_tb;
               granted_count[h] += 1;
               wait_start[h] = -1;
             end
+          end
+        end
+      end
+      for (int h = 0; h < NumHosts; h++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (arb_st_pop[h][c]) begin
+            bit shown;
+            if (queue[h][c].size() == 0 || !st_arb_head_valid[h][c]) begin
+              fail("pop of an empty queue");
+            end
+            shown = st_arb_next_valid[h][c];
+            just_popped[h][c] = queue[h][c].pop_front();
+            head_delay[h][c] = shown ? 0 : $urandom_range(1);
+            next_delay[h][c] = next_prompt ? 0 : $urandom_range(2);
+            pops_seen++;
+            if (last_pop[h][c] == cycle - 1) begin
+              pops_back_to_back++;
+            end
+            last_pop[h][c] = cycle;
+          end else if (next_delay[h][c] > 0) begin
+            next_delay[h][c]--;
           end
         end
       end
@@ -759,6 +813,9 @@ module lbn_arbiter_tb;
       for (int c = 0; c < NumClasses; c++) begin
         queue[h][c].delete();
         head_delay[h][c]        = 0;
+        next_delay[h][c]        = 0;
+        just_popped[h][c]       = null;
+        last_pop[h][c]          = -10;
         far_used_hdr[h][c]      = 0;
         far_used_data[h][c]     = 0;
         far_freed_hdr[h][c]     = 0;
@@ -859,6 +916,7 @@ module lbn_arbiter_tb;
     random_expire      = 1'b0;
     far_release_on     = 1'b1;
     np_made            = 0;
+    next_prompt        = 1'b0;
     discards_seen      = 0;
     discards_made      = 0;
     worst_gap          = 0;
@@ -932,7 +990,10 @@ module lbn_arbiter_tb;
     end
 
     // re-initialize host 1: stale updates must not bring credits back
+    // the models pause around the pulse, so no release races the reload of the limits
     repeat (20) @(negedge clk);
+    quiet = 1'b1;
+    @(negedge clk);
     granted_count[1] = 0;
     host_reinit[1]   = 1'b1;
     far_epoch[1]     = !far_epoch[1];
@@ -949,6 +1010,7 @@ module lbn_arbiter_tb;
     end
     @(negedge clk);
     host_reinit[1] = 1'b0;
+    quiet = 1'b0;
     queue[1][CLASS_P].push_back(make_req(1, CLASS_P, 1'b0));
     queue[1][CLASS_CPL].push_back(make_req(1, CLASS_CPL, 1'b0));
     queue[1][CLASS_CPL][0].eligible = 1'b1;
@@ -1038,6 +1100,44 @@ module lbn_arbiter_tb;
     traffic_on = 1'b0;
     wait_idle("after link reset");
     check_space_returned("after link reset");
+
+    // one ring on its last credits: back-to-back grants must never pass the same credit twice
+    quiet = 1'b1;
+    repeat (2) @(negedge clk);
+    link_reset = 1'b1;
+    far_ring_hdr = '{5, 8, 32};
+    far_ring_data = '{20, 16, 128};
+    reset_models();
+    @(negedge clk);
+    link_reset = 1'b0;
+    repeat (4) @(negedge clk);
+    quiet = 1'b0;
+    pops_seen = 0;
+    pops_back_to_back = 0;
+    stream_small(0, 4000);
+    wait_idle("last credits");
+    $display("last credits: %0d grants, %0d on the cycle after a grant of the same ring",
+             pops_seen, pops_back_to_back);
+    if (pops_back_to_back == 0) begin
+      fail("no back-to-back grant of one ring at its last credits");
+    end
+
+    // the same ring with ample credits takes a grant nearly every cycle, with the entry behind
+    // the head shown as a four-deep prefetch shows it
+    next_prompt   = 1'b1;
+    far_ring_hdr  = '{2000, 8, 32};
+    far_ring_data = '{4000, 16, 128};
+    repeat (200) @(negedge clk);
+    pops_seen = 0;
+    pops_back_to_back = 0;
+    stream_small(0, 2000);
+    wait_idle("back-to-back");
+    $display("back-to-back: %0d grants in 2000 cycles, %0d on the cycle after the last",
+             pops_seen, pops_back_to_back);
+    if (pops_seen < 1800) begin
+      fail("one ring of small writes granted less than nine cycles in ten");
+    end
+    next_prompt = 1'b0;
 
     $display("PASS lbn_arbiter_tb");
     $finish;
