@@ -115,8 +115,14 @@ stages, so it adds no latency.
 Credits to the controller
 -------------------------
 
-The initial credits are loaded from ``cfg_ring`` at reset and at
-``hs_ctrl.reinit``, the same moments at which the store takes its partition.
+The initial credits are loaded from ``cfg_ring`` in the first cycle after reset
+and in every cycle while ``host_link_up`` is low, and they hold from the rising
+edge of ``host_link_up``. The store takes its partition at the same moments
+through ``ing_st_apply``. The controller samples its credits at link-up and
+keeps them until its link goes down, so no credit of an old partition can be
+spent against a new one. A quiesce re-initialization (``hs_ctrl.reinit``) does
+not touch the ingress. A partition written during a quiesce is therefore applied
+at the host's next link-up.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +155,11 @@ that the tracker and the egress Cpl ring have at least that many free entries
 when the host comes up.
 
 ``hs_ctrl.ing_flush`` clears the decode and write stages and the pending UR
-completions.
+completions, and the store empties every ring, completions included. The host
+state manager raises it while the local host is down and while the die drains
+after a HOST_DOWN from the far die, so no TLP queued for a lost far host is sent
+later. Credits of the dropped TLPs are not returned to the controller. A
+controller that goes through link-down gets fresh credits at its link-up.
 
 TLP store
 ---------
@@ -197,9 +207,15 @@ speculative use until ``rd_release``.
 Read side
 ~~~~~~~~~
 
-Each ring prefetches up to two entries into flops. ``rd_head`` is the oldest,
-with ``rd_head_valid`` and ``rd_head_eligible``. A commit to an empty ring is
-visible as head in the next cycle. After ``rd_pop`` the next head is valid one
+Each ring prefetches up to ``PREFETCH`` entries into flops, four in the
+ingress store and two in the egress store. ``rd_head`` is the oldest, with
+``rd_head_valid`` and ``rd_head_eligible``. ``rd_next`` is the entry behind it,
+valid with ``rd_next_valid`` when both are in flops, and it is the head in the
+cycle after ``rd_pop``. A refill reaches the flops three cycles after the pop
+that made room for it, so four entries let a ring with a backlog be popped in
+every cycle. ``lbn_tlp_store_core`` has the ``rd_next`` outputs, and
+``lbn_tlp_store`` is the two-entry wrapper without them that the egress uses.
+A commit to an empty ring is visible as head in the next cycle. After ``rd_pop`` the next head is valid one
 cycle later when it was already prefetched, and otherwise once the shared
 header read port serves the ring (round robin over the rings). The header RAM
 is not read for an entry that bypasses it.
@@ -235,14 +251,15 @@ never violated by this, only delayed.
 Verification
 ------------
 
-The store testbench (``dv/unit/lbn_tlp_store_tb.sv``) runs four stores at once:
-ingress sizes, egress sizes (640 and 1024) with two seeds, and a build without
-RO and IDO. A reference model written from the rules above checks every head,
-its eligibility, the free counts, the empty flag, every data read and every
-release report. Traffic has random classes and sizes, aborts (alone and with a
-write), commits with the last write, random partitions including sizes that
-are not multiples of 4, flushes, partition changes and resets in mid-traffic,
-and a phase that holds NP and Cpl while more than 2,048 P TLPs pass.
+The store testbench (``dv/unit/lbn_tlp_store_tb.sv``) runs five stores at once:
+ingress sizes with two and with four prefetched entries, egress sizes (640 and
+1024) with two seeds, and a build without RO and IDO. A reference model written
+from the rules above checks every head, the entry behind it, its eligibility,
+the free counts, the empty flag, every data read and every release report.
+Traffic has random classes and sizes, aborts (alone and with a write), commits
+with the last write, random partitions including sizes that are not multiples
+of 4, flushes, partition changes and resets in mid-traffic, and a phase that
+holds NP and Cpl while more than 2,048 P TLPs pass.
 
 The ingress testbench (``dv/unit/lbn_ingress_tb.sv``) drives two ingress
 ports, with and without the firewall, each into a real store. A controller
@@ -251,7 +268,12 @@ credits, with backpressure on all channels. Small tracker and egress Cpl models
 answer the NP side and check the promise rule against their real occupancy.
 Phases change Max_Payload_Size, firewall windows and partitions, hold credits
 for quiesce, close the port, and reset the port or the whole unit in
-mid-traffic. At the end of every phase all credits must be back.
+mid-traffic. At the end of every phase all credits must be back. A quiesce
+re-initialization with a new partition is applied in mid-traffic and must leave
+the initial credits and the store partition alone, and the new partition must
+appear at the next link-up. A far host loss flushes the port while TLPs are
+queued, at least once with a P, an NP and a Cpl at the ring heads together, and
+the store must be empty afterwards with no flushed TLP shown again.
 
 .. list-table::
    :header-rows: 1

@@ -157,6 +157,7 @@ module lbn_d2d
   logic          [NumHosts-1:0]               ing_st_hdr_valid;
   hdr_entry_t    [NumHosts-1:0]               ing_st_hdr;
   logic          [NumHosts-1:0]               ing_st_abort;
+  logic          [NumHosts-1:0]               ing_st_apply;
   logic          [NumHosts-1:0]               st_ing_rel_valid;
   logic          [NumHosts-1:0][ClassW-1:0]   st_ing_rel_class;
   logic          [NumHosts-1:0][DataSlotsW-1:0] st_ing_rel_slots;
@@ -351,6 +352,7 @@ module lbn_d2d
         .host_ing_cred_data_inc (host_ing_cred_data_inc[h]),
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[h]),
         .host_ing_cred_data_init(host_ing_cred_data_init[h]),
+        .host_link_up           (host_link_up[h]),
         .cfg_max_payload        (cfg.max_payload),
         .cfg_firewall           (cfg.firewall[h]),
         .cfg_ring               (cfg_ing_ring[h]),
@@ -362,6 +364,7 @@ module lbn_d2d
         .ing_st_hdr_valid       (ing_st_hdr_valid[h]),
         .ing_st_hdr             (ing_st_hdr[h]),
         .ing_st_abort           (ing_st_abort[h]),
+        .ing_st_apply           (ing_st_apply[h]),
         .st_ing_free_hdr        (st_ing_free_hdr[h]),
         .st_ing_free_data       (st_ing_free_data[h]),
         .st_ing_rel_valid       (st_ing_rel_valid[h]),
@@ -393,7 +396,7 @@ module lbn_d2d
         .clk               (clk_core),
         .rst_n             (core_rst_n),
         .cfg_ring          (cfg_ing_ring[h]),
-        .cfg_apply         (hs_ctrl[h].reinit),
+        .cfg_apply         (ing_st_apply[h]),
         .flush             (hs_ctrl[h].ing_flush),
         .wr_data_valid     (ing_st_data_valid[h]),
         .wr_data_class     (ing_st_data_class[h]),

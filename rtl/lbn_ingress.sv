@@ -22,6 +22,7 @@ module lbn_ingress
     output logic     [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
     output logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
     output logic     [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
+    input  logic                                         host_link_up,
 
     // configuration and control
     input logic       [2:0] cfg_max_payload,
@@ -39,6 +40,7 @@ module lbn_ingress
     output logic                                      ing_st_hdr_valid,
     output hdr_entry_t                                ing_st_hdr,
     output logic                                      ing_st_abort,
+    output logic                                      ing_st_apply,
     input  logic       [NumClasses-1:0][RingHdrW-1:0] st_ing_free_hdr,
     input  logic       [NumClasses-1:0][ RingSlotW:0] st_ing_free_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -294,7 +296,12 @@ module lbn_ingress
   logic         [       TagW-1:0]                    new_tag;
 
   assign flush = hs_ctrl.ing_flush;
-  assign credit_load = load_pending_q || hs_ctrl.reinit;
+
+  // The partition and the initial credits are taken while the host link is down and hold from
+  // link-up, because the controller keeps the credits it was given until its link goes down.
+  // A quiesce re-initialization leaves them alone.
+  assign credit_load = load_pending_q || !host_link_up;
+  assign ing_st_apply = credit_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,6 +17,7 @@ module lbn_ingress_chk
     input logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
     input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
     input logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
+    input logic                                           host_link_up,
     input logic       [           2:0]                    cfg_max_payload,
     input fw_cfg_t                                        cfg_firewall,
     input ring_cfg_t                                      cfg_ring,
@@ -28,6 +29,7 @@ module lbn_ingress_chk
     input logic                                           ing_st_hdr_valid,
     input hdr_entry_t                                     ing_st_hdr,
     input logic                                           ing_st_abort,
+    input logic                                           ing_st_apply,
     input logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr,
     input logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data,
     input logic                                           st_ing_rel_valid,
@@ -101,8 +103,8 @@ module lbn_ingress_chk
   a_promise_count :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ($past(
       rst_n
-  ) && !$past(
-      hs_ctrl.reinit
+  ) && $past(
+      host_link_up
   ) && $past(
       rst_n, 2
   )) |-> (8'(ing_cm_np_promised - $past(
@@ -122,6 +124,22 @@ module lbn_ingress_chk
   ));
   a_promise_spaced :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |=> !np_credit);
+
+  // credits and partition held while the link is up
+  a_init_held :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      host_link_up
+  ) |-> $stable(
+      host_ing_cred_hdr_init
+  ) && $stable(
+      host_ing_cred_data_init
+  ) && !$past(
+      ing_st_apply
+  ));
 
   // quiesce holds P and NP credits
   a_credits_held :

@@ -76,6 +76,8 @@ module lbn_ingress_harness
   logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc;
   logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init;
   logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init;
+  logic                                           host_link_up;
+  logic                                           ing_st_apply;
   logic       [           2:0]                    cfg_max_payload;
   fw_cfg_t                                        cfg_firewall;
   ring_cfg_t                                      cfg_ring;
@@ -137,6 +139,7 @@ module lbn_ingress_harness
       .host_ing_cred_data_inc (host_ing_cred_data_inc),
       .host_ing_cred_hdr_init (host_ing_cred_hdr_init),
       .host_ing_cred_data_init(host_ing_cred_data_init),
+      .host_link_up           (host_link_up),
       .cfg_max_payload        (cfg_max_payload),
       .cfg_firewall           (cfg_firewall),
       .cfg_ring               (cfg_ring),
@@ -148,6 +151,7 @@ module lbn_ingress_harness
       .ing_st_hdr_valid       (ing_st_hdr_valid),
       .ing_st_hdr             (ing_st_hdr),
       .ing_st_abort           (ing_st_abort),
+      .ing_st_apply           (ing_st_apply),
       .st_ing_free_hdr        (st_ing_free_hdr),
       .st_ing_free_data       (st_ing_free_data),
       .st_ing_rel_valid       (st_ing_rel_valid),
@@ -178,7 +182,7 @@ module lbn_ingress_harness
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_ring        (cfg_ring),
-      .cfg_apply       (hs_ctrl.reinit),
+      .cfg_apply       (ing_st_apply),
       .flush           (hs_ctrl.ing_flush),
       .wr_data_valid   (ing_st_data_valid),
       .wr_data_class   (ing_st_data_class),
@@ -264,6 +268,9 @@ module lbn_ingress_harness
   int           held_cycles;
   int           resets;
   int           host_resets;
+  int           quiesce_inits = 0;
+  int           far_flushes = 0;
+  int           full_flushes = 0;
   int           data_checks;
   int           ready_low_checks;
   longint       last_progress;
@@ -636,6 +643,7 @@ module lbn_ingress_harness
     eg_ing_ur_ready     <= 1'b0;
     hs_ctrl.ing_flush   <= 1'b0;
     hs_ctrl.reinit      <= 1'b0;
+    host_link_up        <= 1'b1;
   endtask
 
   // the controller takes its initial credits at link-up
@@ -680,7 +688,7 @@ module lbn_ingress_harness
     last_progress = cycle;
   endtask
 
-  // host down: the port stops, queued tlps are flushed and credits start over
+  // host down: the port stops, queued tlps are flushed and credits start over at link-up
   task automatic host_reset();
     hs_ctrl.ing_accept <= 1'b0;
     drive_idle();
@@ -688,15 +696,66 @@ module lbn_ingress_harness
     cycle += 2;
     models_reset();
     hs_ctrl.ing_flush <= 1'b1;
-    hs_ctrl.reinit    <= 1'b1;
+    host_link_up      <= 1'b0;
     @(negedge clk);
     cycle++;
     drive_idle();
+    host_link_up <= 1'b1;
     @(negedge clk);
     cycle++;
     sample_init();
     hs_ctrl.ing_accept <= 1'b1;
     last_progress = cycle;
+  endtask
+
+  // quiesce re-initialization with a new partition: the port keeps its credits and the store
+  // keeps its rings until the next link-up
+  task automatic quiesce_reinit();
+    ring_cfg_t next_cfg;
+    next_cfg = random_partition(chance(50));
+    while (next_cfg == cfg_ring) next_cfg = random_partition(1);
+    cfg_ring = next_cfg;
+    hs_ctrl.reinit <= 1'b1;
+    quiesce_inits++;
+  endtask
+
+  task automatic check_init_kept();
+    for (int c = 0; c < NumClasses; c++) begin
+      if (int'(host_ing_cred_hdr_init[c]) != init_hdr[c] ||
+          int'(host_ing_cred_data_init[c]) != init_data[c]) begin
+        fail($sformatf("class %0d initial credits changed while the link was up", c));
+      end
+    end
+  endtask
+
+  // far host down: every queued tlp is dropped, completions included, and nothing of them is
+  // popped afterwards; the controller's credits come back only at its next link-up
+  task automatic far_host_flush();
+    hs_ctrl.ing_accept <= 1'b0;
+    drive_idle();
+    @(negedge clk);
+    cycle++;
+    if (rd_head_valid == '1) full_flushes++;
+    hs_ctrl.ing_flush <= 1'b1;
+    repeat (10) begin
+      @(negedge clk);
+      cycle++;
+      drive_idle();
+      hs_ctrl.ing_flush <= 1'b1;
+      drive_tracker();
+    end
+    if (!st_ing_empty || rd_head_valid != '0) fail("store not empty after a far host flush");
+    hs_ctrl.ing_flush <= 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      cycle++;
+      drive_idle();
+      drive_tracker();
+      if (rd_head_valid != '0) fail("a flushed tlp came back to the head");
+    end
+    far_flushes++;
+    host_reset();
+    host_resets++;
   endtask
 
   task automatic tracker_step();
@@ -999,6 +1058,7 @@ module lbn_ingress_harness
     stop_prev = 0;
     max_promised = 0;
     hs_ctrl = '0;
+    host_link_up = 1'b1;
     hs_ctrl.up = 1'b1;
     hs_ctrl.ing_accept = 1'b1;
     cfg_max_payload = 3'd2;
@@ -1025,6 +1085,8 @@ module lbn_ingress_harness
       bit abrupt;
       bit stop;
       bit accept_off;
+      bit flushed;
+      flushed = 0;
       pop_percent = (phase % 3 == 1) ? 15 : 60;
       abrupt = (phase % 4 == 3);
       for (int n = 0; n < PHASE_CYCLES; n++) begin
@@ -1044,8 +1106,19 @@ module lbn_ingress_harness
         event_step();
         credit_step(stop);
         controller_step(n < PHASE_CYCLES - 1500);
-        arbiter_step(n < PHASE_CYCLES - 1500 ? pop_percent : 70);
+        // pops pause before a far host flush so that every class queues up
+        if ((phase % 4 == 1) && !flushed && n >= PHASE_CYCLES / 2) arbiter_step(0);
+        else arbiter_step(n < PHASE_CYCLES - 1500 ? pop_percent : 70);
         if (cycle - last_progress > StallLimit) fail("no progress");
+        if (!abrupt && (phase % 2 == 0) && n == PHASE_CYCLES / 3) quiesce_reinit();
+        check_init_kept();
+        if ((phase % 4 == 1) && !flushed && n >= PHASE_CYCLES / 2 &&
+            ((rd_head_valid == '1) || n == PHASE_CYCLES / 2 + 1000)) begin
+          // far host lost, preferably with every class queued
+          far_host_flush();
+          flushed = 1;
+          stop_prev = 0;
+        end
         if (abrupt && n == PHASE_CYCLES / 2) begin
           // reset in mid-traffic
           if (phase % 8 == 3) begin
@@ -1097,12 +1170,16 @@ module lbn_ingress_harness
     if (faults_seen.size() < 9) fail("a malformed case was never sent");
     if (promise_limited < 100) fail("the NP promise limit was never reached");
     if (urs < 20 || data_checks < 1000) fail("too little traffic");
+    if (quiesce_inits == 0 || far_flushes == 0) fail("quiesce re-initialization or far flush not run");
+    if (full_flushes == 0) fail("no far flush met a P, an NP and a Cpl queued together");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
              outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
     $display("%s: allocs %0d urs %0d reads %0d max promised %0d at limit %0d resets %0d/%0d", NAME,
              allocs, urs, data_checks, max_promised, promise_limited, resets, host_resets);
+    $display("%s: quiesce re-initializations %0d, far host flushes %0d, %0d with every class queued",
+             NAME, quiesce_inits, far_flushes, full_flushes);
     done = 1'b1;
   end
 
