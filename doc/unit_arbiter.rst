@@ -174,6 +174,25 @@ After ``link_reset`` the packer drops its planned beats, messages and pending
 releases and drains both queues. Grants offered during the drain (up to ten
 cycles) are accepted and dropped.
 
+Throughput of one host
+----------------------
+
+One host sending 256-byte posted writes alone is limited by its far egress P
+ring, not by the transmit side. A host can have no more data in flight than the
+far ring advertises, 256 slots (4,096 bytes) at the reset partition, and a slot
+comes back only after the far controller has taken the TLP and a flit header in
+the other direction has carried the new limit. About 65 Gb/s against 4,096
+bytes means a credit round trip of about 500 ns at the 200 ns wire round trip.
+A host at 16 GB/s would need about 8 KB, that is 512 slots, in the far P ring,
+or a credit round trip near 250 ns. Four hosts use four rings, so together they
+reach the link rate.
+
+The transmit side carries more than one host needs. The ingress port takes one
+256-bit beat per cycle, that is a 256-byte write every eight cycles (136 Gb/s).
+One ring can be granted in every cycle, and the packer fills 100 % of the slots
+with back-to-back 256-byte writes. The ingress P ring frees a TLP's credits when
+the packer has read it, which does not wait for the far die.
+
 Measured results
 ----------------
 

@@ -98,15 +98,15 @@ routed to sign-off.
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
-| One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
+| One host sending alone reaches about 65 Gb/s | A host can have no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. About 512 slots or a round trip near 250 ns would be needed for 16 GB/s. Four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
-| The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
+| The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
-| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
+| TLPs dropped from the ingress store after a HOST_DOWN do not return their credits to the local controller | That controller stays up, so its credits for the dropped TLPs are lost until its next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
