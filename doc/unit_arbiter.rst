@@ -92,10 +92,12 @@ behind the head as the new head in the next cycle, and one ring can be granted
 in consecutive cycles. The other outputs are registered. The second stage also
 requires the head to be valid and eligible, ``hs_ctrl[h].up`` high,
 ``arb_hold`` low and a header credit available in the same cycle, so a credit
-cleared by re-initialization or a hold is honoured at once. A head that the
-store shows without the entry behind it having been checked, for example the
-first commit to an empty ring, can be granted one cycle after it appears. The
-packer sees the grant in the cycle after the decision, and the output register
+cleared by re-initialization or a hold is honoured at once. A head that was not
+checked in the previous cycle, such as the first commit to an empty ring or a
+head that follows a pop before the entry behind it was shown, can be granted one
+cycle after it appears. The pop is the one combinational output and drives the
+head flops and posted counts of the store, so the path from the decision
+through the store's head multiplexer must meet 533 MHz. The packer sees the grant in the cycle after the decision, and the output register
 holds the next grant while the packer works on the current TLP.
 
 The expired bit of the NP head is read again in the decision cycle. When it
