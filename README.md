@@ -97,7 +97,7 @@ routed to sign-off.
 | Latency above 48 cycles for writes and MsgD of 256 bytes and more (50 to 64 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
-| `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
+| `top_hot_reset_1` fails: the store checker `a_pop_order` fires on the far die during a hot reset under traffic | While it flushes, `lbn_egress` pops the heads of its store whether or not they are eligible. The ingress flush empties its rings without pops. Found by reading the RTL, not yet confirmed by a run. |
 | One host sending alone reaches about 65 Gb/s | A host can have no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. About 512 slots or a round trip near 250 ns would be needed for 16 GB/s. Four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
