@@ -11,6 +11,7 @@ module lbn_order_queue
 
     // partition
     input logic                clear,
+    input logic                flush,
     input logic [RingHdrW-1:0] hdr_size,
     input logic [ RingSlotW:0] data_size,
 
@@ -67,6 +68,15 @@ module lbn_order_queue
   logic       [   CountW-1:0] buffer_count_q;
   logic                       inflight_q;
   logic                       ordered_q;
+  logic       [ RingHdrW-1:0] out_hdr_q;
+  logic       [  RingSlotW:0] out_slots_q;
+  logic       [ RingHdrW-1:0] pop_hdr_q;
+  logic       [RingSlotW-1:0] pop_data_q;
+  logic       [ RingHdrW-1:0] out_hdr_next;
+  logic       [  RingSlotW:0] out_slots_next;
+  logic       [ RingHdrW-1:0] pop_hdr_next;
+  logic       [RingSlotW-1:0] pop_data_next;
+  logic       [  RingSlotW:0] pop_data_sum;
 
   logic       [  RingSlotW:0] spec_sum;
   logic       [  RingSlotW:0] commit_sum;
@@ -91,6 +101,34 @@ module lbn_order_queue
     return (ptr + 1'b1 == size) ? '0 : ptr + 1'b1;
   endfunction
 
+  // popped and not yet released, kept through a flush because the reader still releases them
+  assign out_hdr_next = out_hdr_q + RingHdrW'(pop) - RingHdrW'(release_valid);
+  assign out_slots_next = out_slots_q + (pop ? (RingSlotW + 1)'(head.data_slots) : '0)
+      - (release_valid ? (RingSlotW + 1)'(release_slots) : '0);
+  assign pop_hdr_next = pop ? hdr_next(pop_hdr_q, hdr_size) : pop_hdr_q;
+  assign pop_data_sum = {1'b0, head.data_ptr} + (RingSlotW + 1)'(head.data_slots);
+  assign pop_data_next = !pop ? pop_data_q : RingSlotW'((pop_data_sum >= data_size) ?
+                                                        pop_data_sum - data_size : pop_data_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hdr_q   <= '0;
+      out_slots_q <= '0;
+      pop_hdr_q   <= '0;
+      pop_data_q  <= '0;
+    end else if (clear) begin
+      out_hdr_q   <= '0;
+      out_slots_q <= '0;
+      pop_hdr_q   <= '0;
+      pop_data_q  <= '0;
+    end else begin
+      out_hdr_q   <= out_hdr_next;
+      out_slots_q <= out_slots_next;
+      pop_hdr_q   <= pop_hdr_next;
+      pop_data_q  <= pop_data_next;
+    end
+  end
+
   // data ring pointers
   assign spec_sum = {1'b0, spec_tail_q} + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
   assign commit_sum = {1'b0, commit_tail_q} + (RingSlotW + 1)'(commit ? commit_slots : '0);
@@ -113,6 +151,11 @@ module lbn_order_queue
       commit_tail_q <= '0;
       spec_count_q  <= '0;
       data_used_q   <= '0;
+    end else if (flush) begin
+      spec_tail_q   <= pop_data_next;
+      commit_tail_q <= pop_data_next;
+      spec_count_q  <= '0;
+      data_used_q   <= out_slots_next;
     end else if (data_write || commit || abort_write || release_valid) begin
       commit_tail_q <= commit_tail_next;
       spec_tail_q <= abort_write ? commit_tail_next : spec_tail_next;
@@ -149,6 +192,12 @@ module lbn_order_queue
       hdr_used_q <= '0;
       unread_q   <= '0;
       inflight_q <= 1'b0;
+    end else if (flush) begin
+      hdr_wr_q   <= pop_hdr_next;
+      hdr_rd_q   <= pop_hdr_next;
+      hdr_used_q <= out_hdr_next;
+      unread_q   <= '0;
+      inflight_q <= 1'b0;
     end else begin
       inflight_q <= issue;
       if (commit) begin
@@ -178,7 +227,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_count_q <= '0;
-    end else if (clear) begin
+    end else if (clear || flush) begin
       buffer_count_q <= '0;
     end else if (push || pop) begin
       buffer_count_q <= count_after_pop + CountW'(push);
@@ -213,7 +262,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordered_q <= 1'b0;
-    end else if (clear || pop) begin
+    end else if (clear || flush || pop) begin
       ordered_q <= 1'b0;
     end else if (head_valid && order_ok) begin
       ordered_q <= 1'b1;

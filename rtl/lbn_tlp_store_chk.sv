@@ -59,8 +59,11 @@ module lbn_tlp_store_chk
   logic                    order_violation;
   logic   [NumClasses-1:0] release_over;
   int                      hdr_used         [NumClasses];
+  int                      out_used         [NumClasses];
+  logic                    reload;
 
-  assign clear = !started_q || cfg_apply || flush;
+  assign reload = !started_q || cfg_apply;
+  assign clear = reload || flush;
   assign posted_commit = wr_hdr_valid && (wr_hdr.tlp_class == CLASS_P);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,13 +90,26 @@ module lbn_tlp_store_chk
     end
   end
 
+  // a flush keeps the popped entries that are still to be released
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!rst_n || reload) begin
+        out_used[c] <= 0;
+      end else begin
+        out_used[c] <= out_used[c] + int'(rd_pop[c])
+            - int'(rd_release && (rd_release_class == ClassW'(c)));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       posted_committed <= 0;
       posted_popped <= 0;
       for (int c = 0; c < NumClasses; c++) begin
         stamps[c].delete();
-        hdr_used[c] <= 0;
+        hdr_used[c] <= (!rst_n || reload) ? 0 : out_used[c] + int'(rd_pop[c])
+            - int'(rd_release && (rd_release_class == ClassW'(c)));
       end
       for (int k = 0; k < NumHashes; k++) begin
         ido_pending[k] <= 0;

@@ -180,7 +180,8 @@ module lbn_tlp_store_core
     ) u_queue (
         .clk           (clk),
         .rst_n         (rst_n),
-        .clear         (clear),
+        .clear         (apply),
+        .flush         (flush),
         .hdr_size      (hdr_size_q[c]),
         .data_size     (data_size_q[c]),
         .data_write    (queue_write[c]),

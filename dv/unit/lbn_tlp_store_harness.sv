@@ -162,6 +162,7 @@ module lbn_tlp_store_harness
   int                 spec_slots       [NumClasses];
   int                 commit_tail      [NumClasses];
   int                 spec_tail        [NumClasses];
+  int                 pop_tail         [NumClasses];
   tlp_c               committed        [NumClasses] [$];
   tlp_c               popped           [NumClasses] [$];
   longint             posted_committed;
@@ -197,6 +198,7 @@ module lbn_tlp_store_harness
   int                 held_back;
   int                 resets;
   int                 flushes;
+  int                 flushes_with_popped = 0;
   int                 applies;
   int                 lane_seen        [         4];
   bit                 hold_ordered;
@@ -252,6 +254,7 @@ module lbn_tlp_store_harness
       spec_slots[c] = 0;
       commit_tail[c] = 0;
       spec_tail[c] = 0;
+      pop_tail[c] = 0;
       committed[c].delete();
       popped[c].delete();
       expect_head[c] = 0;
@@ -263,6 +266,27 @@ module lbn_tlp_store_harness
     reads.delete();
     quiet_until = cycle + 3;
     expect_rel = 0;
+    current = null;
+  endfunction
+
+  // a flush drops what was not popped, and popped entries are still read and released
+  function automatic void model_flush();
+    if (popped[0].size() + popped[1].size() + popped[2].size() != 0) flushes_with_popped++;
+    for (int c = 0; c < NumClasses; c++) begin
+      hdr_used[c] = popped[c].size();
+      data_used[c] = 0;
+      foreach (popped[c][i]) data_used[c] += popped[c][i].slots.size();
+      spec_slots[c] = 0;
+      commit_tail[c] = pop_tail[c];
+      spec_tail[c] = pop_tail[c];
+      committed[c].delete();
+      expect_head[c] = 0;
+      head_lag[c] = 0;
+    end
+    posted_committed = 0;
+    posted_popped = 0;
+    for (int k = 0; k < NumHashes; k++) ido_pending[k] = 0;
+    quiet_until = cycle + 3;
     current = null;
   endfunction
 
@@ -515,6 +539,7 @@ module lbn_tlp_store_harness
       end
       rd_pop[c] <= 1'b1;
       popped[c].push_back(t);
+      pop_tail[c] = (int'(t.entry.data_ptr) + t.slots.size()) % data_size[c];
       if (c == CLASS_P) begin
         posted_popped++;
         ido_pending[t.entry.ido_hash]--;
@@ -626,7 +651,7 @@ module lbn_tlp_store_harness
       end
       if (phase != 1 && chance(1) && chance(8)) begin
         flush <= 1'b1;
-        model_clear();
+        model_flush();
         flushes++;
         continue;
       end
@@ -653,6 +678,7 @@ module lbn_tlp_store_harness
     if (IDO_EN && ido_passes == 0) fail("no IDO pass seen");
     if (!RO_EN && ro_passes != 0) fail("relaxed ordering used while disabled");
     if (resets == 0 || flushes == 0 || applies == 0) fail("reset, flush or apply not exercised");
+    if (flushes_with_popped == 0) fail("no flush met a popped entry still to be released");
     for (int k = 0; k < 4; k++) if (lane_seen[k] == 0) fail("a write alignment never seen");
     if (PREFETCH > 2 && next_checks < 1000) fail("the entry behind the head was rarely shown");
     $display("%s: commits %0d aborts %0d pops %0d/%0d/%0d reads %0d ro %0d ido %0d", NAME, commits,
@@ -661,6 +687,8 @@ module lbn_tlp_store_harness
              NAME, resets, flushes, applies, max_head_lag, alias_waits, max_behind);
     $display("%s: prefetch %0d, entry behind the head checked %0d times", NAME, PREFETCH,
              next_checks);
+    $display("%s: %0d flushes with popped entries still to be released", NAME,
+             flushes_with_popped);
     done = 1'b1;
   end
 
