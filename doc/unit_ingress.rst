@@ -118,7 +118,9 @@ Credits to the controller
 The initial credits are loaded from ``cfg_ring`` in the first cycle after reset
 and in every cycle while ``host_link_up`` is low, and they hold from the rising
 edge of ``host_link_up``. The store takes its partition at the same moments
-through ``ing_st_apply``. The controller samples its credits at link-up and
+through ``ing_st_apply``, which pulses only when the partition differs from the
+one the store holds, because a partition change also drops TLPs that the
+packer has popped and not yet released. The controller samples its credits at link-up and
 keeps them until its link goes down, so no credit of an old partition can be
 spent against a new one. A quiesce re-initialization (``hs_ctrl.reinit``) does
 not touch the ingress. A partition written during a quiesce is therefore applied
@@ -155,7 +157,8 @@ that the tracker and the egress Cpl ring have at least that many free entries
 when the host comes up.
 
 ``hs_ctrl.ing_flush`` clears the decode and write stages and the pending UR
-completions, and the store empties every ring, completions included. The host
+completions, and the store drops every queued TLP, completions included. TLPs
+that the arbiter popped before the flush are still sent and released. The host
 state manager raises it while the local host is down and while the die drains
 after a HOST_DOWN from the far die, so no TLP queued for a lost far host is sent
 later. Credits of the dropped TLPs are not returned to the controller. A
@@ -172,8 +175,11 @@ not be a power of two.
 
 Rings are placed in class order P, NP, Cpl, each starting where the previous
 one ends. The sizes are taken from ``cfg_ring`` in the first cycle after reset
-and when ``cfg_apply`` pulses. Both events, and ``flush``, empty every ring,
-and any write in that cycle is lost. Data ring sizes are rounded down to a
+and when ``cfg_apply`` pulses. Both events empty every ring. ``flush`` drops
+every entry that was not popped, and the entries already popped keep their
+header and data space until they are released, so the reader can finish them.
+The tails move back to the end of the last popped entry. Any write in the cycle
+of a flush or a partition change is lost. Data ring sizes are rounded down to a
 multiple of 4 so that every ring starts in bank 0. The sum of the sizes must
 not exceed HDR_DEPTH and DATA_SLOTS, and every ring used for traffic must be
 larger than zero.
@@ -227,8 +233,9 @@ and the store wraps it. The slots arrive two cycles later with
 zero. One request can be issued every cycle. ``rd_release`` frees one header
 entry and ``rd_release_slots`` data slots of a class, in pop order within the
 class, and is reported on ``rel_*`` one cycle later. A TLP popped before a
-flush or a partition change must not be released after it. ``empty`` is high
-when no ring holds committed or speculative content.
+partition change must not be released after it, while one popped before a
+flush is released as usual. ``empty`` is high when no ring holds committed,
+speculative or popped and unreleased content.
 
 Ordering
 ~~~~~~~~
@@ -272,8 +279,10 @@ mid-traffic. At the end of every phase all credits must be back. A quiesce
 re-initialization with a new partition is applied in mid-traffic and must leave
 the initial credits and the store partition alone, and the new partition must
 appear at the next link-up. A far host loss flushes the port while TLPs are
-queued, at least once with a P, an NP and a Cpl at the ring heads together, and
-the store must be empty afterwards with no flushed TLP shown again.
+queued, at least once with a P, an NP and a Cpl at the ring heads together and
+once with a popped TLP still to be released. The popped TLPs are read and
+released after the flush, the store must then be empty, and no flushed TLP may
+be shown again.
 
 .. list-table::
    :header-rows: 1

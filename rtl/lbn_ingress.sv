@@ -293,15 +293,26 @@ module lbn_ingress
   logic         [     ClassW-1:0]                    drop_class_q;
   logic         [CreditSlotW-1:0]                    drop_slots_q;
   logic                                              credit_load;
+  ring_cfg_t                                         applied_ring_q;
   logic         [       TagW-1:0]                    new_tag;
 
   assign flush = hs_ctrl.ing_flush;
 
   // The partition and the initial credits are taken while the host link is down and hold from
   // link-up, because the controller keeps the credits it was given until its link goes down.
-  // A quiesce re-initialization leaves them alone.
+  // A quiesce re-initialization leaves them alone. The store is given the partition only when it
+  // changes, since a partition change empties it at once, while a flush keeps popped TLPs that
+  // the packer has still to release.
   assign credit_load = load_pending_q || !host_link_up;
-  assign ing_st_apply = credit_load;
+  assign ing_st_apply = credit_load && (load_pending_q || (cfg_ring != applied_ring_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_ring_q <= '0;
+    end else if (ing_st_apply) begin
+      applied_ring_q <= cfg_ring;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -271,6 +271,7 @@ module lbn_ingress_harness
   int           quiesce_inits = 0;
   int           far_flushes = 0;
   int           full_flushes = 0;
+  int           flushes_with_popped = 0;
   int           data_checks;
   int           ready_low_checks;
   longint       last_progress;
@@ -646,6 +647,12 @@ module lbn_ingress_harness
     host_link_up        <= 1'b1;
   endtask
 
+  task automatic port_idle();
+    host_ing_hdr_valid  <= 1'b0;
+    host_ing_data_valid <= 1'b0;
+    host_ing_data_last  <= 1'b0;
+  endtask
+
   // the controller takes its initial credits at link-up
   task automatic sample_init();
     for (int c = 0; c < NumClasses; c++) begin
@@ -688,12 +695,35 @@ module lbn_ingress_harness
     last_progress = cycle;
   endtask
 
+  // popped tlps are read and released to the end, a flush does not take them back
+  task automatic release_popped();
+    int guard;
+    guard = 0;
+    while ((popped[0].size() + popped[1].size() + popped[2].size() != 0 || reads.size() != 0)
+           && guard < 500) begin
+      @(negedge clk);
+      cycle++;
+      drive_idle();
+      drive_tracker();
+      arbiter_step(0);
+      guard++;
+    end
+    if (guard == 500) fail("popped tlps not released");
+    // the release reports and their credits settle before the port goes down
+    repeat (4) begin
+      @(negedge clk);
+      cycle++;
+      drive_idle();
+      drive_tracker();
+    end
+  endtask
+
   // host down: the port stops, queued tlps are flushed and credits start over at link-up
   task automatic host_reset();
+    // the pops and releases driven in this cycle still reach the store
     hs_ctrl.ing_accept <= 1'b0;
-    drive_idle();
-    repeat (2) @(negedge clk);
-    cycle += 2;
+    port_idle();
+    release_popped();
     models_reset();
     hs_ctrl.ing_flush <= 1'b1;
     host_link_up      <= 1'b0;
@@ -729,13 +759,21 @@ module lbn_ingress_harness
   endtask
 
   // far host down: every queued tlp is dropped, completions included, and nothing of them is
-  // popped afterwards; the controller's credits come back only at its next link-up
+  // popped afterwards; tlps popped before the flush are still read and released
   task automatic far_host_flush();
     hs_ctrl.ing_accept <= 1'b0;
-    drive_idle();
+    port_idle();
     @(negedge clk);
     cycle++;
+    drive_idle();
     if (rd_head_valid == '1) full_flushes++;
+    arbiter_step(100);
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    arbiter_step(0);
+    if (popped[0].size() + popped[1].size() + popped[2].size() != 0) flushes_with_popped++;
+    for (int c = 0; c < NumClasses; c++) expect_class[c].delete();
     hs_ctrl.ing_flush <= 1'b1;
     repeat (10) begin
       @(negedge clk);
@@ -743,15 +781,20 @@ module lbn_ingress_harness
       drive_idle();
       hs_ctrl.ing_flush <= 1'b1;
       drive_tracker();
+      arbiter_step(0);
     end
-    if (!st_ing_empty || rd_head_valid != '0) fail("store not empty after a far host flush");
     hs_ctrl.ing_flush <= 1'b0;
+    release_popped();
     repeat (20) begin
       @(negedge clk);
       cycle++;
       drive_idle();
       drive_tracker();
       if (rd_head_valid != '0) fail("a flushed tlp came back to the head");
+    end
+    if (!st_ing_empty) begin
+      fail($sformatf("store not empty after a far host flush and the last release, free %p %p",
+                     st_ing_free_hdr, st_ing_free_data));
     end
     far_flushes++;
     host_reset();
@@ -1172,6 +1215,7 @@ module lbn_ingress_harness
     if (urs < 20 || data_checks < 1000) fail("too little traffic");
     if (quiesce_inits == 0 || far_flushes == 0) fail("quiesce re-initialization or far flush not run");
     if (full_flushes == 0) fail("no far flush met a P, an NP and a Cpl queued together");
+    if (flushes_with_popped == 0) fail("no far flush met a popped tlp still to be released");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
@@ -1180,6 +1224,8 @@ module lbn_ingress_harness
              allocs, urs, data_checks, max_promised, promise_limited, resets, host_resets);
     $display("%s: quiesce re-initializations %0d, far host flushes %0d, %0d with every class queued",
              NAME, quiesce_inits, far_flushes, full_flushes);
+    $display("%s: %0d far host flushes with popped tlps still to be released", NAME,
+             flushes_with_popped);
     done = 1'b1;
   end
 

@@ -97,7 +97,7 @@ routed to sign-off.
 | Latency above 48 cycles for writes and MsgD of 256 bytes and more (50 to 64 cycles) | Ingress is store-and-forward per TLP, so each further 32-byte port beat adds a cycle. |
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
-| `top_hot_reset_1` fails: the store checker `a_pop_order` fires on the far die during a hot reset under traffic | While it flushes, `lbn_egress` pops the heads of its store whether or not they are eligible. The ingress flush empties its rings without pops. Found by reading the RTL, not yet confirmed by a run. |
+| `top_hot_reset_1` fails: the store checkers `a_release_used` and `a_pop_order` fire during a hot reset under traffic | The ingress flush used to empty the rings under TLPs that the packer still released, which is fixed here: a flush now keeps popped TLPs until their release. While it flushes, `lbn_egress` still pops the heads of its store whether or not they are eligible. The test was not rerun on this branch. |
 | One host sending alone reaches about 65 Gb/s | A host can have no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. About 512 slots or a round trip near 250 ns would be needed for 16 GB/s. Four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
@@ -107,6 +107,7 @@ routed to sign-off.
 | The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | TLPs dropped from the ingress store after a HOST_DOWN do not return their credits to the local controller | That controller stays up, so its credits for the dropped TLPs are lost until its next link-up. |
+| An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
