@@ -157,6 +157,7 @@ module lbn_d2d
   logic          [NumHosts-1:0]               ing_st_hdr_valid;
   hdr_entry_t    [NumHosts-1:0]               ing_st_hdr;
   logic          [NumHosts-1:0]               ing_st_abort;
+  logic          [NumHosts-1:0]               ing_st_apply;
   logic          [NumHosts-1:0]               st_ing_rel_valid;
   logic          [NumHosts-1:0][ClassW-1:0]   st_ing_rel_class;
   logic          [NumHosts-1:0][DataSlotsW-1:0] st_ing_rel_slots;
@@ -168,6 +169,8 @@ module lbn_d2d
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible;
   hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head;
+  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid;
+  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next;
   logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop;
   logic       [NumHosts-1:0]                 pk_st_rd_req;
   logic       [NumHosts-1:0][ClassW-1:0]     pk_st_rd_class;
@@ -350,6 +353,7 @@ module lbn_d2d
         .host_ing_cred_data_inc (host_ing_cred_data_inc[h]),
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[h]),
         .host_ing_cred_data_init(host_ing_cred_data_init[h]),
+        .host_link_up           (host_link_up[h]),
         .cfg_max_payload        (cfg.max_payload),
         .cfg_firewall           (cfg.firewall[h]),
         .cfg_ring               (cfg_ing_ring[h]),
@@ -361,6 +365,7 @@ module lbn_d2d
         .ing_st_hdr_valid       (ing_st_hdr_valid[h]),
         .ing_st_hdr             (ing_st_hdr[h]),
         .ing_st_abort           (ing_st_abort[h]),
+        .ing_st_apply           (ing_st_apply[h]),
         .st_ing_free_hdr        (st_ing_free_hdr[h]),
         .st_ing_free_data       (st_ing_free_data[h]),
         .st_ing_rel_valid       (st_ing_rel_valid[h]),
@@ -382,16 +387,17 @@ module lbn_d2d
         .ing_rg_log_hdr         (ing_rg_log_hdr[h])
     );
 
-    lbn_tlp_store #(
+    lbn_tlp_store_core #(
         .HDR_DEPTH (IngHdrDepth),
         .DATA_SLOTS(IngDataSlots),
         .RO_EN     (RO_EN),
-        .IDO_EN    (IDO_EN)
+        .IDO_EN    (IDO_EN),
+        .PREFETCH  (IngPrefetch)
     ) u_ing_store (
         .clk               (clk_core),
         .rst_n             (core_rst_n),
         .cfg_ring          (cfg_ing_ring[h]),
-        .cfg_apply         (hs_ctrl[h].reinit),
+        .cfg_apply         (ing_st_apply[h]),
         .flush             (hs_ctrl[h].ing_flush),
         .wr_data_valid     (ing_st_data_valid[h]),
         .wr_data_class     (ing_st_data_class[h]),
@@ -405,6 +411,8 @@ module lbn_d2d
         .rd_head_valid     (st_arb_head_valid[h]),
         .rd_head_eligible  (st_arb_head_eligible[h]),
         .rd_head           (st_arb_head[h]),
+        .rd_next_valid     (st_arb_next_valid[h]),
+        .rd_next           (st_arb_next[h]),
         .rd_pop            (arb_st_pop[h]),
         .rd_data_req       (pk_st_rd_req[h]),
         .rd_data_class     (pk_st_rd_class[h]),
@@ -524,6 +532,8 @@ module lbn_d2d
       .st_arb_head_valid    (st_arb_head_valid),
       .st_arb_head_eligible (st_arb_head_eligible),
       .st_arb_head          (st_arb_head),
+      .st_arb_next_valid    (st_arb_next_valid),
+      .st_arb_next          (st_arb_next),
       .arb_st_pop           (arb_st_pop),
       .cm_arb_hdr_avail     (cm_arb_hdr_avail),
       .cm_arb_data_avail    (cm_arb_data_avail),

@@ -3,13 +3,15 @@ module lbn_order_queue
 #(
     parameter tlp_class_e TLP_CLASS = CLASS_P,
     parameter bit RO_EN = RoEnDefault,
-    parameter bit IDO_EN = IdoEnDefault
+    parameter bit IDO_EN = IdoEnDefault,
+    parameter int PREFETCH = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // partition
     input logic                clear,
+    input logic                flush,
     input logic [RingHdrW-1:0] hdr_size,
     input logic [ RingSlotW:0] data_size,
 
@@ -41,6 +43,8 @@ module lbn_order_queue
     output logic       head_valid,
     output logic       head_eligible,
     output hdr_entry_t head,
+    output logic       next_valid,
+    output hdr_entry_t next,
     input  logic       pop,
 
     // ordering state of the store
@@ -49,8 +53,8 @@ module lbn_order_queue
     input logic [(1<<IdoHashW)-1:0] ido_clear
 );
 
-  localparam int PrefetchDepth = 2;
-  localparam int CountW = 2;
+  localparam int PrefetchDepth = PREFETCH;
+  localparam int CountW = $clog2(PREFETCH + 1);
 
   logic       [RingSlotW-1:0] spec_tail_q;
   logic       [RingSlotW-1:0] commit_tail_q;
@@ -64,6 +68,15 @@ module lbn_order_queue
   logic       [   CountW-1:0] buffer_count_q;
   logic                       inflight_q;
   logic                       ordered_q;
+  logic       [ RingHdrW-1:0] out_hdr_q;
+  logic       [  RingSlotW:0] out_slots_q;
+  logic       [ RingHdrW-1:0] pop_hdr_q;
+  logic       [RingSlotW-1:0] pop_data_q;
+  logic       [ RingHdrW-1:0] out_hdr_next;
+  logic       [  RingSlotW:0] out_slots_next;
+  logic       [ RingHdrW-1:0] pop_hdr_next;
+  logic       [RingSlotW-1:0] pop_data_next;
+  logic       [  RingSlotW:0] pop_data_sum;
 
   logic       [  RingSlotW:0] spec_sum;
   logic       [  RingSlotW:0] commit_sum;
@@ -88,6 +101,34 @@ module lbn_order_queue
     return (ptr + 1'b1 == size) ? '0 : ptr + 1'b1;
   endfunction
 
+  // popped and not yet released, kept through a flush because the reader still releases them
+  assign out_hdr_next = out_hdr_q + RingHdrW'(pop) - RingHdrW'(release_valid);
+  assign out_slots_next = out_slots_q + (pop ? (RingSlotW + 1)'(head.data_slots) : '0)
+      - (release_valid ? (RingSlotW + 1)'(release_slots) : '0);
+  assign pop_hdr_next = pop ? hdr_next(pop_hdr_q, hdr_size) : pop_hdr_q;
+  assign pop_data_sum = {1'b0, head.data_ptr} + (RingSlotW + 1)'(head.data_slots);
+  assign pop_data_next = !pop ? pop_data_q : RingSlotW'((pop_data_sum >= data_size) ?
+                                                        pop_data_sum - data_size : pop_data_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hdr_q   <= '0;
+      out_slots_q <= '0;
+      pop_hdr_q   <= '0;
+      pop_data_q  <= '0;
+    end else if (clear) begin
+      out_hdr_q   <= '0;
+      out_slots_q <= '0;
+      pop_hdr_q   <= '0;
+      pop_data_q  <= '0;
+    end else begin
+      out_hdr_q   <= out_hdr_next;
+      out_slots_q <= out_slots_next;
+      pop_hdr_q   <= pop_hdr_next;
+      pop_data_q  <= pop_data_next;
+    end
+  end
+
   // data ring pointers
   assign spec_sum = {1'b0, spec_tail_q} + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
   assign commit_sum = {1'b0, commit_tail_q} + (RingSlotW + 1)'(commit ? commit_slots : '0);
@@ -110,6 +151,11 @@ module lbn_order_queue
       commit_tail_q <= '0;
       spec_count_q  <= '0;
       data_used_q   <= '0;
+    end else if (flush) begin
+      spec_tail_q   <= pop_data_next;
+      commit_tail_q <= pop_data_next;
+      spec_count_q  <= '0;
+      data_used_q   <= out_slots_next;
     end else if (data_write || commit || abort_write || release_valid) begin
       commit_tail_q <= commit_tail_next;
       spec_tail_q <= abort_write ? commit_tail_next : spec_tail_next;
@@ -125,7 +171,8 @@ module lbn_order_queue
   assign free_data = data_size - data_used_q;
 
   // header ring pointers
-  assign prefetch_room = ({1'b0, buffer_count_q} + 3'(inflight_q)) < 3'(PrefetchDepth);
+  assign prefetch_room = ({1'b0, buffer_count_q} + (CountW + 1)'(inflight_q)) <
+      (CountW + 1)'(PrefetchDepth);
   assign ram_rd_req = (unread_q != '0) && prefetch_room;
   assign ram_rd_ptr = hdr_rd_q;
   assign issue = ram_rd_req && ram_rd_grant;
@@ -143,6 +190,12 @@ module lbn_order_queue
       hdr_wr_q   <= '0;
       hdr_rd_q   <= '0;
       hdr_used_q <= '0;
+      unread_q   <= '0;
+      inflight_q <= 1'b0;
+    end else if (flush) begin
+      hdr_wr_q   <= pop_hdr_next;
+      hdr_rd_q   <= pop_hdr_next;
+      hdr_used_q <= out_hdr_next;
       unread_q   <= '0;
       inflight_q <= 1'b0;
     end else begin
@@ -174,7 +227,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_count_q <= '0;
-    end else if (clear) begin
+    end else if (clear || flush) begin
       buffer_count_q <= '0;
     end else if (push || pop) begin
       buffer_count_q <= count_after_pop + CountW'(push);
@@ -194,6 +247,8 @@ module lbn_order_queue
 
   assign head_valid = (buffer_count_q != '0);
   assign head = buffer_q[0];
+  assign next_valid = (buffer_count_q > CountW'(1));
+  assign next = buffer_q[1];
 
   // eligibility
   // A distance of zero or beyond the posted backlog means every earlier P has left. Aliasing
@@ -207,7 +262,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordered_q <= 1'b0;
-    end else if (clear || pop) begin
+    end else if (clear || flush || pop) begin
       ordered_q <= 1'b0;
     end else if (head_valid && order_ok) begin
       ordered_q <= 1'b1;

@@ -23,6 +23,8 @@ module lbn_tlp_store_chk
     input logic       [NumClasses-1:0]               rd_head_valid,
     input logic       [NumClasses-1:0]               rd_head_eligible,
     input hdr_entry_t [NumClasses-1:0]               rd_head,
+    input logic       [NumClasses-1:0]               rd_next_valid,
+    input hdr_entry_t [NumClasses-1:0]               rd_next,
     input logic       [NumClasses-1:0]               rd_pop,
     input logic                                      rd_data_req,
     input logic       [    ClassW-1:0]               rd_data_class,
@@ -57,8 +59,11 @@ module lbn_tlp_store_chk
   logic                    order_violation;
   logic   [NumClasses-1:0] release_over;
   int                      hdr_used         [NumClasses];
+  int                      out_used         [NumClasses];
+  logic                    reload;
 
-  assign clear = !started_q || cfg_apply || flush;
+  assign reload = !started_q || cfg_apply;
+  assign clear = reload || flush;
   assign posted_commit = wr_hdr_valid && (wr_hdr.tlp_class == CLASS_P);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,13 +90,26 @@ module lbn_tlp_store_chk
     end
   end
 
+  // a flush keeps the popped entries that are still to be released
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!rst_n || reload) begin
+        out_used[c] <= 0;
+      end else begin
+        out_used[c] <= out_used[c] + int'(rd_pop[c])
+            - int'(rd_release && (rd_release_class == ClassW'(c)));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       posted_committed <= 0;
       posted_popped <= 0;
       for (int c = 0; c < NumClasses; c++) begin
         stamps[c].delete();
-        hdr_used[c] <= 0;
+        hdr_used[c] <= (!rst_n || reload) ? 0 : out_used[c] + int'(rd_pop[c])
+            - int'(rd_release && (rd_release_class == ClassW'(c)));
       end
       for (int k = 0; k < NumHashes; k++) begin
         ido_pending[k] <= 0;
@@ -129,6 +147,23 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
   a_pop_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !order_violation);
+  a_next_valid :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_next_valid & ~rd_head_valid) == '0);
+  a_next_moves_up :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[0] && rd_pop[0] && !clear) |=> rd_head_valid[0] && (rd_head[0] == $past(
+      rd_next[0]
+  )));
+  a_next_moves_up_np :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[1] && rd_pop[1] && !clear) |=> rd_head_valid[1] && (rd_head[1] == $past(
+      rd_next[1]
+  )));
+  a_next_moves_up_cpl :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (rd_next_valid[2] && rd_pop[2] && !clear) |=> rd_head_valid[2] && (rd_head[2] == $past(
+      rd_next[2]
+  )));
   a_head_stable :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_head_valid[0] && !rd_pop[0] && !clear) |=> $stable(
@@ -181,7 +216,7 @@ module lbn_tlp_store_chk
 
 endmodule
 
-bind lbn_tlp_store lbn_tlp_store_chk #(
+bind lbn_tlp_store_core lbn_tlp_store_chk #(
     .HDR_DEPTH (HDR_DEPTH),
     .DATA_SLOTS(DATA_SLOTS),
     .RO_EN     (RO_EN),

@@ -7,6 +7,7 @@ module lbn_tlp_store_harness
     parameter bit RO_EN = 1'b1,
     parameter bit IDO_EN = 1'b1,
     parameter int unsigned SEED = 1,
+    parameter int PREFETCH = 2,
     parameter int CYCLES = 50000,
     parameter int HOLD_CYCLES = 14000
 ) (
@@ -49,6 +50,8 @@ module lbn_tlp_store_harness
   logic       [NumClasses-1:0]               rd_head_valid;
   logic       [NumClasses-1:0]               rd_head_eligible;
   hdr_entry_t [NumClasses-1:0]               rd_head;
+  logic       [NumClasses-1:0]               rd_next_valid;
+  hdr_entry_t [NumClasses-1:0]               rd_next;
   logic       [NumClasses-1:0]               rd_pop;
   logic                                      rd_data_req;
   logic       [    ClassW-1:0]               rd_data_class;
@@ -64,44 +67,92 @@ module lbn_tlp_store_harness
   logic       [DataSlotsW-1:0]               rel_slots;
   logic                                      empty;
 
-  lbn_tlp_store #(
-      .HDR_DEPTH (HDR_DEPTH),
-      .DATA_SLOTS(DATA_SLOTS),
-      .RO_EN     (RO_EN),
-      .IDO_EN    (IDO_EN)
-  ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_ring        (cfg_ring),
-      .cfg_apply       (cfg_apply),
-      .flush           (flush),
-      .wr_data_valid   (wr_data_valid),
-      .wr_data_class   (wr_data_class),
-      .wr_data_count   (wr_data_count),
-      .wr_data         (wr_data),
-      .wr_hdr_valid    (wr_hdr_valid),
-      .wr_hdr          (wr_hdr),
-      .wr_abort        (wr_abort),
-      .free_hdr        (free_hdr),
-      .free_data       (free_data),
-      .rd_head_valid   (rd_head_valid),
-      .rd_head_eligible(rd_head_eligible),
-      .rd_head         (rd_head),
-      .rd_pop          (rd_pop),
-      .rd_data_req     (rd_data_req),
-      .rd_data_class   (rd_data_class),
-      .rd_data_ptr     (rd_data_ptr),
-      .rd_data_count   (rd_data_count),
-      .rd_data_valid   (rd_data_valid),
-      .rd_data         (rd_data),
-      .rd_release      (rd_release),
-      .rd_release_class(rd_release_class),
-      .rd_release_slots(rd_release_slots),
-      .rel_valid       (rel_valid),
-      .rel_class       (rel_class),
-      .rel_slots       (rel_slots),
-      .empty           (empty)
-  );
+  // the default depth goes through the wrapper the egress uses
+  if (PREFETCH == 2) begin : g_wrapper
+    lbn_tlp_store #(
+        .HDR_DEPTH (HDR_DEPTH),
+        .DATA_SLOTS(DATA_SLOTS),
+        .RO_EN     (RO_EN),
+        .IDO_EN    (IDO_EN)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_ring        (cfg_ring),
+        .cfg_apply       (cfg_apply),
+        .flush           (flush),
+        .wr_data_valid   (wr_data_valid),
+        .wr_data_class   (wr_data_class),
+        .wr_data_count   (wr_data_count),
+        .wr_data         (wr_data),
+        .wr_hdr_valid    (wr_hdr_valid),
+        .wr_hdr          (wr_hdr),
+        .wr_abort        (wr_abort),
+        .free_hdr        (free_hdr),
+        .free_data       (free_data),
+        .rd_head_valid   (rd_head_valid),
+        .rd_head_eligible(rd_head_eligible),
+        .rd_head         (rd_head),
+        .rd_pop          (rd_pop),
+        .rd_data_req     (rd_data_req),
+        .rd_data_class   (rd_data_class),
+        .rd_data_ptr     (rd_data_ptr),
+        .rd_data_count   (rd_data_count),
+        .rd_data_valid   (rd_data_valid),
+        .rd_data         (rd_data),
+        .rd_release      (rd_release),
+        .rd_release_class(rd_release_class),
+        .rd_release_slots(rd_release_slots),
+        .rel_valid       (rel_valid),
+        .rel_class       (rel_class),
+        .rel_slots       (rel_slots),
+        .empty           (empty)
+    );
+
+    assign rd_next_valid = '0;
+    assign rd_next       = '0;
+  end else begin : g_core
+    lbn_tlp_store_core #(
+        .HDR_DEPTH (HDR_DEPTH),
+        .DATA_SLOTS(DATA_SLOTS),
+        .RO_EN     (RO_EN),
+        .IDO_EN    (IDO_EN),
+        .PREFETCH  (PREFETCH)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_ring        (cfg_ring),
+        .cfg_apply       (cfg_apply),
+        .flush           (flush),
+        .wr_data_valid   (wr_data_valid),
+        .wr_data_class   (wr_data_class),
+        .wr_data_count   (wr_data_count),
+        .wr_data         (wr_data),
+        .wr_hdr_valid    (wr_hdr_valid),
+        .wr_hdr          (wr_hdr),
+        .wr_abort        (wr_abort),
+        .free_hdr        (free_hdr),
+        .free_data       (free_data),
+        .rd_head_valid   (rd_head_valid),
+        .rd_head_eligible(rd_head_eligible),
+        .rd_head         (rd_head),
+        .rd_next_valid   (rd_next_valid),
+        .rd_next         (rd_next),
+        .rd_pop          (rd_pop),
+        .rd_data_req     (rd_data_req),
+        .rd_data_class   (rd_data_class),
+        .rd_data_ptr     (rd_data_ptr),
+        .rd_data_count   (rd_data_count),
+        .rd_data_valid   (rd_data_valid),
+        .rd_data         (rd_data),
+        .rd_release      (rd_release),
+        .rd_release_class(rd_release_class),
+        .rd_release_slots(rd_release_slots),
+        .rel_valid       (rel_valid),
+        .rel_class       (rel_class),
+        .rel_slots       (rel_slots),
+        .empty           (empty)
+    );
+  end
 
   // reference model, written from the store rules
   int                 hdr_size         [NumClasses];
@@ -111,6 +162,7 @@ module lbn_tlp_store_harness
   int                 spec_slots       [NumClasses];
   int                 commit_tail      [NumClasses];
   int                 spec_tail        [NumClasses];
+  int                 pop_tail         [NumClasses];
   tlp_c               committed        [NumClasses] [$];
   tlp_c               popped           [NumClasses] [$];
   longint             posted_committed;
@@ -138,6 +190,7 @@ module lbn_tlp_store_harness
   int                 commits;
   int                 aborts;
   int                 data_checks;
+  int                 next_checks;
   int                 alias_waits;
   longint             max_behind;
   int                 ro_passes;
@@ -145,6 +198,7 @@ module lbn_tlp_store_harness
   int                 held_back;
   int                 resets;
   int                 flushes;
+  int                 flushes_with_popped = 0;
   int                 applies;
   int                 lane_seen        [         4];
   bit                 hold_ordered;
@@ -200,6 +254,7 @@ module lbn_tlp_store_harness
       spec_slots[c] = 0;
       commit_tail[c] = 0;
       spec_tail[c] = 0;
+      pop_tail[c] = 0;
       committed[c].delete();
       popped[c].delete();
       expect_head[c] = 0;
@@ -211,6 +266,27 @@ module lbn_tlp_store_harness
     reads.delete();
     quiet_until = cycle + 3;
     expect_rel = 0;
+    current = null;
+  endfunction
+
+  // a flush drops what was not popped, and popped entries are still read and released
+  function automatic void model_flush();
+    if (popped[0].size() + popped[1].size() + popped[2].size() != 0) flushes_with_popped++;
+    for (int c = 0; c < NumClasses; c++) begin
+      hdr_used[c] = popped[c].size();
+      data_used[c] = 0;
+      foreach (popped[c][i]) data_used[c] += popped[c][i].slots.size();
+      spec_slots[c] = 0;
+      commit_tail[c] = pop_tail[c];
+      spec_tail[c] = pop_tail[c];
+      committed[c].delete();
+      expect_head[c] = 0;
+      head_lag[c] = 0;
+    end
+    posted_committed = 0;
+    posted_popped = 0;
+    for (int k = 0; k < NumHashes; k++) ido_pending[k] = 0;
+    quiet_until = cycle + 3;
     current = null;
   endfunction
 
@@ -272,6 +348,13 @@ module lbn_tlp_store_harness
         t = committed[c][0];
         if (rd_head[c] !== t.entry) begin
           fail($sformatf("class %0d head %h, expected %h", c, rd_head[c], t.entry));
+        end
+        if (rd_next_valid[c]) begin
+          next_checks++;
+          if (committed[c].size() < 2) fail($sformatf("class %0d next valid behind a lone head", c));
+          else if (rd_next[c] !== committed[c][1].entry) begin
+            fail($sformatf("class %0d next %h, expected %h", c, rd_next[c], committed[c][1].entry));
+          end
         end
         model_ok = model_eligible(c, t, by_attr);
         if (rd_head_eligible[c] && !model_ok) begin
@@ -456,6 +539,7 @@ module lbn_tlp_store_harness
       end
       rd_pop[c] <= 1'b1;
       popped[c].push_back(t);
+      pop_tail[c] = (int'(t.entry.data_ptr) + t.slots.size()) % data_size[c];
       if (c == CLASS_P) begin
         posted_popped++;
         ido_pending[t.entry.ido_hash]--;
@@ -567,7 +651,7 @@ module lbn_tlp_store_harness
       end
       if (phase != 1 && chance(1) && chance(8)) begin
         flush <= 1'b1;
-        model_clear();
+        model_flush();
         flushes++;
         continue;
       end
@@ -594,11 +678,17 @@ module lbn_tlp_store_harness
     if (IDO_EN && ido_passes == 0) fail("no IDO pass seen");
     if (!RO_EN && ro_passes != 0) fail("relaxed ordering used while disabled");
     if (resets == 0 || flushes == 0 || applies == 0) fail("reset, flush or apply not exercised");
+    if (flushes_with_popped == 0) fail("no flush met a popped entry still to be released");
     for (int k = 0; k < 4; k++) if (lane_seen[k] == 0) fail("a write alignment never seen");
+    if (PREFETCH > 2 && next_checks < 1000) fail("the entry behind the head was rarely shown");
     $display("%s: commits %0d aborts %0d pops %0d/%0d/%0d reads %0d ro %0d ido %0d", NAME, commits,
              aborts, pops[0], pops[1], pops[2], data_checks, ro_passes, ido_passes);
     $display("%s: resets %0d flushes %0d applies %0d head lag max %0d alias waits %0d behind %0d",
              NAME, resets, flushes, applies, max_head_lag, alias_waits, max_behind);
+    $display("%s: prefetch %0d, entry behind the head checked %0d times", NAME, PREFETCH,
+             next_checks);
+    $display("%s: %0d flushes with popped entries still to be released", NAME,
+             flushes_with_popped);
     done = 1'b1;
   end
 
