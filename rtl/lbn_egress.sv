@@ -345,8 +345,7 @@ module lbn_egress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      candidate[c] = head_valid[c] && (flushing
-          || (head_eligible[c] && (drop_class[c] || credit_ok[c])));
+      candidate[c] = head_valid[c] && head_eligible[c] && (drop_class[c] || credit_ok[c]);
     end
     pick = 1'b0;
     pick_class = '0;
