@@ -405,8 +405,9 @@ Ring partitions follow a second step. At the commit boundary the shadow
 partitions of every host are copied to a committed partition, and host ``h``
 starts to use its committed partition at its next credit re-initialization (a
 finished quiesce or host-down exchange). The new partition is driven to the
-stores and the credit manager in the cycle of the re-initialization, so they
-sample it there. A reset loads the reset values into all three copies.
+egress store and the credit manager in the cycle of the re-initialization, so
+they sample it there. The ingress store and the initial credits given to the
+controller take it only at the host's next rising ``host_link_up``. A reset loads the reset values into all three copies.
 
 Remote window
 ~~~~~~~~~~~~~
