@@ -43,6 +43,10 @@ module lbn_tb_flit_mon
   int flits_bad = 0;
   int trainings = 0;
 
+  // last good flit, for tests that decode segments
+  byte unsigned good_flit[256];
+  event flit_good;
+
   function automatic int lanes_with(input logic [31:0] value);
     int count = 0;
     for (int l = 0; l < DataLanes; l++) if (tx_data[l] == value) count++;
@@ -98,6 +102,8 @@ module lbn_tb_flit_mon
         $display("  word %0d lane %0d %08h valid %0d", beat, l, words[beat][l], tx_valid[l]);
       return;
     end
+    good_flit = flit;
+    ->flit_good;
     case (flit[0][1:0])
       FLIT_NOP:  flits_nop++;
       FLIT_DATA: flits_data++;

@@ -73,6 +73,14 @@ module lbn_tb_phy
     return mask;
   endfunction
 
+  // flips one bit of a word already launched but not yet delivered, words_back 0 is the newest
+  function automatic void flip_history(input int words_back, input int lane, input int bit_index);
+    automatic int index = (head - words_back + HistoryWords) % HistoryWords;
+    history[index][lane][bit_index] = ~history[index][lane][bit_index];
+    injected_words++;
+    injected_bits++;
+  endfunction
+
   // word history, masks chosen as each word is launched
   always @(posedge clk) begin
     head <= (head + 1) % HistoryWords;
