@@ -345,3 +345,127 @@ time its payload takes to enter the store (16 cycles for 512 bytes).
 
 With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
 against 195.8 Gb/s on their own.
+
+Reconfiguration tests
+---------------------
+
+The reconfiguration tests change the state of one host, the lanes or the
+configuration while the other hosts carry traffic, and are listed in
+``dv/tests/cases/top_tests_reconfig.txt``. They share the checks of every
+top-level test. Two extra testbench hooks serve them. The flit monitor
+publishes every flit with a good CRC, and the tests decode its segments
+(CTRL type and flag, MGMT class and tag, the credit update fields of slot 0).
+The PHY model can flip a bit of a word it has taken but not yet delivered, so
+with a word delay of at least 8 a chosen flit arrives with a bad CRC. A flit is
+chosen by its content (for example the first flit that carries a STOPPED for
+host 2), and its replayed copies can be corrupted as well.
+
+A quiesce counts as finished when both dies have sent a STOPPED with a clear
+flag since it was started and both read HOST_STATE.STATE as UP. It must finish
+within 50,000 cycles. A hot reset holds ``host_hot_reset`` high and
+``host_link_up`` low for 300 cycles, and the tunnel must be up again on both
+dies within 100,000 cycles. After every hot reset the host is checked again
+with 150 to 300 requests per die and no loss allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``perf_hot_reset``
+     - 256-byte writes at full rate on all hosts of both dies with a 200 ns
+       round trip. Host 1 mixes in 512-byte reads. Die A host 1 goes through
+       hot reset. Each other host's payload rate in each direction is taken
+       over 6,000 cycles of steady state and over the window from the hot
+       reset to the tunnel being up again, which must be at least 95% of the
+       steady rate. A ``THROUGHPUT`` line is printed per host and direction.
+       The other hosts must lose, duplicate and reorder nothing.
+   * - ``perf_hot_reset_die_b``
+     - As ``perf_hot_reset`` with the hot reset on die B.
+   * - ``perf_hot_reset_two``
+     - As ``perf_hot_reset`` with hosts 1 and 2 of die A reset back to back.
+       Hosts 0 and 3 are measured.
+   * - ``quiesce_partition``
+     - Hosts 0, 1 and 3 send writes at full rate, host 2 writes and reads.
+       New ingress (P 24 headers, 128 slots) and egress (P 32 headers,
+       128 slots) partitions for host 2 are committed, and host 2 is quiesced
+       from die B and then from die A. Nothing may be lost and the ingress
+       credit init values must not change while the host is up. After a hot
+       reset of die B host 2, its P credit init values must equal the new
+       partition.
+   * - ``quiesce_cross_drained``
+     - Writes at full rate on all hosts. Both dies quiesce host 2 in the same
+       cycle, three times, so that writes granted before the quiesce cross the
+       DRAINED messages.
+   * - ``quiesce_stopped_crc``
+     - As ``quiesce_cross_drained``, with the first flit that carries a
+       STOPPED for host 2 corrupted twice in each direction in every round.
+   * - ``core_reset_after_hot_reset``
+     - Die A host 1 goes through hot reset under random traffic and rejoins,
+       then die B has a core reset in mid-traffic. Every tunnel must return
+       and 100 requests per host then pass without loss.
+   * - ``quiesce_quarantined``
+     - Die B host 3 holds its completions. 20 reads from die A host 3 with a
+       timeout of 11 units each end with one Completer Abort in the timeout
+       window. Host 3 is then quiesced while only these entries wait for their
+       late completions, and the quiesce must finish before the completions
+       are released. LATE_CPL_COUNT must then read 20.
+   * - ``model_ring_write_hot_reset``
+     - First quiesce model counterexample. Die B host 0 has 2 P header credits
+       and holds them, so 22 writes from die A host 0 wait in die B's egress
+       ring. Die A host 0 goes through hot reset. After the rejoin die B host 0
+       takes 10% of the offered beats while 600 writes arrive, so the ring
+       fills to the size die B advertises. Nothing may be lost.
+   * - ``model_second_quiesce``
+     - Second counterexample. Die B host 0 takes 5% of the offered beats while
+       die A host 0 writes. Both dies quiesce host 0, and die A starts a second
+       quiesce as soon as it reads UP again. Both quiesces must finish.
+   * - ``model_reset_after_reinit``
+     - Third counterexample. Both dies quiesce host 0 with no traffic and a
+       200 ns round trip. When die B sends its STOPPED, die A host 0 enters hot
+       reset, before that STOPPED arrives. Host 0 must rejoin and carry
+       traffic in both directions.
+   * - ``model_update_during_reset``
+     - Fourth counterexample, as above. Die A must send no credit update for
+       host 0 from its HOST_DOWN until die B sends DOWN_ACK.
+   * - ``model_cpl_at_host_down``
+     - Fifth counterexample. Die A host 0 holds its egress credits and its
+       completions, so die A's rings for host 0 fill with 300 reads' completions
+       and die B's reads. A stray completion from die B host 0 queues behind
+       them. Die B quiesces host 0 and die A host 0 enters hot reset. Host 0
+       must rejoin.
+   * - ``lane_spare_traffic``
+     - Writes at full rate both ways. Lane 9 toward die A sticks at 1. The
+       longest gap in delivery to die A must stay under 4,000 cycles,
+       LINK_STATUS must show the spare for lane 9 and RETRAIN_COUNT must move.
+       Nothing may be lost.
+   * - ``lane_degrade_x8``
+     - As ``lane_spare_traffic``, then lane 12 toward die A sticks at 0.
+       LINK_STATUS must show x8 on the lower lanes, nothing may be lost, and
+       the die B to A throughput at x8 is printed.
+   * - ``retrain_once``
+     - One write of LINK_CTRL.RETRAIN on die A under traffic. Die A's
+       RETRAIN_COUNT must move by exactly 1.
+   * - ``mgmt_retry_traffic``
+     - ``mgmt_ctrl_mix`` remote accesses from both dies under full traffic,
+       with six MGMT request flits toward die B and six MGMT response flits
+       toward die A each corrupted twice, which holds them past the
+       management retry timer. A retry must be seen on the lanes. A remote
+       write of LINK_CTRL.RETRAIN with its request flit corrupted twice must
+       move die B's RETRAIN_COUNT by exactly 1.
+   * - ``mgmt_retry_limit``
+     - Every copy of the first MGMT response flit toward die A is corrupted.
+       The remote read must end with PSLVERR after exactly 5 request attempts
+       on the lanes and no earlier than five REPLAY_TIMER periods. A remote
+       read then succeeds.
+   * - ``mgmt_link_down``
+     - Die B held in core reset until die A's LINK_UP falls. A remote read
+       from die A must end with PSLVERR within one REPLAY_TIMER period. After
+       die B returns, a remote read succeeds.
+   * - ``commit_drr``
+     - 256-byte writes at full rate from the four hosts of die A with a
+       200 ns round trip. Shares are taken over 8,000 cycles with the reset
+       quanta (25% each within 10%), then DRR_QUANTUM is set to 64, 64, 64
+       and 48 and committed. COMMIT_STATUS.PENDING must clear within
+       1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
+       within 10%.
