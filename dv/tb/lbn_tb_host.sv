@@ -307,11 +307,6 @@ module lbn_tb_host
 
     if (!rst_n && rst_n_q) port_reset();
     rst_n_q = rst_n;
-    if (ctl.hot_reset && !hot_reset_q) begin
-      port_reset();
-      sb.host_reset(DIE, HOST);
-    end
-    hot_reset_q = ctl.hot_reset;
 
     // link up and credit sampling
     if (!rst_n || !ctl.link_up) begin
@@ -435,6 +430,13 @@ module lbn_tb_host
       else obs.complete = 1;
     end
     egress_beats();
+
+    // the port still transfers in the cycle the controller enters hot reset
+    if (ctl.hot_reset && !hot_reset_q) begin
+      port_reset();
+      sb.host_reset(DIE, HOST);
+    end
+    hot_reset_q = ctl.hot_reset;
 
     // egress credit release
     while (!ctl.hold_credits && releases.size() > 0 && releases[0].due <= cycle) begin
