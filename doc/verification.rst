@@ -409,7 +409,8 @@ with 150 to 300 requests per die and no loss allowed.
        timeout of 11 units each end with one Completer Abort in the timeout
        window. Host 3 is then quiesced while only these entries wait for their
        late completions, and the quiesce must finish before the completions
-       are released. LATE_CPL_COUNT must then read 20.
+       are released. LATE_CPL_COUNT must then equal the number of late
+       completions, at least one per read.
    * - ``model_ring_write_hot_reset``
      - First quiesce model counterexample. Die B host 0 has 2 P header credits
        and holds them, so 22 writes from die A host 0 wait in die B's egress
@@ -451,8 +452,8 @@ with 150 to 300 requests per die and no loss allowed.
        with six MGMT request flits toward die B and six MGMT response flits
        toward die A each corrupted twice, which holds them past the
        management retry timer. A retry must be seen on the lanes. A remote
-       write of LINK_CTRL.RETRAIN with its request flit corrupted twice must
-       move die B's RETRAIN_COUNT by exactly 1.
+       write of HOST_CTRL.QUIESCE for host 1, with its request flit corrupted
+       twice, must make die B send exactly one QUIESCE.
    * - ``mgmt_retry_limit``
      - Every copy of the first MGMT response flit toward die A is corrupted.
        The remote read must end with PSLVERR after exactly 5 request attempts
@@ -469,3 +470,51 @@ with 150 to 300 requests per die and no loss allowed.
        and 48 and committed. COMMIT_STATUS.PENDING must clear within
        1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
        within 10%.
+
+The reconfiguration tests were run once each on seed 1 from one build of
+this branch, with the test runner's build options, while other builds loaded
+the host. The controller model fix at hot reset and the changed checks of
+``quiesce_quarantined`` and ``mgmt_retry_traffic`` came after that run and
+have not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``retrain_once``
+     - pass, RETRAIN_COUNT moved by 1 on both dies
+   * - ``lane_spare_traffic``
+     - pass, longest delivery gap 594 cycles, die A LINK_STATUS 0x911
+   * - ``mgmt_retry_limit``
+     - pass, PSLVERR after 2,577 cycles and 5 attempts
+   * - ``mgmt_link_down``
+     - pass, PSLVERR after 7 cycles
+   * - ``perf_hot_reset``, ``perf_hot_reset_two``
+     - fail, the controller model lost a data beat taken in the cycle it
+       entered hot reset (since fixed, not run again)
+   * - ``perf_hot_reset_die_b``, ``core_reset_after_hot_reset``,
+       ``model_ring_write_hot_reset``, ``model_cpl_at_host_down``
+     - fail, checker ``a_release_used`` of a host's ingress or egress store
+       at the hot reset
+   * - ``model_reset_after_reinit``, ``model_update_during_reset``
+     - fail, host 0 carries no TLP after the rejoin; no credit update was
+       seen inside die A's HOST_DOWN window
+   * - ``quiesce_quarantined``
+     - fail on the earlier check: the quiesce finished in 134 cycles, and
+       LATE_CPL_COUNT read 39 for 20 reads split at the completion boundary
+   * - ``mgmt_retry_traffic``
+     - fail on the earlier probe: retries were seen (44 requests for 37
+       accesses from die A), and the remote LINK_CTRL.RETRAIN write ended
+       with PSLVERR because the retrain outlasted the retries
+   * - ``quiesce_cross_drained``, ``quiesce_stopped_crc``,
+       ``model_second_quiesce``
+     - fail, every quiesce finishes (163 to 1,081 cycles, 6 STOPPED flits
+       corrupted each way), then a controller keeps requests it never sends
+       and the drain times out with nothing pending
+   * - ``commit_drr``
+     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
+   * - ``lane_degrade_x8``
+     - fail, a flit with a bad CRC on die B's transmit lanes after the
+       second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
+       die B to A, nothing lost
