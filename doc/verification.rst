@@ -512,6 +512,9 @@ have not been run.
      - fail, every quiesce finishes (163 to 1,081 cycles, 6 STOPPED flits
        corrupted each way), then a controller keeps requests it never sends
        and the drain times out with nothing pending
+   * - ``quiesce_partition``
+     - fail, die B host 2's ingress credit init values change while it is up
+       at the first quiesce, then the drain times out as above
    * - ``commit_drr``
      - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
    * - ``lane_degrade_x8``

@@ -107,13 +107,13 @@ routed to sign-off.
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
 | The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
-| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
+| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one (seen in `top_quiesce_partition_1`) | The ingress partition should change only at the host's next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
 | `top_perf_hot_reset_die_b_1`, `top_core_reset_after_hot_reset_1`, `top_model_ring_write_hot_reset_1` and `top_model_cpl_at_host_down_1` fail: the store checker `a_release_used` fires on the host's ingress or egress store at a hot reset | Seen with the reset on either die, with writes held in the far egress ring, and during a quiesce; same area as the `a_pop_order` failure of `top_hot_reset_1`. |
 | `top_model_reset_after_reinit_1` and `top_model_update_during_reset_1` fail: after a hot reset of die A host 0 between die B's STOPPED and its arrival, host 0 rejoins and then carries no TLP in either direction | The third quiesce model counterexample; DOWN_ACK does not yet carry the epoch. |
-| `top_quiesce_cross_drained_1`, `top_quiesce_stopped_crc_1` and `top_model_second_quiesce_1` fail: every quiesce finishes, but afterwards a controller keeps requests it never sends while nothing is in flight | Not yet diagnosed; the quiesced host probably gets no P or NP ingress credits back after the re-initialization. |
+| `top_quiesce_partition_1`, `top_quiesce_cross_drained_1`, `top_quiesce_stopped_crc_1` and `top_model_second_quiesce_1` fail: every quiesce finishes, but afterwards a controller keeps requests it never sends while nothing is in flight | Not yet diagnosed; the quiesced host probably gets no P or NP ingress credits back after the re-initialization. |
 | `top_commit_drr_1` fails: with DRR_QUANTUM committed as 64, 64, 64 and 48 under full traffic, host 3 keeps a 0.240 share instead of 3/15 | Not yet diagnosed. COMMIT_STATUS.PENDING clears, and the per-host ceiling of the single-host row may be involved. |
 | `top_lane_degrade_x8_1` fails: a flit with a bad CRC is seen on die B's transmit lanes just after a second lane toward die A sticks; the link then runs at x8 (113.0 Gb/s die B to A) without loss | Not yet diagnosed. |
 | `top_perf_hot_reset_1`, `top_perf_hot_reset_two_1`, `top_quiesce_quarantined_1` and `top_mgmt_retry_traffic_1` are listed as failing | Their last run failed on testbench faults that were corrected afterwards; they have not been run again. |
