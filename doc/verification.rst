@@ -526,9 +526,9 @@ with 150 to 300 requests per die and no loss allowed.
        1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
        within 10%.
 
-The reconfiguration tests were run once each on seed 1 from one build of
-this branch, with the test runner's build options, while other builds loaded
-the host. The controller model fix at hot reset and the changed checks of
+The reconfiguration tests were run once each on seed 1 from one build with
+the test runner's build options, on the RTL before the DOWN_ACK epoch and the
+credit mute were merged. They have not been run on the current RTL. The controller model fix at hot reset and the changed checks of
 ``quiesce_quarantined`` and ``mgmt_retry_traffic`` came after that run and
 have not been run.
 
