@@ -122,14 +122,21 @@ that no unit testbench contains is given the first top-level test, named as in
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run.sh`` on every row. Ids given on the
-command line run only those rows, and ``--record`` writes each result into the
-``status`` column. The script takes one snapshot of ``rtl/`` and ``dv/``. For
-every test named in the table it builds and runs the unmutated copy, and for
-every row it builds a copy with the fault. Builds use the Verilator flags of
-``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit of
-1200 s (``TIMEOUT``). ``JOBS`` (default ``nproc``) builds and runs go in
-parallel. Logs are kept in ``build/mutants/logs``.
+``make mutants`` runs ``dv/mutants/run.sh`` on every row, and ``.ci/run``
+calls it after ``make test``. Ids given on the command line run only those
+rows, and ``--record`` writes each result into the ``status`` column. The
+script takes one snapshot of ``rtl/`` and ``dv/``. For every test named in the
+table it builds and runs the unmutated copy, and for every row it builds a
+copy with the fault and runs the row's test alone. Builds use the Verilator
+flags of ``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit
+of 1200 s (``TIMEOUT``). Logs are kept in ``build/mutants/logs``.
+
+Each build is one Verilator process followed by a C++ compile, and the
+Verilator step is single-threaded, so the step is fastest with many builds at
+once and few compile jobs each. ``JOBS`` (default ``nproc``) builds and runs go
+in parallel, each with ``VJOBS`` compile jobs (default 2 here, against 4 in
+``make test``). Baselines and mutants share one queue, and every copy is
+removed once its result is written.
 
 .. list-table:: Results
    :header-rows: 1
@@ -153,8 +160,15 @@ parallel. Logs are kept in ``build/mutants/logs``.
 The script prints ``N killed, N survived`` and exits nonzero when any
 survivor is not waived, any row is unchecked, or any row is ``NO-BUILD`` or
 ``LINE-GONE``. The last two rows leave the table, and ``draw.sh --add`` draws
-their replacements. Note that an edit above a drawn line moves it, so such an
-edit retires the row.
+their replacements.
+
+An edit above a drawn line moves it, so the fault is placed by its text. The
+recorded line is used when it still holds the ``old`` text. Otherwise the
+fault goes on the line whose text, without indentation, is exactly ``old``. When
+several lines match, the one nearest the recorded line is taken, and the
+earlier one on a tie. The result line then names the line used (``line 72
+moved to 74``). A row is ``LINE-GONE`` only when no line of the file holds its
+text. The recorded line number in the table is not rewritten.
 
 A survivor gets a new test case in the owning unit testbench, or is shown
 equivalent with eqy or mcy. ``dv/mutants/equiv.sh ID`` runs eqy on the

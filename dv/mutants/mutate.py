@@ -509,6 +509,17 @@ def pick_test(root, file, defines, lists):
     return "none"
 
 
+# an edit above a drawn line moves it, so the old text is looked up again:
+# the recorded line, else the nearest line with that text (the earlier on a tie)
+def find_line(lines, recorded, old):
+    if 1 <= recorded <= len(lines) and lines[recorded - 1].strip() == old:
+        return recorded
+    found = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
+    if not found:
+        return 0
+    return min(found, key=lambda number: (abs(number - recorded), number))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("command", choices=["list", "pick", "apply"])
@@ -572,10 +583,13 @@ def main():
     if args.command == "apply":
         path = root / args.file
         lines = path.read_text().split("\n")
-        if args.line < 1 or args.line > len(lines) or lines[args.line - 1].strip() != args.old:
+        number = find_line(lines, args.line, args.old)
+        if number == 0:
             return 3
-        raw = lines[args.line - 1]
-        lines[args.line - 1] = raw[:len(raw) - len(raw.lstrip())] + args.new
+        if number != args.line:
+            print(f"{args.file}: line {args.line} moved to {number}", file=sys.stderr)
+        raw = lines[number - 1]
+        lines[number - 1] = raw[:len(raw) - len(raw.lstrip())] + args.new
         path.write_text("\n".join(lines))
         return 0
     return 1

@@ -25,7 +25,8 @@ done
 
 [ -f "$table" ] || { echo "run.sh: no $table, run dv/mutants/draw.sh first"; exit 1; }
 
-# same build flags and plusargs as the regular test run
+# same build flags and plusargs as the regular test run, fewer compile jobs per build
+VJOBS=${VJOBS:-2}
 flags=()
 eval "$(sed -n '/^flags=(/,/)$/p' dv/run_tests.sh)"
 plusargs=$(sed -n 's/.*timeout [0-9]* "\$bin" \(.*\) "\$@".*/\1/p' dv/run_tests.sh)
@@ -115,7 +116,7 @@ mutant() {
   mkdir -p "$dir"
   cp -r "$out/tree/rtl" "$out/tree/dv" "$dir"/
   python3 dv/mutants/mutate.py apply --root "$dir" --file "$file" --line "$line" \
-    --old="$old" --new="$new"
+    --old="$old" --new="$new" 2>"$out/logs/$id.apply.log"
   case $? in
     0)
       if ! build "$dir" "$list" "$top" "$out/logs/$id.build.log"; then
@@ -184,16 +185,16 @@ for row in "${rows[@]}"; do
   if [ "$base" != PASS ] && [ "$status" != LINE-GONE ] && [ "$status" != NO-BUILD ]; then
     status="UNCHECKED"
   fi
-  note=""
+  note=$(cat "$out/logs/$id.apply.log" 2>/dev/null)
   case $status in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED | TIMEOUT)
       survived=$((survived + 1))
-      if [ -n "${waived[$id]:-}" ]; then note="waived: ${waived[$id]}"; else broken=$((broken + 1)); fi
+      if [ -n "${waived[$id]:-}" ]; then note="$note waived: ${waived[$id]}"; else broken=$((broken + 1)); fi
       ;;
     LINE-GONE | NO-BUILD) retired=$((retired + 1)) ;;
     UNCHECKED)
-      note="$test is $base without a mutant"
+      note="$note $test is $base without a mutant"
       broken=$((broken + 1))
       ;;
     *) broken=$((broken + 1)) ;;
