@@ -71,13 +71,17 @@ for c in "${cases[@]}"; do
 done
 cases=("${selected[@]}")
 
-# build every distinct testbench once, in parallel
+# build every distinct testbench once, in parallel, the long top-level builds first
 declare -A built
+builds=()
 for c in "${cases[@]}"; do
   IFS='|' read -r label list top args <<<"$c"
   [ -n "${built[$top]:-}" ] && continue
   built[$top]=1
-  compile "$top" "$list" &
+  if [ "${top#lbn_top_tb}" != "$top" ]; then builds=("$top|$list" "${builds[@]}"); else builds+=("$top|$list"); fi
+done
+for b in "${builds[@]}"; do
+  compile "${b%%|*}" "${b#*|}" &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
