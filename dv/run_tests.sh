@@ -23,15 +23,10 @@ compile() {
 }
 
 run_case() {
-  local name=$1 bin=$2 log=$3
-  shift 3
-  # unit tests start from random state; the top-level testbench does not yet
-  # initialize all of its own variables, so it starts from zero
-  if [ "${name#top_}" = "$name" ]; then
-    timeout 1200 "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" >"$log" 2>&1
-  else
-    timeout 1200 "$bin" "$@" >"$log" 2>&1
-  fi
+  local bin=$1 log=$2
+  shift 2
+  # every test starts from random state
+  timeout 1200 "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     return 0
@@ -97,7 +92,7 @@ for c in "${cases[@]}"; do
     echo "build failed: $top" >"$log"
   else
     # shellcheck disable=SC2086
-    run_case "$label" "$build/$top/sim" "$log" $args &
+    run_case "$build/$top/sim" "$log" $args &
     results+=("$label $!")
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     continue

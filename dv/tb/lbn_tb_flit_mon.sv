@@ -31,10 +31,10 @@ module lbn_tb_flit_mon
   } mon_state_e;
 
   mon_state_e state = MON_HUNT;
-  logic [31:0] info_word;
+  logic [31:0] info_word = '0;
   bit sod_seen = 0;
   int word_index = 0;
-  logic [NumLanes-1:0][LaneW-1:0] words[FlitBeats];
+  logic [NumLanes-1:0][LaneW-1:0] words[FlitBeats] = '{default: '0};
   int spare_for = MapUnknown;
 
   int flits_data = 0;

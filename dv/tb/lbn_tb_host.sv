@@ -63,8 +63,8 @@ module lbn_tb_host
   longint cpl_due[$];
   int data_beat = 0;
   int link_up_cycles = 0;
-  logic [NumClasses-1:0][PortCredHdrW-1:0] ing_hdr_init_seen;
-  logic [NumClasses-1:0][PortCredDataW-1:0] ing_data_init_seen;
+  logic [NumClasses-1:0][PortCredHdrW-1:0] ing_hdr_init_seen = '0;
+  logic [NumClasses-1:0][PortCredDataW-1:0] ing_data_init_seen = '0;
 
   // egress state
   lbn_tb_tlp egr_wait_data[$];
@@ -75,8 +75,8 @@ module lbn_tb_host
   int egr_hdr_avail[NumClasses];
   int egr_data_avail[NumClasses];
   release_t releases[$];
-  int release_hdr[NumClasses];
-  int release_data[NumClasses];
+  int release_hdr[NumClasses] = '{default: 0};
+  int release_data[NumClasses] = '{default: 0};
   bit far_hot_reset_q = 0;
   bit far_link_up_q = 0;
   bit rst_n_q = 0;
@@ -87,6 +87,19 @@ module lbn_tb_host
   initial begin
     ctl = get_host(DIE, HOST);
     sb  = get_sb();
+    ing_hdr_valid = 1'b0;
+    ing_hdr = '0;
+    ing_data_valid = 1'b0;
+    ing_data = '0;
+    ing_data_last = 1'b0;
+    egr_hdr_ready = 1'b0;
+    egr_data_ready = 1'b0;
+    egr_cred_hdr_inc = '0;
+    egr_cred_data_inc = '0;
+    egr_cred_hdr_init = '0;
+    egr_cred_data_init = '0;
+    link_up = 1'b0;
+    hot_reset = 1'b0;
   end
 
   function automatic int credit_class(input tlp_hdr_t hdr);

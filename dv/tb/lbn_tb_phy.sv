@@ -27,8 +27,8 @@ module lbn_tb_phy
   int injected_bits = 0;
   int lane_map[NumLanes];
 
-  word_t history[HistoryWords];
-  logic [NumLanes-1:0] history_valid[HistoryWords];
+  word_t history[HistoryWords] = '{default: '0};
+  logic [NumLanes-1:0] history_valid[HistoryWords] = '{default: '0};
   int head = 0;
   word_t current_mask = '0;
   word_t current_word;

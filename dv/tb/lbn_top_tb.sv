@@ -4,11 +4,11 @@ module lbn_top_tb;
   import lbn_tb_scoreboard::*;
 
   // clocks and resets
-  logic clk_core[NumDies];
-  logic clk_tx[NumDies];
-  logic rst_core_n[NumDies];
-  logic rst_tx_n[NumDies];
-  logic rst_rx_n[NumDies];
+  logic clk_core[NumDies] = '{default: 1'b0};
+  logic clk_tx[NumDies] = '{default: 1'b0};
+  logic rst_core_n[NumDies] = '{default: 1'b1};
+  logic rst_tx_n[NumDies] = '{default: 1'b1};
+  logic rst_rx_n[NumDies] = '{default: 1'b1};
 
   // host ports
   logic [NumHosts-1:0] host_ing_hdr_valid[NumDies];
@@ -44,13 +44,13 @@ module lbn_top_tb;
   logic [NumLanes-1:0] phy_tx_valid[NumDies];
   logic [NumLanes-1:0][LaneW-1:0] phy_rx_data[NumDies];
   logic [NumLanes-1:0] phy_rx_valid[NumDies];
-  logic psel[NumDies];
-  logic penable[NumDies];
-  logic pwrite[NumDies];
-  logic [ApbAddrW-1:0] paddr[NumDies];
-  logic [ApbDataW-1:0] pwdata[NumDies];
-  logic [3:0] pstrb[NumDies];
-  logic [2:0] pprot[NumDies];
+  logic psel[NumDies] = '{default: 1'b0};
+  logic penable[NumDies] = '{default: 1'b0};
+  logic pwrite[NumDies] = '{default: 1'b0};
+  logic [ApbAddrW-1:0] paddr[NumDies] = '{default: '0};
+  logic [ApbDataW-1:0] pwdata[NumDies] = '{default: '0};
+  logic [3:0] pstrb[NumDies] = '{default: '0};
+  logic [2:0] pprot[NumDies] = '{default: '0};
   logic [ApbDataW-1:0] prdata[NumDies];
   logic pready[NumDies];
   logic pslverr[NumDies];
@@ -236,7 +236,8 @@ module lbn_top_tb;
 
   lbn_tb_sb sb;
   bit finished = 0;
-  bit apb_busy[NumDies];
+  bit test_found = 0;
+  bit apb_busy[NumDies] = '{default: 1'b0};
 
   function automatic string verdict(input bit met);
     if (met) return "met";
@@ -1033,40 +1034,37 @@ module lbn_top_tb;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     $display("SEED %0d test %s", seed, test_name);
-    for (int d = 0; d < NumDies; d++) begin
-      psel[d] = 1'b0;
-      penable[d] = 1'b0;
-      pwrite[d] = 1'b0;
-      paddr[d] = '0;
-      pwdata[d] = '0;
-      pstrb[d] = '0;
-      pprot[d] = '0;
-    end
-    assert_all_resets();
+
+    // the resets fall at 1 ps, before the first clock edge, because an
+    // asynchronous reset held low from time 0 has no edge and leaves the
+    // random initial state in the flops until their first clock
+    #1 assert_all_resets();
     crc_self_test();
 
+    // every test sits in its own fork branch, which Verilator compiles as a
+    // separate function; with all tests inlined into this process one C++
+    // function of 200,000 lines set the build time
     case (test_name)
-      "smoke": test_smoke();
-      "traffic_random": test_traffic_random(1500);
-      "perf": test_perf();
-      "isolation": test_isolation();
-      "np_2048": test_np_2048(4);
-      "np_2048_mixed": test_np_2048(64);
-      "stray_cpl": test_stray_cpl();
-      "mgmt_ctrl_mix": test_mgmt_ctrl_mix();
-      "reset_core": test_reset("core");
-      "reset_tx": test_reset("tx");
-      "reset_rx": test_reset("rx");
-      "error_rate": test_error_rate();
-      "lane_swap": test_lane_swap();
-      "cpl_timeout": test_cpl_timeout();
-      "hot_reset": test_hot_reset();
+      "smoke": fork test_smoke(); join
+      "traffic_random": fork test_traffic_random(1500); join
+      "perf": fork test_perf(); join
+      "isolation": fork test_isolation(); join
+      "np_2048": fork test_np_2048(4); join
+      "np_2048_mixed": fork test_np_2048(64); join
+      "stray_cpl": fork test_stray_cpl(); join
+      "mgmt_ctrl_mix": fork test_mgmt_ctrl_mix(); join
+      "reset_core": fork test_reset("core"); join
+      "reset_tx": fork test_reset("tx"); join
+      "reset_rx": fork test_reset("rx"); join
+      "error_rate": fork test_error_rate(); join
+      "lane_swap": fork test_lane_swap(); join
+      "cpl_timeout": fork test_cpl_timeout(); join
+      "hot_reset": fork test_hot_reset(); join
       default: begin
-        bit found = 1'b0;
-        run_recovery_test(test_name, found);
-        if (!found) run_reconfig_test(test_name, found);
-        if (!found) run_options_test(test_name, found);
-        if (!found) finish_test($sformatf("unknown test %s", test_name));
+        fork run_recovery_test(test_name, test_found); join
+        if (!test_found) fork run_reconfig_test(test_name, test_found); join
+        if (!test_found) fork run_options_test(test_name, test_found); join
+        if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
 
