@@ -59,11 +59,13 @@ tracks 2,048 non-posted requests for completion timeout.
 
 ## Running
 
-The test command is `make lint elab test`, which `.ci/run` calls after
+The test command is `make lint elab test mutants`, which `.ci/run` calls after
 installing its packages. It needs Verilator 5.052, slang, Yosys with
-`read_slang` and zlib. `make perf` prints the throughput and latency figures.
-`make model` runs the protocol models (Rumur), and `make synth` and `make pnr`
-run the OpenROAD flow. These three run outside CI.
+`read_slang` and zlib. `make test` also runs a subset of the top-level tests
+against each option build. `make perf` prints the throughput and latency
+figures. `make formal` runs the SymbiYosys jobs in `dv/formal/`, `make model`
+runs the protocol models (Rumur), and `make synth` and `make pnr` run the
+OpenROAD flow. These four run outside CI.
 
 ## Measured results
 
@@ -100,12 +102,11 @@ routed to sign-off.
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
-| Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
+| Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), so `make mutants`, and with it CI, fails | The five need the test cases listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
-| The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
 | The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
-| Coverage and formal targets are not built | They join once the top-level regression is complete. |
+| No coverage target, and `make formal` is not run by CI | Coverage joins once the top-level regression is complete, formal once its first jobs pass. |
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
