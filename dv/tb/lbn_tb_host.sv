@@ -315,7 +315,7 @@ module lbn_tb_host
       if ((ing_hdr_valid && ing_hdr_ready) || (ing_data_valid && ing_data_ready))
         tb_error($sformatf("die %0d host %0d: ingress transfer with rst_core_n low", DIE, HOST));
     end
-    if (!rst_n && (egr_hdr_valid || egr_data_valid))
+    if (!rst_n && cycle > 1 && (egr_hdr_valid || egr_data_valid))
       tb_error($sformatf("die %0d host %0d: egress valid with rst_core_n low", DIE, HOST));
 
     if (!rst_n && rst_n_q) port_reset();
@@ -389,7 +389,7 @@ module lbn_tb_host
       cpl_queue.delete();
       cpl_due.delete();
     end
-    if (far_link_up && !far_link_up_q) begin
+    if (far_link_up && !far_link_up_q && rst_n) begin
       tunnel_seen = 1;
       sb.far_up(DIE, HOST);
     end

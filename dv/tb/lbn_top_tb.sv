@@ -199,10 +199,14 @@ module lbn_top_tb;
     if (error_count >= error_limit) finish_test("error limit reached");
   end
 
+  // the first edge is not checked, because flops whose asynchronous reset saw
+  // no edge at time 0 hold their random initial state until that edge
   for (genvar d = 0; d < NumDies; d++) begin : g_reset_check
+    bit first_edge_done = 0;
     always @(posedge clk_core[d]) begin
-      if (!rst_core_n[d] && pready[d] === 1'b1)
+      if (first_edge_done && !rst_core_n[d] && pready[d] === 1'b1)
         tb_error($sformatf("die %0d: pready high with rst_core_n low", d));
+      first_edge_done = 1;
     end
   end
 
