@@ -236,20 +236,116 @@ end the scoreboard must be empty after a drain timeout.
      - Die B host 2 is silent and die A host 2 has a timeout of 11 units. 40
        NPs of every kind must each end with one Completer Abort in the
        timeout window, and TIMEOUT_COUNT must read 40.
+   * - ``perf_small``
+     - With a 200 ns round trip, host 0 alone and then all four hosts of die
+       A send 1,500 3 DW reads of 64 bytes, then 1,500 64-byte writes, and
+       die A answers 1,500 aligned 128-byte reads from die B with one CplD
+       each. The rate at the die B ports is printed in requests per second
+       or Gb/s beside the 128 Gb/s (16 GB/s) of one Gen5 x4 controller.
+   * - ``perf_one_host``
+     - 800 256-byte writes from die A host 0 alone, 3 DW and 4 DW headers,
+       200 ns round trip, rate printed as above.
+   * - ``order_pass``
+     - Die B host 0 holds its P credits while die A host 0 sends 24 writes
+       from requester 0x1000. Die A then sends 16 reads with IDO from
+       requester 0x1001, and die B sends 16 reads with RO that die A answers.
+       The scoreboard counts the NPs and completions that leave die B ahead
+       of a pending write. The count must be nonzero with the option built
+       in and zero without it, and every pass must be one the ordering rules
+       permit.
+   * - ``firewall``
+     - Die A host 1 gets the requester ID range 0x1100 to 0x1103, a 32-bit
+       window up to 0x3FFFFFFF and a 64-bit window, applied by COMMIT. 300
+       random requests other than atomics from function IDs 0 to 7,
+       completions toward die B,
+       a write ending on the window limit and one crossing it. Refused P are
+       dropped and refused NP answered with UR, FIREWALL_COUNT must equal
+       the refusals of the reference model, and the ingress log must hold
+       the crossing write with VALID and FIREWALL set.
+   * - ``ur_atomic``
+     - Die A host 3 refuses every requester ID. FetchAdd and Swap of 4 and 8
+       bytes and CAS of 8, 16 and 32 bytes must each get one UR completion
+       as the reference model builds it, and FIREWALL_COUNT must read 7.
+   * - ``ingress_errors``
+     - Groups of bad TLPs on die A host 2 between good traffic: MRdLk,
+       malformed writes (above 512 bytes, 4 KB crossing, a data beat too
+       many), malformed requests (4 KB crossing read, IO and configuration
+       reads of 2 DW) and poisoned writes. After each group its counter must equal
+       the group size, the other counter named for it must read 0, and the
+       ingress log must show the group's bit and the last TLP's header (the
+       bit alone for poisoned writes, for which the ingress table logs no
+       header).
 
 Running
 -------
 
-The list in ``dv/tests/cases/top_tests.txt`` is run by ``make test`` and
-``make perf``. One test is built and run from the repository root with::
+``make test`` runs ``dv/run_tests.sh``, which builds every unit testbench and
+every top-level testbench needed by the lines of
+``dv/tests/cases/top_tests*.txt``, then runs them. A line holds a test name, a
+seed and optional plusargs. A line with ``build=<name>`` runs against a build
+with the defines of ``rtl/<name>.f``, and its label gets the option as a
+suffix (``top_order_pass_1_no_ro``). ``make perf`` runs only the lines whose
+test name starts with ``perf``. ``TESTS`` selects cases by a regular expression
+on their labels (unit testbench names and ``top_<test>_<seed>``).
 
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
-     -LDFLAGS -lz --top-module lbn_top_tb -Mdir build/lbn_top_tb -o sim \
-     -f dv/tb/lbn_top_tb.f
-   build/lbn_top_tb/sim +test=traffic_random +seed=7
+.. list-table:: Runner settings
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``JOBS``
+     - ``nproc``
+     - testbenches built, and tests run, at once
+   * - ``VJOBS``
+     - 4
+     - C++ compile jobs of one Verilator build
+   * - ``TESTS``
+     - every case
+     - regular expression on the labels
+
+The top-level builds are started first because they take longest. Every
+simulation, unit and top-level, starts from random state
+(``+verilator+rand+reset+2 +verilator+seed+7``) and has a wall-clock limit of
+1200 s. A case passes when it exits with 0, prints a ``PASS`` line and no
+``FAIL`` line. A failing case listed in ``dv/tests/cases/known_failures.txt``
+is reported as ``XFAIL`` and does not fail the run.
+
+One test is built and run from the repository root with::
+
+   verilator --binary -j 4 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -Irtl -LDFLAGS -lz -CFLAGS -O1 --x-assign unique --x-initial unique \
+     --top-module lbn_top_tb -Mdir build/lbn_top_tb -o sim -f dv/tb/lbn_top_tb.f
+   build/lbn_top_tb/sim +verilator+rand+reset+2 +verilator+seed+7 \
+     +test=traffic_random +seed=7
+
+An option build adds the ``+define+`` lines of its ``rtl/lbn_d2d_*.f`` file,
+and the reference model follows the same defines (relaxed ordering, ID-based
+ordering and the firewall). The option builds run these tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+   * - ``lbn_d2d_no_lane_repair``
+     - ``smoke``, ``traffic_random``
+   * - ``lbn_d2d_no_firewall``
+     - ``firewall``, ``ingress_errors``
+   * - ``lbn_d2d_no_ido``, ``lbn_d2d_no_ro``
+     - ``order_pass``, ``traffic_random``
+   * - ``lbn_d2d_minimal``
+     - ``order_pass``, ``firewall``, ``traffic_random``
 
 ``+verbose`` prints every TLP at ingress and egress and ``+watchdog=<cycles>``
 changes the watchdog.
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test`` and ``make
+mutants`` on a clean clone. ``make formal`` runs every ``dv/formal/*.sby`` job
+with SymbiYosys from the repository root and passes only when every job and
+every task of a job ends in ``PASS``. An undecided or failed proof, an error,
+a time-out (``TIMEOUT``, default 3600 s) or an empty ``dv/formal`` fails it.
+It is not part of CI yet.
 
 Results
 -------

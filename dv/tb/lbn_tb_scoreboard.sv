@@ -54,6 +54,7 @@ package lbn_tb_scoreboard;
     bit tunnel_down[NumDies][NumHosts];
     bit loss_allowed[NumDies][NumHosts];
     int lost_count[NumDies][NumHosts];
+    int passed_posted[NumDies][NumHosts][NumClasses];
     time ca_window = 0;
     time ca_min = 0;
 
@@ -209,9 +210,12 @@ package lbn_tb_scoreboard;
 
       if (index >= 0) begin
         lbn_tb_expect found = ordered[die][host][index];
+        bit passed = 0;
         for (int j = 0; j < index; j++) begin
           lbn_tb_expect earlier = ordered[die][host][j];
           if (earlier.optional) continue;
+          if (tlp_class_of(earlier.sent.hdr) == CLASS_P && tlp_class_of(found.sent.hdr) != CLASS_P)
+            passed = 1;
           if (!ref_model.may_pass(found.sent.hdr, earlier.sent.hdr)) begin
             tb_error($sformatf(
                      "die %0d host %0d: order, %s (uid %0d) passed earlier %s (uid %0d, %s)",
@@ -234,6 +238,7 @@ package lbn_tb_scoreboard;
             break;
           end
         end
+        if (passed) passed_posted[die][host][tlp_class_of(found.sent.hdr)]++;
         ordered[die][host].delete(index);
         record_latency(found.sent, obs);
         if (found.kind == EXP_NP) far_np(die, host, found, obs);
