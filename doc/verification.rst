@@ -255,7 +255,7 @@ end the scoreboard must be empty after a drain timeout.
        permit.
    * - ``firewall``
      - Die A host 1 gets the requester ID range 0x1100 to 0x1103, a 32-bit
-       window up to 0x3FFFFFFF and a 64-bit window, applied by COMMIT. 300
+       window up to 0x3FFFF7FF and a 64-bit window, applied by COMMIT. 300
        random requests other than atomics from function IDs 0 to 7,
        completions toward die B,
        a write ending on the window limit and one crossing it. Refused P are

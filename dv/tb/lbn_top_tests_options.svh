@@ -225,7 +225,7 @@
     rules.enable = 1;
     rules.rid_lo = 16'h1100;
     rules.rid_hi = 16'h1103;
-    rules.window[0] = '{1, 64'h0000_0000_0000_0000, 64'h0000_0000_3fff_ffff};
+    rules.window[0] = '{1, 64'h0000_0000_0000_0000, 64'h0000_0000_3fff_f7ff};
     rules.window[1] = '{1, 64'h0000_0001_0000_0000, 64'h7fff_ffff_ffff_ffff};
     bring_up();
     firewall_program(0, 1, rules);
@@ -235,9 +235,10 @@
     queue_random(1, 1, 100, 0);
     drain(250_000);
 
-    // a write that ends on the window 0 limit passes, one that crosses it does not
-    ctl.send_queue.push_back(write_at(ctl, 64'h3fff_ffc0, 64));
-    last = write_at(ctl, 64'h3fff_ffe0, 64);
+    // a write that ends on the window 0 limit passes, one that crosses it
+    // does not; the limit sits inside a page, so neither crosses 4 KB
+    ctl.send_queue.push_back(write_at(ctl, 64'h3fff_f7c0, 64));
+    last = write_at(ctl, 64'h3fff_f7e0, 64);
     ctl.send_queue.push_back(last);
     drain(50_000);
 
