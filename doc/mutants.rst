@@ -182,8 +182,14 @@ Results
 
 The 30 rows of the first draw were run once, against the sources they were
 drawn from. 25 were killed and 5 survived. No survivor is waived and none is
-equivalent, because each one changes a unit output, so ``make mutants`` fails
-until the owning testbenches have the cases below.
+equivalent, because each one changes a unit output, so ``make mutants``, and
+with it CI, fails until the owning testbenches have the cases below.
+
+Rows 13 and 21 were run again with the runner as it is now (two baselines and
+two mutants, ``JOBS=2``, on a shared and loaded machine). Both were killed, in
+3.6 minutes of wall time and 2.6 minutes of processor time, so a unit build
+and run costs about 40 s of processor time. The full table (13 baselines and
+30 mutants) was not run again.
 
 .. list-table:: Survivors
    :header-rows: 1

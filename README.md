@@ -82,6 +82,9 @@ it.
 | link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
 | spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
+| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.6 Mreq/s, 84.6 Gb/s, 94.9 Gb/s | `make perf` (`perf_small`) |
+| same, four hosts | none (link target 205 Gb/s) | 345.2 Mreq/s, 191.9 Gb/s, 213.3 Gb/s | `make perf` (`perf_small`) |
+| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 84.4 and 84.5 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path); register-to-register paths all positive | `make synth UNIT=<unit>` |
@@ -100,7 +103,8 @@ routed to sign-off.
 | `top_np_2048_mixed_1` fails: with mixed read sizes a host holds about 250 reads outstanding, not 512 | Each read reserves its worst-case completion space at grant; the default completion ring covers 512 single-completion reads, not 512 reads of mixed sizes. The test expectation and the capacity rule in the specification must be reconciled. |
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
-| One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
+| One host sending alone reaches 65 to 85 Gb/s of the 128 Gb/s of its Gen5 x4 controller (84.4 Gb/s for 256-byte writes in `perf_one_host`, 92.6 million 3 DW reads per second in `perf_small`) | Not yet diagnosed; four hosts together meet the throughput target. |
+| `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), so `make mutants`, and with it CI, fails | The five need the test cases listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
