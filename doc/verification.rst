@@ -342,8 +342,9 @@ changes the watchdog.
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test`` and ``make
 mutants`` on a clean clone. ``make formal`` runs every ``dv/formal/*.sby`` job
-with SymbiYosys from the repository root and passes only when every job and
-every task of a job ends in ``PASS``. An undecided or failed proof, an error,
+with SymbiYosys from the repository root, so file paths in a job are
+relative to the root. It passes only when every job, and every default task
+of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,
 a time-out (``TIMEOUT``, default 3600 s) or an empty ``dv/formal`` fails it.
 It is not part of CI yet.
 
