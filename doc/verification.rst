@@ -406,6 +406,40 @@ on the design as integrated shortly before.
      - 1
      - pass, 40 Completer Aborts in the window
 
+The tests below, and ``smoke``, ``traffic_random``, ``stray_cpl``,
+``reset_tx`` and ``cpl_timeout`` again, were run from random state with the
+runner as it is now (seed 1, ``+verilator+rand+reset+2 +verilator+seed+7``).
+The five older tests passed. Of the option builds only
+``lbn_d2d_minimal`` was run, and only before the reset checks skipped their
+first clock edge. There ``order_pass`` counted 0 NPs and 0 completions
+passing a write and ``traffic_random`` showed no ordering error, but both
+failed on those first-edge checks. The other option builds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+   * - ``perf_small``, ``perf_one_host``
+     - 1
+     - measured, see the README
+   * - ``order_pass``
+     - 1
+     - pass, 16 NPs with IDO and 32 completions with RO passed a write
+   * - ``firewall``
+     - 1
+     - pass, 214 requests refused and 398 forwarded
+   * - ``ingress_errors``
+     - 1
+     - pass, UNSUPPORTED_COUNT stays 0 for malformed requests answered with
+       UR
+   * - ``ur_atomic``
+     - 1
+     - fail, the UR for an 8-byte FetchAdd or Swap carries byte count 8 and
+       the one for a 16-byte CAS byte count 16, where the reference model
+       expects 4
+
 In ``reset_core`` two faults are seen. A 4 KB read of die B host 3 that had
 received its first 128-byte completion when die A was reset gets a Completer
 Abort with byte count 3483, although 3611 bytes are still missing at the
