@@ -183,13 +183,17 @@ Results
 The 30 rows of the first draw were run once, against the sources they were
 drawn from. 25 were killed and 5 survived. No survivor is waived and none is
 equivalent, because each one changes a unit output, so ``make mutants``, and
-with it CI, fails until the owning testbenches have the cases below.
+with it CI, fails until the owning testbenches have the cases below. Rows 2,
+4, 8 and 20 have since been killed by new unit cases (row 2 now names
+``lbn_credit_mgr_tb``), and row 30 still survives.
 
 Rows 13 and 21 were run again with the runner as it is now (two baselines and
 two mutants, ``JOBS=2``, on a shared and loaded machine). Both were killed, in
 3.6 minutes of wall time and 2.6 minutes of processor time, so a unit build
 and run costs about 40 s of processor time. The full table (13 baselines and
-30 mutants) was not run again.
+30 mutants) was not run again. With the sources of this landing, the text of
+rows 5, 10, 23 and 25 sits five lines below its recorded line in
+``lbn_ingress.sv`` and every other row is on its recorded line.
 
 .. list-table:: Survivors
    :header-rows: 1

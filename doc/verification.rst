@@ -401,7 +401,8 @@ with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,
 a time-out (``TIMEOUT``, default 3600 s) or an empty ``dv/formal`` fails it.
-It is not part of CI yet.
+It is not part of CI yet. Run on the ``replay_release`` job, both of its tasks
+ended in ``PASS`` within 12 s.
 
 Results
 -------
