@@ -193,7 +193,8 @@ two mutants, ``JOBS=2``, on a shared and loaded machine). Both were killed, in
 and run costs about 40 s of processor time. The full table (13 baselines and
 30 mutants) was not run again. With the sources of this landing, the text of
 rows 5, 10, 23 and 25 sits five lines below its recorded line in
-``lbn_ingress.sv`` and every other row is on its recorded line.
+``lbn_ingress.sv`` and every other row is on its recorded line. Rows 5 and
+10 were run there and both were killed.
 
 .. list-table:: Survivors
    :header-rows: 1
