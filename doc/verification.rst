@@ -492,9 +492,9 @@ failed on those first-edge checks. The other option builds were not run.
        UR
    * - ``ur_atomic``
      - 1
-     - fail, the UR for an 8-byte FetchAdd or Swap carries byte count 8 and
-       the one for a 16-byte CAS byte count 16, where the reference model
-       expects 4
+     - fail, the URs carry the operand size as byte count (8 for FetchAdd
+       and Swap of 8 bytes and CAS of 16 bytes, 16 for CAS of 32 bytes),
+       where the reference model expects 4
 
 In ``reset_core`` two faults are seen. A 4 KB read of die B host 3 that had
 received its first 128-byte completion when die A was reset gets a Completer

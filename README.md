@@ -104,7 +104,7 @@ routed to sign-off.
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches 65 to 85 Gb/s of the 128 Gb/s of its Gen5 x4 controller (84.4 Gb/s for 256-byte writes in `perf_one_host`, 92.6 million 3 DW reads per second in `perf_small`) | Not yet diagnosed; four hosts together meet the throughput target. |
-| `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
+| `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap, 16 for a 32-byte CAS), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
 | Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), so `make mutants`, and with it CI, fails | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
