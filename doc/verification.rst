@@ -396,7 +396,14 @@ ordering and the firewall). The option builds run these tests:
 changes the watchdog.
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test`` and ``make
-mutants`` on a clean clone. ``make formal`` runs every ``dv/formal/*.sby`` job
+mutants`` on a clean clone, with ``VJOBS`` set to 2. Verilator groups the C++
+of one build into ``VJOBS`` units, and a CI run holds six top-level builds,
+so two jobs each already fill the cores. On the shared 8-core machine (load
+average 17 to 25) one top-level build with ``VJOBS=3`` took 12 to 16 minutes
+of wall time and about 14 minutes of processor time, and 27 minutes at the
+highest load. Before every test got its own fork branch, a build had not
+finished after 43 minutes, 27 of them spent on one C++ file. The whole CI run
+was not timed, because the machine is shared. ``make formal`` runs every ``dv/formal/*.sby`` job
 with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,
