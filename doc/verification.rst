@@ -472,11 +472,13 @@ on the design as integrated shortly before.
 The tests below, and ``smoke``, ``traffic_random``, ``stray_cpl``,
 ``reset_tx`` and ``cpl_timeout`` again, were run from random state with the
 runner as it is now (seed 1, ``+verilator+rand+reset+2 +verilator+seed+7``).
-The five older tests passed. Of the option builds only
-``lbn_d2d_minimal`` was run, and only before the reset checks skipped their
-first clock edge. There ``order_pass`` counted 0 NPs and 0 completions
-passing a write and ``traffic_random`` showed no ordering error, but both
-failed on those first-edge checks. The other option builds were not run.
+The five older tests passed. On ``lbn_d2d_no_ro``, ``order_pass`` passed with
+16 NPs and 0 completions passing a write, and ``traffic_random`` passed.
+``lbn_d2d_minimal`` was run only before the reset checks skipped their first
+clock edge. There ``order_pass`` counted 0 NPs and 0 completions passing a
+write and ``traffic_random`` showed no ordering error, but both failed on
+those first-edge checks. ``lbn_d2d_no_lane_repair``, ``lbn_d2d_no_firewall``
+and ``lbn_d2d_no_ido`` were not run.
 
 .. list-table::
    :header-rows: 1
