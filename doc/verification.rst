@@ -399,7 +399,7 @@ changes the watchdog.
 mutants`` on a clean clone, with ``VJOBS`` set to 2. Verilator groups the C++
 of one build into ``VJOBS`` units, and a CI run holds six top-level builds,
 so two jobs each already fill the cores. On the shared 8-core machine (load
-average 17 to 25) one top-level build with ``VJOBS=3`` took 12 to 16 minutes
+average 8 to 25) one top-level build with ``VJOBS=3`` took 7 to 16 minutes
 of wall time and about 14 minutes of processor time, and 27 minutes at the
 highest load. Before every test got its own fork branch, a build had not
 finished after 43 minutes, 27 of them spent on one C++ file. The whole CI run
@@ -472,7 +472,9 @@ on the design as integrated shortly before.
 The tests below, and ``smoke``, ``traffic_random``, ``stray_cpl``,
 ``reset_tx`` and ``cpl_timeout`` again, were run from random state with the
 runner as it is now (seed 1, ``+verilator+rand+reset+2 +verilator+seed+7``).
-The five older tests passed. On ``lbn_d2d_no_ro``, ``order_pass`` passed with
+The five older tests passed. The default-build tests were run again after
+the cut-through and link changes were merged, with the same results and
+figures. On ``lbn_d2d_no_ro``, ``order_pass`` passed with
 16 NPs and 0 completions passing a write, and ``traffic_random`` passed.
 ``lbn_d2d_minimal`` was run only before the reset checks skipped their first
 clock edge. There ``order_pass`` counted 0 NPs and 0 completions passing a
