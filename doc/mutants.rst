@@ -122,14 +122,21 @@ that no unit testbench contains is given the first top-level test, named as in
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run.sh`` on every row. Ids given on the
-command line run only those rows, and ``--record`` writes each result into the
-``status`` column. The script takes one snapshot of ``rtl/`` and ``dv/``. For
-every test named in the table it builds and runs the unmutated copy, and for
-every row it builds a copy with the fault. Builds use the Verilator flags of
-``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit of
-1200 s (``TIMEOUT``). ``JOBS`` (default ``nproc``) builds and runs go in
-parallel. Logs are kept in ``build/mutants/logs``.
+``make mutants`` runs ``dv/mutants/run.sh`` on every row, and ``.ci/run``
+calls it after ``make test``. Ids given on the command line run only those
+rows, and ``--record`` writes each result into the ``status`` column. The
+script takes one snapshot of ``rtl/`` and ``dv/``. For every test named in the
+table it builds and runs the unmutated copy, and for every row it builds a
+copy with the fault and runs the row's test alone. Builds use the Verilator
+flags of ``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit
+of 1200 s (``TIMEOUT``). Logs are kept in ``build/mutants/logs``.
+
+Each build is one Verilator process followed by a C++ compile, and the
+Verilator step is single-threaded, so the step is fastest with many builds at
+once and few compile jobs each. ``JOBS`` (default ``nproc``) builds and runs go
+in parallel, each with ``VJOBS`` compile jobs (default 2 here, against 4 in
+``make test``). Baselines and mutants share one queue, and every copy is
+removed once its result is written.
 
 .. list-table:: Results
    :header-rows: 1
@@ -153,8 +160,15 @@ parallel. Logs are kept in ``build/mutants/logs``.
 The script prints ``N killed, N survived`` and exits nonzero when any
 survivor is not waived, any row is unchecked, or any row is ``NO-BUILD`` or
 ``LINE-GONE``. The last two rows leave the table, and ``draw.sh --add`` draws
-their replacements. Note that an edit above a drawn line moves it, so such an
-edit retires the row.
+their replacements.
+
+An edit above a drawn line moves it, so the fault is placed by its text. The
+recorded line is used when it still holds the ``old`` text. Otherwise the
+fault goes on the line whose text, without indentation, is exactly ``old``. When
+several lines match, the one nearest the recorded line is taken, and the
+earlier one on a tie. The result line then names the line used (``line 72
+moved to 74``). A row is ``LINE-GONE`` only when no line of the file holds its
+text. The recorded line number in the table is not rewritten.
 
 A survivor gets a new test case in the owning unit testbench, or is shown
 equivalent with eqy or mcy. ``dv/mutants/equiv.sh ID`` runs eqy on the
@@ -168,8 +182,19 @@ Results
 
 The 30 rows of the first draw were run once, against the sources they were
 drawn from. 25 were killed and 5 survived. No survivor is waived and none is
-equivalent, because each one changes a unit output, so ``make mutants`` fails
-until the owning testbenches have the cases below.
+equivalent, because each one changes a unit output, so ``make mutants``, and
+with it CI, fails until the owning testbenches have the cases below. Rows 2,
+4, 8 and 20 have since been killed by new unit cases (row 2 now names
+``lbn_credit_mgr_tb``), and row 30 still survives.
+
+Rows 13 and 21 were run again with the runner as it is now (two baselines and
+two mutants, ``JOBS=2``, on a shared and loaded machine). Both were killed, in
+3.6 minutes of wall time and 2.6 minutes of processor time, so a unit build
+and run costs about 40 s of processor time. The full table (13 baselines and
+30 mutants) was not run again. With the sources of this landing, the text of
+rows 5, 10, 23 and 25 sits five lines below its recorded line in
+``lbn_ingress.sv`` and every other row is on its recorded line. Rows 5 and
+10 were run there and both were killed.
 
 .. list-table:: Survivors
    :header-rows: 1

@@ -59,11 +59,13 @@ tracks 2,048 non-posted requests for completion timeout.
 
 ## Running
 
-The test command is `make lint elab test`, which `.ci/run` calls after
+The test command is `make lint elab test mutants`, which `.ci/run` calls after
 installing its packages. It needs Verilator 5.052, slang, Yosys with
-`read_slang` and zlib. `make perf` prints the throughput and latency figures.
-`make model` runs the protocol models (Rumur), and `make synth` and `make pnr`
-run the OpenROAD flow. These three run outside CI.
+`read_slang` and zlib. `make test` also runs a subset of the top-level tests
+against each option build. `make perf` prints the throughput and latency
+figures. `make formal` runs the SymbiYosys jobs in `dv/formal/`, `make model`
+runs the protocol models (Rumur), and `make synth` and `make pnr` run the
+OpenROAD flow. These four run outside CI.
 
 ## Measured results
 
@@ -81,6 +83,9 @@ it.
 | spare-lane swap stall | under 4,000 cycles | 578 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
 | spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 594 cycles | `make test` (`top_lane_spare_traffic_1`) |
+| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.6 Mreq/s, 84.6 Gb/s, 94.9 Gb/s | `make perf` (`perf_small`) |
+| same, four hosts | none (link target 205 Gb/s) | 345.2 Mreq/s, 191.9 Gb/s, 213.3 Gb/s | `make perf` (`perf_small`) |
+| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 84.4 and 84.5 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path); register-to-register paths all positive | `make synth UNIT=<unit>` |
@@ -100,14 +105,22 @@ routed to sign-off.
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not fully diagnosed. In a run of seed 1 every NP that die A sends after the tunnels return, on all four hosts, stays undelivered at die B while die A's posted writes arrive. A matched completion that the link reset cuts in the deframer loses its data, and when it was the last one its freed entry gets no Completer Abort, which fits the lost completion but was not seen in that run. |
 | `top_hot_reset_1` fails: the store checkers `a_release_used` and `a_pop_order` fire during a hot reset under traffic | The ingress flush used to empty the rings under TLPs that the packer still released, which is fixed here: a flush now keeps popped TLPs until their release. While it flushes, `lbn_egress` still pops the heads of its store whether or not they are eligible. The test was not rerun on this branch. |
 | One host sending alone reaches about 65 Gb/s | A host can have no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. About 512 slots or a round trip near 250 ns would be needed for 16 GB/s. Four hosts together meet the throughput target. |
+| `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
+| `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
+| One host sending alone reaches 65 to 85 Gb/s of the 128 Gb/s of its Gen5 x4 controller (84.4 Gb/s for 256-byte writes in `perf_one_host`, 92.6 million 3 DW reads per second in `perf_small`) | Not yet diagnosed; four hosts together meet the throughput target. |
+| `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap, 16 for a 32-byte CAS), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
 | The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
-| Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
+| Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), so `make mutants`, and with it CI, fails | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` missed 533 MHz by 34 ps after synthesis; the unit has not been synthesized again since its store write port was registered | The register adds one cycle to every TLP from the link, and the latency figures above were measured before it. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
 | Three of the quiesce model's five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. The ingress flush on HOST_DOWN drops queued completions with every other queued TLP, covered by `lbn_ingress_tb`. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | The tracker's exactly-once formal job (`dv/formal/trk_exactly_once.sby`) is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends | Unbounded runs of `abc pdr` did not finish within about 25 minutes; the bounded depth is the one that finished on this machine. |
+| Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
+| The drop of queued completions on HOST_DOWN found by the quiesce model is not in the RTL, and three of its five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. |
+| No coverage target, and `make formal` is not run by CI | Coverage joins once the top-level regression is complete, formal once its first jobs pass. |
+| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
 | A die that receives a flagged DOWN_ACK (its host declared lost by the far die, by the expired limit or by quarantined entries in a quiesce) frees its own outstanding requests with `local_down`, so they get no completion although its host is still up | They should be aborted as on `far_lost`; the host state unit test still expects `local_down` here. |
 | A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
