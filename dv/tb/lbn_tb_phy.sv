@@ -21,10 +21,14 @@ module lbn_tb_phy
   int burst_words = 0;
   int burst_lanes = 4;
   bit enable_errors = 0;
+  int unsigned burst_threshold = 0;
+  int random_burst_words = 8;
+  int random_burst_bits = 4;
 
   // statistics
   int injected_words = 0;
   int injected_bits = 0;
+  int bursts = 0;
   int lane_map[NumLanes];
 
   word_t history[HistoryWords];
@@ -51,13 +55,35 @@ module lbn_tb_phy
     enable_errors   = (error_threshold != 0);
   endfunction
 
+  // bursts of several words at random, started so that the rate of hit flits is about the given
+  // flit error rate (a burst of n words touches n / 4 + 1 flits on average)
+  function automatic void set_burst_rate(input real rate, input int words, input int bits);
+    real per_word = rate / 4.0 / (real'(words) / 4.0 + 1.0);
+    random_burst_words = words;
+    random_burst_bits = bits;
+    burst_threshold = (per_word <= 0.0) ? 0 : int'(per_word * 4294967295.0);
+  endfunction
+
   function automatic void start_burst(input int words, input int lanes);
     burst_words = words;
     burst_lanes = lanes;
+    bursts++;
+  endfunction
+
+  function automatic void clear_faults();
+    set_flit_error_rate(0.0);
+    set_burst_rate(0.0, 8, 4);
+    burst_words = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      stuck[l] = -1;
+      valid_drop[l] = 0;
+    end
   endfunction
 
   function automatic word_t next_mask();
     word_t mask = '0;
+    if (burst_words == 0 && burst_threshold != 0 && $urandom < burst_threshold)
+      start_burst(random_burst_words, random_burst_bits);
     if (burst_words > 0) begin
       burst_words--;
       injected_words++;
