@@ -43,6 +43,24 @@ module lbn_tb_flit_mon
   int flits_bad = 0;
   int trainings = 0;
 
+  // link layer view, kept across retrains
+  int newest_seq = -1;
+  int last_seq = -1;
+  int last_ack = -1;
+  bit in_replay = 0;
+  int replays = 0;
+  int nested_replays = 0;
+  int wraps = 0;
+  int wrap_replays = 0;
+  int nak_events = 0;
+  int last_nak_id = -1;
+  int seq_state[1024];
+  bit seq_state_known[1024];
+  time mark_time = 0;
+  int replayed_tlps[NumHosts];
+  int split_starts = 0;
+  time replay_start_time = 0;
+
   function automatic int lanes_with(input logic [31:0] value);
     int count = 0;
     for (int l = 0; l < DataLanes; l++) if (tx_data[l] == value) count++;
@@ -74,6 +92,88 @@ module lbn_tb_flit_mon
     return lbn_zlib_crc32(message, 252) == stored;
   endfunction
 
+  function automatic void reset_link();
+    newest_seq = -1;
+    last_seq = -1;
+    last_ack = -1;
+    in_replay = 0;
+    last_nak_id = -1;
+    foreach (seq_state_known[i]) seq_state_known[i] = 0;
+  endfunction
+
+  function automatic void mark();
+    mark_time = $time;
+    foreach (replayed_tlps[h]) replayed_tlps[h] = 0;
+  endfunction
+
+  // byte of beat 0 under the current map, used before the flit is complete
+  function automatic byte unsigned first_beat_byte(input int index);
+    int logical = index / 4;
+    int physical = (spare_for >= 0 && logical >= spare_for) ? logical + 1 : logical;
+    return words[0][physical][8*(index%4)+:8];
+  endfunction
+
+  // a data flit that opens with the rest of a tlp from the previous flit
+  function automatic void first_word();
+    logic [15:0] header = {first_beat_byte(1), first_beat_byte(0)};
+    int seq = int'(header[11:2]);
+    if (header[1:0] != FLIT_DATA || !seq_state_known[seq] || seq_state[seq] == 0) return;
+    split_starts++;
+  endfunction
+
+  // segment starts per host, the parse state at a flit start is kept per sequence number
+  function automatic void parse_segments(input byte unsigned flit[256], input int seq,
+                                         input bit replayed);
+    int remaining = seq_state_known[seq] ? seq_state[seq] : 0;
+    for (int slot = 1; slot < 16; slot++) begin
+      logic [31:0] prefix;
+      if (remaining > 0) begin
+        remaining--;
+        continue;
+      end
+      prefix = {flit[16*slot+3], flit[16*slot+2], flit[16*slot+1], flit[16*slot]};
+      // a null prefix pads the rest of the beat
+      if (prefix == '0) begin
+        slot = slot | 3;
+        continue;
+      end
+      if (prefix[1:0] == PFX_TLP) begin
+        remaining = int'(prefix[6]) + (int'(prefix[16:7]) + 3) / 4;
+        if (replayed && $time >= mark_time) replayed_tlps[prefix[3:2]]++;
+      end
+    end
+    seq_state[(seq+1)%1024] = remaining;
+    seq_state_known[(seq+1)%1024] = 1;
+  endfunction
+
+  // sequence, replay, ack and nak tracking of one good flit
+  function automatic void link_view(input byte unsigned flit[256]);
+    logic [31:0] header = {flit[3], flit[2], flit[1], flit[0]};
+    int seq = int'(header[11:2]);
+    int nak_id = int'(header[24:23]);
+    bit replayed = 0;
+    last_ack = int'(header[21:12]);
+    if (header[22] && nak_id != last_nak_id) nak_events++;
+    if (header[22]) last_nak_id = nak_id;
+    if (header[1:0] != FLIT_DATA) return;
+    if (newest_seq < 0 || (!in_replay && seq == (newest_seq + 1) % 1024)) begin
+      if (newest_seq == 1023 && seq == 0) wraps++;
+      newest_seq = seq;
+    end else begin
+      if (seq != (last_seq + 1) % 1024) begin
+        if (in_replay) nested_replays++;
+        if (seq > newest_seq) wrap_replays++;
+        replays++;
+        in_replay = 1;
+        replay_start_time = $time;
+      end
+      replayed = 1;
+      if (seq == newest_seq) in_replay = 0;
+    end
+    last_seq = seq;
+    parse_segments(flit, seq, replayed);
+  endfunction
+
   // an idle flit fits several maps, so a flit that fails the current map tries all others
   function automatic void check_flit();
     byte unsigned flit[256];
@@ -99,8 +199,14 @@ module lbn_tb_flit_mon
       return;
     end
     case (flit[0][1:0])
-      FLIT_NOP:  flits_nop++;
-      FLIT_DATA: flits_data++;
+      FLIT_NOP: begin
+        flits_nop++;
+        link_view(flit);
+      end
+      FLIT_DATA: begin
+        flits_data++;
+        link_view(flit);
+      end
       FLIT_IDLE: begin
         bit clean = ({flit[15], flit[14], flit[13], flit[12]} == IdleCrc) && flit[0] == 8'h02;
         for (int i = 1; i < 256; i++) if ((i < 12 || i > 15) && flit[i] != 8'h00) clean = 0;
@@ -138,6 +244,7 @@ module lbn_tb_flit_mon
             state = MON_HUNT;
           end else begin
             words[word_index] = tx_data;
+            if (word_index == 0) first_word();
             word_index++;
             if (word_index == FlitBeats) begin
               word_index = 0;
