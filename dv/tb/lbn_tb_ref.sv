@@ -142,6 +142,18 @@ package lbn_tb_ref;
       return "";
     endfunction
 
+    // completion timeout window in core cycles from the entry of a request; the test time base
+    // advances the tracker time by TestTimeStep units per scan period
+    function longint timeout_min_cycles(input int units, input bit test_time);
+      if (!test_time) return longint'(units) * ScanPeriodCycles;
+      return longint'((units + TestTimeStep - 1) / TestTimeStep - 1) * ScanPeriodCycles;
+    endfunction
+
+    function longint timeout_max_cycles(input int units, input bit test_time);
+      if (!test_time) return longint'(units + 1) * ScanPeriodCycles;
+      return longint'((units + TestTimeStep - 1) / TestTimeStep + 1) * ScanPeriodCycles;
+    endfunction
+
     // ur completion for a request dropped at ingress
     function int ur_byte_count(input tlp_hdr_t req);
       if (is_mrd(req) || hdr_type(req) == TypeMemLk) return request_byte_count(req);

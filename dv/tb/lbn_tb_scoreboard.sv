@@ -3,6 +3,15 @@ package lbn_tb_scoreboard;
   import lbn_tb_pkg::*;
   import lbn_tb_ref::*;
 
+  localparam int CplTimeoutReset = 10417;
+  localparam int RegHostBlock = 'h400;
+  localparam int RegHostStride = 'h100;
+  localparam int RegCplTimeoutOffset = 'h44;
+  localparam int RegCommitOffset = 'h018;
+  localparam int RegTrkTestTime = 'h124;
+  // an np with data enters the store with its last beat, which the scoreboard does not see
+  localparam int DataEntrySlack = 64;
+
   typedef enum int {
     EXP_EXACT,
     EXP_NP,
@@ -24,6 +33,7 @@ package lbn_tb_scoreboard;
     bit got_cpl = 0;
     bit lost = 0;
     time lost_time;
+    time deadline;
   endclass
 
   class lbn_tb_expect;
@@ -57,6 +67,15 @@ package lbn_tb_scoreboard;
     time ca_window = 0;
     time ca_min = 0;
 
+    // completion timeouts as programmed over apb, followed by every test
+    int cpl_timeout_shadow[NumDies][NumHosts];
+    int cpl_timeout_units[NumDies][NumHosts];
+    bit test_time_shadow[NumDies];
+    bit test_time_base[NumDies];
+    int answered_in_time = 0;
+    int answered_after_min = 0;
+    int deadline_misses = 0;
+
     // latency samples, keyed by tlp name and size
     int latency_min[string];
     int latency_max[string];
@@ -64,6 +83,43 @@ package lbn_tb_scoreboard;
 
     function new();
       ref_model = new();
+      for (int d = 0; d < NumDies; d++) reset_timeouts(d);
+    endfunction
+
+    function void reset_timeouts(input int die);
+      test_time_shadow[die] = 0;
+      test_time_base[die] = 0;
+      for (int h = 0; h < NumHosts; h++) begin
+        cpl_timeout_shadow[die][h] = CplTimeoutReset;
+        cpl_timeout_units[die][h]  = CplTimeoutReset;
+      end
+    endfunction
+
+    // apb writes that change the completion timeout, local or through the remote window
+    function void register_write(input int die, input logic [ApbAddrW-1:0] addr,
+                                 input logic [ApbDataW-1:0] data);
+      int target = addr[RemoteWindowBit] ? 1 - die : die;
+      int offset = int'(addr[RemoteWindowBit-1:0]);
+      if (offset >= RegHostBlock && offset < RegHostBlock + NumHosts * RegHostStride &&
+          offset % RegHostStride == RegCplTimeoutOffset)
+        cpl_timeout_shadow[target][(offset-RegHostBlock)/RegHostStride] = int'(data[17:0]);
+      if (offset == RegTrkTestTime) test_time_shadow[target] = data[0];
+      if (offset == RegCommitOffset && data[0]) begin
+        cpl_timeout_units[target] = cpl_timeout_shadow[target];
+        test_time_base[target] = test_time_shadow[target];
+      end
+    endfunction
+
+    function int core_period_ps(input int die);
+      return (die == 0) ? CorePeriodPs : CorePeriodPs + 1;
+    endfunction
+
+    // latest answer of a request, from its entry at the requester's port
+    function time answer_deadline(input lbn_tb_tlp tlp);
+      longint cycles = ref_model.timeout_max_cycles(
+          cpl_timeout_units[tlp.die][tlp.host], test_time_base[tlp.die]);
+      if (hdr_has_data(tlp.hdr)) cycles += DataEntrySlack;
+      return tlp.ingress_time + time'(cycles) * core_period_ps(tlp.die);
     endfunction
 
     // header handshake at an ingress port
@@ -97,6 +153,7 @@ package lbn_tb_scoreboard;
         np.remaining = ref_model.expected_byte_count(tlp.hdr);
         np.link_remaining = np.remaining;
         np.next_byte = request_first_byte(tlp.hdr);
+        np.deadline = answer_deadline(tlp);
         if (np_by_tag[tlp.die][tlp.host].exists(np.orig_tag))
           tb_error($sformatf(
                    "die %0d host %0d: testbench reused tag %0d", tlp.die, tlp.host, np.orig_tag));
@@ -350,6 +407,7 @@ package lbn_tb_scoreboard;
             ));
       np.got_cpl = 1;
       if (cpl_status(obs.hdr) != CplStatusSc) begin
+        check_deadline(np, obs);
         close_np(np);
         return;
       end
@@ -398,7 +456,31 @@ package lbn_tb_scoreboard;
                  ));
       np.remaining -= bytes;
       np.next_byte += 64'(bytes);
-      if (np.remaining <= 0) close_np(np);
+      if (np.remaining <= 0) begin
+        check_deadline(np, obs);
+        close_np(np);
+      end
+    endfunction
+
+    // the answer that ends a request is offered by its timeout plus one scan period
+    function void check_deadline(input lbn_tb_np np, input lbn_tb_tlp obs);
+      if (ca_min != 0 && cpl_status(obs.hdr) == CplStatusSc &&
+          obs.egress_valid_time >= np.req.ingress_time + ca_min)
+        answered_after_min++;
+      if (obs.egress_valid_time <= np.deadline) begin
+        answered_in_time++;
+        return;
+      end
+      deadline_misses++;
+      tb_error($sformatf(
+               "die %0d host %0d: tag %0d answered %0d cycles after its entry, %0d allowed (%s)",
+               np.die,
+               np.host,
+               np.orig_tag,
+               (obs.egress_valid_time - np.req.ingress_time) / core_period_ps(np.die),
+               (np.deadline - np.req.ingress_time) / core_period_ps(np.die),
+               obs.describe()
+               ));
     endfunction
 
     function void close_np(input lbn_tb_np np);
@@ -446,6 +528,7 @@ package lbn_tb_scoreboard;
 
     // core reset of a die, its own requests and tracker are gone
     function void core_reset(input int die);
+      reset_timeouts(die);
       for (int h = 0; h < NumHosts; h++) begin
         for (int i = ordered[die][h].size() - 1; i >= 0; i--) begin
           if (is_cpl(ordered[die][h][i].hdr)) ordered[die][h].delete(i);
