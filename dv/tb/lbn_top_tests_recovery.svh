@@ -1,6 +1,602 @@
+  localparam logic [ApbAddrW-1:0] RegSeqErrCount = 16'h00a4;
+  localparam logic [ApbAddrW-1:0] RegNakSentCount = 16'h00a8;
+  localparam logic [ApbAddrW-1:0] RegLateCplCount = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegTrkTestTime = 16'h0124;
+  localparam logic [ApbAddrW-1:0] RegCrcRetrainLimit = 16'h0118;
+  localparam real GoodputLossTarget = 2.0;
+  localparam int GoodputWrites = 3000;
+  localparam int FloodReadyPercent = 50;
+
+  // programmed completion timeouts, followed from the apb writes of every test
+  for (genvar d = 0; d < NumDies; d++) begin : g_apb_snoop
+    always @(posedge clk_core[d]) begin
+      if (psel[d] && penable[d] && pready[d] && pwrite[d] && !pslverr[d])
+        sb.register_write(d, paddr[d], pwdata[d]);
+    end
+  end
+
+  // acknowledgements of die B as they reach die A, delayed by the lanes
+  int ack_history[$];
+  int ack_at_die_a = -1;
+  int replay_window = 0;
+  int replay_window_max = 0;
+  int replay_full_words = 0;
+  int replay_full_at_wrap = 0;
+
+  always @(posedge clk_tx[1]) begin
+    ack_history.push_back(g_die[1].u_mon.last_ack);
+    while (ack_history.size() > g_die[1].u_phy.word_delay + 1) void'(ack_history.pop_front());
+    ack_at_die_a = ack_history[0];
+  end
+
+  // flits die A holds unacknowledged, at least this many
+  always @(posedge clk_tx[0]) begin
+    if (g_die[0].u_mon.newest_seq >= 0 && ack_at_die_a >= 0) begin
+      replay_window = (g_die[0].u_mon.newest_seq - ack_at_die_a + 1024) % 1024;
+      if (replay_window > replay_window_max) replay_window_max = replay_window;
+      if (replay_window == ReplayFlits) begin
+        replay_full_words++;
+        if (ack_at_die_a > g_die[0].u_mon.newest_seq) replay_full_at_wrap++;
+      end
+    end
+  end
+
+  task automatic read_link_counters(input int die, output int crc, output int replays,
+                                    output int naks, output int retrains);
+    logic [ApbDataW-1:0] value;
+    apb_read(die, RegCrcErrCount, value);
+    crc = int'(value);
+    apb_read(die, RegReplayCount, value);
+    replays = int'(value);
+    apb_read(die, RegNakSentCount, value);
+    naks = int'(value);
+    apb_read(die, RegRetrainCount, value);
+    retrains = int'(value[15:0]);
+    $display("die %0d: CRC errors %0d, replays %0d, NAKs sent %0d, retrains %0d", die, crc,
+             replays, naks, retrains);
+  endtask
+
+  // replays and split flits seen on the lanes of die A, polled every core cycle
+  task automatic wait_replay(input int cycles, output bit seen);
+    int initial_count = g_die[0].u_mon.replays;
+    for (int i = 0; i < cycles && g_die[0].u_mon.replays == initial_count; i++) wait_core(0);
+    seen = (g_die[0].u_mon.replays != initial_count);
+  endtask
+
+  task automatic wait_split_flit(input int cycles, output bit seen);
+    int initial_count = g_die[0].u_mon.split_starts;
+    for (int i = 0; i < cycles && g_die[0].u_mon.split_starts == initial_count; i++) wait_core(0);
+    seen = (g_die[0].u_mon.split_starts != initial_count);
+  endtask
+
+  task automatic full_rate_hosts();
+    for (int d = 0; d < NumDies; d++)
+      for (int h = 0; h < NumHosts; h++) begin
+        lbn_tb_host_ctl target = get_host(d, h);
+        target.cred_release_delay = 2;
+      end
+  endtask
+
+  // payload rate at the far ports of both dies between 10% and 90% of the bytes sent
+  task automatic measure_both_ways(input longint expected, output real gbps);
+    longint base = egress_bytes(0, 4'hf) + egress_bytes(1, 4'hf);
+    longint start_bytes = -1;
+    time start_time = 0;
+    int cycles = 0;
+    gbps = 0.0;
+    while (cycles < 1_500_000) begin
+      longint done = egress_bytes(0, 4'hf) + egress_bytes(1, 4'hf) - base;
+      wait_core(0);
+      cycles++;
+      if (start_bytes < 0 && done >= expected / 10) begin
+        start_bytes = done;
+        start_time  = $time;
+      end
+      if (start_bytes >= 0 && done >= expected * 9 / 10) begin
+        gbps = real'(done - start_bytes) * 8.0 / (real'($time - start_time) / 1000.0);
+        return;
+      end
+    end
+    tb_error("goodput measurement did not complete");
+  endtask
+
+  // four hosts both ways at full rate, once error-free and once with errors on both links
+  task automatic test_error_goodput(input bit bursts, input int count);
+    real clean;
+    real errored;
+    real loss;
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    longint expected = longint'(count) * NumHosts * NumDies * 256;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+
+    queue_writes(0, 4'hf, count, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, count, GEN_MWR32, 256);
+    measure_both_ways(expected, clean);
+    drain(400_000);
+
+    if (bursts) begin
+      g_die[0].u_phy.set_burst_rate(1e-4, 8, 4);
+      g_die[1].u_phy.set_burst_rate(1e-4, 8, 4);
+    end else begin
+      g_die[0].u_phy.set_flit_error_rate(1e-4);
+      g_die[1].u_phy.set_flit_error_rate(1e-4);
+    end
+    queue_writes(0, 4'hf, count, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, count, GEN_MWR32, 256);
+    measure_both_ways(expected, errored);
+    g_die[0].u_phy.clear_faults();
+    g_die[1].u_phy.clear_faults();
+    drain(400_000);
+
+    for (int d = 0; d < NumDies; d++) read_link_counters(d, crc[d], replays[d], naks[d], retrains[d]);
+    $display("lanes toward die B: %0d words corrupted in %0d bursts", g_die[0].u_phy.injected_words,
+             g_die[0].u_phy.bursts);
+    $display("lanes toward die A: %0d words corrupted in %0d bursts", g_die[1].u_phy.injected_words,
+             g_die[1].u_phy.bursts);
+    loss = (clean > 0.0) ? 100.0 * (clean - errored) / clean : 100.0;
+    $display(
+        "GOODPUT %s errors at 1e-4, both ways: %0.1f Gb/s error-free, %0.1f Gb/s errored, loss %0.2f%% (target under %0.0f%%, %s)",
+        bursts ? "burst" : "random", clean, errored, loss, GoodputLossTarget, verdict(
+        loss < GoodputLossTarget));
+    if (crc[0] + crc[1] == 0) tb_error("no CRC error counted, the errors did not reach a flit");
+    if (replays[0] + replays[1] == 0) tb_error("no replay counted");
+    if (loss >= GoodputLossTarget)
+      tb_error($sformatf("goodput loss %0.2f%% at a flit error rate of 1e-4", loss));
+  endtask
+
+  // delivered tlps of both dies, to see the link make progress
+  function automatic longint delivered();
+    longint total = 0;
+    for (int d = 0; d < NumDies; d++)
+    for (int h = 0; h < NumHosts; h++) total += get_host(d, h).egr_tlps;
+    return total;
+  endfunction
+
+  task automatic expect_progress(input string phase, input int cycles);
+    longint start_count = delivered();
+    wait_core(0, cycles);
+    $display("%s: %0d TLPs delivered in %0d cycles", phase, delivered() - start_count, cycles);
+    if (delivered() == start_count) tb_error($sformatf("no TLP delivered during %s", phase));
+  endtask
+
+  // high error rate, a burst longer than a whole replay, a stuck lane and a dropped lane valid
+  task automatic test_error_stress();
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    logic [ApbDataW-1:0] status[NumDies];
+    for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) randomize_host(d, h);
+    set_word_delay(50);
+    bring_up();
+    for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) queue_random(d, h, 400, 0);
+
+    g_die[0].u_phy.set_flit_error_rate(1e-2);
+    g_die[1].u_phy.set_flit_error_rate(1e-2);
+    expect_progress("flit error rate 1e-2", 6000);
+
+    // 150 flits of four flipped bits per word cover a whole replay of 64 flits
+    g_die[0].u_phy.start_burst(600, 4);
+    wait_core(0, 700);
+    expect_progress("after a 600-word burst toward die B", 30000);
+
+    g_die[1].u_phy.stuck[9] = 1;
+    expect_progress("lane 9 toward die A stuck at 1", 30000);
+
+    g_die[0].u_phy.valid_drop[3] = 1;
+    expect_progress("lane 3 valid toward die B dropped", 30000);
+
+    g_die[0].u_phy.set_flit_error_rate(0.0);
+    g_die[1].u_phy.set_flit_error_rate(0.0);
+    drain(400_000);
+    for (int d = 0; d < NumDies; d++) begin
+      read_link_counters(d, crc[d], replays[d], naks[d], retrains[d]);
+      apb_read(d, RegLinkStatus, status[d]);
+      $display("die %0d: LINK_STATUS %08h", d, status[d]);
+    end
+    if (crc[0] == 0 || crc[1] == 0) tb_error("a die counted no CRC error");
+    if (replays[0] == 0 || replays[1] == 0) tb_error("a die counted no replay");
+    if (retrains[0] == 0) tb_error("no retrain after the stuck lane and the dropped valid");
+    // the register does not say which direction it reports, so either assignment is accepted
+    if (!(status[0][4] && status[1][4] && ({status[0][12:8], status[1][12:8]} inside {
+          {5'd9, 5'd3}, {5'd3, 5'd9}})))
+      tb_error($sformatf(
+               "LINK_STATUS %08h and %08h, expected the spare for lanes 9 and 3", status[0], status[1]));
+  endtask
+
+  // a new nak reaches die A while it replays
+  task automatic test_nak_mid_replay();
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    int attempts = 0;
+    bit seen;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+    // die A must ride out the bursts toward it without a retrain
+    apb_write(0, RegCrcRetrainLimit, 255);
+    apb_write(0, RegCommit, 1);
+    queue_writes(0, 4'hf, 2500, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, 300, GEN_MWR64, 128);
+    wait_core(0, 2000);
+    while (g_die[0].u_mon.nested_replays == 0 && attempts < 8) begin
+      if (attempts < 2) begin
+        // nak replay; the first replayed flit clears the nak and a later one raises a new one
+        g_die[0].u_phy.start_burst(1, 1);
+        wait_replay(2000, seen);
+        wait_core(0, 2);
+        if (seen) g_die[0].u_phy.start_burst(1, 1);
+      end else begin
+        // acknowledgements toward die A lost until its replay timer fires, then a flit of that
+        // replay is corrupted and its nak arrives once the lanes toward die A are clean again
+        g_die[1].u_phy.start_burst(520 + 30 * attempts, 2);
+        wait_replay(2000, seen);
+        if (seen) g_die[0].u_phy.start_burst(1, 1);
+      end
+      attempts++;
+      wait_core(0, 3000);
+    end
+    drain(300_000);
+    $display("die A lanes: %0d replays, %0d restarted in the middle of a replay after %0d attempts",
+             g_die[0].u_mon.replays, g_die[0].u_mon.nested_replays, attempts);
+    read_link_counters(0, crc[0], replays[0], naks[0], retrains[0]);
+    read_link_counters(1, crc[1], replays[1], naks[1], retrains[1]);
+    if (g_die[0].u_mon.nested_replays == 0) tb_error("no replay restarted by a nak mid-replay");
+    if (naks[1] < 2) tb_error($sformatf("die B sent %0d NAK events, at least 2 expected", naks[1]));
+  endtask
+
+  // a replay across the sequence wrap while die A holds 64 unacknowledged flits
+  task automatic test_seq_wrap_full();
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    int injected = 0;
+    int cycles = 0;
+    set_word_delay(127);
+    full_rate_hosts();
+    // completions toward die B draw on their own, larger, link credits
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl completer = get_host(0, h);
+      completer.cpl_split_bytes = 256;
+      completer.cpl_delay = 2;
+    end
+    bring_up();
+    queue_writes(0, 4'hf, 700, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, 250, GEN_MRD32, 512);
+    while (injected < 2 && cycles < 100_000) begin
+      wait_core(0);
+      cycles++;
+      // the nak makes die B stop acknowledging, so die A fills its 64 flits across the wrap
+      if (g_die[0].u_mon.newest_seq inside {[975 : 1000]} && !g_die[0].u_mon.in_replay) begin
+        g_die[0].u_phy.start_burst(1, 1);
+        injected++;
+        wait_core(0, 3000);
+      end
+    end
+    drain(300_000);
+    $display(
+        "die A lanes: %0d wraps, %0d replays, %0d across the wrap, window up to %0d flits, full for %0d words (%0d spanning the wrap)",
+        g_die[0].u_mon.wraps, g_die[0].u_mon.replays, g_die[0].u_mon.wrap_replays,
+        replay_window_max, replay_full_words, replay_full_at_wrap);
+    read_link_counters(0, crc[0], replays[0], naks[0], retrains[0]);
+    read_link_counters(1, crc[1], replays[1], naks[1], retrains[1]);
+    if (replay_window_max > ReplayFlits)
+      tb_error($sformatf("die A held %0d flits unacknowledged", replay_window_max));
+    if (injected == 0) tb_error("die A never reached the sequence wrap");
+    if (g_die[0].u_mon.wrap_replays == 0) tb_error("no replay crossed the sequence wrap");
+    if (replay_full_at_wrap == 0) tb_error("the replay buffer was never full across the wrap");
+  endtask
+
+  // completions that reach the tracker around their timeout, under traffic
+  task automatic test_cpl_timeout_race();
+    logic [ApbDataW-1:0] value;
+    int timeout_units = 11;
+    int late = 0;
+    int timeouts = 0;
+    int aborts = 0;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl completer = get_host(1, h);
+      randomize_host(1, h);
+      completer.cpl_split_bytes = 4096;
+      // completions reach the tracker of die A around the middle of the expiry scan
+      completer.cpl_delay = timeout_units * ScanPeriodCycles + ScanPeriodCycles / 2 - 150 + h * 60;
+      sb.far_silent[0][h] = 1;
+    end
+    bring_up();
+    for (int h = 0; h < NumHosts; h++) apb_write(0, host_reg(h, RegCplTimeout), timeout_units);
+    apb_write(0, RegCommit, 1);
+    wait_core(0, 200);
+    sb.ca_min = time'(timeout_units * ScanPeriodCycles) * CorePeriodPs;
+    sb.ca_window = 0;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      repeat (150) begin
+        gen_kind_e kind = random_kind(0);
+        int bytes = random_size(kind);
+        if (kind inside {GEN_MRD32, GEN_MRD64}) bytes = 4 * urand_range(1, 16);
+        ctl.send_queue.push_back(make_request(ctl, kind, bytes));
+      end
+      queue_random(1, h, 150, 0);
+    end
+    drain(300_000);
+    for (int h = 0; h < NumHosts; h++) begin
+      apb_read(0, host_reg(h, RegLateCplCount), value);
+      late += int'(value[15:0]);
+      apb_read(0, host_reg(h, RegTimeoutCount), value);
+      timeouts += int'(value[15:0]);
+      aborts += sb.ca_count[0][h];
+    end
+    $display("die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time",
+             late, timeouts, aborts, sb.answered_in_time);
+    if (late == 0) tb_error("no completion reached the tracker after its timeout");
+    if (timeouts == 0) tb_error("no request timed out");
+    if (timeouts != aborts)
+      tb_error($sformatf("TIMEOUT_COUNT %0d against %0d completer aborts", timeouts, aborts));
+    if (sb.answered_after_min == 0)
+      tb_error("no real completion arrived after the earliest timeout of its request");
+  endtask
+
+  // host 1 of die A in hot reset while its tlps wait in the replay buffer
+  task automatic test_hot_reset_replay();
+    lbn_tb_host_ctl ctl = get_host(0, 1);
+    int cycles = 0;
+    bit seen;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+    sb.loss_allowed[0][1] = 1;
+    sb.loss_allowed[1][1] = 1;
+    queue_writes(0, 4'hf, 600, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, 200, GEN_MWR32, 256);
+    wait_core(0, 2500);
+
+    g_die[0].u_mon.mark();
+    g_die[0].u_phy.start_burst(1, 1);
+    ctl.hot_reset = 1;
+    ctl.link_up   = 0;
+    wait_replay(2000, seen);
+    wait_core(0, 300);
+    ctl.hot_reset = 0;
+    ctl.link_up   = 1;
+    while (!(host_far_link_up[0][1] && host_far_link_up[1][1]) && cycles < 100_000) begin
+      wait_core(0);
+      cycles++;
+    end
+    $display("die A lanes: %0d host 1 TLPs replayed after its hot reset, tunnel back after %0d cycles",
+             g_die[0].u_mon.replayed_tlps[1], cycles);
+    if (!seen) tb_error("no replay after the injected error");
+    if (g_die[0].u_mon.replayed_tlps[1] == 0)
+      tb_error("no host 1 TLP was replayed after its hot reset");
+    if (cycles >= 100_000) tb_error("host 1 tunnel did not come back after its hot reset");
+    drain(300_000);
+
+    sb.allow_loss(0);
+    sb.far_up(0, 1);
+    sb.far_up(1, 1);
+    queue_random(0, 1, 200, 0);
+    queue_random(1, 1, 200, 0);
+    drain(300_000);
+  endtask
+
+  // crc errors in the flit that carries the second part of a tlp
+  task automatic test_split_crc();
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    int hits = 0;
+    bit seen;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+    queue_writes(0, 4'h5, 500, GEN_MWR32, 256);
+    queue_writes(0, 4'ha, 500, GEN_MWR64, 196);
+    wait_core(0, 2000);
+    repeat (4) begin
+      wait_split_flit(2000, seen);
+      if (seen) begin
+        g_die[0].u_phy.start_burst(1, 2);
+        hits++;
+      end
+      wait_core(0, 2000);
+    end
+    drain(300_000);
+    read_link_counters(1, crc[1], replays[1], naks[1], retrains[1]);
+    read_link_counters(0, crc[0], replays[0], naks[0], retrains[0]);
+    $display("%0d errors placed in flits that continue a TLP, %0d of %0d data flits opened so",
+             hits, g_die[0].u_mon.split_starts, g_die[0].u_mon.flits_data);
+    if (hits == 0) tb_error("no flit continuing a TLP was corrupted");
+    if (crc[1] < hits) tb_error($sformatf("die B counted %0d CRC errors for %0d hits", crc[1], hits));
+    if (replays[0] == 0) tb_error("die A counted no replay");
+  endtask
+
+  // a lane sticks while die A replays, the retrain brings in the spare
+  task automatic test_lane_swap_replay();
+    logic [ApbDataW-1:0] status[NumDies];
+    int crc[NumDies];
+    int replays[NumDies];
+    int naks[NumDies];
+    int retrains[NumDies];
+    int swaps_in_replay = 0;
+    bit seen;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+    queue_writes(0, 4'hf, 800, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, 300, GEN_MWR32, 256);
+    wait_core(0, 2000);
+    g_die[0].u_phy.start_burst(1, 1);
+    wait_replay(2000, seen);
+    if (seen && g_die[0].u_mon.in_replay) swaps_in_replay++;
+    g_die[0].u_phy.stuck[5] = 0;
+    drain(300_000);
+    for (int d = 0; d < NumDies; d++) begin
+      read_link_counters(d, crc[d], replays[d], naks[d], retrains[d]);
+      apb_read(d, RegLinkStatus, status[d]);
+    end
+    $display("lane 5 stuck during a replay %0d time(s), LINK_STATUS die A %08h, die B %08h",
+             swaps_in_replay, status[0], status[1]);
+    if (swaps_in_replay == 0) tb_error("the lane did not stick during a replay");
+    if (retrains[0] == 0 || retrains[1] == 0) tb_error("no retrain after the stuck lane");
+    if (!(status[0][4] && status[0][12:8] == 5'd5) && !(status[1][4] && status[1][12:8] == 5'd5))
+      tb_error($sformatf(
+               "LINK_STATUS %08h and %08h, neither has the spare for lane 5", status[0], status[1]));
+  endtask
+
+  // resets of the sending die while flits stream into its tx fifo
+  task automatic test_tx_fifo_reset(input string domain);
+    int streaming = 0;
+    int resets = 4;
+    set_word_delay(0);
+    full_rate_hosts();
+    bring_up();
+    if (domain == "core") sb.allow_loss(1);
+    queue_writes(0, 4'hf, 900, GEN_MWR32, 256);
+    queue_writes(1, 4'hf, 300, GEN_MWR32, 256);
+    for (int i = 0; i < resets; i++) begin
+      int flits_before;
+      int cycles = 0;
+      wait_core(0, 1500 + 97 * i);
+      flits_before = g_die[0].u_mon.flits_data;
+      wait_core(0, 40);
+      if (g_die[0].u_mon.flits_data >= flits_before + 4) streaming++;
+      // assert away from the clock edges, at a different phase each time
+      #(137 + 211 * i);
+      if (domain == "core") begin
+        rst_core_n[0] = 1'b0;
+        sb.core_reset(0);
+        for (int h = 0; h < NumHosts; h++) get_host(0, h).link_up = 0;
+      end else begin
+        rst_tx_n[0] = 1'b0;
+      end
+      wait_core(0, 5 + 3 * i);
+      #(333);
+      if (domain == "core") begin
+        rst_core_n[0] = 1'b1;
+        g_die[0].u_mon.reset_link();
+        g_die[1].u_mon.reset_link();
+        wait_core(0, 4);
+        for (int h = 0; h < NumHosts; h++) get_host(0, h).link_up = 1;
+      end else begin
+        rst_tx_n[0] = 1'b1;
+      end
+      while (!(&host_far_link_up[0] && &host_far_link_up[1]) && cycles < 100_000) begin
+        wait_core(0);
+        cycles++;
+      end
+      if (cycles >= 100_000) tb_error($sformatf("tunnels not back after %s reset %0d", domain, i));
+    end
+    drain(300_000);
+    $display("%0d %s resets of die A, %0d while data flits streamed; lanes from die A: %0d bad flits",
+             resets, domain, streaming, g_die[0].u_mon.flits_bad);
+    if (streaming == 0) tb_error("no reset hit a stream of data flits");
+
+    // after the last reset nothing may be lost
+    if (domain == "core") begin
+      sb.allow_loss(0);
+      for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) sb.far_up(d, h);
+      queue_writes(0, 4'hf, 200, GEN_MWR32, 256);
+      queue_writes(1, 4'hf, 200, GEN_MWR32, 256);
+      drain(300_000);
+    end
+  endtask
+
+  // every entry of every host of die A times out while die A's ports hold back completions
+  task automatic test_cpl_timeout_flood();
+    logic [ApbDataW-1:0] value;
+    int timeout_units = 11;
+    int timeouts = 0;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl silent_host = get_host(1, h);
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      silent_host.silent = 1;
+      sb.far_silent[0][h] = 1;
+      ctl.egr_ready_percent = FloodReadyPercent;
+    end
+    bring_up();
+    for (int h = 0; h < NumHosts; h++) apb_write(0, host_reg(h, RegCplTimeout), timeout_units);
+    apb_write(0, RegCommit, 1);
+    wait_core(0, 200);
+    sb.ca_min = time'(timeout_units * ScanPeriodCycles) * CorePeriodPs;
+    sb.ca_window = 0;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      repeat (TrkEntries)
+      ctl.send_queue.push_back(make_request(ctl, chance(50) ? GEN_MRD32 : GEN_MRD64, 4));
+    end
+    drain(200_000);
+    for (int h = 0; h < NumHosts; h++) begin
+      apb_read(0, host_reg(h, RegTimeoutCount), value);
+      timeouts += int'(value[15:0]);
+      if (value[15:0] != 16'(TrkEntries))
+        tb_error($sformatf("host %0d TIMEOUT_COUNT reads %0d, expected %0d", h, value, TrkEntries));
+    end
+    $display("die A: %0d timeouts, %0d answered by the deadline, %0d late", timeouts,
+             sb.answered_in_time, sb.deadline_misses);
+  endtask
+
+  // the shortest timeout on the real time base, the longest on the test time base
+  task automatic test_cpl_timeout_range();
+    logic [ApbDataW-1:0] value;
+    int units[2] = '{11, 66667};
+    int host[2] = '{0, 3};
+    lbn_tb_host_ctl silent_host;
+    watchdog_cycles = (watchdog_cycles > 800_000) ? watchdog_cycles : 800_000;
+    for (int i = 0; i < 2; i++) begin
+      silent_host = get_host(1, host[i]);
+      silent_host.silent = 1;
+      sb.far_silent[0][host[i]] = 1;
+    end
+    bring_up();
+    for (int i = 0; i < 2; i++) begin
+      lbn_tb_host_ctl ctl = get_host(0, host[i]);
+      apb_write(0, host_reg(host[i], RegCplTimeout), units[i]);
+      apb_write(0, RegTrkTestTime, i);
+      apb_write(0, RegCommit, 1);
+      wait_core(0, 200);
+      sb.ca_min = time'(sb.ref_model.timeout_min_cycles(units[i], i)) * CorePeriodPs;
+      sb.ca_window = 0;
+      repeat (20) begin
+        gen_kind_e kind = random_kind(0);
+        while (!gen_is_np(kind) || kind == GEN_MRDLK) kind = random_kind(0);
+        ctl.send_queue.push_back(make_request(ctl, kind, (kind inside {GEN_MRD32, GEN_MRD64}) ?
+                                              read_size() : random_size(kind)));
+      end
+      drain(int'(sb.ref_model.timeout_max_cycles(units[i], i)) + 20_000);
+      apb_read(0, host_reg(host[i], RegTimeoutCount), value);
+      $display("host %0d, timeout %0d units, test time base %0d: TIMEOUT_COUNT %0d", host[i],
+               units[i], i, value[15:0]);
+      if (value[15:0] != 16'd20)
+        tb_error($sformatf("host %0d TIMEOUT_COUNT reads %0d, expected 20", host[i], value));
+    end
+    apb_write(0, RegTrkTestTime, 0);
+    apb_write(0, RegCommit, 1);
+  endtask
+
   task automatic run_recovery_test(input string name, output bit found);
     found = 1'b1;
     case (name)
+      "perf_error_random": test_error_goodput(0, GoodputWrites);
+      "perf_error_burst": test_error_goodput(1, GoodputWrites);
+      "error_stress": test_error_stress();
+      "nak_mid_replay": test_nak_mid_replay();
+      "seq_wrap_full": test_seq_wrap_full();
+      "cpl_timeout_race": test_cpl_timeout_race();
+      "hot_reset_replay": test_hot_reset_replay();
+      "split_crc": test_split_crc();
+      "lane_swap_replay": test_lane_swap_replay();
+      "tx_fifo_reset_tx": test_tx_fifo_reset("tx");
+      "tx_fifo_reset_core": test_tx_fifo_reset("core");
+      "cpl_timeout_flood": test_cpl_timeout_flood();
+      "cpl_timeout_range": test_cpl_timeout_range();
       default: found = 1'b0;
     endcase
   endtask
