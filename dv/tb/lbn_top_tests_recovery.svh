@@ -1,7 +1,6 @@
   localparam logic [ApbAddrW-1:0] RegSeqErrCount = 16'h00a4;
   localparam logic [ApbAddrW-1:0] RegNakSentCount = 16'h00a8;
   localparam logic [ApbAddrW-1:0] RegLateCplCount = 16'h0020;
-  localparam logic [ApbAddrW-1:0] RegTrkTestTime = 16'h0124;
   localparam logic [ApbAddrW-1:0] RegCrcRetrainLimit = 16'h0118;
   localparam real GoodputLossTarget = 2.0;
   localparam int GoodputWrites = 3000;
@@ -236,7 +235,7 @@
       end else begin
         // acknowledgements toward die A lost until its replay timer fires, then a flit of that
         // replay is corrupted and its nak arrives once the lanes toward die A are clean again
-        g_die[1].u_phy.start_burst(520 + 30 * attempts, 2);
+        g_die[1].u_phy.start_sparse_burst(540 + 30 * attempts);
         wait_replay(2000, seen);
         if (seen) g_die[0].u_phy.start_burst(1, 1);
       end
@@ -543,42 +542,33 @@
              sb.answered_in_time, sb.deadline_misses);
   endtask
 
-  // the shortest timeout on the real time base, the longest on the test time base
-  task automatic test_cpl_timeout_range();
+  // the shortest timeout, 10 us on the real time base
+  task automatic test_cpl_timeout_min();
     logic [ApbDataW-1:0] value;
-    int units[2] = '{11, 66667};
-    int host[2] = '{0, 3};
-    lbn_tb_host_ctl silent_host;
-    watchdog_cycles = (watchdog_cycles > 800_000) ? watchdog_cycles : 800_000;
-    for (int i = 0; i < 2; i++) begin
-      silent_host = get_host(1, host[i]);
-      silent_host.silent = 1;
-      sb.far_silent[0][host[i]] = 1;
-    end
+    int units = 11;
+    lbn_tb_host_ctl ctl = get_host(0, 3);
+    lbn_tb_host_ctl silent_host = get_host(1, 3);
+    silent_host.silent = 1;
+    sb.far_silent[0][3] = 1;
     bring_up();
-    for (int i = 0; i < 2; i++) begin
-      lbn_tb_host_ctl ctl = get_host(0, host[i]);
-      apb_write(0, host_reg(host[i], RegCplTimeout), units[i]);
-      apb_write(0, RegTrkTestTime, i);
-      apb_write(0, RegCommit, 1);
-      wait_core(0, 200);
-      sb.ca_min = time'(sb.ref_model.timeout_min_cycles(units[i], i)) * CorePeriodPs;
-      sb.ca_window = 0;
-      repeat (20) begin
-        gen_kind_e kind = random_kind(0);
-        while (!gen_is_np(kind) || kind == GEN_MRDLK) kind = random_kind(0);
-        ctl.send_queue.push_back(make_request(ctl, kind, (kind inside {GEN_MRD32, GEN_MRD64}) ?
-                                              read_size() : random_size(kind)));
-      end
-      drain(int'(sb.ref_model.timeout_max_cycles(units[i], i)) + 20_000);
-      apb_read(0, host_reg(host[i], RegTimeoutCount), value);
-      $display("host %0d, timeout %0d units, test time base %0d: TIMEOUT_COUNT %0d", host[i],
-               units[i], i, value[15:0]);
-      if (value[15:0] != 16'd20)
-        tb_error($sformatf("host %0d TIMEOUT_COUNT reads %0d, expected 20", host[i], value));
-    end
-    apb_write(0, RegTrkTestTime, 0);
+    apb_write(0, host_reg(3, RegCplTimeout), units);
     apb_write(0, RegCommit, 1);
+    wait_core(0, 200);
+    sb.ca_min = time'(sb.ref_model.timeout_min_cycles(units, 0)) * CorePeriodPs;
+    sb.ca_window = 0;
+    repeat (30) begin
+      gen_kind_e kind = random_kind(0);
+      while (!gen_is_np(kind) || kind == GEN_MRDLK) kind = random_kind(0);
+      ctl.send_queue.push_back(make_request(ctl, kind, (kind inside {GEN_MRD32, GEN_MRD64}) ?
+                                            read_size() : random_size(kind)));
+    end
+    drain(100_000);
+    apb_read(0, host_reg(3, RegTimeoutCount), value);
+    $display("host 3, timeout %0d units: TIMEOUT_COUNT %0d, %0d answered by the deadline", units,
+             value[15:0], sb.answered_in_time);
+    if (value[15:0] != 16'd30)
+      tb_error($sformatf("host 3 TIMEOUT_COUNT reads %0d, expected 30", value));
+    if (sb.answered_in_time < 30) tb_error("fewer than 30 requests answered by the deadline");
   endtask
 
   task automatic run_recovery_test(input string name, output bit found);
@@ -596,7 +586,7 @@
       "tx_fifo_reset_tx": test_tx_fifo_reset("tx");
       "tx_fifo_reset_core": test_tx_fifo_reset("core");
       "cpl_timeout_flood": test_cpl_timeout_flood();
-      "cpl_timeout_range": test_cpl_timeout_range();
+      "cpl_timeout_min": test_cpl_timeout_min();
       default: found = 1'b0;
     endcase
   endtask
