@@ -24,8 +24,6 @@ module lbn_tb_phy
   int unsigned burst_threshold = 0;
   int random_burst_words = 8;
   int random_burst_bits = 4;
-  int sparse_words = 0;
-  int sparse_lane = 0;
 
   // statistics
   int injected_words = 0;
@@ -72,18 +70,10 @@ module lbn_tb_phy
     bursts++;
   endfunction
 
-  // one flipped bit every fourth word, lanes in turn, so that every flit is hit while no lane
-  // collects the parity errors that would start a retrain
-  function automatic void start_sparse_burst(input int words);
-    sparse_words = words;
-    bursts++;
-  endfunction
-
   function automatic void clear_faults();
     set_flit_error_rate(0.0);
     set_burst_rate(0.0, 8, 4);
     burst_words = 0;
-    sparse_words = 0;
     for (int l = 0; l < NumLanes; l++) begin
       stuck[l] = -1;
       valid_drop[l] = 0;
@@ -94,15 +84,7 @@ module lbn_tb_phy
     word_t mask = '0;
     if (burst_words == 0 && burst_threshold != 0 && $urandom < burst_threshold)
       start_burst(random_burst_words, random_burst_bits);
-    if (sparse_words > 0) begin
-      sparse_words--;
-      if (sparse_words % 4 == 0) begin
-        mask[sparse_lane][$urandom%LaneW] = 1'b1;
-        sparse_lane = (sparse_lane + 1) % DataLanes;
-        injected_words++;
-        injected_bits++;
-      end
-    end else if (burst_words > 0) begin
+    if (burst_words > 0) begin
       burst_words--;
       injected_words++;
       for (int i = 0; i < burst_lanes; i++) begin

@@ -235,7 +235,7 @@
       end else begin
         // acknowledgements toward die A lost until its replay timer fires, then a flit of that
         // replay is corrupted and its nak arrives once the lanes toward die A are clean again
-        g_die[1].u_phy.start_sparse_burst(540 + 30 * attempts);
+        g_die[1].u_phy.start_burst(520 + 30 * attempts, 2);
         wait_replay(2000, seen);
         if (seen) g_die[0].u_phy.start_burst(1, 1);
       end
