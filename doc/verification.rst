@@ -62,8 +62,10 @@ as wires.
 
 Bit errors are injected at a flit error rate (one flipped bit in a random data
 lane with probability rate / 4 per word clock) or as a burst of a given number
-of words with several flipped bits each. A lane can be stuck at 0 or 1 and its
-valid can be dropped.
+of words with several flipped bits each. Bursts can also start at random, with a
+start probability per word chosen so that the rate of flits hit is about the
+given flit error rate (a burst of ``n`` words hits ``n / 4 + 1`` flits on
+average). A lane can be stuck at 0 or 1 and its valid can be dropped.
 
 Controller model
 ~~~~~~~~~~~~~~~~
@@ -170,6 +172,27 @@ lane map (x16 with or without spare) from the first good flit, and checks the
 CRC of every flit and the exact content of every idle flit. It starts again at
 every retrain. The monitor does not follow the x8 maps.
 
+The monitor also follows the link layer of every good flit it frames. It keeps
+the newest DATA sequence number, counts sequence wraps, and counts a replay
+whenever a DATA flit does not follow the one before it, and a nested replay when
+that happens before the replay has reached the newest flit again. It takes the
+ACK sequence number from every flit and counts NAK events by their identifier.
+It parses the tunnel prefixes of every DATA flit, carrying the open segment from
+one sequence number to the next, so it knows which flits open with the rest of a
+TLP and which hosts' TLPs a replayed flit carries. A test reads these counts to
+prove that the event it aims at took place.
+
+Completion deadline
+~~~~~~~~~~~~~~~~~~~
+
+The scoreboard follows every APB write of CPL_TIMEOUT and COMMIT on both dies,
+directly or through the remote window, and gives each NP a deadline of its
+host's committed timeout plus one scan period after its header transfer. The
+completion that ends the request, real or synthesized, must be offered at the
+port (``host_egr_hdr_valid`` first high) by that deadline. For an NP with data,
+whose entry into the store waits for its last beat, 64 cycles are added because
+the scoreboard does not pair ingress data beats with headers.
+
 Tests
 -----
 
@@ -236,6 +259,81 @@ end the scoreboard must be empty after a drain timeout.
      - Die B host 2 is silent and die A host 2 has a timeout of 11 units. 40
        NPs of every kind must each end with one Completer Abort in the
        timeout window, and TIMEOUT_COUNT must read 40.
+
+Recovery tests
+~~~~~~~~~~~~~~
+
+These tests are listed in ``dv/tests/cases/top_tests_recovery.txt``. Each one
+must see its event in a count that is nonzero, from the flit monitor or from
+the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``perf_error_random``, ``perf_error_burst``
+     - 3,000 256-byte writes per host on all eight ports with a 200 ns round
+       trip, first error-free and then with a flit error rate of 1e-4 in both
+       directions, as single bit errors or as random 8-word bursts. Nothing may
+       be lost, duplicated or reordered, CRC errors and replays must be
+       counted, and the goodput of both directions together may drop by less
+       than 2%. Both print a ``GOODPUT`` line.
+   * - ``error_stress``
+     - 400 random requests per port with a 200 ns round trip and a flit error
+       rate of 1e-2 both ways, then a 600-word burst toward die B (longer than
+       a full replay), lane 9 toward die A stuck at 1 and the valid of lane 3
+       toward die B dropped. TLPs must be delivered in every phase, nothing may
+       be lost, both dies must count CRC errors and replays, and LINK_STATUS
+       must show the spare for lanes 9 and 3.
+   * - ``nak_mid_replay``
+     - A single bit error starts a replay on die A and a flit of that replay is
+       corrupted. When that does not give a nested replay, a burst of two
+       flipped bits per word toward die A hides its acknowledgements until
+       its replay timer fires, and a flit of that replay is corrupted.
+       CRC_RETRAIN_LIMIT of die A is set to 255 for this. The monitor must count a replay restarted
+       in the middle of a replay and die B at least two NAK events.
+   * - ``seq_wrap_full``
+     - 254 ns each way, writes and 256-byte completions toward die B, and a bit
+       error when die A's newest sequence number is between 975 and 1000. Die A
+       must never hold more than 64 flits unacknowledged, must hold 64 with the
+       window across the wrap, and a replay must cross the wrap.
+   * - ``cpl_timeout_race``
+     - Timeout of 11 units on die A and completions held by die B for about
+       that long, under mixed traffic. Each request must end once, by its
+       deadline, some real completions must arrive after the earliest timeout
+       of their request, LATE_CPL_COUNT and TIMEOUT_COUNT must be nonzero, and
+       TIMEOUT_COUNT must equal the Completer Aborts seen.
+   * - ``hot_reset_replay``
+     - Die A host 1 enters hot reset in the cycle a bit error is injected
+       toward die B. The monitor must see host 1 TLPs replayed after the
+       reset, hosts 0, 2 and 3 must lose nothing, and host 1 is checked again
+       without losses once its tunnel is back.
+   * - ``split_crc``
+     - A bit error in four flits that open with the rest of a TLP. Die B must
+       count at least four CRC errors and die A a replay.
+   * - ``lane_swap_replay``
+     - Lane 5 toward die B sticks at 0 as soon as a replay starts on die A.
+       Both dies must retrain, the spare must replace lane 5 and nothing may
+       be lost.
+   * - ``tx_fifo_reset_tx``, ``tx_fifo_reset_core``
+     - Four transmit word domain resets, or four core resets, of die A while
+       it streams DATA flits, at a different clock phase each time. No flit
+       with a bad CRC may leave die A. With the transmit domain reset nothing
+       may be lost. With the core reset TLPs in flight may be lost, and 200
+       writes per port are then checked without losses.
+   * - ``cpl_timeout_flood``
+     - Die B silent, 512 one-DW reads per host of die A with a timeout of 11
+       units while die A's ports take headers at 50%. TIMEOUT_COUNT must read
+       512 on every host and every request must end by its deadline.
+   * - ``cpl_timeout_min``
+     - 30 NPs of every kind from die A host 3 to a silent host with a timeout
+       of 11 units (10 us). Each must end with a Completer Abort no earlier
+       than the timeout and by its deadline, and TIMEOUT_COUNT must read 30.
+
+The 64 ms end of the timeout range needs the tracker's test time base, whose
+register is not yet in the register map, so it has no test. The reference
+model already computes the window on that time base.
 
 Running
 -------

@@ -109,4 +109,8 @@ routed to sign-off.
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
+| `top_cpl_timeout_race_1` and `top_cpl_timeout_flood_1` fail: Completer Aborts are offered at the port up to 111 cycles (race, ports always ready) and 11 cycles (flood, ports ready half the time) after the timeout plus one scan period | Not yet diagnosed. The specification gives this bound without a condition on the requester's port. |
+| `top_hot_reset_replay_1` fails: the controller model reports a data beat taken in the cycle its hot reset starts, then the ingress store checker `a_release_used` fires on die A host 1 | The controller model clears its ingress queues before it counts the handshake of that cycle. The checker failure is not yet diagnosed. |
+| `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
+| The 64 ms end of the completion timeout range and the outstanding-NP capacity rule have no top-level test | The tracker's test time base register and the capacity rule are not yet in the specification. |
 | A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
