@@ -280,12 +280,12 @@ the registers.
        counted, and the goodput of both directions together may drop by less
        than 2%. Both print a ``GOODPUT`` line.
    * - ``error_stress``
-     - 400 random requests per port with a 200 ns round trip and a flit error
-       rate of 1e-2 both ways, then a 600-word burst toward die B (longer than
-       a full replay), lane 9 toward die A stuck at 1 and the valid of lane 3
-       toward die B dropped. TLPs must be delivered in every phase, nothing may
-       be lost, both dies must count CRC errors and replays, and LINK_STATUS
-       must show the spare for lanes 9 and 3.
+     - A 200 ns round trip and a flit error rate of 1e-2 both ways, then a
+       600-word burst toward die B (longer than a full replay), lane 9 toward
+       die A stuck at 1 and the valid of lane 3 toward die B dropped. Every
+       phase starts 100 random requests per port, and TLPs must be delivered
+       in each. Nothing may be lost, both dies must count CRC errors and
+       replays, and LINK_STATUS must show the spare for lanes 9 and 3.
    * - ``nak_mid_replay``
      - A single bit error starts a replay on die A and a flit of that replay is
        corrupted. When that does not give a nested replay, a burst of two
@@ -443,3 +443,55 @@ time its payload takes to enter the store (16 cycles for 512 bytes).
 
 With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
 against 195.8 Gb/s on their own.
+
+The recovery tests were run once each with seed 1 from a build of the
+testbench that differs from the committed one in two tests: ``error_stress``
+then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
+did not exist. Neither of those two versions has been run as committed.
+
+.. list-table:: Recovery results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``perf_error_random``
+     - fail. No error was drawn in the errored phase in either direction,
+       because 3,000 writes per host give only about 1.5 expected errors per
+       direction at 1e-4. Goodput 451.8 Gb/s both ways in both phases.
+   * - ``perf_error_burst``
+     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
+       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
+   * - ``error_stress``
+     - fail as run. The requests had all been delivered before the lane 9
+       phase, so no TLP was delivered in the last two phases. The link
+       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
+       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
+       nothing lost.
+   * - ``nak_mid_replay``
+     - pass, one nested replay after three attempts. The burst of the third
+       attempt also caused one retrain, so the run does not tell whether the
+       NAK or the retrain restarted the replay.
+   * - ``seq_wrap_full``
+     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
+       of them across the wrap), one replay across the wrap.
+   * - ``cpl_timeout_race``
+     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
+       requests answered by their deadline, 4 Completer Aborts offered 1 to
+       111 cycles after it.
+   * - ``hot_reset_replay``
+     - fail, see the known failures.
+   * - ``split_crc``
+     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
+   * - ``lane_swap_replay``
+     - pass. One retrain per die, die A transmits with the spare for lane 5.
+   * - ``tx_fifo_reset_tx``
+     - pass. 4 resets, all while DATA flits streamed, no bad flit.
+   * - ``tx_fifo_reset_core``
+     - fail. A flit with a zero fourth word leaves die A at a core reset.
+   * - ``cpl_timeout_flood``
+     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
+       stopped at the error limit.
+
+``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
+completion deadline check and the extended flit monitor.
+

@@ -156,8 +156,11 @@
     return total;
   endfunction
 
+  // fresh requests on every port first, so that each phase has traffic of its own
   task automatic expect_progress(input string phase, input int cycles);
-    longint start_count = delivered();
+    longint start_count;
+    for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) queue_random(d, h, 100, 0);
+    start_count = delivered();
     wait_core(0, cycles);
     $display("%s: %0d TLPs delivered in %0d cycles", phase, delivered() - start_count, cycles);
     if (delivered() == start_count) tb_error($sformatf("no TLP delivered during %s", phase));
@@ -173,7 +176,6 @@
     for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) randomize_host(d, h);
     set_word_delay(50);
     bring_up();
-    for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) queue_random(d, h, 400, 0);
 
     g_die[0].u_phy.set_flit_error_rate(1e-2);
     g_die[1].u_phy.set_flit_error_rate(1e-2);

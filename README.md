@@ -78,6 +78,8 @@ it.
 | idle-link latency, worst over every type and size | at most 48 cycles | 64 cycles (512-byte writes and MsgD) | `make perf` |
 | flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
 | link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
+| same, two dies, four hosts both ways, 200 ns round trip, single bit errors | loss under 2% | loss 0.54% (3 errors, seed 3) | `make perf` (`top_perf_error_random_3`) |
+| same, 8-word bursts | loss under 2% | loss 0.18% (one burst, seed 1) | `make perf` (`top_perf_error_burst_1`) |
 | spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
@@ -99,7 +101,7 @@ routed to sign-off.
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
-| The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
+| At 1e-4 the top-level goodput tests draw only zero to three errors per run, and `top_perf_error_random_1` fails because it draws none | 3,000 writes per host give about 1.5 expected errors per direction, so the top-level loss figures rest on a few errors. |
 | Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
@@ -111,6 +113,7 @@ routed to sign-off.
 | A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | `top_cpl_timeout_race_1` and `top_cpl_timeout_flood_1` fail: Completer Aborts are offered at the port up to 111 cycles (race, ports always ready) and 11 cycles (flood, ports ready half the time) after the timeout plus one scan period | Not yet diagnosed. The specification gives this bound without a condition on the requester's port. |
 | `top_hot_reset_replay_1` fails: the controller model reports a data beat taken in the cycle its hot reset starts, then the ingress store checker `a_release_used` fires on die A host 1 | The controller model clears its ingress queues before it counts the handshake of that cycle. The checker failure is not yet diagnosed. |
-| `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
+| `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes (3 of 4 resets), and after the last reset the writes queued at die A are never sent | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
+| `top_error_stress_1` failed as run because its requests ran out before the stuck-lane phase | The test now starts fresh requests in every phase; that version has not been run. |
 | The 64 ms end of the completion timeout range and the outstanding-NP capacity rule have no top-level test | The tracker's test time base register and the capacity rule are not yet in the specification. |
 | A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
