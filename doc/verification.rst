@@ -444,7 +444,8 @@ time its payload takes to enter the store (16 cycles for 512 bytes).
 With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
 against 195.8 Gb/s on their own.
 
-The recovery tests were run once each with seed 1 from a build of the
+The recovery tests were run once each with seed 1 (and ``perf_error_random``
+also with seeds 2 and 3) from a build of the
 testbench that differs from the committed one in two tests: ``error_stress``
 then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
 did not exist. Neither of those two versions has been run as committed.
@@ -455,9 +456,12 @@ did not exist. Neither of those two versions has been run as committed.
    * - Test
      - Result
    * - ``perf_error_random``
-     - fail. No error was drawn in the errored phase in either direction,
-       because 3,000 writes per host give only about 1.5 expected errors per
-       direction at 1e-4. Goodput 451.8 Gb/s both ways in both phases.
+     - Seed 1 fails. No error was drawn in the errored phase in either
+       direction, because 3,000 writes per host give only about 1.5 expected
+       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
+       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
+       which is not in the list, passed with one error and no measurable
+       loss.
    * - ``perf_error_burst``
      - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
        451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
