@@ -22,9 +22,12 @@ After training, flits are sent back to back with no gap. A flit is read from
 the TX FIFO only when all four of its beats are there. Otherwise an idle flit
 is sent. Its slot 0 holds a flit header with ``kind`` = ``FLIT_IDLE`` and every
 other field zero, bytes 12 to 15 hold the CRC ``0xA190A937`` (little-endian)
-and the other 240 bytes are zero. The receiver drops idle flits. Flits in the
-TX FIFO while the link trains are discarded, because the link layer replays
-them afterwards.
+and the other 240 bytes are zero. The receiver drops an idle flit only once its
+CRC is known to be good. A flit whose CRC fails is a bad flit whatever its
+kind field holds, and it is answered with a NAK, so a real flit whose kind
+was corrupted into ``FLIT_IDLE`` is replayed rather than lost. Flits in the TX
+FIFO while the link trains are discarded, because the link layer replays them
+afterwards.
 
 The lane map turns logical lanes into physical lanes:
 
@@ -215,6 +218,13 @@ Training restarts from the first step when it has not finished within 8,192
 core cycles, when the decision fails, or when the die is sending flits and
 the far die advertises ``TS_HUNT`` or ``TS_DECIDED``.
 
+It also restarts when the die has spent 1,024 core cycles in step 4 or later
+without receiving flits, counted from the cycle in which it decided to send
+its ``TS_SOD`` set. This covers a start-of-data set lost on the lanes. The far
+die then sends flits that this receiver does not frame, and the training
+words of the restart make the far die retrain as well. The round trip of the
+lanes must be well below this wait, or a healthy link will restart.
+
 Retrain
 -------
 
@@ -246,6 +256,12 @@ A running link retrains when any of these happens:
 A retrain starts the sequence again. The far die joins when its receiver sees
 the training words. The link layer keeps its sequence numbers, replay buffer
 and credits, and replays when the link is back.
+
+A sender may keep the retrain bit set in any number of flits. A receiver takes
+a request only from a good flit whose retrain bit is set when the bit of the
+last good flit before it was clear. That last bit is kept while the link
+retrains and cleared by a link reset, so one request causes exactly one
+retrain.
 
 Resets
 ------

@@ -109,21 +109,25 @@ consecutive cycles. Beat 0 is classified in the cycle it is read:
      - gap (``seq_error``), NAK event
    * - CRC good, DATA, sequence number behind
      - ``duplicate``, dropped
-   * - CRC bad
+   * - CRC bad, any kind
      - ``crc_error``, NAK event
    * - CRC good, NOP
      - header fields only
+   * - CRC good, IDLE
+     - dropped
 
 A NAK event with no NAK outstanding sets ``local_nak``, increments
 ``local_nak_id`` and pulses ``nak_due`` and the ``nak_sent`` event. From every
 flit with a good CRC and kind DATA or NOP (duplicates included) the link RX
 pulses ``lrx_ltx.ack_valid``, ``lrx_cm_upd_valid`` with both credit fields and,
 if the NAK bit is set, ``lrx_ltx.nak_valid``. ``ack_seq`` and ``nak_id`` hold
-their last values. The retrain bit of a good flit pulses
-``lrx_tc_far_retrain``. ``ack_due`` pulses each time ``cfg_ack_coalesce`` more
-flits have been accepted. ``cfg_crc_retrain_limit`` consecutive bad flits pulse
-``lrx_tc_retrain_req`` (0 disables it). The ``replay`` bit of ``lrx_rg_event``
-is always zero.
+their last values. A good flit pulses ``lrx_tc_far_retrain`` when its retrain
+bit is set and the bit of the last good flit was clear. The last bit is kept
+through a retrain and cleared by ``link_reset``, so a far die that holds the
+bit over many flits asks for one retrain. ``ack_due`` pulses each time
+``cfg_ack_coalesce`` more flits have been accepted. ``cfg_crc_retrain_limit``
+consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The
+``replay`` bit of ``lrx_rg_event`` is always zero.
 
 Timers and limits
 -----------------
@@ -199,6 +203,16 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
      - delivery restarts with the first new flit
    * - goodput, both directions saturated
      - loss under 2 % at a flit error rate of 1e-4
+   * - one DATA flit arriving with kind IDLE and a bad CRC
+     - one CRC error and exactly one NAK replay
+   * - retrain bit set by the testbench in every flit of one die, before and
+       after the retrain that the testbench runs on each far request
+     - exactly one ``lrx_tc_far_retrain``, no retrain loop
+   * - ``link_reset`` on both dies in the cycle after a launch, link down
+     - the first eight flits written to each TX FIFO afterwards number from
+       0, so no flit launched before the reset is sent
+   * - ACK timer at 0 on a quiet link after the last ACK went out
+     - no NOP flit for 1,000 cycles
 
 Measured with seed ``0x1b5a0d2d``:
 

@@ -291,8 +291,9 @@ the registers.
        corrupted. When that does not give a nested replay, a burst of two
        flipped bits per word toward die A hides its acknowledgements until
        its replay timer fires, and a flit of that replay is corrupted.
-       CRC_RETRAIN_LIMIT of die A is set to 255 for this. The monitor must count a replay restarted
-       in the middle of a replay and die B at least two NAK events.
+       CRC_RETRAIN_LIMIT of die A is set to 255 for this. The monitor must
+       count a replay restarted in the middle of a replay and die B at least
+       two NAK events.
    * - ``seq_wrap_full``
      - 254 ns each way, writes and 256-byte completions toward die B, and a bit
        error when die A's newest sequence number is between 975 and 1000. Die A
@@ -331,9 +332,67 @@ the registers.
        of 11 units (10 us). Each must end with a Completer Abort no earlier
        than the timeout and by its deadline, and TIMEOUT_COUNT must read 30.
 
-The 64 ms end of the timeout range needs the tracker's test time base, whose
-register is not yet in the register map, so it has no test. The reference
-model already computes the window on that time base.
+The 64 ms end of the timeout range has no test. On the test time base
+(TEST_CTRL.TRK_TEST_TIME) 66,667 units take 1,042 scan periods, about 533,000
+core cycles, and the top-level testbench simulated about 0.36 us per second in
+these runs, so the test would take most of an hour. The scoreboard follows
+TEST_CTRL writes and commits, and the reference model gives the timeout window
+on both time bases.
+
+Replay release proof
+--------------------
+
+``dv/formal/replay_release.sby`` proves with SymbiYosys that ``lbn_link_tx``
+releases replay entries in order, exactly once, and only on an ACK that covers
+them. The harness ``lbn_replay_release_harness`` instantiates the unit with
+4-bit sequence numbers (``SEQ_W``) and a window (``REPLAY_FLITS``) of 4 flits
+in task ``window4`` and 8 flits in task ``window8``. A stub replaces the replay
+buffer, because flit contents play no part in the release. Every other input is
+free, which covers link up and down, link resets, replay requests, NAKs, ACK
+and NAK due pulses, packer beats and TX FIFO backpressure. The replay and ACK
+timers are set to 0, because the free replay request and due pulses already
+start a replay or a NOP flit in any cycle.
+
+The channel is modelled in the harness. A launched flit reaches the far
+receiver or is lost, and a corrupted flit counts as lost because it fails its
+CRC there. The far receiver takes only the flit it expects next. ACKs return
+in order and may be lost or repeated, and a corrupted ACK counts as lost, so an
+ACK never runs ahead of the far receiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``released_were_live``
+     - an entry is released only while it is stored and not yet released
+   * - ``release_on_ack``
+     - the ACK pointer moves only to the value of the ACK taken in the cycle
+       before
+   * - ``window_ack_taken``
+     - an ACK that lies inside the window releases every entry up to its
+       value
+   * - ``release_received``
+     - no entry is released that the far receiver has not accepted
+   * - ``oldest_first``
+     - the stored entries are exactly those after the ACK pointer, at most
+       ``REPLAY_FLITS`` of them
+   * - ``store_free``
+     - a new flit never overwrites a stored entry
+   * - ``pointers_in_window``
+     - the next sequence number, the far receiver, the last ACK on the
+       channel, the ACK in the input register and the replay pointer stay
+       inside the window
+
+Both tasks were proven by k-induction (``smtbmc yices``, depth 12), an
+unbounded proof, in under 10 s each. The proof was also run on three faulty
+copies, and each failed in its base case: mutant rows 18 and 19 of
+``lbn_link_tx`` and a channel that lets an ACK run one flit ahead of the far
+receiver. Every rule except ``release_received`` and ``pointers_in_window``,
+which need the channel model, is also a concurrent assertion in
+``lbn_link_tx_chk`` at the default 10-bit sequence numbers and 64-flit window,
+so every simulation that binds the checker runs it. Run the
+proof from the repository root with ``sby -f dv/formal/replay_release.sby``.
 
 Running
 -------

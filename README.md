@@ -80,7 +80,7 @@ it.
 | link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
 | same, two dies, four hosts both ways, 200 ns round trip, single bit errors | loss under 2% | loss 0.54% (3 errors, seed 3) | `make perf` (`top_perf_error_random_3`) |
 | same, 8-word bursts | loss under 2% | loss 0.18% (one burst, seed 1) | `make perf` (`top_perf_error_burst_1`) |
-| spare-lane swap stall | under 4,000 cycles | 568 cycles | `make test` (`lbn_phy_tb`) |
+| spare-lane swap stall | under 4,000 cycles | 578 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
@@ -102,18 +102,17 @@ routed to sign-off.
 | `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
 | One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
 | At 1e-4 the top-level goodput tests draw only zero to three errors per run, and `top_perf_error_random_1` fails because it draws none | 3,000 writes per host give about 1.5 expected errors per direction, so the top-level loss figures rest on a few errors. |
-| Mutants: 5 of 30 survive (rows 2, 4, 8, 20, 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | The five need the test cases listed in the mutant notes. Until they exist the target fails. |
+| Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
 | Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
 | The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
-| The hot-reset fixes found by the quiesce model (epoch in HOST_DOWN_ACK, no credit updates between HOST_DOWN and HOST_DOWN_ACK, queued completions dropped on HOST_DOWN) are not in the RTL, and its five counterexamples are not yet directed tests | The model finished after the RTL was integrated. |
+| The drop of queued completions on HOST_DOWN found by the quiesce model is not in the RTL, and three of its five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. |
 | Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
-| An idle flit is recognized by its kind field before its CRC is known | A corrupted kind field drops a real flit, which the link layer then recovers as a sequence gap. |
-| A lost start-of-data marker delays link-up to the 8,192-cycle training timeout | No faster retry exists in training. |
 | `top_cpl_timeout_race_1` and `top_cpl_timeout_flood_1` fail: Completer Aborts are offered at the port up to 111 cycles (race, ports always ready) and 11 cycles (flood, ports ready half the time) after the timeout plus one scan period | Not yet diagnosed. The specification gives this bound without a condition on the requester's port. |
 | `top_hot_reset_replay_1` fails: the controller model reports a data beat taken in the cycle its hot reset starts, then the ingress store checker `a_release_used` fires on die A host 1 | The controller model clears its ingress queues before it counts the handshake of that cycle. The checker failure is not yet diagnosed. |
 | `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes (3 of 4 resets), and after the last reset the writes queued at die A are never sent | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
 | `top_error_stress_1` failed as run because its requests ran out before the stuck-lane phase | The test now starts fresh requests in every phase; that version has not been run. |
-| The 64 ms end of the completion timeout range and the outstanding-NP capacity rule have no top-level test | The tracker's test time base register and the capacity rule are not yet in the specification. |
-| A quiesce never finishes while quarantined tracker entries remain | The host is declared lost only when the expired limit is reached; quiesce does not yet take that path on its own. |
+| The 64 ms end of the completion timeout range has no top-level test | Even on the test time base it takes about 533,000 core cycles, far more than the run time of one test. |
+| A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
+| A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
