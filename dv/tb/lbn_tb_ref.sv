@@ -146,7 +146,7 @@ package lbn_tb_ref;
     // advances the tracker time by TestTimeStep units per scan period
     function longint timeout_min_cycles(input int units, input bit test_time);
       if (!test_time) return longint'(units) * ScanPeriodCycles;
-      return longint'((units + TestTimeStep - 1) / TestTimeStep - 1) * ScanPeriodCycles;
+      return longint'((units + TestTimeStep - 1) / TestTimeStep) * ScanPeriodCycles;
     endfunction
 
     function longint timeout_max_cycles(input int units, input bit test_time);

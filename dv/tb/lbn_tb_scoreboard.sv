@@ -8,6 +8,7 @@ package lbn_tb_scoreboard;
   localparam int RegHostStride = 'h100;
   localparam int RegCplTimeoutOffset = 'h44;
   localparam int RegCommitOffset = 'h018;
+  localparam int RegTestCtrl = 'h124;
   // an np with data enters the store with its last beat, which the scoreboard does not see
   localparam int DataEntrySlack = 64;
 
@@ -102,6 +103,7 @@ package lbn_tb_scoreboard;
       if (offset >= RegHostBlock && offset < RegHostBlock + NumHosts * RegHostStride &&
           offset % RegHostStride == RegCplTimeoutOffset)
         cpl_timeout_shadow[target][(offset-RegHostBlock)/RegHostStride] = int'(data[17:0]);
+      if (offset == RegTestCtrl) test_time_shadow[target] = data[0];
       if (offset == RegCommitOffset && data[0]) begin
         cpl_timeout_units[target] = cpl_timeout_shadow[target];
         test_time_base[target] = test_time_shadow[target];
