@@ -507,7 +507,9 @@ The recovery tests were run once each with seed 1 (and ``perf_error_random``
 also with seeds 2 and 3) from a build of the
 testbench that differs from the committed one in two tests: ``error_stress``
 then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
-did not exist. Neither of those two versions has been run as committed.
+did not exist. Neither of those two versions has been run as committed. The
+runs used the design as it was before the tracker quarantine and register
+access changes were merged, and have not been repeated on the merged design.
 
 .. list-table:: Recovery results
    :header-rows: 1
