@@ -62,8 +62,10 @@ as wires.
 
 Bit errors are injected at a flit error rate (one flipped bit in a random data
 lane with probability rate / 4 per word clock) or as a burst of a given number
-of words with several flipped bits each. A lane can be stuck at 0 or 1 and its
-valid can be dropped.
+of words with several flipped bits each. Bursts can also start at random, with a
+start probability per word chosen so that the rate of flits hit is about the
+given flit error rate (a burst of ``n`` words hits ``n / 4 + 1`` flits on
+average). A lane can be stuck at 0 or 1 and its valid can be dropped.
 
 Controller model
 ~~~~~~~~~~~~~~~~
@@ -170,6 +172,27 @@ lane map (x16 with or without spare) from the first good flit, and checks the
 CRC of every flit and the exact content of every idle flit. It starts again at
 every retrain. The monitor does not follow the x8 maps.
 
+The monitor also follows the link layer of every good flit it frames. It keeps
+the newest DATA sequence number, counts sequence wraps, and counts a replay
+whenever a DATA flit does not follow the one before it, and a nested replay when
+that happens before the replay has reached the newest flit again. It takes the
+ACK sequence number from every flit and counts NAK events by their identifier.
+It parses the tunnel prefixes of every DATA flit, carrying the open segment from
+one sequence number to the next, so it knows which flits open with the rest of a
+TLP and which hosts' TLPs a replayed flit carries. A test reads these counts to
+prove that the event it aims at took place.
+
+Completion deadline
+~~~~~~~~~~~~~~~~~~~
+
+The scoreboard follows every APB write of CPL_TIMEOUT and COMMIT on both dies,
+directly or through the remote window, and gives each NP a deadline of its
+host's committed timeout plus one scan period after its header transfer. The
+completion that ends the request, real or synthesized, must be offered at the
+port (``host_egr_hdr_valid`` first high) by that deadline. For an NP with data,
+whose entry into the store waits for its last beat, 64 cycles are added because
+the scoreboard does not pair ingress data beats with headers.
+
 Tests
 -----
 
@@ -275,6 +298,85 @@ end the scoreboard must be empty after a drain timeout.
        ingress log must show the group's bit and the last TLP's header (the
        bit alone for poisoned writes, for which the ingress table logs no
        header).
+
+Recovery tests
+~~~~~~~~~~~~~~
+
+These tests are listed in ``dv/tests/cases/top_tests_recovery.txt``. Each one
+must see its event in a count that is nonzero, from the flit monitor or from
+the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``perf_error_random``, ``perf_error_burst``
+     - 3,000 256-byte writes per host on all eight ports with a 200 ns round
+       trip, first error-free and then with a flit error rate of 1e-4 in both
+       directions, as single bit errors or as random 8-word bursts. Nothing may
+       be lost, duplicated or reordered, CRC errors and replays must be
+       counted, and the goodput of both directions together may drop by less
+       than 2%. Both print a ``GOODPUT`` line.
+   * - ``error_stress``
+     - A 200 ns round trip and a flit error rate of 1e-2 both ways, then a
+       600-word burst toward die B (longer than a full replay), lane 9 toward
+       die A stuck at 1 and the valid of lane 3 toward die B dropped. Every
+       phase starts 100 random requests per port, and TLPs must be delivered
+       in each. Nothing may be lost, both dies must count CRC errors and
+       replays, and LINK_STATUS must show the spare for lanes 9 and 3.
+   * - ``nak_mid_replay``
+     - A single bit error starts a replay on die A and a flit of that replay is
+       corrupted. When that does not give a nested replay, a burst of two
+       flipped bits per word toward die A hides its acknowledgements until
+       its replay timer fires, and a flit of that replay is corrupted.
+       CRC_RETRAIN_LIMIT of die A is set to 255 for this. The monitor must
+       count a replay restarted in the middle of a replay and die B at least
+       two NAK events.
+   * - ``seq_wrap_full``
+     - 254 ns each way, writes and 256-byte completions toward die B, and a bit
+       error when die A's newest sequence number is between 975 and 1000. Die A
+       must never hold more than 64 flits unacknowledged, must hold 64 with the
+       window across the wrap, and a replay must cross the wrap.
+   * - ``cpl_timeout_race``
+     - Timeout of 11 units on die A and completions held by die B for about
+       that long, under mixed traffic. Each request must end once, by its
+       deadline, some real completions must arrive after the earliest timeout
+       of their request, LATE_CPL_COUNT and TIMEOUT_COUNT must be nonzero, and
+       TIMEOUT_COUNT must equal the Completer Aborts seen.
+   * - ``hot_reset_replay``
+     - Die A host 1 enters hot reset in the cycle a bit error is injected
+       toward die B. The monitor must see host 1 TLPs replayed after the
+       reset, hosts 0, 2 and 3 must lose nothing, and host 1 is checked again
+       without losses once its tunnel is back.
+   * - ``split_crc``
+     - A bit error in four flits that open with the rest of a TLP. Die B must
+       count at least four CRC errors and die A a replay.
+   * - ``lane_swap_replay``
+     - Lane 5 toward die B sticks at 0 as soon as a replay starts on die A.
+       Both dies must retrain, the spare must replace lane 5 and nothing may
+       be lost.
+   * - ``tx_fifo_reset_tx``, ``tx_fifo_reset_core``
+     - Four transmit word domain resets, or four core resets, of die A while
+       it streams DATA flits, at a different clock phase each time. No flit
+       with a bad CRC may leave die A. With the transmit domain reset nothing
+       may be lost. With the core reset TLPs in flight may be lost, and 200
+       writes per port are then checked without losses.
+   * - ``cpl_timeout_flood``
+     - Die B silent, 512 one-DW reads per host of die A with a timeout of 11
+       units while die A's ports take headers at 50%. TIMEOUT_COUNT must read
+       512 on every host and every request must end by its deadline.
+   * - ``cpl_timeout_min``
+     - 30 NPs of every kind from die A host 3 to a silent host with a timeout
+       of 11 units (10 us). Each must end with a Completer Abort no earlier
+       than the timeout and by its deadline, and TIMEOUT_COUNT must read 30.
+
+The 64 ms end of the timeout range has no test. On the test time base
+(TEST_CTRL.TRK_TEST_TIME) 66,667 units take 1,042 scan periods, about 533,000
+core cycles, and the top-level testbench simulated about 0.36 us per second in
+these runs, so the test would take most of an hour. The scoreboard follows
+TEST_CTRL writes and commits, and the reference model gives the timeout window
+on both time bases.
 
 Replay release proof
 --------------------
@@ -710,6 +812,15 @@ credit mute were merged. They have not been run on the current RTL. The controll
 have not been run.
 
 .. list-table::
+The recovery tests were run once each with seed 1 (and ``perf_error_random``
+also with seeds 2 and 3) from a build of the
+testbench that differs from the committed one in two tests: ``error_stress``
+then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
+did not exist. Neither of those two versions has been run as committed. The
+runs used the design as it was before the tracker quarantine and register
+access changes were merged, and have not been repeated on the merged design.
+
+.. list-table:: Recovery results
    :header-rows: 1
 
    * - Test
@@ -753,3 +864,47 @@ have not been run.
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
        die B to A, nothing lost
+   * - ``perf_error_random``
+     - Seed 1 fails. No error was drawn in the errored phase in either
+       direction, because 3,000 writes per host give only about 1.5 expected
+       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
+       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
+       which is not in the list, passed with one error and no measurable
+       loss.
+   * - ``perf_error_burst``
+     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
+       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
+   * - ``error_stress``
+     - fail as run. The requests had all been delivered before the lane 9
+       phase, so no TLP was delivered in the last two phases. The link
+       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
+       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
+       nothing lost.
+   * - ``nak_mid_replay``
+     - pass, one nested replay after three attempts. The burst of the third
+       attempt also caused one retrain, so the run does not tell whether the
+       NAK or the retrain restarted the replay.
+   * - ``seq_wrap_full``
+     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
+       of them across the wrap), one replay across the wrap.
+   * - ``cpl_timeout_race``
+     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
+       requests answered by their deadline, 4 Completer Aborts offered 1 to
+       111 cycles after it.
+   * - ``hot_reset_replay``
+     - fail, see the known failures.
+   * - ``split_crc``
+     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
+   * - ``lane_swap_replay``
+     - pass. One retrain per die, die A transmits with the spare for lane 5.
+   * - ``tx_fifo_reset_tx``
+     - pass. 4 resets, all while DATA flits streamed, no bad flit.
+   * - ``tx_fifo_reset_core``
+     - fail. A flit with a zero fourth word leaves die A at a core reset.
+   * - ``cpl_timeout_flood``
+     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
+       stopped at the error limit.
+
+``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
+completion deadline check and the extended flit monitor.
+
