@@ -378,6 +378,234 @@ these runs, so the test would take most of an hour. The scoreboard follows
 TEST_CTRL writes and commits, and the reference model gives the timeout window
 on both time bases.
 
+Reconfiguration tests
+---------------------
+
+The reconfiguration tests change the state of one host, the lanes or the
+configuration while the other hosts carry traffic, and are listed in
+``dv/tests/cases/top_tests_reconfig.txt``. They share the checks of every
+top-level test. Two extra testbench hooks serve them. The flit monitor
+publishes every flit with a good CRC, and the tests decode its segments
+(CTRL type and flag, MGMT class and tag, the credit update fields of slot 0).
+The PHY model can flip a bit of a word it has taken but not yet delivered, so
+with a word delay of at least 8 a chosen flit arrives with a bad CRC. A flit is
+chosen by its content (for example the first flit that carries a STOPPED for
+host 2), and its replayed copies can be corrupted as well.
+
+A quiesce counts as finished when both dies have sent a STOPPED with a clear
+flag since it was started and both read HOST_STATE.STATE as UP. It must finish
+within 50,000 cycles. A hot reset holds ``host_hot_reset`` high and
+``host_link_up`` low for 300 cycles, and the tunnel must be up again on both
+dies within 100,000 cycles. After every hot reset the host is checked again
+with 150 to 300 requests per die and no loss allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``perf_hot_reset``
+     - 256-byte writes at full rate on all hosts of both dies with a 200 ns
+       round trip. Host 1 mixes in 512-byte reads. Die A host 1 goes through
+       hot reset. Each other host's payload rate in each direction is taken
+       over 6,000 cycles of steady state and over the window from the hot
+       reset to the tunnel being up again, which must be at least 95% of the
+       steady rate. A ``THROUGHPUT`` line is printed per host and direction.
+       The other hosts must lose, duplicate and reorder nothing.
+   * - ``perf_hot_reset_die_b``
+     - As ``perf_hot_reset`` with the hot reset on die B.
+   * - ``perf_hot_reset_two``
+     - As ``perf_hot_reset`` with hosts 1 and 2 of die A reset back to back.
+       Hosts 0 and 3 are measured.
+   * - ``quiesce_partition``
+     - Hosts 0, 1 and 3 send writes at full rate, host 2 writes and reads.
+       New ingress (P 24 headers, 128 slots) and egress (P 32 headers,
+       128 slots) partitions for host 2 are committed, and host 2 is quiesced
+       from die B and then from die A. Nothing may be lost and the ingress
+       credit init values must not change while the host is up. After a hot
+       reset of die B host 2, its P credit init values must equal the new
+       partition.
+   * - ``quiesce_cross_drained``
+     - Writes at full rate on all hosts. Both dies quiesce host 2 in the same
+       cycle, three times, so that writes granted before the quiesce cross the
+       DRAINED messages.
+   * - ``quiesce_stopped_crc``
+     - As ``quiesce_cross_drained``, with the first flit that carries a
+       STOPPED for host 2 corrupted twice in each direction in every round.
+   * - ``core_reset_after_hot_reset``
+     - Die A host 1 goes through hot reset under random traffic and rejoins,
+       then die B has a core reset in mid-traffic. Every tunnel must return
+       and 100 requests per host then pass without loss.
+   * - ``quiesce_quarantined``
+     - Die B host 3 holds its completions. 20 reads from die A host 3 with a
+       timeout of 11 units each end with one Completer Abort in the timeout
+       window. Host 3 is then quiesced while only these entries wait for their
+       late completions, and the quiesce must finish before the completions
+       are released. LATE_CPL_COUNT must then equal the number of late
+       completions, at least one per read.
+   * - ``model_ring_write_hot_reset``
+     - First quiesce model counterexample. Die B host 0 has 2 P header credits
+       and holds them, so 22 writes from die A host 0 wait in die B's egress
+       ring. Die A host 0 goes through hot reset. After the rejoin die B host 0
+       takes 10% of the offered beats while 600 writes arrive, so the ring
+       fills to the size die B advertises. Nothing may be lost.
+   * - ``model_second_quiesce``
+     - Second counterexample. Die B host 0 takes 5% of the offered beats while
+       die A host 0 writes. Both dies quiesce host 0, and die A starts a second
+       quiesce as soon as it reads UP again. Both quiesces must finish.
+   * - ``model_reset_after_reinit``
+     - Third counterexample. Both dies quiesce host 0 with no traffic and a
+       200 ns round trip. When die B sends its STOPPED, die A host 0 enters hot
+       reset, before that STOPPED arrives. Host 0 must rejoin and carry
+       traffic in both directions.
+   * - ``model_update_during_reset``
+     - Fourth counterexample, as above. Die A must send no credit update for
+       host 0 from its HOST_DOWN until die B sends DOWN_ACK.
+   * - ``model_cpl_at_host_down``
+     - Fifth counterexample. Die A host 0 holds its egress credits and its
+       completions, so die A's rings for host 0 fill with 300 reads' completions
+       and die B's reads. A stray completion from die B host 0 queues behind
+       them. Die B quiesces host 0 and die A host 0 enters hot reset. Host 0
+       must rejoin.
+   * - ``lane_spare_traffic``
+     - Writes at full rate both ways. Lane 9 toward die A sticks at 1. The
+       longest gap in delivery to die A must stay under 4,000 cycles,
+       LINK_STATUS must show the spare for lane 9 and RETRAIN_COUNT must move.
+       Nothing may be lost.
+   * - ``lane_degrade_x8``
+     - As ``lane_spare_traffic``, then lane 12 toward die A sticks at 0.
+       LINK_STATUS must show x8 on the lower lanes, nothing may be lost, and
+       the die B to A throughput at x8 is printed.
+   * - ``retrain_once``
+     - One write of LINK_CTRL.RETRAIN on die A under traffic. Die A's
+       RETRAIN_COUNT must move by exactly 1.
+   * - ``mgmt_retry_traffic``
+     - ``mgmt_ctrl_mix`` remote accesses from both dies under full traffic,
+       with six MGMT request flits toward die B and six MGMT response flits
+       toward die A each corrupted twice, which holds them past the
+       management retry timer. A retry must be seen on the lanes. A remote
+       write of HOST_CTRL.QUIESCE for host 1, with its request flit corrupted
+       twice, must make die B send exactly one QUIESCE.
+   * - ``mgmt_retry_limit``
+     - Every copy of the first MGMT response flit toward die A is corrupted.
+       The remote read must end with PSLVERR after exactly 5 request attempts
+       on the lanes and no earlier than five REPLAY_TIMER periods. A remote
+       read then succeeds.
+   * - ``mgmt_link_down``
+     - Die B held in core reset until die A's LINK_UP falls. A remote read
+       from die A must end with PSLVERR within one REPLAY_TIMER period. After
+       die B returns, a remote read succeeds.
+   * - ``commit_drr``
+     - 256-byte writes at full rate from the four hosts of die A with a
+       200 ns round trip. Shares are taken over 8,000 cycles with the reset
+       quanta (25% each within 10%), then DRR_QUANTUM is set to 64, 64, 64
+       and 48 and committed. COMMIT_STATUS.PENDING must clear within
+       1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
+       within 10%.
+
+The reconfiguration tests were run once each on seed 1 from one build with
+the test runner's build options, on the RTL before the DOWN_ACK epoch and the
+credit mute were merged. They have not been run on the current RTL. The controller model fix at hot reset and the changed checks of
+``quiesce_quarantined`` and ``mgmt_retry_traffic`` came after that run and
+have not been run.
+
+.. list-table::
+The recovery tests were run once each with seed 1 (and ``perf_error_random``
+also with seeds 2 and 3) from a build of the
+testbench that differs from the committed one in two tests: ``error_stress``
+then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
+did not exist. Neither of those two versions has been run as committed. The
+runs used the design as it was before the tracker quarantine and register
+access changes were merged, and have not been repeated on the merged design.
+
+.. list-table:: Recovery results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``retrain_once``
+     - pass, RETRAIN_COUNT moved by 1 on both dies
+   * - ``lane_spare_traffic``
+     - pass, longest delivery gap 594 cycles, die A LINK_STATUS 0x911
+   * - ``mgmt_retry_limit``
+     - pass, PSLVERR after 2,577 cycles and 5 attempts
+   * - ``mgmt_link_down``
+     - pass, PSLVERR after 7 cycles
+   * - ``perf_hot_reset``, ``perf_hot_reset_two``
+     - fail, the controller model lost a data beat taken in the cycle it
+       entered hot reset (since fixed, not run again)
+   * - ``perf_hot_reset_die_b``, ``core_reset_after_hot_reset``,
+       ``model_ring_write_hot_reset``, ``model_cpl_at_host_down``
+     - fail, checker ``a_release_used`` of a host's ingress or egress store
+       at the hot reset
+   * - ``model_reset_after_reinit``, ``model_update_during_reset``
+     - fail, host 0 carries no TLP after the rejoin; no credit update was
+       seen inside die A's HOST_DOWN window
+   * - ``quiesce_quarantined``
+     - fail on the earlier check: the quiesce finished in 134 cycles, and
+       LATE_CPL_COUNT read 39 for 20 reads split at the completion boundary
+   * - ``mgmt_retry_traffic``
+     - fail on the earlier probe: retries were seen (44 requests for 37
+       accesses from die A), and the remote LINK_CTRL.RETRAIN write ended
+       with PSLVERR because the retrain outlasted the retries
+   * - ``quiesce_cross_drained``, ``quiesce_stopped_crc``,
+       ``model_second_quiesce``
+     - fail, every quiesce finishes (163 to 1,081 cycles, 6 STOPPED flits
+       corrupted each way), then a controller keeps requests it never sends
+       and the drain times out with nothing pending
+   * - ``quiesce_partition``
+     - fail, die B host 2's ingress credit init values change while it is up
+       at the first quiesce, then the drain times out as above
+   * - ``commit_drr``
+     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
+   * - ``lane_degrade_x8``
+     - fail, a flit with a bad CRC on die B's transmit lanes after the
+       second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
+       die B to A, nothing lost
+   * - ``perf_error_random``
+     - Seed 1 fails. No error was drawn in the errored phase in either
+       direction, because 3,000 writes per host give only about 1.5 expected
+       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
+       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
+       which is not in the list, passed with one error and no measurable
+       loss.
+   * - ``perf_error_burst``
+     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
+       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
+   * - ``error_stress``
+     - fail as run. The requests had all been delivered before the lane 9
+       phase, so no TLP was delivered in the last two phases. The link
+       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
+       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
+       nothing lost.
+   * - ``nak_mid_replay``
+     - pass, one nested replay after three attempts. The burst of the third
+       attempt also caused one retrain, so the run does not tell whether the
+       NAK or the retrain restarted the replay.
+   * - ``seq_wrap_full``
+     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
+       of them across the wrap), one replay across the wrap.
+   * - ``cpl_timeout_race``
+     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
+       requests answered by their deadline, 4 Completer Aborts offered 1 to
+       111 cycles after it.
+   * - ``hot_reset_replay``
+     - fail, see the known failures.
+   * - ``split_crc``
+     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
+   * - ``lane_swap_replay``
+     - pass. One retrain per die, die A transmits with the spare for lane 5.
+   * - ``tx_fifo_reset_tx``
+     - pass. 4 resets, all while DATA flits streamed, no bad flit.
+   * - ``tx_fifo_reset_core``
+     - fail. A flit with a zero fourth word leaves die A at a core reset.
+   * - ``cpl_timeout_flood``
+     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
+       stopped at the error limit.
+
+``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
+completion deadline check and the extended flit monitor.
+
 Replay release proof
 --------------------
 
@@ -679,232 +907,3 @@ time its payload takes to enter the store (16 cycles for 512 bytes).
 
 With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
 against 195.8 Gb/s on their own.
-
-Reconfiguration tests
----------------------
-
-The reconfiguration tests change the state of one host, the lanes or the
-configuration while the other hosts carry traffic, and are listed in
-``dv/tests/cases/top_tests_reconfig.txt``. They share the checks of every
-top-level test. Two extra testbench hooks serve them. The flit monitor
-publishes every flit with a good CRC, and the tests decode its segments
-(CTRL type and flag, MGMT class and tag, the credit update fields of slot 0).
-The PHY model can flip a bit of a word it has taken but not yet delivered, so
-with a word delay of at least 8 a chosen flit arrives with a bad CRC. A flit is
-chosen by its content (for example the first flit that carries a STOPPED for
-host 2), and its replayed copies can be corrupted as well.
-
-A quiesce counts as finished when both dies have sent a STOPPED with a clear
-flag since it was started and both read HOST_STATE.STATE as UP. It must finish
-within 50,000 cycles. A hot reset holds ``host_hot_reset`` high and
-``host_link_up`` low for 300 cycles, and the tunnel must be up again on both
-dies within 100,000 cycles. After every hot reset the host is checked again
-with 150 to 300 requests per die and no loss allowed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and checks
-   * - ``perf_hot_reset``
-     - 256-byte writes at full rate on all hosts of both dies with a 200 ns
-       round trip. Host 1 mixes in 512-byte reads. Die A host 1 goes through
-       hot reset. Each other host's payload rate in each direction is taken
-       over 6,000 cycles of steady state and over the window from the hot
-       reset to the tunnel being up again, which must be at least 95% of the
-       steady rate. A ``THROUGHPUT`` line is printed per host and direction.
-       The other hosts must lose, duplicate and reorder nothing.
-   * - ``perf_hot_reset_die_b``
-     - As ``perf_hot_reset`` with the hot reset on die B.
-   * - ``perf_hot_reset_two``
-     - As ``perf_hot_reset`` with hosts 1 and 2 of die A reset back to back.
-       Hosts 0 and 3 are measured.
-   * - ``quiesce_partition``
-     - Hosts 0, 1 and 3 send writes at full rate, host 2 writes and reads.
-       New ingress (P 24 headers, 128 slots) and egress (P 32 headers,
-       128 slots) partitions for host 2 are committed, and host 2 is quiesced
-       from die B and then from die A. Nothing may be lost and the ingress
-       credit init values must not change while the host is up. After a hot
-       reset of die B host 2, its P credit init values must equal the new
-       partition.
-   * - ``quiesce_cross_drained``
-     - Writes at full rate on all hosts. Both dies quiesce host 2 in the same
-       cycle, three times, so that writes granted before the quiesce cross the
-       DRAINED messages.
-   * - ``quiesce_stopped_crc``
-     - As ``quiesce_cross_drained``, with the first flit that carries a
-       STOPPED for host 2 corrupted twice in each direction in every round.
-   * - ``core_reset_after_hot_reset``
-     - Die A host 1 goes through hot reset under random traffic and rejoins,
-       then die B has a core reset in mid-traffic. Every tunnel must return
-       and 100 requests per host then pass without loss.
-   * - ``quiesce_quarantined``
-     - Die B host 3 holds its completions. 20 reads from die A host 3 with a
-       timeout of 11 units each end with one Completer Abort in the timeout
-       window. Host 3 is then quiesced while only these entries wait for their
-       late completions, and the quiesce must finish before the completions
-       are released. LATE_CPL_COUNT must then equal the number of late
-       completions, at least one per read.
-   * - ``model_ring_write_hot_reset``
-     - First quiesce model counterexample. Die B host 0 has 2 P header credits
-       and holds them, so 22 writes from die A host 0 wait in die B's egress
-       ring. Die A host 0 goes through hot reset. After the rejoin die B host 0
-       takes 10% of the offered beats while 600 writes arrive, so the ring
-       fills to the size die B advertises. Nothing may be lost.
-   * - ``model_second_quiesce``
-     - Second counterexample. Die B host 0 takes 5% of the offered beats while
-       die A host 0 writes. Both dies quiesce host 0, and die A starts a second
-       quiesce as soon as it reads UP again. Both quiesces must finish.
-   * - ``model_reset_after_reinit``
-     - Third counterexample. Both dies quiesce host 0 with no traffic and a
-       200 ns round trip. When die B sends its STOPPED, die A host 0 enters hot
-       reset, before that STOPPED arrives. Host 0 must rejoin and carry
-       traffic in both directions.
-   * - ``model_update_during_reset``
-     - Fourth counterexample, as above. Die A must send no credit update for
-       host 0 from its HOST_DOWN until die B sends DOWN_ACK.
-   * - ``model_cpl_at_host_down``
-     - Fifth counterexample. Die A host 0 holds its egress credits and its
-       completions, so die A's rings for host 0 fill with 300 reads' completions
-       and die B's reads. A stray completion from die B host 0 queues behind
-       them. Die B quiesces host 0 and die A host 0 enters hot reset. Host 0
-       must rejoin.
-   * - ``lane_spare_traffic``
-     - Writes at full rate both ways. Lane 9 toward die A sticks at 1. The
-       longest gap in delivery to die A must stay under 4,000 cycles,
-       LINK_STATUS must show the spare for lane 9 and RETRAIN_COUNT must move.
-       Nothing may be lost.
-   * - ``lane_degrade_x8``
-     - As ``lane_spare_traffic``, then lane 12 toward die A sticks at 0.
-       LINK_STATUS must show x8 on the lower lanes, nothing may be lost, and
-       the die B to A throughput at x8 is printed.
-   * - ``retrain_once``
-     - One write of LINK_CTRL.RETRAIN on die A under traffic. Die A's
-       RETRAIN_COUNT must move by exactly 1.
-   * - ``mgmt_retry_traffic``
-     - ``mgmt_ctrl_mix`` remote accesses from both dies under full traffic,
-       with six MGMT request flits toward die B and six MGMT response flits
-       toward die A each corrupted twice, which holds them past the
-       management retry timer. A retry must be seen on the lanes. A remote
-       write of HOST_CTRL.QUIESCE for host 1, with its request flit corrupted
-       twice, must make die B send exactly one QUIESCE.
-   * - ``mgmt_retry_limit``
-     - Every copy of the first MGMT response flit toward die A is corrupted.
-       The remote read must end with PSLVERR after exactly 5 request attempts
-       on the lanes and no earlier than five REPLAY_TIMER periods. A remote
-       read then succeeds.
-   * - ``mgmt_link_down``
-     - Die B held in core reset until die A's LINK_UP falls. A remote read
-       from die A must end with PSLVERR within one REPLAY_TIMER period. After
-       die B returns, a remote read succeeds.
-   * - ``commit_drr``
-     - 256-byte writes at full rate from the four hosts of die A with a
-       200 ns round trip. Shares are taken over 8,000 cycles with the reset
-       quanta (25% each within 10%), then DRR_QUANTUM is set to 64, 64, 64
-       and 48 and committed. COMMIT_STATUS.PENDING must clear within
-       1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
-       within 10%.
-
-The reconfiguration tests were run once each on seed 1 from one build with
-the test runner's build options, on the RTL before the DOWN_ACK epoch and the
-credit mute were merged. They have not been run on the current RTL. The controller model fix at hot reset and the changed checks of
-``quiesce_quarantined`` and ``mgmt_retry_traffic`` came after that run and
-have not been run.
-
-.. list-table::
-The recovery tests were run once each with seed 1 (and ``perf_error_random``
-also with seeds 2 and 3) from a build of the
-testbench that differs from the committed one in two tests: ``error_stress``
-then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
-did not exist. Neither of those two versions has been run as committed. The
-runs used the design as it was before the tracker quarantine and register
-access changes were merged, and have not been repeated on the merged design.
-
-.. list-table:: Recovery results
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ``retrain_once``
-     - pass, RETRAIN_COUNT moved by 1 on both dies
-   * - ``lane_spare_traffic``
-     - pass, longest delivery gap 594 cycles, die A LINK_STATUS 0x911
-   * - ``mgmt_retry_limit``
-     - pass, PSLVERR after 2,577 cycles and 5 attempts
-   * - ``mgmt_link_down``
-     - pass, PSLVERR after 7 cycles
-   * - ``perf_hot_reset``, ``perf_hot_reset_two``
-     - fail, the controller model lost a data beat taken in the cycle it
-       entered hot reset (since fixed, not run again)
-   * - ``perf_hot_reset_die_b``, ``core_reset_after_hot_reset``,
-       ``model_ring_write_hot_reset``, ``model_cpl_at_host_down``
-     - fail, checker ``a_release_used`` of a host's ingress or egress store
-       at the hot reset
-   * - ``model_reset_after_reinit``, ``model_update_during_reset``
-     - fail, host 0 carries no TLP after the rejoin; no credit update was
-       seen inside die A's HOST_DOWN window
-   * - ``quiesce_quarantined``
-     - fail on the earlier check: the quiesce finished in 134 cycles, and
-       LATE_CPL_COUNT read 39 for 20 reads split at the completion boundary
-   * - ``mgmt_retry_traffic``
-     - fail on the earlier probe: retries were seen (44 requests for 37
-       accesses from die A), and the remote LINK_CTRL.RETRAIN write ended
-       with PSLVERR because the retrain outlasted the retries
-   * - ``quiesce_cross_drained``, ``quiesce_stopped_crc``,
-       ``model_second_quiesce``
-     - fail, every quiesce finishes (163 to 1,081 cycles, 6 STOPPED flits
-       corrupted each way), then a controller keeps requests it never sends
-       and the drain times out with nothing pending
-   * - ``quiesce_partition``
-     - fail, die B host 2's ingress credit init values change while it is up
-       at the first quiesce, then the drain times out as above
-   * - ``commit_drr``
-     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
-   * - ``lane_degrade_x8``
-     - fail, a flit with a bad CRC on die B's transmit lanes after the
-       second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
-       die B to A, nothing lost
-   * - ``perf_error_random``
-     - Seed 1 fails. No error was drawn in the errored phase in either
-       direction, because 3,000 writes per host give only about 1.5 expected
-       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
-       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
-       which is not in the list, passed with one error and no measurable
-       loss.
-   * - ``perf_error_burst``
-     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
-       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
-   * - ``error_stress``
-     - fail as run. The requests had all been delivered before the lane 9
-       phase, so no TLP was delivered in the last two phases. The link
-       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
-       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
-       nothing lost.
-   * - ``nak_mid_replay``
-     - pass, one nested replay after three attempts. The burst of the third
-       attempt also caused one retrain, so the run does not tell whether the
-       NAK or the retrain restarted the replay.
-   * - ``seq_wrap_full``
-     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
-       of them across the wrap), one replay across the wrap.
-   * - ``cpl_timeout_race``
-     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
-       requests answered by their deadline, 4 Completer Aborts offered 1 to
-       111 cycles after it.
-   * - ``hot_reset_replay``
-     - fail, see the known failures.
-   * - ``split_crc``
-     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
-   * - ``lane_swap_replay``
-     - pass. One retrain per die, die A transmits with the spare for lane 5.
-   * - ``tx_fifo_reset_tx``
-     - pass. 4 resets, all while DATA flits streamed, no bad flit.
-   * - ``tx_fifo_reset_core``
-     - fail. A flit with a zero fourth word leaves die A at a core reset.
-   * - ``cpl_timeout_flood``
-     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
-       stopped at the error limit.
-
-``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
-completion deadline check and the extended flit monitor.
-
