@@ -378,6 +378,102 @@ these runs, so the test would take most of an hour. The scoreboard follows
 TEST_CTRL writes and commits, and the reference model gives the timeout window
 on both time bases.
 
+The recovery tests were run once each with seed 1 (and ``perf_error_random``
+also with seeds 2 and 3) from a build of the
+testbench that differs from the committed one in two tests: ``error_stress``
+then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
+did not exist. Neither of those two versions has been run as committed. The
+runs used the design as it was before the tracker quarantine and register
+access changes were merged, and have not been repeated on the merged design.
+
+.. list-table:: Recovery results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``retrain_once``
+     - pass, RETRAIN_COUNT moved by 1 on both dies
+   * - ``lane_spare_traffic``
+     - pass, longest delivery gap 594 cycles, die A LINK_STATUS 0x911
+   * - ``mgmt_retry_limit``
+     - pass, PSLVERR after 2,577 cycles and 5 attempts
+   * - ``mgmt_link_down``
+     - pass, PSLVERR after 7 cycles
+   * - ``perf_hot_reset``, ``perf_hot_reset_two``
+     - fail, the controller model lost a data beat taken in the cycle it
+       entered hot reset (since fixed, not run again)
+   * - ``perf_hot_reset_die_b``, ``core_reset_after_hot_reset``,
+       ``model_ring_write_hot_reset``, ``model_cpl_at_host_down``
+     - fail, checker ``a_release_used`` of a host's ingress or egress store
+       at the hot reset
+   * - ``model_reset_after_reinit``, ``model_update_during_reset``
+     - fail, host 0 carries no TLP after the rejoin; no credit update was
+       seen inside die A's HOST_DOWN window
+   * - ``quiesce_quarantined``
+     - fail on the earlier check: the quiesce finished in 134 cycles, and
+       LATE_CPL_COUNT read 39 for 20 reads split at the completion boundary
+   * - ``mgmt_retry_traffic``
+     - fail on the earlier probe: retries were seen (44 requests for 37
+       accesses from die A), and the remote LINK_CTRL.RETRAIN write ended
+       with PSLVERR because the retrain outlasted the retries
+   * - ``quiesce_cross_drained``, ``quiesce_stopped_crc``,
+       ``model_second_quiesce``
+     - fail, every quiesce finishes (163 to 1,081 cycles, 6 STOPPED flits
+       corrupted each way), then a controller keeps requests it never sends
+       and the drain times out with nothing pending
+   * - ``quiesce_partition``
+     - fail, die B host 2's ingress credit init values change while it is up
+       at the first quiesce, then the drain times out as above
+   * - ``commit_drr``
+     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
+   * - ``lane_degrade_x8``
+     - fail, a flit with a bad CRC on die B's transmit lanes after the
+       second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
+       die B to A, nothing lost
+   * - ``perf_error_random``
+     - Seed 1 fails. No error was drawn in the errored phase in either
+       direction, because 3,000 writes per host give only about 1.5 expected
+       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
+       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
+       which is not in the list, passed with one error and no measurable
+       loss.
+   * - ``perf_error_burst``
+     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
+       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
+   * - ``error_stress``
+     - fail as run. The requests had all been delivered before the lane 9
+       phase, so no TLP was delivered in the last two phases. The link
+       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
+       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
+       nothing lost.
+   * - ``nak_mid_replay``
+     - pass, one nested replay after three attempts. The burst of the third
+       attempt also caused one retrain, so the run does not tell whether the
+       NAK or the retrain restarted the replay.
+   * - ``seq_wrap_full``
+     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
+       of them across the wrap), one replay across the wrap.
+   * - ``cpl_timeout_race``
+     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
+       requests answered by their deadline, 4 Completer Aborts offered 1 to
+       111 cycles after it.
+   * - ``hot_reset_replay``
+     - fail, see the known failures.
+   * - ``split_crc``
+     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
+   * - ``lane_swap_replay``
+     - pass. One retrain per die, die A transmits with the spare for lane 5.
+   * - ``tx_fifo_reset_tx``
+     - pass. 4 resets, all while DATA flits streamed, no bad flit.
+   * - ``tx_fifo_reset_core``
+     - fail. A flit with a zero fourth word leaves die A at a core reset.
+   * - ``cpl_timeout_flood``
+     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
+       stopped at the error limit.
+
+``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
+completion deadline check and the extended flit monitor.
+
 Reconfiguration tests
 ---------------------
 
@@ -510,15 +606,6 @@ credit mute were merged. They have not been run on the current RTL. The controll
 have not been run.
 
 .. list-table::
-The recovery tests were run once each with seed 1 (and ``perf_error_random``
-also with seeds 2 and 3) from a build of the
-testbench that differs from the committed one in two tests: ``error_stress``
-then queued 400 requests per port once, at the start, and ``cpl_timeout_min``
-did not exist. Neither of those two versions has been run as committed. The
-runs used the design as it was before the tracker quarantine and register
-access changes were merged, and have not been repeated on the merged design.
-
-.. list-table:: Recovery results
    :header-rows: 1
 
    * - Test
@@ -562,49 +649,6 @@ access changes were merged, and have not been repeated on the merged design.
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
        die B to A, nothing lost
-   * - ``perf_error_random``
-     - Seed 1 fails. No error was drawn in the errored phase in either
-       direction, because 3,000 writes per host give only about 1.5 expected
-       errors per direction at 1e-4. Seed 3 passes with three errors, goodput
-       451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
-       which is not in the list, passed with one error and no measurable
-       loss.
-   * - ``perf_error_burst``
-     - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
-       451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
-   * - ``error_stress``
-     - fail as run. The requests had all been delivered before the lane 9
-       phase, so no TLP was delivered in the last two phases. The link
-       otherwise recovered: 71 and 72 CRC errors, 15 and 16 replays, 3
-       retrains per die, LINK_STATUS 0x911 on die A and 0x311 on die B, and
-       nothing lost.
-   * - ``nak_mid_replay``
-     - pass, one nested replay after three attempts. The burst of the third
-       attempt also caused one retrain, so the run does not tell whether the
-       NAK or the retrain restarted the replay.
-   * - ``seq_wrap_full``
-     - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
-       of them across the wrap), one replay across the wrap.
-   * - ``cpl_timeout_race``
-     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
-       requests answered by their deadline, 4 Completer Aborts offered 1 to
-       111 cycles after it.
-   * - ``hot_reset_replay``
-     - fail, see the known failures.
-   * - ``split_crc``
-     - pass. 4 errors placed, 4 CRC errors on die B, 4 replays on die A.
-   * - ``lane_swap_replay``
-     - pass. One retrain per die, die A transmits with the spare for lane 5.
-   * - ``tx_fifo_reset_tx``
-     - pass. 4 resets, all while DATA flits streamed, no bad flit.
-   * - ``tx_fifo_reset_core``
-     - fail. A flit with a zero fourth word leaves die A at a core reset.
-   * - ``cpl_timeout_flood``
-     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
-       stopped at the error limit.
-
-``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
-completion deadline check and the extended flit monitor.
 
 Replay release proof
 --------------------
