@@ -1061,26 +1061,26 @@
       reg_runner(1);
     join_none
     case (name)
-      "perf_hot_reset": test_reconfig_hot_reset_perf("perf_hot_reset", 0, 1, -1, -1);
-      "perf_hot_reset_die_b": test_reconfig_hot_reset_perf("perf_hot_reset_die_b", 1, 1, -1, -1);
-      "perf_hot_reset_two": test_reconfig_hot_reset_perf("perf_hot_reset_two", 0, 1, 0, 2);
-      "quiesce_partition": test_reconfig_quiesce_partition();
-      "quiesce_cross_drained": test_reconfig_quiesce_cross(0);
-      "quiesce_stopped_crc": test_reconfig_quiesce_cross(1);
-      "core_reset_after_hot_reset": test_reconfig_core_after_hot_reset();
-      "quiesce_quarantined": test_reconfig_quiesce_quarantined();
-      "model_ring_write_hot_reset": test_reconfig_model_ring_write();
-      "model_second_quiesce": test_reconfig_model_second_quiesce();
-      "model_reset_after_reinit": test_reconfig_model_reset_after_reinit(0);
-      "model_update_during_reset": test_reconfig_model_reset_after_reinit(1);
-      "model_cpl_at_host_down": test_reconfig_model_cpl_at_down();
-      "lane_spare_traffic": test_reconfig_lanes(0);
-      "lane_degrade_x8": test_reconfig_lanes(1);
-      "retrain_once": test_reconfig_retrain_once();
-      "mgmt_retry_traffic": test_reconfig_mgmt_traffic();
-      "mgmt_retry_limit": test_reconfig_mgmt_retry_limit();
-      "mgmt_link_down": test_reconfig_mgmt_link_down();
-      "commit_drr": test_reconfig_commit_drr();
+      "perf_hot_reset": fork test_reconfig_hot_reset_perf("perf_hot_reset", 0, 1, -1, -1); join
+      "perf_hot_reset_die_b": fork test_reconfig_hot_reset_perf("perf_hot_reset_die_b", 1, 1, -1, -1); join
+      "perf_hot_reset_two": fork test_reconfig_hot_reset_perf("perf_hot_reset_two", 0, 1, 0, 2); join
+      "quiesce_partition": fork test_reconfig_quiesce_partition(); join
+      "quiesce_cross_drained": fork test_reconfig_quiesce_cross(0); join
+      "quiesce_stopped_crc": fork test_reconfig_quiesce_cross(1); join
+      "core_reset_after_hot_reset": fork test_reconfig_core_after_hot_reset(); join
+      "quiesce_quarantined": fork test_reconfig_quiesce_quarantined(); join
+      "model_ring_write_hot_reset": fork test_reconfig_model_ring_write(); join
+      "model_second_quiesce": fork test_reconfig_model_second_quiesce(); join
+      "model_reset_after_reinit": fork test_reconfig_model_reset_after_reinit(0); join
+      "model_update_during_reset": fork test_reconfig_model_reset_after_reinit(1); join
+      "model_cpl_at_host_down": fork test_reconfig_model_cpl_at_down(); join
+      "lane_spare_traffic": fork test_reconfig_lanes(0); join
+      "lane_degrade_x8": fork test_reconfig_lanes(1); join
+      "retrain_once": fork test_reconfig_retrain_once(); join
+      "mgmt_retry_traffic": fork test_reconfig_mgmt_traffic(); join
+      "mgmt_retry_limit": fork test_reconfig_mgmt_retry_limit(); join
+      "mgmt_link_down": fork test_reconfig_mgmt_link_down(); join
+      "commit_drr": fork test_reconfig_commit_drr(); join
       default: found = 1'b0;
     endcase
   endtask

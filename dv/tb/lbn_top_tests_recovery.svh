@@ -576,19 +576,19 @@
   task automatic run_recovery_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "perf_error_random": test_error_goodput(0, GoodputWrites);
-      "perf_error_burst": test_error_goodput(1, GoodputWrites);
-      "error_stress": test_error_stress();
-      "nak_mid_replay": test_nak_mid_replay();
-      "seq_wrap_full": test_seq_wrap_full();
-      "cpl_timeout_race": test_cpl_timeout_race();
-      "hot_reset_replay": test_hot_reset_replay();
-      "split_crc": test_split_crc();
-      "lane_swap_replay": test_lane_swap_replay();
-      "tx_fifo_reset_tx": test_tx_fifo_reset("tx");
-      "tx_fifo_reset_core": test_tx_fifo_reset("core");
-      "cpl_timeout_flood": test_cpl_timeout_flood();
-      "cpl_timeout_min": test_cpl_timeout_min();
+      "perf_error_random": fork test_error_goodput(0, GoodputWrites); join
+      "perf_error_burst": fork test_error_goodput(1, GoodputWrites); join
+      "error_stress": fork test_error_stress(); join
+      "nak_mid_replay": fork test_nak_mid_replay(); join
+      "seq_wrap_full": fork test_seq_wrap_full(); join
+      "cpl_timeout_race": fork test_cpl_timeout_race(); join
+      "hot_reset_replay": fork test_hot_reset_replay(); join
+      "split_crc": fork test_split_crc(); join
+      "lane_swap_replay": fork test_lane_swap_replay(); join
+      "tx_fifo_reset_tx": fork test_tx_fifo_reset("tx"); join
+      "tx_fifo_reset_core": fork test_tx_fifo_reset("core"); join
+      "cpl_timeout_flood": fork test_cpl_timeout_flood(); join
+      "cpl_timeout_min": fork test_cpl_timeout_min(); join
       default: found = 1'b0;
     endcase
   endtask
