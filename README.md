@@ -90,13 +90,17 @@ it.
 | 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 84.4 and 84.5 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
-| worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path); register-to-register paths all positive | `make synth UNIT=<unit>` |
+| worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path, +260.8 ps in the full top); register-to-register paths all positive | `make synth UNIT=<unit>` |
+| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 58 min; core +21.8 ps (port) and +31.5 ps (internal), transmit word +1,122 ps, receive word +768 ps | `make synth` |
+| full-size cells and area | | 746,095 cells, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 172,013 um2 | `make synth` |
+| `lbn_cpl_tracker` worst setup slack, slow corner | 0 ps or more | +44.2 ps internal, -0.1 ps port | `make synth UNIT=lbn_cpl_tracker` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
 (throughput). Synthesis ran unit by unit on ASAP7 with the RAM macros. The
-full-size top was not synthesized to the end and no unit has been placed and
-routed to sign-off.
+full-size top and the tracker were synthesized with ABC's area script on the
+sources of an earlier commit of this landing, before the receive, transmit and
+control changes were merged. No unit has been placed and routed to sign-off.
 
 ## Known issues
 
@@ -107,37 +111,28 @@ routed to sign-off.
 | `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not fully diagnosed. In a run of seed 1 every NP that die A sends after the tunnels return, on all four hosts, stays undelivered at die B while die A's posted writes arrive. A matched completion that the link reset cuts in the deframer loses its data, and when it was the last one its freed entry gets no Completer Abort, which fits the lost completion but was not seen in that run. |
 | `top_hot_reset_1` fails: the store checkers `a_release_used` and `a_pop_order` fire during a hot reset under traffic | The ingress flush used to empty the rings under TLPs that the packer still released, which is fixed here: a flush now keeps popped TLPs until their release. While it flushes, `lbn_egress` still pops the heads of its store whether or not they are eligible. The test was not rerun on this branch. |
 | One host sending alone reaches about 65 Gb/s | A host can have no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. About 512 slots or a round trip near 250 ns would be needed for 16 GB/s. Four hosts together meet the throughput target. |
-| `top_reset_core_1` fails: after one die's core reset in mid-traffic a completion already counted by the tracker is lost, and once the tunnels return the reset die's NPs are accepted but never delivered | Not yet diagnosed; the far-host-lost drain on a link reset is new in this landing. |
-| `top_hot_reset_1` fails: the ingress store checker `a_pop_order` fires on the far die during a hot reset under traffic | The host-down flush pops queue heads without regard to ordering. |
-| One host sending alone reaches 65 to 85 Gb/s of the 128 Gb/s of its Gen5 x4 controller (84.4 Gb/s for 256-byte writes in `perf_one_host`, 92.6 million 3 DW reads per second in `perf_small`) | Not yet diagnosed; four hosts together meet the throughput target. |
+| One host sending alone reaches 65 to 85 Gb/s of the 128 Gb/s of its Gen5 x4 controller (84.4 Gb/s for 256-byte writes in `perf_one_host`, 92.6 million 3 DW reads per second in `perf_small`) | Four hosts together meet the throughput target. |
 | `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap, 16 for a 32-byte CAS), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
-| The top-level `error_rate` test injected errors only in bursts at this seed | Goodput loss at 1e-4 is measured by the link-layer unit test only. |
-| Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), so `make mutants`, and with it CI, fails | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
-| One host sending alone reaches about 65 Gb/s | Seen in the top-level testbench and not yet diagnosed; four hosts together meet the throughput target. |
 | At 1e-4 the top-level goodput tests draw only zero to three errors per run, and `top_perf_error_random_1` fails because it draws none | 3,000 writes per host give about 1.5 expected errors per direction, so the top-level loss figures rest on a few errors. |
-| Mutants: 1 of 30 survives (row 30 of `dv/mutants/mutants.tsv`), and `make mutants` is not yet run by CI | Rows 2, 8, 4 and 20 are killed by new unit cases (`dv/mutants/run.sh 2 8 4 20`); row 30 needs the case listed in the mutant notes. |
-| Full-size synthesis, synthesis of `lbn_cpl_tracker` and `make pnr` not completed | The full top spent over 70 minutes in technology mapping; one unit layout (`lbn_link_tx`) reached global routing with +3.9 ps worst setup slack. |
 | Input-port path of `lbn_egress` missed 533 MHz by 34 ps after synthesis; the unit has not been synthesized again since its store write port was registered | The register adds one cycle to every TLP from the link, and the latency figures above were measured before it. |
-| The top-level tests start from zero state, not random state | The top-level testbench does not yet initialize all of its own variables; unit tests do start from random state. |
+| Mutants: rows 2, 4, 8, 20 and 30 now have catching unit cases, each shown killed alone; the full table has not been run on the landed sources, and edits moved the lines of rows 3, 5, 10, 23, 24, 25, 27 and 29 | The runner places a moved row on its old text; a row whose text is gone reads as gone and needs a replacement draw. |
+| `make pnr` has not been run on the full top, and the full top and `lbn_cpl_tracker` are mapped with ABC's area script | The speed script spends over 8 minutes of processor time per tracker host on its per-entry index decodes; the area script costs margin (egress ordering path 31.5 ps against 269 ps). |
+| The full CI run (`.ci/run`) was not timed to its end on the landed sources | Six top-level testbench builds with two compile jobs each took over 30 minutes on the loaded machine; the half-hour aim is not shown. |
+| The cut-through data path is specified (architecture, "Cut-through forwarding") and reviewed, but not built | The RTL is still store-and-forward per TLP. |
 | Three of the quiesce model's five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. The ingress flush on HOST_DOWN drops queued completions with every other queued TLP, covered by `lbn_ingress_tb`. |
-| Coverage and formal targets are not built | They join once the top-level regression is complete. |
 | The tracker's exactly-once formal job (`dv/formal/trk_exactly_once.sby`) is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends | Unbounded runs of `abc pdr` did not finish within about 25 minutes; the bounded depth is the one that finished on this machine. |
-| Input-port path of `lbn_egress` misses 533 MHz by 34 ps after synthesis | `dfr_eg_hdr_valid` feeds the ring accounting directly; it closes when the deframer drives it from a flop. |
-| The drop of queued completions on HOST_DOWN found by the quiesce model is not in the RTL, and three of its five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. |
 | No coverage target, and `make formal` is not run by CI | Coverage joins once the top-level regression is complete, formal once its first jobs pass. |
-| A quiesce re-initialization applies the ingress partition while the controller still holds credits from the old one | The ingress partition should change only at the host's next link-up. |
 | `top_cpl_timeout_race_1` and `top_cpl_timeout_flood_1` fail: Completer Aborts are offered at the port up to 111 cycles (race, ports always ready) and 11 cycles (flood, ports ready half the time) after the timeout plus one scan period | Not yet diagnosed. The specification gives this bound without a condition on the requester's port. |
 | `top_hot_reset_replay_1` fails: the controller model reports a data beat taken in the cycle its hot reset starts, then the ingress store checker `a_release_used` fires on die A host 1 | The controller model clears its ingress queues before it counts the handshake of that cycle. The checker failure is not yet diagnosed. |
 | `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes (3 of 4 resets), and after the last reset the writes queued at die A are never sent | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
 | `top_error_stress_1` failed as run because its requests ran out before the stuck-lane phase | The test now starts fresh requests in every phase; that version has not been run. |
 | The 64 ms end of the completion timeout range has no top-level test | Even on the test time base it takes about 533,000 core cycles, far more than the run time of one test. |
-| A quiesce still does not end on quarantined tracker entries at the top level | The host state manager declares the far host lost when a quiesce is left with only quarantined entries (`lbn_host_state_tb`), but the tracker has no per-host quarantine output yet, so `lbn_d2d` ties `trk_quarantine` to 0. |
 | A die that receives a flagged DOWN_ACK (its host declared lost by the far die, by the expired limit or by quarantined entries in a quiesce) frees its own outstanding requests with `local_down`, so they get no completion although its host is still up | They should be aborted as on `far_lost`; the host state unit test still expects `local_down` here. |
 | A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
 | TLPs dropped from the ingress store after a HOST_DOWN do not return their credits to the local controller | That controller stays up, so its credits for the dropped TLPs are lost until its next link-up. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | `top_perf_hot_reset_die_b_1`, `top_core_reset_after_hot_reset_1`, `top_model_ring_write_hot_reset_1` and `top_model_cpl_at_host_down_1` fail: the store checker `a_release_used` fires on the host's ingress or egress store at a hot reset | Seen with the reset on either die, with writes held in the far egress ring, and during a quiesce; same area as the `a_pop_order` failure of `top_hot_reset_1`. |
-| `top_model_reset_after_reinit_1` and `top_model_update_during_reset_1` fail: after a hot reset of die A host 0 between die B's STOPPED and its arrival, host 0 rejoins and then carries no TLP in either direction | The third quiesce model counterexample; DOWN_ACK does not yet carry the epoch. |
+| `top_model_reset_after_reinit_1` and `top_model_update_during_reset_1` fail: after a hot reset of die A host 0 between die B's STOPPED and its arrival, host 0 rejoins and then carries no TLP in either direction | The third quiesce model counterexample. Run before DOWN_ACK carried the epoch, and not run again since. |
 | `top_quiesce_partition_1`, `top_quiesce_cross_drained_1`, `top_quiesce_stopped_crc_1` and `top_model_second_quiesce_1` fail: every quiesce finishes, but afterwards a controller keeps requests it never sends while nothing is in flight | Not yet diagnosed; the quiesced host probably gets no P or NP ingress credits back after the re-initialization. |
 | `top_commit_drr_1` fails: with DRR_QUANTUM committed as 64, 64, 64 and 48 under full traffic, host 3 keeps a 0.240 share instead of 3/15 | Not yet diagnosed. COMMIT_STATUS.PENDING clears, and the per-host ceiling of the single-host row may be involved. |
 | `top_lane_degrade_x8_1` fails: a flit with a bad CRC is seen on die B's transmit lanes just after a second lane toward die A sticks; the link then runs at x8 (113.0 Gb/s die B to A) without loss | Not yet diagnosed. |
