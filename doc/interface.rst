@@ -84,6 +84,12 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
      - in
      - 256, 1
      - payload beat and last-beat marker
+   * - ``host_ing_data_discontinue``
+     - in
+     - 1
+     - the controller abandons the TLP; valid on a last beat only. The
+       store-and-forward data path ignores it (see the architecture,
+       "Cut-through forwarding", for the data path that takes it)
    * - ``host_ing_cred_hdr_inc[c]``
      - out
      - 1 per class
@@ -112,6 +118,11 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
      - out
      - 256, 1
      - payload beat and last-beat marker
+   * - ``host_egr_data_discontinue``
+     - out
+     - 1
+     - the adapter ends the TLP early and the controller discards it; valid
+       on a last beat only. Held at zero by the store-and-forward data path
    * - ``host_egr_cred_hdr_inc[c]``, ``host_egr_cred_data_inc[c]``
      - in
      - 1, 6 per class

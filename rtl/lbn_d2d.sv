@@ -21,6 +21,7 @@ module lbn_d2d
     output logic     [NumHosts-1:0]                                     host_ing_data_ready,
     input  logic     [NumHosts-1:0][         PortDataW-1:0]             host_ing_data,
     input  logic     [NumHosts-1:0]                                     host_ing_data_last,
+    input  logic     [NumHosts-1:0]                                     host_ing_data_discontinue,
     output logic     [NumHosts-1:0][        NumClasses-1:0]             host_ing_cred_hdr_inc,
     output logic     [NumHosts-1:0][        NumClasses-1:0][PortCredIncW-1:0] host_ing_cred_data_inc,
     output logic     [NumHosts-1:0][        NumClasses-1:0][PortCredHdrW-1:0] host_ing_cred_hdr_init,
@@ -34,6 +35,7 @@ module lbn_d2d
     input  logic     [NumHosts-1:0]                                     host_egr_data_ready,
     output logic     [NumHosts-1:0][         PortDataW-1:0]             host_egr_data,
     output logic     [NumHosts-1:0]                                     host_egr_data_last,
+    output logic     [NumHosts-1:0]                                     host_egr_data_discontinue,
     input  logic     [NumHosts-1:0][        NumClasses-1:0]             host_egr_cred_hdr_inc,
     input  logic     [NumHosts-1:0][        NumClasses-1:0][PortCredIncW-1:0] host_egr_cred_data_inc,
     input  logic     [NumHosts-1:0][        NumClasses-1:0][PortCredHdrW-1:0] host_egr_cred_hdr_init,
@@ -65,6 +67,14 @@ module lbn_d2d
     output logic                pslverr,
     output logic                irq
 );
+
+  // the store-and-forward data path never ends a TLP early, and takes no
+  // discontinued TLP from its controllers (interface specification, host ports)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumHosts-1:0] ing_discontinue_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ing_discontinue_unused    = host_ing_data_discontinue;
+  assign host_egr_data_discontinue = '0;
 
   // resets
   logic core_rst_n;

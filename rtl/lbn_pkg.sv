@@ -181,9 +181,16 @@ package lbn_pkg;
     PFX_MGMT = 2'd3
   } pfx_kind_e;
 
+  // data slots of one segment, 0 to a whole maximum-size TLP
+  localparam int SegSlotsW = 6;
+
   typedef struct packed {
-    logic [14:0]     rsvd;
-    logic [LenW-1:0] length_dw;
+    logic [5:0]           rsvd;
+    logic [SegSlotsW-1:0] seg_slots;
+    logic                 nullify;
+    logic                 seg_end;
+    logic                 cont;
+    logic [LenW-1:0]      length_dw;
     logic            hdr_4dw;
     logic [ClassW-1:0] tlp_class;
     logic [HostW-1:0] host;

@@ -16,6 +16,7 @@ module lbn_tb_host
     input  logic                                         ing_data_ready,
     output logic     [ PortDataW-1:0]                    ing_data,
     output logic                                         ing_data_last,
+    output logic                                         ing_data_discontinue,
     input  logic     [NumClasses-1:0]                    ing_cred_hdr_inc,
     input  logic     [NumClasses-1:0][ PortCredIncW-1:0] ing_cred_data_inc,
     input  logic     [NumClasses-1:0][ PortCredHdrW-1:0] ing_cred_hdr_init,
@@ -28,6 +29,7 @@ module lbn_tb_host
     output logic                                         egr_data_ready,
     input  logic     [ PortDataW-1:0]                    egr_data,
     input  logic                                         egr_data_last,
+    input  logic                                         egr_data_discontinue,
     output logic     [NumClasses-1:0]                    egr_cred_hdr_inc,
     output logic     [NumClasses-1:0][ PortCredIncW-1:0] egr_cred_data_inc,
     output logic     [NumClasses-1:0][ PortCredHdrW-1:0] egr_cred_hdr_init,
@@ -92,6 +94,7 @@ module lbn_tb_host
     ing_data_valid = 1'b0;
     ing_data = '0;
     ing_data_last = 1'b0;
+    ing_data_discontinue = 1'b0;
     egr_hdr_ready = 1'b0;
     egr_data_ready = 1'b0;
     egr_cred_hdr_inc = '0;
@@ -406,6 +409,9 @@ module lbn_tb_host
     end
     // beats pair with headers by order, a beat may come before its header
     if (egr_data_valid && egr_data_ready) beat_buffer.push_back('{egr_data, egr_data_last});
+    // the store-and-forward data path never ends a TLP early
+    if (egr_data_valid && egr_data_discontinue)
+      $error("die %0d host %0d: discontinue on an egress data beat", DIE, HOST);
     if (egr_hdr_valid && egr_hdr_ready) begin
       automatic lbn_tb_tlp obs = new(egr_hdr);
       automatic int cls = tlp_class_of(egr_hdr);

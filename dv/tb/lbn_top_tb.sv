@@ -18,6 +18,7 @@ module lbn_top_tb;
   logic [NumHosts-1:0] host_ing_data_ready[NumDies];
   logic [NumHosts-1:0][PortDataW-1:0] host_ing_data[NumDies];
   logic [NumHosts-1:0] host_ing_data_last[NumDies];
+  logic [NumHosts-1:0] host_ing_data_discontinue[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0] host_ing_cred_hdr_inc[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0][PortCredIncW-1:0] host_ing_cred_data_inc[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0][PortCredHdrW-1:0] host_ing_cred_hdr_init[NumDies];
@@ -29,6 +30,7 @@ module lbn_top_tb;
   logic [NumHosts-1:0] host_egr_data_ready[NumDies];
   logic [NumHosts-1:0][PortDataW-1:0] host_egr_data[NumDies];
   logic [NumHosts-1:0] host_egr_data_last[NumDies];
+  logic [NumHosts-1:0] host_egr_data_discontinue[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0] host_egr_cred_hdr_inc[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0][PortCredIncW-1:0] host_egr_cred_data_inc[NumDies];
   logic [NumHosts-1:0][NumClasses-1:0][PortCredHdrW-1:0] host_egr_cred_hdr_init[NumDies];
@@ -78,6 +80,7 @@ module lbn_top_tb;
         .host_ing_data_ready    (host_ing_data_ready[d]),
         .host_ing_data          (host_ing_data[d]),
         .host_ing_data_last     (host_ing_data_last[d]),
+        .host_ing_data_discontinue(host_ing_data_discontinue[d]),
         .host_ing_cred_hdr_inc  (host_ing_cred_hdr_inc[d]),
         .host_ing_cred_data_inc (host_ing_cred_data_inc[d]),
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[d]),
@@ -89,6 +92,7 @@ module lbn_top_tb;
         .host_egr_data_ready    (host_egr_data_ready[d]),
         .host_egr_data          (host_egr_data[d]),
         .host_egr_data_last     (host_egr_data_last[d]),
+        .host_egr_data_discontinue(host_egr_data_discontinue[d]),
         .host_egr_cred_hdr_inc  (host_egr_cred_hdr_inc[d]),
         .host_egr_cred_data_inc (host_egr_cred_data_inc[d]),
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[d]),
@@ -146,6 +150,7 @@ module lbn_top_tb;
           .ing_data_ready    (host_ing_data_ready[d][h]),
           .ing_data          (host_ing_data[d][h]),
           .ing_data_last     (host_ing_data_last[d][h]),
+          .ing_data_discontinue(host_ing_data_discontinue[d][h]),
           .ing_cred_hdr_inc  (host_ing_cred_hdr_inc[d][h]),
           .ing_cred_data_inc (host_ing_cred_data_inc[d][h]),
           .ing_cred_hdr_init (host_ing_cred_hdr_init[d][h]),
@@ -157,6 +162,7 @@ module lbn_top_tb;
           .egr_data_ready    (host_egr_data_ready[d][h]),
           .egr_data          (host_egr_data[d][h]),
           .egr_data_last     (host_egr_data_last[d][h]),
+          .egr_data_discontinue(host_egr_data_discontinue[d][h]),
           .egr_cred_hdr_inc  (host_egr_cred_hdr_inc[d][h]),
           .egr_cred_data_inc (host_egr_cred_data_inc[d][h]),
           .egr_cred_hdr_init (host_egr_cred_hdr_init[d][h]),
