@@ -279,6 +279,8 @@ module lbn_flit_packer
     new_prefix.tlp_class  = grant_head.entry.tlp_class;
     new_prefix.hdr_4dw    = grant_head.entry.hdr_4dw;
     new_prefix.length_dw  = (grant_head.entry.data_slots == '0) ? '0 : grant_head.entry.length_dw;
+    new_prefix.seg_end    = 1'b1;
+    new_prefix.seg_slots  = SegSlotsW'(grant_head.entry.data_slots);
     ctrl_prefix           = '0;
     ctrl_prefix.kind      = PFX_CTRL;
     ctrl_prefix.host      = ctrl_q.host;
