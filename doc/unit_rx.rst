@@ -172,9 +172,11 @@ list, four RAMs with one writer each and a flop array of entry states.
 
 The free list hands out indices 0 to 511 from a counter after reset, so it
 needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
-registers keep the head visible with back-to-back allocations.
-``trk_ing_free_count`` counts the counter, the RAM, a read in flight and the
-prefetch registers.
+registers keep the head visible with back-to-back allocations. Reset and a
+local-down clear load indices 0 and 1 into the prefetch registers, so the head
+is valid in the first cycle. ``trk_ing_free_count`` counts the counter, the
+RAM, a read in flight and the prefetch registers, and is never above zero
+while the head is empty.
 
 Reservation
 ~~~~~~~~~~~

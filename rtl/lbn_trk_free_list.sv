@@ -15,6 +15,7 @@ module lbn_trk_free_list #(
 
   localparam int PrefetchDepth = 2;
   localparam logic [IdxW:0] AllFresh = (IdxW + 1)'(ENTRIES);
+  localparam logic [IdxW:0] FreshStart = (IdxW + 1)'(PrefetchDepth);
 
   // fresh indices are handed out before the ram, so no fill is needed after reset
   logic [IdxW:0] fresh_q;
@@ -72,22 +73,26 @@ module lbn_trk_free_list #(
     end
   end
 
+  // the prefetch starts full, so free_count never counts an index the head cannot give yet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefetch_count_q <= '0;
+      prefetch_q <= {IdxW'(1), IdxW'(0)};
+      prefetch_count_q <= 2'(PrefetchDepth);
       inflight_q <= 1'b0;
-      fresh_q <= '0;
+      fresh_q <= FreshStart;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ram_count_q <= '0;
     end else if (clear) begin
-      prefetch_count_q <= '0;
+      prefetch_q <= {IdxW'(1), IdxW'(0)};
+      prefetch_count_q <= 2'(PrefetchDepth);
       inflight_q <= 1'b0;
-      fresh_q <= '0;
+      fresh_q <= FreshStart;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ram_count_q <= '0;
     end else begin
+      prefetch_q <= prefetch_next;
       prefetch_count_q <= prefetch_count_next;
       inflight_q <= issue_read;
       if (take_fresh) begin
@@ -101,10 +106,6 @@ module lbn_trk_free_list #(
       end
       ram_count_q <= ram_count_q + (IdxW + 1)'(ram_push) - (IdxW + 1)'(issue_read);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    prefetch_q <= prefetch_next;
   end
 
   lbn_ram_1r1w #(

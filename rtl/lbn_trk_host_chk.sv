@@ -10,6 +10,8 @@ module lbn_trk_host_chk
     input logic                     clear,
     input logic                     alloc_valid,
     input logic       [   IdxW-1:0] alloc_idx,
+    input logic                     alloc_head_valid,
+    input logic       [     IdxW:0] free_count,
     input logic                     free_push,
     input logic                     p1_valid_q,
     input trk_op_e                  p1_op_q,
@@ -73,6 +75,14 @@ module lbn_trk_host_chk
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
       alloc_valid |-> in_free_q[alloc_idx] && (state_q[alloc_idx] == TRK_FREE));
+
+  // the ingress trusts the count, so every index it counts is ready at the head
+  a_free_count_ready :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (free_count != '0) |-> alloc_head_valid);
+
+  a_alloc_head_ready :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) alloc_valid |-> alloc_head_valid);
 
   a_one_abort_per_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
