@@ -157,7 +157,10 @@ covers it. A test named as not yet written does not exist in the repository.
      - The scan decides the timeout in the entry's flags at the visit, with
        no queue room needed, and a lookup meeting the decision is late. The
        abort follows through the queue, and a late completion that comes
-       first keeps the abort's byte count (state LATE_OWED).
+       first keeps the abort's byte count (state LATE_OWED). Two scan lanes
+       visit every entry every 256 cycles, and each lane's queue holds an
+       operation of every entry, so an abort never waits for a later visit
+       and at least half a scan period is left for it to reach the port.
      - tracker unit test (all 2,048 entries timing out in one period with
        the aborts held back and with the port open, every timeout checked
        against its window, a completion in the timeout's own cycle); formal

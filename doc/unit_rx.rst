@@ -139,12 +139,12 @@ list, four RAMs with one writer each and a flop array of entry states.
      - Lookup pipeline
      - Remaining byte count and remaining reservation, valid in states
        PARTIAL and QUARANTINE
-   * - Scan RAM, 512 x 18
+   * - Scan RAMs, 2 x 256 x 19
      - Allocation
-     - Timestamp, read only by the scanner
-   * - Flops, 512 x 6
+     - Timestamp, read only by the scanner, one RAM per scan lane
+   * - Flops, 512 x 7
      - All
-     - State, timed out, sweep mark, link-reset mark
+     - State, timed out, sweep mark, link-reset mark, scan operation queued
 
 .. list-table:: Entry states
    :header-rows: 1
@@ -218,11 +218,12 @@ entry is queued again at its next visit.
      - Arbiter, eight-entry queue
      - EXPIRED to FREE, otherwise nothing
    * - Expire
-     - Scanner, four-entry queue, issued only with room for its abort
+     - Scanner, one 256-entry queue per lane, issued only with room for its
+       abort
      - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
        QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort
    * - Far lost
-     - Scanner during a sweep, same queue
+     - Scanner during a sweep, same queues
      - Completer Abort for QUEUED, SENT, PARTIAL and LATE_OWED, then FREE for
        every state
 
@@ -268,30 +269,34 @@ data, or when it carries at least the remaining byte count.
 Timeout scan
 ~~~~~~~~~~~~
 
-A scan pointer common to all hosts visits index ``cycle mod 512`` of every
-host, and a time counter advances when the pointer wraps, so one time unit is
-512 cycles. An entry allocated at an index that the scanner has not passed in
-the current period, or reads in the allocation cycle, gets the current time as
-its timestamp, and one allocated at an index already passed gets the next one.
-The visit in the allocation cycle is skipped. An entry in QUEUED, SENT or
-PARTIAL times out at the first visit where ``now - timestamp >= cfg_timeout``,
-which falls between ``512 x cfg_timeout + 1`` and ``512 x (cfg_timeout + 1)``
-cycles after the allocation.
+The scanner has two lanes, for indices 0 to 255 and 256 to 511. A scan
+pointer common to all hosts and lanes visits offset ``cycle mod 256`` of both
+lanes of every host, so each entry is visited every 256 cycles. A time counter
+in half units advances when the pointer wraps, by 1, or by 64 with
+``cfg_test_time``. An entry allocated at an offset that the scanner has not
+passed in the current half period, or reads in the allocation cycle, gets the
+current time as its timestamp, and one allocated at an offset already passed
+gets the next one. The visit in the allocation cycle is skipped. An entry in
+QUEUED, SENT or PARTIAL times out at the first visit where ``now - timestamp
+>= 2 x cfg_timeout``, which falls between ``512 x cfg_timeout + 1`` and
+``512 x cfg_timeout + 256`` cycles after the allocation. The time counter has
+19 bits, so the largest programmable timeout still compares correctly.
 
-The timeout is decided at the visit itself, in the entry's flags, and needs no
-queue room, so neither a full queue, nor lookups, nor a port that holds aborts
-back can delay it. From that cycle a lookup of the entry is late. A lookup in
-stage 1 in the same cycle as the visit also counts as late, so exactly one of
-the two wins. The visit queues an expire operation when the scan queue has
-room, and otherwise a later visit queues it. The expire operation sends the
-Completer Abort and moves the entry out of its live state. A late completion
-that arrives before it takes the entry to LATE_OWED, which keeps the abort's
-byte count, and the expire operation then sends that count.
+The timeout is decided at the visit itself, in the entry's flags, so neither
+lookups nor a port that holds aborts back can delay it. From that cycle a
+lookup of the entry is late. A lookup in stage 1 in the same cycle as the
+visit also counts as late, so exactly one of the two wins. The visit queues an
+expire operation in its lane's queue. A flag per entry allows at most one
+queued operation per entry, so a lane queue of 256 always has room and no
+operation is left for a later visit. The pipeline takes the two lanes' queues
+in turn. The expire operation sends the Completer Abort and moves the entry out
+of its live state. A late completion that arrives before it takes the entry to
+LATE_OWED, which keeps the abort's byte count, and the expire operation then
+sends that count.
 
-The abort leaves the tracker at most 4 cycles after the timeout while the
-egress takes an abort in every cycle and the host's pipeline has no lookups or
-discards. When the egress has held aborts back, every abort still owed leaves
-within one scan period after the egress takes an abort in every cycle again.
+Aborts leave the tracker at one per cycle while the egress takes an abort in
+every cycle and the host's pipeline has no lookups or discards. An abort with
+no other abort of its host owed leaves at most 4 cycles after its timeout.
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -351,9 +356,12 @@ FAIL line.
        out within one scan period, twice: with the aborts held back by the
        egress for the whole period and a late completion sent to every sent
        entry of host 0 just past its bound, and with the egress taking an
-       abort in every cycle, where each abort must leave within 4 cycles of
-       its timeout. Every timeout of every test is checked against the window
-       of 512 x T + 1 to 512 x (T + 1) cycles. Timeouts of sent and unsent
+       abort in every cycle, where an abort with none owed before it must
+       leave within 4 cycles of its timeout. Every abort is checked against
+       its timeout plus the cycles its host spent on lookups, discards, a
+       held egress and the aborts that left before it. Every timeout of every
+       test is checked against the window of 512 x T + 1 to 512 x T + 256
+       cycles. Timeouts of sent and unsent
        entries, quarantine with entry reuse, discards, late completions. A
        completion sent at every offset across its own timeout window, exactly
        one outcome each, with the lookup in stage 1 in the cycle of the

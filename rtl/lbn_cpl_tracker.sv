@@ -57,9 +57,15 @@ module lbn_cpl_tracker
     output tlp_hdr_t                  trk_rg_log_hdr
 );
 
-  // shared scan position and coarse time, one period is one cycle per entry
-  logic [IdxW-1:0] scan_ptr_q;
-  logic [ TsW-1:0] scan_now_q;
+  localparam int OffsetW = IdxW - 1;
+  localparam int ScanTsW = lbn_trk_pkg::ScanTsW;
+
+  // shared scan position within each lane, and time in half periods
+  logic [OffsetW-1:0] scan_ptr_q;
+  logic [ScanTsW-1:0] scan_now_q;
+  logic [ScanTsW-1:0] scan_next;
+
+  assign scan_next = scan_now_q + (cfg_test_time ? ScanTsW'(TestTimeStep) : ScanTsW'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,8 +76,8 @@ module lbn_cpl_tracker
       scan_now_q <= '0;
     end else begin
       scan_ptr_q <= scan_ptr_q + 1'b1;
-      if (scan_ptr_q == IdxW'(ENTRIES - 1)) begin
-        scan_now_q <= scan_now_q + (cfg_test_time ? TsW'(TestTimeStep) : TsW'(1));
+      if (scan_ptr_q == '1) begin
+        scan_now_q <= scan_next;
       end
     end
   end
@@ -97,6 +103,7 @@ module lbn_cpl_tracker
         .cfg_expired_limit(cfg_expired_limit),
         .scan_ptr         (scan_ptr_q),
         .scan_now         (scan_now_q),
+        .scan_next        (scan_next),
         .alloc_valid      (ing_trk_alloc_valid[h]),
         .alloc            (ing_trk_alloc[h]),
         .alloc_idx        (trk_ing_alloc_idx[h]),

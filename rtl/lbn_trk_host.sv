@@ -3,7 +3,8 @@ module lbn_trk_host
   import lbn_trk_pkg::*;
 #(
     parameter  int ENTRIES = TrkEntries,
-    localparam int IdxW    = $clog2(ENTRIES)
+    localparam int IdxW    = $clog2(ENTRIES),
+    localparam int OffsetW = IdxW - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,10 +12,11 @@ module lbn_trk_host
     input logic far_lost,
     input logic local_down,
 
-    input logic [ TsW-1:0] cfg_timeout,
-    input logic [     9:0] cfg_expired_limit,
-    input logic [IdxW-1:0] scan_ptr,
-    input logic [ TsW-1:0] scan_now,
+    input logic [    TsW-1:0] cfg_timeout,
+    input logic [        9:0] cfg_expired_limit,
+    input logic [OffsetW-1:0] scan_ptr,
+    input logic [ScanTsW-1:0] scan_now,
+    input logic [ScanTsW-1:0] scan_next,
 
     input  logic                  alloc_valid,
     // the completion type is not needed here
@@ -55,7 +57,9 @@ module lbn_trk_host
 );
 
   localparam int CaDepth = 4;
-  localparam int OpDepth = 4;
+  localparam int LaneEntries = ENTRIES / ScanLanes;
+  // each lane queue holds every entry of its lane at once, so no timeout waits for room
+  localparam int OpDepth = LaneEntries;
   localparam int DiscardDepth = 8;
   localparam int StaticW = $bits(trk_static_t);
   localparam int GrantW = $bits(trk_grant_t);
@@ -89,7 +93,7 @@ module lbn_trk_host
   logic discard_wr_ready;
   logic ca_wr_ready;
   logic [$clog2(DiscardDepth+1)-1:0] discard_count;
-  logic [$clog2(OpDepth+1)-1:0] scan_op_count;
+  logic [ScanLanes-1:0][$clog2(OpDepth+1)-1:0] scan_op_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_apply;
 
@@ -130,8 +134,8 @@ module lbn_trk_host
   logic ca_room;
   logic select_discard;
   logic select_scan_op;
-  logic scan_set_pending;
-  logic [IdxW-1:0] s1_ptr_q;
+  logic [ScanLanes-1:0] scan_set_pending;
+  logic [OffsetW-1:0] s1_ptr_q;
   logic free_push;
 
   // entry rams, one writer each
@@ -204,12 +208,13 @@ module lbn_trk_host
   logic discard_head_valid;
   logic discard_pop;
 
-  trk_scan_op_t scan_op_wr;
-  trk_scan_op_t scan_op_head;
-  logic scan_op_push;
-  logic scan_op_wr_ready;
-  logic scan_op_head_valid;
-  logic scan_op_pop;
+  trk_scan_op_t [ScanLanes-1:0] scan_op_wr;
+  trk_scan_op_t [ScanLanes-1:0] scan_op_head;
+  logic [ScanLanes-1:0] scan_op_want;
+  logic [ScanLanes-1:0] scan_op_push;
+  logic [ScanLanes-1:0] scan_op_wr_ready;
+  logic [ScanLanes-1:0] scan_op_head_valid;
+  logic [ScanLanes-1:0] scan_op_pop;
 
   trk_ca_t ca_wr;
   trk_ca_t ca_head;
@@ -236,20 +241,22 @@ module lbn_trk_host
       .count   (discard_count)
   );
 
-  lbn_sync_fifo #(
-      .WIDTH($bits(trk_scan_op_t)),
-      .DEPTH(OpDepth)
-  ) u_scan_op_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(scan_op_push),
-      .wr_ready(scan_op_wr_ready),
-      .wr_data (scan_op_wr),
-      .rd_valid(scan_op_head_valid),
-      .rd_ready(scan_op_pop),
-      .rd_data (scan_op_head),
-      .count   (scan_op_count)
-  );
+  for (genvar l = 0; l < ScanLanes; l++) begin : g_op_fifo
+    lbn_sync_fifo #(
+        .WIDTH($bits(trk_scan_op_t)),
+        .DEPTH(OpDepth)
+    ) u_scan_op_fifo (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .wr_valid(scan_op_push[l]),
+        .wr_ready(scan_op_wr_ready[l]),
+        .wr_data (scan_op_wr[l]),
+        .rd_valid(scan_op_head_valid[l]),
+        .rd_ready(scan_op_pop[l]),
+        .rd_data (scan_op_head[l]),
+        .count   (scan_op_count[l])
+    );
+  end
 
   // entries left over from before a clear carry the old generation and are dropped
   assign ca_valid = ca_head_valid && (ca_head.gen == gen_q);
@@ -273,16 +280,46 @@ module lbn_trk_host
 
   // pipeline stage 0, operation select
 
+  logic [ScanLanes-1:0] scan_lane_ok;
+  logic scan_lane;
+  logic scan_turn_q;
+  logic scan_sel_lost;
+  logic [TrkIdxW-1:0] scan_sel_idx;
+
   assign discard_ok = discard_head_valid && (discard_head.gen == gen_q);
-  assign scan_op_ok = scan_op_head_valid && (scan_op_head.gen == gen_q);
   assign p1_may_ca = p1_valid_q && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST));
   assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < CaDepth;
+
+  // the lanes take turns when both hold an operation
+  always_comb begin
+    for (int l = 0; l < ScanLanes; l++) begin
+      scan_lane_ok[l] = scan_op_head_valid[l] && (scan_op_head[l].gen == gen_q);
+    end
+    scan_op_ok = |scan_lane_ok;
+    scan_lane = scan_lane_ok[scan_turn_q] ? scan_turn_q : !scan_turn_q;
+    scan_sel_lost = scan_op_head[scan_lane].lost;
+    scan_sel_idx = scan_op_head[scan_lane].idx;
+  end
 
   // completions never wait, discards come next, scan operations last
   assign select_discard = !lookup_valid && discard_ok;
   assign select_scan_op = !lookup_valid && !discard_ok && scan_op_ok && ca_room;
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
-  assign scan_op_pop = scan_op_head_valid && (select_scan_op || !scan_op_ok);
+
+  always_comb begin
+    for (int l = 0; l < ScanLanes; l++) begin
+      scan_op_pop[l] = scan_op_head_valid[l]
+          && ((select_scan_op && (scan_lane == 1'(l))) || !scan_lane_ok[l]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_turn_q <= 1'b0;
+    end else if (select_scan_op) begin
+      scan_turn_q <= !scan_lane;
+    end
+  end
 
   // a smaller tracker leaves the upper tags of the range unmatched
   logic [TrkIdxW-1:0] lookup_tag_idx;
@@ -301,8 +338,8 @@ module lbn_trk_host
       p0_op  = OP_DISCARD;
       p0_idx = IdxW'(discard_head.idx);
     end else begin
-      p0_op  = scan_op_head.lost ? OP_LOST : OP_EXPIRE;
-      p0_idx = IdxW'(scan_op_head.idx);
+      p0_op  = scan_sel_lost ? OP_LOST : OP_EXPIRE;
+      p0_idx = IdxW'(scan_sel_idx);
     end
   end
 
@@ -373,7 +410,8 @@ module lbn_trk_host
   always_comb begin
     cur_state   = state_q[p1_idx_q];
     // a timeout decided by the scan in this cycle already counts
-    cur_pending = pending_q[p1_idx_q] || (scan_set_pending && (s1_ptr_q == p1_idx_q));
+    cur_pending = pending_q[p1_idx_q] || (scan_set_pending[p1_idx_q[IdxW-1]]
+        && (s1_ptr_q == p1_idx_q[OffsetW-1:0]));
     cur_doomed  = doomed_q[p1_idx_q];
     cur_stale   = stale_q[p1_idx_q];
     grant_now   = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
@@ -589,10 +627,14 @@ module lbn_trk_host
   );
 
   // per-entry state
+  logic [ENTRIES-1:0] queued_q;
+
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic commit_hit;
     logic live;
+    logic scan_hit;
     assign commit_hit = p1_valid_q && (p1_idx_q == IdxW'(i));
+    assign scan_hit = (s1_ptr_q == OffsetW'(i % LaneEntries));
 
     // an allocation in the cycle of the event is swept as well
     assign live = (state_q[i] != TRK_FREE) || (alloc_valid && (alloc_idx == IdxW'(i)));
@@ -603,11 +645,13 @@ module lbn_trk_host
         pending_q[i] <= 1'b0;
         doomed_q[i]  <= 1'b0;
         stale_q[i]   <= 1'b0;
+        queued_q[i]  <= 1'b0;
       end else if (clear) begin
         state_q[i]   <= TRK_FREE;
         pending_q[i] <= 1'b0;
         doomed_q[i]  <= 1'b0;
         stale_q[i]   <= 1'b0;
+        queued_q[i]  <= 1'b0;
       end else begin
         if (commit_hit && commit_state) begin
           state_q[i] <= next_state;
@@ -619,8 +663,15 @@ module lbn_trk_host
 
         if (commit_hit && (clear_flags || clear_pending)) begin
           pending_q[i] <= 1'b0;
-        end else if (scan_set_pending && (s1_ptr_q == IdxW'(i))) begin
+        end else if (scan_set_pending[i / LaneEntries] && scan_hit) begin
           pending_q[i] <= 1'b1;
+        end
+
+        // at most one scan operation per entry waits in its lane queue
+        if (scan_op_push[i / LaneEntries] && scan_hit) begin
+          queued_q[i] <= 1'b1;
+        end else if (select_scan_op && (p0_idx == IdxW'(i))) begin
+          queued_q[i] <= 1'b0;
         end
 
         if (commit_hit && clear_flags) begin
@@ -712,65 +763,77 @@ module lbn_trk_host
     rsp_hdr <= rsp_hdr_d;
   end
 
-  // timeout scan, one entry per cycle
-  logic [TsW-1:0] ts_rd;
-  logic [TsW-1:0] alloc_ts;
+  // timeout scan, two lanes of one entry per cycle, so every entry is visited every 256 cycles
+  logic [ScanTsW-1:0] alloc_ts;
+  logic [ScanTsW-1:0] s1_now_q;
+  logic [ScanTsW-1:0] timeout_half;
 
-  // an index the scan has not passed yet, or reads in this cycle, counts from this period
-  assign alloc_ts = (alloc_idx >= scan_ptr) ? scan_now : scan_now + 1'b1;
-
-  lbn_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(TsW)
-  ) u_scan_ram (
-      .wr_clk (clk),
-      .wr_en  (alloc_valid),
-      .wr_addr(alloc_idx),
-      .wr_data(alloc_ts),
-      .wr_mask({TsW{1'b1}}),
-      .rd_clk (clk),
-      .rd_en  (1'b1),
-      .rd_addr(scan_ptr),
-      .rd_data(ts_rd)
-  );
-
-  logic [TsW-1:0] s1_now_q;
-  logic s1_alloc_hit_q;
-  trk_state_e scan_state;
-  logic scan_live;
-  logic scan_expire;
-  logic scan_owed;
-  logic scan_lost;
-  logic [TsW-1:0] scan_age;
+  // an offset the scan has not passed yet, or reads in this cycle, counts from this half period
+  assign alloc_ts = (alloc_idx[OffsetW-1:0] >= scan_ptr) ? scan_now : scan_next;
+  assign timeout_half = {cfg_timeout, 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_ptr_q <= '0;
       s1_now_q <= '0;
-      s1_alloc_hit_q <= 1'b0;
     end else begin
       s1_ptr_q <= scan_ptr;
       s1_now_q <= scan_now;
-      s1_alloc_hit_q <= alloc_valid && (alloc_idx == scan_ptr);
     end
   end
 
-  always_comb begin
-    scan_state = state_q[s1_ptr_q];
-    scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
-        || (scan_state == TRK_PARTIAL)) && !s1_alloc_hit_q;
-    scan_age = s1_now_q - ts_rd;
-    scan_lost = doomed_q[s1_ptr_q];
-    scan_expire = scan_live && !scan_lost && !pending_q[s1_ptr_q] && (scan_age >= cfg_timeout);
-    scan_owed = pending_q[s1_ptr_q] && !scan_lost;
-  end
+  for (genvar l = 0; l < ScanLanes; l++) begin : g_lane
+    logic [ScanTsW-1:0] ts_rd;
+    logic [IdxW-1:0] s1_idx;
+    logic s1_alloc_hit_q;
+    trk_state_e scan_state;
+    logic scan_live;
+    logic scan_expire;
+    logic scan_owed;
+    logic scan_lost;
+    logic [ScanTsW-1:0] scan_age;
 
-  // the timeout is decided at the visit whatever the queues hold, and its abort operation is
-  // queued at this visit or, if the queue is full, at a later one
-  assign scan_set_pending = scan_expire && !clear;
-  assign scan_op_push = (scan_expire || scan_owed || scan_lost) && scan_op_wr_ready && !clear;
-  assign scan_op_wr.gen = gen_q;
-  assign scan_op_wr.lost = scan_lost;
-  assign scan_op_wr.idx = TrkIdxW'(s1_ptr_q);
+    lbn_ram_1r1w #(
+        .DEPTH(LaneEntries),
+        .WIDTH(ScanTsW)
+    ) u_scan_ram (
+        .wr_clk (clk),
+        .wr_en  (alloc_valid && (alloc_idx[IdxW-1] == 1'(l))),
+        .wr_addr(alloc_idx[OffsetW-1:0]),
+        .wr_data(alloc_ts),
+        .wr_mask({ScanTsW{1'b1}}),
+        .rd_clk (clk),
+        .rd_en  (1'b1),
+        .rd_addr(scan_ptr),
+        .rd_data(ts_rd)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        s1_alloc_hit_q <= 1'b0;
+      end else begin
+        s1_alloc_hit_q <= alloc_valid && (alloc_idx == {1'(l), scan_ptr});
+      end
+    end
+
+    always_comb begin
+      s1_idx = {1'(l), s1_ptr_q};
+      scan_state = state_q[s1_idx];
+      scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
+          || (scan_state == TRK_PARTIAL)) && !s1_alloc_hit_q;
+      scan_age = s1_now_q - ts_rd;
+      scan_lost = doomed_q[s1_idx];
+      scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && (scan_age >= timeout_half);
+      scan_owed = pending_q[s1_idx] && !scan_lost;
+    end
+
+    // the timeout is decided at the visit, and its operation always finds room in the queue
+    assign scan_set_pending[l] = scan_expire && !clear;
+    assign scan_op_want[l] = (scan_expire || scan_owed || scan_lost) && !queued_q[s1_idx] && !clear;
+    assign scan_op_push[l] = scan_op_want[l] && scan_op_wr_ready[l];
+    assign scan_op_wr[l].gen = gen_q;
+    assign scan_op_wr[l].lost = scan_lost;
+    assign scan_op_wr[l].idx = TrkIdxW'(s1_idx);
+  end
 
 endmodule

@@ -23,8 +23,8 @@ module lbn_trk_host_chk
     input logic                     ca_wr_ready,
     input logic                     discard_valid,
     input logic                     discard_wr_ready,
-    input logic                     scan_op_push,
-    input logic                     scan_op_wr_ready,
+    input logic [ScanLanes-1:0]     scan_op_want,
+    input logic [ScanLanes-1:0]     scan_op_wr_ready,
     input trk_state_e [ENTRIES-1:0] state_q
 );
 
@@ -103,7 +103,8 @@ module lbn_trk_host_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) discard_valid |-> discard_wr_ready);
 
   a_scan_queue_room :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) scan_op_push |-> scan_op_wr_ready);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (scan_op_want & ~scan_op_wr_ready) == '0);
 
 endmodule
 

@@ -1,6 +1,10 @@
 package lbn_trk_pkg;
   import lbn_pkg::*;
 
+  // two scan lanes visit every entry twice per 512 cycles, in half-period time units
+  localparam int ScanLanes = 2;
+  localparam int ScanTsW = TsW + 1;
+
   typedef enum logic [2:0] {
     TRK_FREE       = 3'd0,
     TRK_QUEUED     = 3'd1,

@@ -25,8 +25,8 @@ module trk_exactly_once
   localparam int IncW = 3;
   localparam int Incs = 1 << IncW;
   localparam int Timeout = 2;
-  // one scan period past the timeout, then a pass of the scan and the abort queue
-  localparam int AgeBound = (Timeout + 1) * Entries;
+  // half a scan period past the timeout, then a pass of the scan and the abort queue
+  localparam int AgeBound = Timeout * Entries + Entries / 2;
   localparam int QuietBound = 24;
   localparam int AgeW = 6;
   // format bit 1, tag 9 and 8, length bits 1:0, status, requester ID bit 0, tag bits 2:0 and
@@ -44,9 +44,9 @@ module trk_exactly_once
   };
   localparam tlp_hdr_t LookupFields = {32'd0, 32'h0001_0703, 32'h0000_E000, 32'h4088_0003};
 
-  // scan position and time as the tracker drives them for its hosts
-  logic [IdxW-1:0] scan_ptr_q;
-  logic [TsW-1:0] scan_now_q;
+  // scan position within each lane and time in half periods, as the tracker drives them
+  logic [IdxW-2:0] scan_ptr_q;
+  logic [lbn_trk_pkg::ScanTsW-1:0] scan_now_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +57,7 @@ module trk_exactly_once
       scan_now_q <= '0;
     end else begin
       scan_ptr_q <= scan_ptr_q + 1'b1;
-      if (scan_ptr_q == IdxW'(Entries - 1)) begin
+      if (scan_ptr_q == '1) begin
         scan_now_q <= scan_now_q + 1'b1;
       end
     end
@@ -117,6 +117,7 @@ module trk_exactly_once
       .cfg_expired_limit(10'd0),
       .scan_ptr         (scan_ptr_q),
       .scan_now         (scan_now_q),
+      .scan_next        (scan_now_q + 1'b1),
       .alloc_valid      (alloc_valid),
       .alloc            (alloc),
       .alloc_idx        (alloc_idx),

@@ -5,6 +5,9 @@ module lbn_cpl_tracker_tb;
   localparam int Seed = 5150;
   localparam int Watchdog = 6_000_000;
   localparam int Period = ScanPeriodCycles;
+  localparam int Lanes = lbn_trk_pkg::ScanLanes;
+  // two scan lanes visit every entry twice per period
+  localparam int Visit = Period / Lanes;
   localparam int WorstTimeout = 6;
   // timeout to abort at the tracker output, port open and pipeline idle
   localparam int AbortDelayMax = 4;
@@ -61,15 +64,18 @@ module lbn_cpl_tracker_tb;
 
   lbn_cpl_tracker dut (.*);
 
-  // the cycle a timeout is decided, read from the scan, for the race and the worst case
-  logic [NumHosts-1:0] scan_decide;
-  logic [NumHosts-1:0] scan_full;
-  logic [NumHosts-1:0][TrkIdxW-1:0] scan_idx;
+  // the cycle a timeout is decided, read from the scan lanes, for the race and the worst case
+  logic [NumHosts-1:0][Lanes-1:0] scan_decide;
+  logic [NumHosts-1:0][Lanes-1:0] scan_full;
+  logic [NumHosts-1:0][Lanes-1:0][TrkIdxW-1:0] scan_idx;
 
   for (genvar g = 0; g < NumHosts; g++) begin : g_scan
-    assign scan_decide[g] = dut.g_host[g].u_host.scan_set_pending;
-    assign scan_full[g] = !dut.g_host[g].u_host.scan_op_wr_ready;
-    assign scan_idx[g] = dut.g_host[g].u_host.s1_ptr_q;
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      assign scan_decide[g][l] = dut.g_host[g].u_host.scan_set_pending[l];
+      assign scan_full[g][l] = !dut.g_host[g].u_host.scan_op_wr_ready[l];
+      assign scan_idx[g][l] = TrkIdxW'(l * (TrkEntries / Lanes))
+          + TrkIdxW'(dut.g_host[g].u_host.s1_ptr_q);
+    end
   end
 
   // model, written from the tracker rules
@@ -89,6 +95,7 @@ module lbn_cpl_tracker_tb;
   int m_blocked[NumHosts][TrkEntries];
   int m_busy[NumHosts][TrkEntries];
   longint m_decided[NumHosts][TrkEntries];
+  int m_ahead[NumHosts][TrkEntries];
   int m_ca_bc[NumHosts][TrkEntries];
   int m_timeout[NumHosts][TrkEntries];
   bit m_race[NumHosts][TrkEntries];
@@ -244,6 +251,7 @@ module lbn_cpl_tracker_tb;
         m_blocked[h][i] = 0;
         m_busy[h][i] = 0;
         m_decided[h][i] = -1;
+        m_ahead[h][i] = 0;
         m_ca_bc[h][i] = -1;
         m_timeout[h][i] = int'(cfg_timeout[h]);
         m_race[h][i] = 1'b0;
@@ -445,34 +453,38 @@ module lbn_cpl_tracker_tb;
 
       // cycles the port held back an abort delay every abort still owed on that host
       for (int h = 0; h < NumHosts; h++) begin
-        if (scan_decide[h]) begin
-          int k;
-          longint age;
-          k = int'(scan_idx[h]);
-          age = cycle - m_alloc_cycle[h][k];
-          if (m_decided[h][k] >= 0) fail("second timeout decision for one entry");
-          m_decided[h][k] = cycle;
-          // the timeout may be reprogrammed while entries are live, those are not judged
-          if (m_timeout[h][k] == int'(cfg_timeout[h])
-              && (age <= longint'(m_timeout[h][k]) * Period
-              || age > longint'(m_timeout[h][k] + 1) * Period))
-            fail($sformatf(
-                 "host %0d entry %0d timed out after %0d cycles, outside %0d to %0d",
-                 h,
-                 k,
-                 age,
-                 m_timeout[h][k] * Period + 1,
-                 (m_timeout[h][k] + 1) * Period
-                 ));
-          decisions++;
+        for (int l = 0; l < Lanes; l++) begin
+          if (scan_decide[h][l]) begin
+            int k;
+            longint age;
+            k = int'(scan_idx[h][l]);
+            age = cycle - m_alloc_cycle[h][k];
+            if (m_decided[h][k] >= 0) fail("second timeout decision for one entry");
+            m_decided[h][k] = cycle;
+            // the timeout may be reprogrammed while entries are live, those are not judged
+            if (m_timeout[h][k] == int'(cfg_timeout[h])
+                && (age <= longint'(m_timeout[h][k]) * Period
+                || age > longint'(m_timeout[h][k]) * Period + Visit))
+              fail($sformatf(
+                   "host %0d entry %0d timed out after %0d cycles, outside %0d to %0d",
+                   h,
+                   k,
+                   age,
+                   m_timeout[h][k] * Period + 1,
+                   m_timeout[h][k] * Period + Visit
+                   ));
+            decisions++;
+          end
         end
         if (trk_eg_ca_valid[h] && !eg_trk_ca_ready[h]) begin
           for (int k = 0; k < TrkEntries; k++)
           if (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT) m_stall[h][k]++;
         end
         // an abort owed waits for a free pipeline cycle and, if the queue was full, a later visit
-        if (scan_full[h] && m_decided[h][scan_idx[h]] >= 0 && m_ca_count[h][scan_idx[h]] == 0)
-          m_blocked[h][scan_idx[h]]++;
+        for (int l = 0; l < Lanes; l++)
+        if (scan_full[h][l] && m_decided[h][scan_idx[h][l]] >= 0
+            && m_ca_count[h][scan_idx[h][l]] == 0)
+          m_blocked[h][scan_idx[h][l]]++;
         if ((dfr_trk_req_valid && dfr_trk_req_host == HostW'(h))
             || (arb_trk_discard_valid && arb_trk_discard_host == HostW'(h))) begin
           for (int k = 0; k < TrkEntries; k++)
@@ -520,6 +532,9 @@ module lbn_cpl_tracker_tb;
       fail("completer abort TC or attributes");
     if (hdr[127:96] != 0) fail("completer abort DW3 not zero");
     age = cycle - m_alloc_cycle[h][i];
+    // aborts leave one at a time, so every other one that left meanwhile delays the rest
+    for (int k = 0; k < TrkEntries; k++)
+    if (k != i && m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) m_ahead[h][k]++;
     m_ca_count[h][i]++;
     ca_seen[h]++;
     exp_unres_hdr[h] += m_resv_hdr[h][i];
@@ -533,21 +548,21 @@ module lbn_cpl_tracker_tb;
       if (age < longint'(cfg_timeout[h]) * Period)
         fail($sformatf("timeout after %0d cycles, earlier than %0d", age, cfg_timeout[h] * Period));
       if (m_decided[h][i] < 0) fail("completer abort without a timeout decision");
-      // an abort held back by the port follows within one pass once the port takes it again,
-      // and one held back by lookups, discards or a full queue waits for them
-      if (age > m_decided[h][i] - m_alloc_cycle[h][i] + 12 + m_busy[h][i]
-          + longint'(m_blocked[h][i]) * Period
-          + ((m_stall[h][i] != 0) ? longint'(m_stall[h][i]) + Period : 0))
+      // an abort waits for the port, for lookups and discards, and for the aborts that left
+      // before it
+      if (age > m_decided[h][i] - m_alloc_cycle[h][i] + 12 + m_busy[h][i] + m_stall[h][i]
+          + m_ahead[h][i] + longint'(m_blocked[h][i]) * Visit)
         fail($sformatf(
-             "host %0d entry %0d abort %0d cycles after its timeout, stalled %0d, busy %0d, blocked %0d",
+             "host %0d entry %0d abort %0d cycles after its timeout, stalled %0d, busy %0d, ahead %0d, blocked %0d",
              h,
              i,
              cycle - m_decided[h][i],
              m_stall[h][i],
              m_busy[h][i],
+             m_ahead[h][i],
              m_blocked[h][i]
              ));
-      if (m_stall[h][i] == 0 && m_busy[h][i] == 0 && m_blocked[h][i] == 0
+      if (m_stall[h][i] == 0 && m_busy[h][i] == 0 && m_blocked[h][i] == 0 && m_ahead[h][i] == 0
           && int'(cycle - m_decided[h][i]) > ca_delay_max)
         ca_delay_max = int'(cycle - m_decided[h][i]);
       exp_timeout[h]++;
@@ -740,13 +755,13 @@ module lbn_cpl_tracker_tb;
       foreach (order[0][k]) begin
         int i = order[0][k];
         if (m_state[0][i] != M_SENT) continue;
-        while (cycle <= m_alloc_cycle[0][i] + longint'(WorstTimeout + 1) * Period) step();
+        while (cycle <= m_alloc_cycle[0][i] + longint'(WorstTimeout) * Period + Visit) step();
         if (m_decided[0][i] < 0) fail("probe reached an entry with no timeout decided");
         lookup(0, make_cpl(m_rid[0][i], TagBase + i, CplStatusSc, m_bc[0][i], m_addr[0][i],
                            (m_bc[0][i] + 3) / 4, 1'b1), 1'b0);
       end
     end
-    while (cycle <= last_alloc + longint'(WorstTimeout + 1) * Period + 2) step();
+    while (cycle <= last_alloc + longint'(WorstTimeout) * Period + Visit + 2) step();
     for (int h = 0; h < NumHosts; h++)
     foreach (order[h][k])
     if (m_decided[h][order[h][k]] < 0)
