@@ -297,9 +297,10 @@ completely.
      - none
 
 A UR completion is returned on the same host's egress port. It has status UR,
-no data, completer ID 0, the requester ID and tag of the request, byte count 4
-for non-memory requests or the request's byte count for memory reads, and the
-lower address bits of the request.
+no data, completer ID 0, the requester ID and tag of the request, and the lower
+address bits of the request. Its byte count is the request's byte count for a
+memory read, the operand size for an AtomicOp (the payload size for FetchAdd and
+Swap, half of it for CAS), and 4 for every other request.
 
 Firewall
 ~~~~~~~~

@@ -105,8 +105,8 @@ port and predicts one of three outcomes.
   completion is expected with the tag of its request restored.
 * Dropped with UR: an NP that fails an ingress check is expected back at its
   own port as a UR completion (completer ID 0, requester ID and tag of the
-  request, byte count 4 for non-memory requests and the request's byte count
-  for memory reads).
+  request, and the byte count that the specification gives for its request
+  type).
 * Dropped: a P or Cpl that fails an ingress check, and a completion that
   matches no outstanding request (stray), are expected nowhere.
 

@@ -154,9 +154,13 @@ package lbn_tb_ref;
       return longint'((units + TestTimeStep - 1) / TestTimeStep + 1) * ScanPeriodCycles;
     endfunction
 
-    // ur completion for a request dropped at ingress
+    // ur completion for a request dropped at ingress, an atomic reports its operand size
     function int ur_byte_count(input tlp_hdr_t req);
       if (is_mrd(req) || hdr_type(req) == TypeMemLk) return request_byte_count(req);
+      if (is_atomic(req)) begin
+        if (hdr_type(req) == TypeCas) return hdr_length_dw(req) * 2;
+        return hdr_length_dw(req) * 4;
+      end
       return 4;
     endfunction
   endclass
