@@ -154,6 +154,22 @@ package lbn_tb_ref;
       return longint'((units + TestTimeStep - 1) / TestTimeStep + 1) * ScanPeriodCycles;
     endfunction
 
+    // reads of L dw at dw offset a in their 64-byte block that one host can have sent and
+    // outstanding, with Q requests queued and an egress Cpl ring of H headers and D slots
+    function int np_capacity(input int hdr_entries, input int data_slots, input int queued,
+                             input int length_dw, input int dw_offset);
+      int n = (dw_offset + length_dw + 15) / 16;
+      int slots;
+      int limit;
+      if (n == 1) slots = (length_dw + 3) / 4;
+      else
+        slots = (4 - dw_offset / 4) + ((dw_offset + length_dw - 1) % 16) / 4 + 1 + 4 * (n - 2);
+      limit = TrkEntries - queued;
+      if ((hdr_entries - 2 - queued) / n < limit) limit = (hdr_entries - 2 - queued) / n;
+      if (data_slots / slots < limit) limit = data_slots / slots;
+      return limit;
+    endfunction
+
     // ur completion for a request dropped at ingress, an atomic reports its operand size
     function int ur_byte_count(input tlp_hdr_t req);
       if (is_mrd(req) || hdr_type(req) == TypeMemLk) return request_byte_count(req);

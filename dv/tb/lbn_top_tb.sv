@@ -581,6 +581,65 @@ module lbn_top_tb;
     drain();
   endtask
 
+  // one read size per host with completions held, each host stops at the outstanding limit
+  // that the specification gives for its size and queue
+  task automatic test_np_capacity();
+    int cpl_ring_hdr = 544;
+    int cpl_ring_slots = 704;
+    int length_dw[NumHosts] = '{1, 16, 16, 8};
+    int dw_offset[NumHosts] = '{0, 0, 1, 12};
+    int count[NumHosts] = '{TrkEntries + 8, 240, 200, 330};
+    int cycles = 0;
+    int settled = 0;
+    int last_seen = -1;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl target = get_host(1, h);
+      target.hold_completions = 1;
+    end
+    bring_up();
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      repeat (count[h]) begin
+        lbn_tb_tlp tlp = make_request(ctl, chance(50) ? GEN_MRD32 : GEN_MRD64, 4 * length_dw[h]);
+        logic [63:0] addr = hdr_addr(tlp.hdr) & ~64'hfff;
+        addr |= 64'(urand_range(0, 62) * 64 + dw_offset[h] * 4);
+        tlp.hdr = set_addr(tlp.hdr, addr);
+        ctl.send_queue.push_back(tlp);
+      end
+    end
+    // settled once nothing more reaches the far ports for a while
+    while (settled < 5000 && cycles < 200_000) begin
+      wait_core(0, 100);
+      cycles += 100;
+      if (count_class(1, CLASS_NP) == last_seen) settled += 100;
+      else settled = 0;
+      last_seen = count_class(1, CLASS_NP);
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      int seen = sb.received_class[1][h][CLASS_NP];
+      int queued = sb.np_count[0][h] - seen;
+      int limit = sb.ref_model.np_capacity(cpl_ring_hdr, cpl_ring_slots, queued, length_dw[h],
+                                           dw_offset[h]);
+      $display("host %0d: reads of %0d bytes at dw %0d, %0d outstanding, %0d queued, limit %0d", h,
+               4 * length_dw[h], dw_offset[h], seen, queued, limit);
+      if (seen != limit)
+        tb_error($sformatf("host %0d: %0d reads outstanding with %0d queued, the limit is %0d", h,
+                           seen, queued, limit));
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl target = get_host(1, h);
+      target.hold_completions = 0;
+    end
+    drain();
+    for (int h = 0; h < NumHosts; h++) begin
+      if (sb.np_count[0][h] != count[h] || sb.received_class[1][h][CLASS_NP] != count[h])
+        tb_error($sformatf("host %0d: %0d requests accepted and %0d delivered of %0d", h,
+                           sb.np_count[0][h], sb.received_class[1][h][CLASS_NP], count[h]));
+      if (sb.ur_count[0][h] != 0)
+        tb_error($sformatf("host %0d: %0d requests refused", h, sb.ur_count[0][h]));
+    end
+  endtask
+
   // stray completions are dropped and their credits come back
   task automatic test_stray_cpl();
     lbn_tb_host_ctl ctl = get_host(0, 1);
@@ -1060,7 +1119,7 @@ module lbn_top_tb;
       "perf": fork test_perf(); join
       "isolation": fork test_isolation(); join
       "np_2048": fork test_np_2048(4); join
-      "np_2048_mixed": fork test_np_2048(64); join
+      "np_2048_mixed": fork test_np_capacity(); join
       "stray_cpl": fork test_stray_cpl(); join
       "mgmt_ctrl_mix": fork test_mgmt_ctrl_mix(); join
       "reset_core": fork test_reset("core"); join
