@@ -387,7 +387,7 @@ With the reset ring sizes (H = 544, D = 704) and Q = 0:
 Each host has a completion timeout T, programmed in units of 512 core cycles
 (960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the
 NP is written into the ingress store. The request is timed out in a cycle
-between 512 x T + 1 and 512 x (T + 1) cycles after that write, whatever the
+between 512 x T + 1 and 512 x T + 256 cycles after that write, whatever the
 traffic and whatever the backpressure of any port. From that cycle on a
 completion for it is late. On timeout the requester receives exactly one
 completion with status Completer Abort, no data, byte count equal to the
@@ -395,20 +395,28 @@ remaining bytes and the original tag. Completions that arrive later are
 dropped and counted as late. Completions that match no entry are dropped and
 counted as stray. A dropped completion never reaches a host port.
 
-The bound is measured to the timeout itself, because the Completer Abort then
-waits for the requester's port like any other completion. It leaves the
-tracker at most 4 cycles after the timeout while the requester's egress
-accepts aborts (``eg_trk_ca_ready`` high, which holds when no TLP from the link
-and no Unsupported Request completion is written into that host's egress
-store) and no completion for the same host is being looked up. When the egress
-has held aborts back, every abort still owed leaves the tracker within one scan
-period after the egress accepts an abort in every cycle again, and reaches the
-port behind the completions queued before it.
+The completion that ends a request, real or a Completer Abort, is offered at
+the requester's port (``host_egr_hdr_valid`` rising) within its timeout plus
+one scan period, that is 512 x (T + 1) cycles after the request's header was
+taken at that port, provided the port is idle (offering neither a header nor a
+data beat) in at least one cycle of the last 192 cycles before that bound. A
+port that stays occupied with earlier TLPs through those cycles holds the
+completion back like any other completion queued behind them. For an NP with
+data both times count from its last data beat.
+
+Completer Aborts leave the tracker at one per cycle while the egress takes
+aborts (``eg_trk_ca_ready`` high, which holds when no TLP from the link and no
+Unsupported Request completion is written into that host's egress store) and
+no completion for the same host is being looked up. An abort with none owed
+before it leaves at most 4 cycles after its timeout. No abort waits for a
+later scan visit, because each host keeps queue room for an operation of every
+entry.
 
 When the far host is lost (its hot reset, link-down, or a link reset), every
 outstanding request toward it is answered with exactly one Completer Abort.
-Every NP therefore gets exactly one completion, real or synthesized, and no
-real completion is delivered after its timeout plus one scan period.
+Every NP therefore gets exactly one completion, real or synthesized, and under
+the port condition above no completion that ends a request is offered after its
+timeout plus one scan period.
 
 A request that timed out after it was sent is quarantined. Its tag stays out of
 use until its late completions have all arrived, so that a late completion
@@ -424,10 +432,11 @@ host and bring it up again. The quiesce ends in that exchange, and
 
 Test mode. Setting TEST_CTRL.TRK_TEST_TIME makes the completion timeout run 64
 times faster, for tests that must see a timeout within a short simulation. The
-time base then advances by 64 units every 960 ns, so a programmed timeout of
-``T`` units times a request out no earlier than ``960 ns x ceil(T / 64)`` and
-no later than 960 ns after that (for the default 10417, between 156.5 us and
-157.4 us, and for the minimum 11, between 960 ns and 1.92 us). Every other rule
+time base then advances by 32 units every 480 ns, so a programmed timeout of
+``T`` units times a request out no earlier than ``480 ns x ceil(T / 32)`` and
+no later than 480 ns after that (for the default 10417, between 156.5 us and
+157.0 us, and for the minimum 11, between 480 ns and 960 ns). The bound on the
+ending completion is then 960 ns after the earliest timeout. Every other rule
 of this section holds unchanged. The bit takes effect at a commit like the
 rest of the shadow configuration, and should be changed only while no request
 is outstanding, because the age of a request already outstanding grows at the

@@ -191,7 +191,11 @@ host's committed timeout plus one scan period after its header transfer. The
 completion that ends the request, real or synthesized, must be offered at the
 port (``host_egr_hdr_valid`` first high) by that deadline. For an NP with data,
 whose entry into the store waits for its last beat, 64 cycles are added because
-the scoreboard does not pair ingress data beats with headers.
+the scoreboard does not pair ingress data beats with headers. The host model
+records the cycles in which its egress port offers neither a header nor a data
+beat. A completion offered after the deadline is an error when the port was
+idle in any of the last 192 cycles before it, and is otherwise counted as held
+by the port, as the specification's port condition allows.
 
 Tests
 -----
@@ -365,7 +369,8 @@ the registers.
    * - ``cpl_timeout_flood``
      - Die B silent, 512 one-DW reads per host of die A with a timeout of 11
        units while die A's ports take headers at 50%. TIMEOUT_COUNT must read
-       512 on every host and every request must end by its deadline.
+       512 on every host and every request must end by its deadline, unless
+       its port stayed occupied through the last 192 cycles of the deadline.
    * - ``cpl_timeout_min``
      - 30 NPs of every kind from die A host 3 to a silent host with a timeout
        of 11 units (10 us). Each must end with a Completer Abort no earlier

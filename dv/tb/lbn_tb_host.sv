@@ -310,8 +310,12 @@ module lbn_tb_host
     end
   endfunction
 
+  time previous_edge = 0;
+
   always @(posedge clk) begin
     cycle++;
+    if (!egr_hdr_valid && !egr_data_valid) ctl.note_idle($time, previous_edge);
+    previous_edge = $time;
 
     // nothing transfers while the core is in reset
     if (!rst_n && rst_n_q === 1'b1) begin

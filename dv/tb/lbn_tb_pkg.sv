@@ -327,6 +327,30 @@ package lbn_tb_pkg;
       return {8'(8'h10 + 8 * die + host), 8'h00};
     endfunction
 
+    // cycles in which the egress port offered no header and no data beat, as intervals of
+    // edge times, kept for the completion deadline
+    time idle_from[$];
+    time idle_to[$];
+
+    function void note_idle(input time now, input time previous_edge);
+      if (idle_to.size() > 0 && idle_to[$] == previous_edge) begin
+        idle_to[$] = now;
+      end else begin
+        idle_from.push_back(now);
+        idle_to.push_back(now);
+      end
+      while (idle_to.size() > 100_000) begin
+        void'(idle_from.pop_front());
+        void'(idle_to.pop_front());
+      end
+    endfunction
+
+    function bit idle_between(input time first, input time last);
+      for (int i = idle_to.size() - 1; i >= 0 && idle_to[i] >= first; i--)
+      if (idle_from[i] <= last) return 1;
+      return 0;
+    endfunction
+
     function int alloc_tag();
       int start = int'($urandom % 1024);
       for (int i = 0; i < 1024; i++) begin

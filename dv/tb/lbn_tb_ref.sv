@@ -142,16 +142,17 @@ package lbn_tb_ref;
       return "";
     endfunction
 
-    // completion timeout window in core cycles from the entry of a request; the test time base
-    // advances the tracker time by TestTimeStep units per scan period
+    // completion timeout in core cycles from the entry of a request, and the deadline of its
+    // answer one scan period later; the test time base advances half of TestTimeStep units
+    // every half scan period
     function longint timeout_min_cycles(input int units, input bit test_time);
+      int step = TestTimeStep / 2;
       if (!test_time) return longint'(units) * ScanPeriodCycles;
-      return longint'((units + TestTimeStep - 1) / TestTimeStep) * ScanPeriodCycles;
+      return longint'((units + step - 1) / step) * (ScanPeriodCycles / 2);
     endfunction
 
     function longint timeout_max_cycles(input int units, input bit test_time);
-      if (!test_time) return longint'(units + 1) * ScanPeriodCycles;
-      return longint'((units + TestTimeStep - 1) / TestTimeStep + 1) * ScanPeriodCycles;
+      return timeout_min_cycles(units, test_time) + ScanPeriodCycles;
     endfunction
 
     // reads of L dw at dw offset a in their 64-byte block that one host can have sent and

@@ -11,6 +11,8 @@ package lbn_tb_scoreboard;
   localparam int RegTestCtrl = 'h124;
   // an np with data enters the store with its last beat, which the scoreboard does not see
   localparam int DataEntrySlack = 64;
+  // the last cycles of the deadline in which an idle requester port means a late answer
+  localparam int DeadlineIdleCycles = 192;
 
   typedef enum int {
     EXP_EXACT,
@@ -76,6 +78,7 @@ package lbn_tb_scoreboard;
     int answered_in_time = 0;
     int answered_after_min = 0;
     int deadline_misses = 0;
+    int deadline_port_busy = 0;
 
     // latency samples, keyed by tlp name and size
     int latency_min[string];
@@ -474,6 +477,12 @@ package lbn_tb_scoreboard;
         answered_after_min++;
       if (obs.egress_valid_time <= np.deadline) begin
         answered_in_time++;
+        return;
+      end
+      // a port occupied by earlier tlps through the end of the bound holds the answer back
+      if (!get_host(np.die, np.host).idle_between(
+              np.deadline - time'(DeadlineIdleCycles) * core_period_ps(np.die), np.deadline)) begin
+        deadline_port_busy++;
         return;
       end
       deadline_misses++;

@@ -335,8 +335,9 @@
       timeouts += int'(value[15:0]);
       aborts += sb.ca_count[0][h];
     end
-    $display("die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time",
-             late, timeouts, aborts, sb.answered_in_time);
+    $display(
+        "die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time, %0d held by a busy port",
+        late, timeouts, aborts, sb.answered_in_time, sb.deadline_port_busy);
     if (late == 0) tb_error("no completion reached the tracker after its timeout");
     if (timeouts == 0) tb_error("no request timed out");
     if (timeouts != aborts)
@@ -540,8 +541,8 @@
       if (value[15:0] != 16'(TrkEntries))
         tb_error($sformatf("host %0d TIMEOUT_COUNT reads %0d, expected %0d", h, value, TrkEntries));
     end
-    $display("die A: %0d timeouts, %0d answered by the deadline, %0d late", timeouts,
-             sb.answered_in_time, sb.deadline_misses);
+    $display("die A: %0d timeouts, %0d answered by the deadline, %0d held by a busy port, %0d late",
+             timeouts, sb.answered_in_time, sb.deadline_port_busy, sb.deadline_misses);
   endtask
 
   // the shortest timeout, 10 us on the real time base
