@@ -178,8 +178,11 @@ one ends. The sizes are taken from ``cfg_ring`` in the first cycle after reset
 and when ``cfg_apply`` pulses. Both events empty every ring. ``flush`` drops
 every entry that was not popped, and the entries already popped keep their
 header and data space until they are released, so the reader can finish them.
-The tails move back to the end of the last popped entry. Any write in the cycle
-of a flush or a partition change is lost. Data ring sizes are rounded down to a
+The tails move back to the end of the last popped entry. ``flush_all`` of
+``lbn_tlp_store_core`` drops every entry, the popped ones included, and keeps
+the partition. The die drives it with ``link_reset``, because the packer then
+discards every TLP it holds, so those TLPs are never released. Any write in the
+cycle of a flush or a partition change is lost. Data ring sizes are rounded down to a
 multiple of 4 so that every ring starts in bank 0. The sum of the sizes must
 not exceed HDR_DEPTH and DATA_SLOTS, and every ring used for traffic must be
 larger than zero.
@@ -233,8 +236,8 @@ and the store wraps it. The slots arrive two cycles later with
 zero. One request can be issued every cycle. ``rd_release`` frees one header
 entry and ``rd_release_slots`` data slots of a class, in pop order within the
 class, and is reported on ``rel_*`` one cycle later. A TLP popped before a
-partition change must not be released after it, while one popped before a
-flush is released as usual. ``empty`` is high when no ring holds committed,
+partition change or a ``flush_all`` must not be released after it, while one
+popped before a flush is released as usual. ``empty`` is high when no ring holds committed,
 speculative or popped and unreleased content.
 
 Ordering
@@ -265,8 +268,10 @@ from the rules above checks every head, the entry behind it, its eligibility,
 the free counts, the empty flag, every data read and every release report.
 Traffic has random classes and sizes, aborts (alone and with a write), commits
 with the last write, random partitions including sizes that are not multiples
-of 4, flushes, partition changes and resets in mid-traffic, and a phase that
-holds NP and Cpl while more than 2,048 P TLPs pass.
+of 4, flushes, partition changes and resets in mid-traffic, full flushes with
+popped TLPs not yet released (stores with four prefetched entries, which have
+``flush_all``), and a phase that holds NP and Cpl while more than 2,048 P TLPs
+pass.
 
 The ingress testbench (``dv/unit/lbn_ingress_tb.sv``) drives two ingress
 ports, with and without the firewall, each into a real store. A controller

@@ -409,6 +409,7 @@ module lbn_d2d
         .cfg_ring          (cfg_ing_ring[h]),
         .cfg_apply         (ing_st_apply[h]),
         .flush             (hs_ctrl[h].ing_flush),
+        .flush_all         (tc_link_reset),
         .wr_data_valid     (ing_st_data_valid[h]),
         .wr_data_class     (ing_st_data_class[h]),
         .wr_data_count     (ing_st_data_count[h]),

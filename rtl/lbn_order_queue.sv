@@ -12,6 +12,7 @@ module lbn_order_queue
     // partition
     input logic                clear,
     input logic                flush,
+    input logic                flush_all,
     input logic [RingHdrW-1:0] hdr_size,
     input logic [ RingSlotW:0] data_size,
 
@@ -122,8 +123,8 @@ module lbn_order_queue
       pop_hdr_q   <= '0;
       pop_data_q  <= '0;
     end else begin
-      out_hdr_q   <= out_hdr_next;
-      out_slots_q <= out_slots_next;
+      out_hdr_q   <= flush_all ? '0 : out_hdr_next;
+      out_slots_q <= flush_all ? '0 : out_slots_next;
       pop_hdr_q   <= pop_hdr_next;
       pop_data_q  <= pop_data_next;
     end
@@ -151,11 +152,11 @@ module lbn_order_queue
       commit_tail_q <= '0;
       spec_count_q  <= '0;
       data_used_q   <= '0;
-    end else if (flush) begin
+    end else if (flush || flush_all) begin
       spec_tail_q   <= pop_data_next;
       commit_tail_q <= pop_data_next;
       spec_count_q  <= '0;
-      data_used_q   <= out_slots_next;
+      data_used_q   <= flush_all ? '0 : out_slots_next;
     end else if (data_write || commit || abort_write || release_valid) begin
       commit_tail_q <= commit_tail_next;
       spec_tail_q <= abort_write ? commit_tail_next : spec_tail_next;
@@ -192,10 +193,10 @@ module lbn_order_queue
       hdr_used_q <= '0;
       unread_q   <= '0;
       inflight_q <= 1'b0;
-    end else if (flush) begin
+    end else if (flush || flush_all) begin
       hdr_wr_q   <= pop_hdr_next;
       hdr_rd_q   <= pop_hdr_next;
-      hdr_used_q <= out_hdr_next;
+      hdr_used_q <= flush_all ? '0 : out_hdr_next;
       unread_q   <= '0;
       inflight_q <= 1'b0;
     end else begin
@@ -227,7 +228,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_count_q <= '0;
-    end else if (clear || flush) begin
+    end else if (clear || flush || flush_all) begin
       buffer_count_q <= '0;
     end else if (push || pop) begin
       buffer_count_q <= count_after_pop + CountW'(push);
@@ -262,7 +263,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordered_q <= 1'b0;
-    end else if (clear || flush || pop) begin
+    end else if (clear || flush || flush_all || pop) begin
       ordered_q <= 1'b0;
     end else if (head_valid && order_ok) begin
       ordered_q <= 1'b1;

@@ -67,6 +67,7 @@ module lbn_tlp_store
       .cfg_ring        (cfg_ring),
       .cfg_apply       (cfg_apply),
       .flush           (flush),
+      .flush_all       (1'b0),
       .wr_data_valid   (wr_data_valid),
       .wr_data_class   (wr_data_class),
       .wr_data_count   (wr_data_count),

@@ -11,6 +11,7 @@ module lbn_tlp_store_chk
     input ring_cfg_t                                 cfg_ring,
     input logic                                      cfg_apply,
     input logic                                      flush,
+    input logic                                      flush_all,
     input logic                                      wr_data_valid,
     input logic       [    ClassW-1:0]               wr_data_class,
     input logic       [           2:0]               wr_data_count,
@@ -63,7 +64,7 @@ module lbn_tlp_store_chk
   logic                    reload;
 
   assign reload = !started_q || cfg_apply;
-  assign clear = reload || flush;
+  assign clear = reload || flush || flush_all;
   assign posted_commit = wr_hdr_valid && (wr_hdr.tlp_class == CLASS_P);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,10 +91,10 @@ module lbn_tlp_store_chk
     end
   end
 
-  // a flush keeps the popped entries that are still to be released
+  // a flush keeps the popped entries that are still to be released, a full flush drops them
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
-      if (!rst_n || reload) begin
+      if (!rst_n || reload || flush_all) begin
         out_used[c] <= 0;
       end else begin
         out_used[c] <= out_used[c] + int'(rd_pop[c])
@@ -108,7 +109,7 @@ module lbn_tlp_store_chk
       posted_popped <= 0;
       for (int c = 0; c < NumClasses; c++) begin
         stamps[c].delete();
-        hdr_used[c] <= (!rst_n || reload) ? 0 : out_used[c] + int'(rd_pop[c])
+        hdr_used[c] <= (!rst_n || reload || flush_all) ? 0 : out_used[c] + int'(rd_pop[c])
             - int'(rd_release && (rd_release_class == ClassW'(c)));
       end
       for (int k = 0; k < NumHashes; k++) begin

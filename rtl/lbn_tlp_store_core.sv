@@ -14,6 +14,7 @@ module lbn_tlp_store_core
     input ring_cfg_t cfg_ring,
     input logic      cfg_apply,
     input logic      flush,
+    input logic      flush_all,
 
     // write
     input  logic                                      wr_data_valid,
@@ -124,7 +125,7 @@ module lbn_tlp_store_core
   // Data ring sizes are cut to whole rows of four slots so that every ring starts in bank 0
   // and a wrap never lands two slots of one access in the same bank.
   assign apply = load_pending_q || cfg_apply;
-  assign clear = apply || flush;
+  assign clear = apply || flush || flush_all;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_size
     assign data_size_cfg[c] = {cfg_ring.data_size[c][RingSlotW:2], 2'b00};
@@ -182,6 +183,7 @@ module lbn_tlp_store_core
         .rst_n         (rst_n),
         .clear         (apply),
         .flush         (flush),
+        .flush_all     (flush_all),
         .hdr_size      (hdr_size_q[c]),
         .data_size     (data_size_q[c]),
         .data_write    (queue_write[c]),

@@ -38,6 +38,7 @@ module lbn_tlp_store_harness
   ring_cfg_t                                 cfg_ring;
   logic                                      cfg_apply;
   logic                                      flush;
+  logic                                      flush_all;
   logic                                      wr_data_valid;
   logic       [    ClassW-1:0]               wr_data_class;
   logic       [           2:0]               wr_data_count;
@@ -123,6 +124,7 @@ module lbn_tlp_store_harness
         .cfg_ring        (cfg_ring),
         .cfg_apply       (cfg_apply),
         .flush           (flush),
+        .flush_all       (flush_all),
         .wr_data_valid   (wr_data_valid),
         .wr_data_class   (wr_data_class),
         .wr_data_count   (wr_data_count),
@@ -199,6 +201,8 @@ module lbn_tlp_store_harness
   int                 resets;
   int                 flushes;
   int                 flushes_with_popped = 0;
+  int                 full_flushes;
+  int                 full_flushes_with_popped = 0;
   int                 applies;
   int                 lane_seen        [         4];
   bit                 hold_ordered;
@@ -290,6 +294,17 @@ module lbn_tlp_store_harness
     current = null;
   endfunction
 
+  // a full flush, as at a link reset, drops the popped entries too and they are never released
+  function automatic void model_flush_all();
+    if (popped[0].size() + popped[1].size() + popped[2].size() != 0) full_flushes_with_popped++;
+    model_flush();
+    for (int c = 0; c < NumClasses; c++) begin
+      popped[c].delete();
+      hdr_used[c]  = 0;
+      data_used[c] = 0;
+    end
+  endfunction
+
   function automatic void model_apply(input ring_cfg_t cfg);
     for (int c = 0; c < NumClasses; c++) begin
       hdr_size[c]  = int'(cfg.hdr_size[c]);
@@ -309,6 +324,7 @@ module lbn_tlp_store_harness
   task automatic drive_idle();
     cfg_apply        <= 1'b0;
     flush            <= 1'b0;
+    flush_all        <= 1'b0;
     wr_data_valid    <= 1'b0;
     wr_data_class    <= '0;
     wr_data_count    <= '0;
@@ -655,6 +671,12 @@ module lbn_tlp_store_harness
         flushes++;
         continue;
       end
+      if (PREFETCH != 2 && phase != 1 && chance(1) && chance(8)) begin
+        flush_all <= 1'b1;
+        model_flush_all();
+        full_flushes++;
+        continue;
+      end
       if (phase != 1 && chance(1) && chance(8)) begin
         next_cfg = random_partition(pick(0, 2));
         cfg_ring = next_cfg;
@@ -678,6 +700,8 @@ module lbn_tlp_store_harness
     if (IDO_EN && ido_passes == 0) fail("no IDO pass seen");
     if (!RO_EN && ro_passes != 0) fail("relaxed ordering used while disabled");
     if (resets == 0 || flushes == 0 || applies == 0) fail("reset, flush or apply not exercised");
+    if (PREFETCH != 2 && full_flushes_with_popped == 0)
+      fail("no full flush met a popped entry still to be released");
     if (flushes_with_popped == 0) fail("no flush met a popped entry still to be released");
     for (int k = 0; k < 4; k++) if (lane_seen[k] == 0) fail("a write alignment never seen");
     if (PREFETCH > 2 && next_checks < 1000) fail("the entry behind the head was rarely shown");
@@ -689,6 +713,8 @@ module lbn_tlp_store_harness
              next_checks);
     $display("%s: %0d flushes with popped entries still to be released", NAME,
              flushes_with_popped);
+    $display("%s: %0d full flushes, %0d with popped entries", NAME, full_flushes,
+             full_flushes_with_popped);
     done = 1'b1;
   end
 
