@@ -89,10 +89,23 @@ its pop if it has no data. The release reported by the store becomes
 ``eg_cm_rel_*``, except for local completions, which did not cross the link.
 ``eg_cm_cpl_free_*`` is the free space of the Cpl ring.
 
-``hs_ctrl.egr_flush`` drains the store instead of clearing it. Every head is
-popped and released without going to the port, ignoring ordering and credits,
+``hs_ctrl.egr_flush`` drains the store instead of clearing it. Every eligible
+head is popped and released without going to the port, ignoring credits,
 until the store is empty, so TLPs that crossed the link still return their
-credits. A TLP already handed to the port is finished.
+credits. A TLP already handed to the port is finished, unless the port itself
+has gone down.
+
+When ``host_hot_reset`` is high or ``host_link_up`` is low, the TLP in progress
+on the port is abandoned. From the next cycle the header and data valids are
+held low, the remaining data reads still run, their beats are dropped, and the
+TLP is released as usual. No new TLP starts until the last of those beats has
+left the beat FIFO, so a controller that comes back never sees a beat of a TLP
+from before its reset.
+
+``hs_ctrl.reinit`` takes the partition into the store, which empties it. No
+head is picked in that cycle. A release still in the two-cycle pipeline is
+dropped, and the TLP still being read is read to its end without a release,
+because the store no longer holds it.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits

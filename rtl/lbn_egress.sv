@@ -47,6 +47,7 @@ module lbn_egress
     input  logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
     input  logic     [NumClasses-1:0][PortCredDataW-1:0] host_egr_cred_data_init,
     input  logic                                         host_link_up,
+    input  logic                                         host_hot_reset,
 
     // link credits and status
     output logic                  eg_cm_rel_valid,
@@ -331,6 +332,16 @@ module lbn_egress
     end
   end
 
+  // A port that goes down abandons the TLP in progress. Its reads still run, so that it is
+  // released as usual, and its beats are popped and dropped until none is left.
+  logic port_down_q;
+  logic abandon_q;
+  logic abandon;
+  logic [1:0] reads_inflight_q;
+  logic beat_head_valid;
+
+  assign abandon = port_down_q || abandon_q;
+
   // class pick, round robin over heads that may go
   logic hdr_valid_q;
   tlp_hdr_t hdr_q;
@@ -341,7 +352,7 @@ module lbn_egress
   logic [ClassW-1:0] rr_q;
   logic can_start;
 
-  assign can_start = (!hdr_valid_q || host_egr_hdr_ready) && (reads_left_q == '0);
+  assign can_start = (!hdr_valid_q || host_egr_hdr_ready) && (reads_left_q == '0) && !abandon;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -357,7 +368,7 @@ module lbn_egress
         pick_class = c;
       end
     end
-    pick = pick && can_start;
+    pick = pick && can_start && !hs_ctrl.reinit;
     send = pick && !drop_class[pick_class];
     pop = '0;
     pop[pick_class] = pick;
@@ -375,6 +386,8 @@ module lbn_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_valid_q <= 1'b0;
+    end else if (abandon) begin
+      hdr_valid_q <= 1'b0;
     end else if (send) begin
       hdr_valid_q <= 1'b1;
     end else if (host_egr_hdr_ready) begin
@@ -388,11 +401,10 @@ module lbn_egress
     end
   end
 
-  assign host_egr_hdr_valid = hdr_valid_q;
+  assign host_egr_hdr_valid = hdr_valid_q && !abandon;
   assign host_egr_hdr = hdr_q;
 
   // data reads, four slots at a time while the beat fifo has room
-  logic [1:0] reads_inflight_q;
   logic [BeatFifoCountW-1:0] beat_count;
   logic beat_room;
   logic last_read;
@@ -439,13 +451,29 @@ module lbn_egress
 
   // release two cycles after the last read, or after the pop of a tlp without data
   logic pick_release;
+  logic release_void_q;
   assign pick_release = pick && (drop_class[pick_class] || (head[pick_class].data_slots == '0));
-  assign release_now  = pick_release || last_read;
+  assign release_now  = pick_release || (last_read && !release_void_q);
+
+  // A reinit empties the store, so nothing popped before it may be released after it. The
+  // TLP still being read at the reinit is read to its end without a release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_void_q <= 1'b0;
+    end else if (hs_ctrl.reinit) begin
+      release_void_q <= (reads_left_q != '0) && !last_read;
+    end else if (last_read) begin
+      release_void_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_pipe_q <= '0;
       rel_local_q <= 1'b0;
+    end else if (hs_ctrl.reinit) begin
+      release_pipe_q <= '0;
+      rel_local_q <= release_local_q[1];
     end else begin
       release_pipe_q <= {release_pipe_q[0], release_now};
       rel_local_q <= release_local_q[1];
@@ -467,7 +495,7 @@ module lbn_egress
     release_local_q[1] <= release_local_q[0];
   end
 
-  assign release_valid   = release_pipe_q[1];
+  assign release_valid   = release_pipe_q[1] && !hs_ctrl.reinit;
   assign release_class   = release_class_q[1];
   assign release_slots   = release_slots_q[1];
 
@@ -479,7 +507,6 @@ module lbn_egress
   // data channel, one store read gives two port beats
   read_beat_t beat_wr;
   read_beat_t beat_head;
-  logic beat_head_valid;
   logic beat_pop;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -506,17 +533,32 @@ module lbn_egress
       .count   (beat_count)
   );
 
-  assign host_egr_data_valid = beat_head_valid;
+  assign host_egr_data_valid = beat_head_valid && !abandon;
   assign host_egr_data = second_q ? beat_head.data[BeatW-1:PortDataW]
       : beat_head.data[PortDataW-1:0];
   assign host_egr_data_last = beat_head.last && (second_q || !beat_head.two_beats);
-  assign beat_pop = beat_head_valid && host_egr_data_ready && (second_q || !beat_head.two_beats);
+  assign beat_pop = beat_head_valid
+      && (abandon || (host_egr_data_ready && (second_q || !beat_head.two_beats)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_q <= 1'b0;
+    end else if (abandon) begin
+      second_q <= 1'b0;
     end else if (beat_head_valid && host_egr_data_ready) begin
       second_q <= !second_q && beat_head.two_beats;
+    end
+  end
+
+  // abandon until the reads of the last TLP have left the beat fifo
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_down_q <= 1'b1;
+      abandon_q   <= 1'b0;
+    end else begin
+      port_down_q <= !host_link_up || host_hot_reset;
+      abandon_q   <= abandon && ((reads_left_q != '0) || (reads_inflight_q != '0)
+          || (beat_count != '0));
     end
   end
 

@@ -36,6 +36,7 @@ module lbn_egress_chk
     input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
     input logic       [NumClasses-1:0][PortCredDataW-1:0] host_egr_cred_data_init,
     input logic                                           host_link_up,
+    input logic                                           host_hot_reset,
     input logic                                           eg_cm_rel_valid,
     input logic       [    ClassW-1:0]                    eg_cm_rel_class,
     input logic       [DataSlotsW-1:0]                    eg_cm_rel_slots,
@@ -48,7 +49,8 @@ module lbn_egress_chk
     input logic                                           rd_valid,
     input logic                                           beat_wr_ready,
     input logic                                           stale_q,
-    input logic       [           2:0]                    settle_q
+    input logic       [           2:0]                    settle_q,
+    input logic                                           abandon
 );
 
   // first edge skipped, flops still hold their random start values
@@ -97,21 +99,29 @@ module lbn_egress_chk
       && (infinite_data_q[pick_class]
       || (avail_data_q[pick_class] >= int'(head[pick_class].data_slots))));
 
-  // port handshakes
+  // port handshakes, an offer is withdrawn only when the port has gone down
   a_hdr_stable :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      host_egr_hdr_valid && !host_egr_hdr_ready |=> host_egr_hdr_valid && $stable(
+      host_egr_hdr_valid && !host_egr_hdr_ready |=> (host_egr_hdr_valid && $stable(
       host_egr_hdr
-  ));
+  )) || (abandon && $past(
+      host_hot_reset || !host_link_up
+  )));
 
   a_data_stable :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       host_egr_data_valid && !host_egr_data_ready
-      |=> host_egr_data_valid && $stable(
+      |=> (host_egr_data_valid && $stable(
       host_egr_data
   ) && $stable(
       host_egr_data_last
-  ));
+  )) || (abandon && $past(
+      host_hot_reset || !host_link_up
+  )));
+
+  a_abandon_silent :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      abandon |-> !host_egr_hdr_valid && !host_egr_data_valid);
 
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);

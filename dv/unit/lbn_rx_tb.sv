@@ -104,6 +104,7 @@ module lbn_rx_tb;
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),
         .host_egr_cred_data_init(host_egr_cred_data_init[h]),
         .host_link_up           (host_link_up[h]),
+        .host_hot_reset         (1'b0),
         .eg_cm_rel_valid        (eg_cm_rel_valid[h]),
         .eg_cm_rel_class        (eg_cm_rel_class[h]),
         .eg_cm_rel_slots        (eg_cm_rel_slots[h]),
