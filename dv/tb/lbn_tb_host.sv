@@ -513,9 +513,9 @@ module lbn_tb_host
       end
     end
 
-    // drive egress
-    egr_hdr_ready <= chance(ctl.egr_ready_percent);
-    egr_data_ready <= chance(ctl.egr_ready_percent);
+    // drive egress, a controller in hot reset or link-down takes nothing
+    egr_hdr_ready <= ctl.link_up && !ctl.hot_reset && chance(ctl.egr_ready_percent);
+    egr_data_ready <= ctl.link_up && !ctl.hot_reset && chance(ctl.egr_ready_percent);
     link_up <= ctl.link_up;
     hot_reset <= ctl.hot_reset;
     for (int c = 0; c < NumClasses; c++) begin

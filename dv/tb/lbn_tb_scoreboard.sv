@@ -517,12 +517,15 @@ package lbn_tb_scoreboard;
     endfunction
 
     // local host in hot reset, it forgets its requests and both directions may lose TLPs
+    // The link tags of its requests go too, because the adapter frees them at DOWN_ACK and may
+    // give them to new requests after the rejoin.
     function void host_reset(input int die, input int host);
       foreach (ordered[die][host][i]) ordered[die][host][i].optional = 1;
       foreach (ordered[1-die][host][i]) ordered[1-die][host][i].optional = 1;
       local_cpl[die][host].delete();
       foreach (np_by_tag[die][host][tag]) get_host(die, host).free_tag(tag);
       np_by_tag[die][host].delete();
+      np_by_link[die][host].delete();
       tunnel_down[die][host]   = 1;
       tunnel_down[1-die][host] = 1;
     endfunction
