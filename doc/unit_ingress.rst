@@ -161,8 +161,18 @@ completions, and the store drops every queued TLP, completions included. TLPs
 that the arbiter popped before the flush are still sent and released. The host
 state manager raises it while the local host is down and while the die drains
 after a HOST_DOWN from the far die, so no TLP queued for a lost far host is sent
-later. Credits of the dropped TLPs are not returned to the controller. A
-controller that goes through link-down gets fresh credits at its link-up.
+later. A controller that goes through link-down gets fresh credits at its
+link-up. A controller whose link stays up (the far host was lost) keeps the
+credits it holds, so the credits of the dropped TLPs are returned to it. The
+ingress counts, per class, the header and data credits taken at the port and
+not yet released. In the two cycles after each flush cycle the store holds only
+popped TLPs and nothing new reaches it, and the credits taken that are neither
+in the store, in a release report nor pending are added to the pending
+releases. P and NP releases stay held while ``hs_ctrl.stop_req_credits`` is
+high. For NP headers the promise count drops by the NPs taken at the port and
+not yet written to the store or answered by a UR completion, so their promise
+is released again by the rule above. An NP dropped from the decode or write
+stage this way gets no completion.
 
 TLP store
 ---------
@@ -282,7 +292,10 @@ appear at the next link-up. A far host loss flushes the port while TLPs are
 queued, at least once with a P, an NP and a Cpl at the ring heads together and
 once with a popped TLP still to be released. The popped TLPs are read and
 released after the flush, the store must then be empty, and no flushed TLP may
-be shown again.
+be shown again. Another far host loss flushes the port with the link up, right
+after the controller's last data beat so that a TLP may still be in the decode
+or write stage, and every header and data credit must then come back to the
+controller, with the NP header credits equal to the promise count.
 
 .. list-table::
    :header-rows: 1

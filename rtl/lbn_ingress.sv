@@ -293,6 +293,14 @@ module lbn_ingress
   logic         [     ClassW-1:0]                    drop_class_q;
   logic         [CreditSlotW-1:0]                    drop_slots_q;
   logic                                              credit_load;
+  logic                                              hdr_fire_q;
+  logic         [            1:0]                    flush_q;
+  logic                                              recover;
+  logic         [ NumClasses-1:0][     PendHdrW-1:0] held_hdr_q;
+  logic         [ NumClasses-1:0][    PendDataW-1:0] held_data_q;
+  logic         [ NumClasses-1:0][     PendHdrW-1:0] lost_hdr;
+  logic         [ NumClasses-1:0][    PendDataW-1:0] lost_data;
+  logic         [            7:0]                    np_live_q;
   ring_cfg_t                                         applied_ring_q;
   logic         [       TagW-1:0]                    new_tag;
 
@@ -610,12 +618,12 @@ module lbn_ingress
         data_out[c] = '0;
       end
       pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
-          + (drop_here ? PendDataW'(drop_slots_q) : '0) - PendDataW'(data_out[c]);
+          + (drop_here ? PendDataW'(drop_slots_q) : '0) - PendDataW'(data_out[c]) + lost_data[c];
 
       // np header credits follow the promise rule instead
       hdr_out[c] = !held && (pend_hdr_q[c] != '0);
       pend_hdr_next[c] = pend_hdr_q[c] + PendHdrW'(rel_here) + PendHdrW'(drop_here)
-          - PendHdrW'(hdr_out[c]);
+          - PendHdrW'(hdr_out[c]) + lost_hdr[c];
       if (ClassW'(c) == CLASS_NP) begin
         hdr_out[c] = np_release;
         pend_hdr_next[c] = '0;
@@ -645,6 +653,70 @@ module lbn_ingress
   assign host_ing_cred_hdr_inc  = hdr_inc_q;
   assign host_ing_cred_data_inc = data_inc_q;
 
+  // credits of tlps lost in a flush
+  // While the host link stays up (a far host lost) the controller keeps the credits it was
+  // given, so those of every TLP that the flush discards are returned. In the two cycles after
+  // a flush cycle the store holds only popped TLPs and nothing new reaches it, so every credit
+  // still taken that is neither in the store, in a release under way nor pending is returned.
+  assign recover = (|flush_q) && !credit_load;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [PendHdrW:0] hdr_gap;
+      logic [PendDataW:0] data_gap;
+      logic rel_here;
+      rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
+      hdr_gap = {1'b0, held_hdr_q[c]} - {1'b0, pend_hdr_q[c]} - PendHdrW'(rel_here)
+          - (PendHdrW + 1)'(applied_ring_q.hdr_size[c] - st_ing_free_hdr[c]);
+      data_gap = {1'b0, held_data_q[c]} - {1'b0, pend_data_q[c]}
+          - (rel_here ? (PendDataW + 1)'(st_ing_rel_slots) : '0)
+          - (PendDataW + 1)'({applied_ring_q.data_size[c][RingSlotW:2], 2'b00}
+                             - st_ing_free_data[c]);
+      lost_hdr[c] = (recover && !hdr_gap[PendHdrW] && (ClassW'(c) != CLASS_NP)) ?
+          hdr_gap[PendHdrW-1:0] : '0;
+      lost_data[c] = (recover && !data_gap[PendDataW]) ? data_gap[PendDataW-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_fire_q  <= 1'b0;
+      flush_q     <= '0;
+      held_hdr_q  <= '0;
+      held_data_q <= '0;
+    end else begin
+      hdr_fire_q <= hdr_fire;
+      flush_q    <= {flush_q[0], flush};
+      for (int c = 0; c < NumClasses; c++) begin
+        logic taken;
+        taken = hdr_fire_q && (decode_q.tlp_class == ClassW'(c));
+        held_hdr_q[c] <= '0;
+        if (credit_load) begin
+          held_hdr_q[c]  <= '0;
+          held_data_q[c] <= '0;
+        end else begin
+          if (ClassW'(c) != CLASS_NP) begin
+            held_hdr_q[c] <= held_hdr_q[c] + PendHdrW'(taken) - PendHdrW'(hdr_out[c]);
+          end
+          held_data_q[c] <= held_data_q[c] + (taken ? PendDataW'(decode_q.credit_slots) : '0)
+              - PendDataW'(data_out[c]);
+        end
+      end
+    end
+  end
+
+  // nps taken at the port and not yet written or answered, whose promise a flush gives up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_live_q <= '0;
+    end else if (credit_load) begin
+      np_live_q <= '0;
+    end else begin
+      np_live_q <= (recover ? '0 : np_live_q - 8'(alloc_valid_q) - 8'(ur_pop))
+          + 8'(hdr_fire_q && (decode_q.tlp_class == CLASS_NP));
+    end
+  end
+
   // np header credits
   // A credit goes out only with a tracker entry, an egress Cpl header and an NP ring entry
   // set aside for it. At most one leaves every other cycle, so that free counts registered
@@ -670,7 +742,8 @@ module lbn_ingress
           8'(cfg_ring.hdr_size[CLASS_NP]);
       np_release_q <= 1'b0;
     end else begin
-      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop);
+      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop)
+          - (recover ? np_live_q : '0);
       np_release_q <= np_release;
     end
   end

@@ -48,7 +48,9 @@ module lbn_ingress_chk
     input tlp_hdr_t                                       ing_eg_ur_hdr,
     input logic                                           ing_hs_empty,
     input ing_event_t                                     ing_rg_event,
-    input tlp_hdr_t                                       ing_rg_log_hdr
+    input tlp_hdr_t                                       ing_rg_log_hdr,
+    input logic                                           recover,
+    input logic       [           7:0]                    np_live_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -99,7 +101,8 @@ module lbn_ingress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_trk_alloc_valid |=> !ing_trk_alloc_valid);
 
-  // one NP header credit per promised tracker entry and egress Cpl header
+  // one NP header credit per promised tracker entry and egress Cpl header, less the nps a
+  // flush dropped before they were written
   a_promise_count :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ($past(
       rst_n
@@ -113,7 +116,11 @@ module lbn_ingress_chk
       ing_trk_alloc_valid
   )) + 8'($past(
       ur_pop
-  ))) == 8'(np_credit));
+  )) + ($past(
+      recover
+  ) ? $past(
+      np_live_q
+  ) : 8'd0)) == 8'(np_credit));
   a_promise_backed :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |-> $past(
       (TrkIdxW + 1)'(ing_cm_np_promised) < trk_ing_free_count

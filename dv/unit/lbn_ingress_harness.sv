@@ -272,6 +272,9 @@ module lbn_ingress_harness
   int           far_flushes = 0;
   int           full_flushes = 0;
   int           flushes_with_popped = 0;
+  int           up_flushes = 0;
+  int           up_flush_lost = 0;
+  bit           hold_headers = 0;
   int           data_checks;
   int           ready_low_checks;
   longint       last_progress;
@@ -801,6 +804,89 @@ module lbn_ingress_harness
     host_resets++;
   endtask
 
+  // one cycle with the controller, tracker and credit models running and no pops
+  task automatic quiet_step();
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    drive_tracker();
+    tracker_step();
+    event_step();
+    credit_step(0);
+    controller_step(0);
+    arbiter_step(0);
+  endtask
+
+  // Far host lost while the local link stays up. The controller keeps its credits, so those of
+  // every tlp the flush drops, in the store or still in the ingress pipeline, must come back.
+  task automatic far_flush_link_up();
+    int guard;
+    int lost_tlps;
+    int allocated;
+    hold_headers = 1;
+    guard = 0;
+    while ((hdr_pending.size() != 0 || data_pending.size() != 0) && guard < 2000) begin
+      quiet_step();
+      guard++;
+    end
+    if (guard == 2000) fail("port never went quiet before the flush");
+
+    // the last tlp may still be in the decode or write stage
+    hs_ctrl.ing_accept <= 1'b0;
+    hs_ctrl.ing_flush  <= 1'b1;
+    repeat (10) begin
+      quiet_step();
+      hs_ctrl.ing_flush <= 1'b1;
+    end
+    repeat (4) quiet_step();
+
+    // the tracker answers the flushed nps that had entries
+    allocated = expect_class[CLASS_NP].size() - expect_np.size();
+    for (int i = 0; i < allocated; i++) begin
+      trk_return.push_back(cycle + pick(5, 50));
+      trk_return_idx.push_back(expect_class[CLASS_NP][i].trk_idx);
+    end
+    lost_tlps = expect_drop.size();
+    for (int c = 0; c < NumClasses; c++) begin
+      lost_tlps += expect_class[c].size();
+      expect_class[c].delete();
+    end
+    expect_np.delete();
+    expect_drop.delete();
+    expect_ur.delete();
+    up_flush_lost += lost_tlps;
+
+    guard = 0;
+    while (popped[0].size() + popped[1].size() + popped[2].size() + reads.size() != 0) begin
+      quiet_step();
+      if (++guard == 500) fail("popped tlps not released after a flush with the link up");
+    end
+    expect_poisoned = seen_poisoned;
+
+    // the port opens again, no tlp is sent until every credit is back
+    hs_ctrl.ing_accept <= 1'b1;
+    guard = 0;
+    forever begin
+      bit back;
+      quiet_step();
+      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (c != CLASS_NP && cred_hdr[c] != init_hdr[c]) back = 0;
+        if (cred_data[c] != init_data[c]) back = 0;
+      end
+      if (back) break;
+      if (++guard == 3000) begin
+        fail($sformatf(
+             "credits not back after a flush with the link up: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d",
+             cred_hdr[0], cred_data[0], init_hdr[0], init_data[0], cred_hdr[1], cred_data[1],
+             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2]));
+      end
+    end
+    hold_headers = 0;
+    up_flushes++;
+    last_progress = cycle;
+  endtask
+
   task automatic tracker_step();
     int promised;
     promised = int'(ing_cm_np_promised);
@@ -928,7 +1014,7 @@ module lbn_ingress_harness
     // header channel, credits taken when the header is offered
     // a transfer happens at the next edge when valid is driven and ready is high now
     host_ing_hdr_valid <= 1'b0;
-    if (!hdr_driven && to_send.size() != 0 && hdr_pending.size() == 0) begin
+    if (!hdr_driven && !hold_headers && to_send.size() != 0 && hdr_pending.size() == 0) begin
       tlp_c t;
       t = to_send[0];
       if (cred_hdr[t.credit_cls] >= 1 && cred_data[t.credit_cls] >= t.credit_slots) begin
@@ -1129,7 +1215,9 @@ module lbn_ingress_harness
       bit stop;
       bit accept_off;
       bit flushed;
+      bit up_flushed;
       flushed = 0;
+      up_flushed = 0;
       pop_percent = (phase % 3 == 1) ? 15 : 60;
       abrupt = (phase % 4 == 3);
       for (int n = 0; n < PHASE_CYCLES; n++) begin
@@ -1151,6 +1239,7 @@ module lbn_ingress_harness
         controller_step(n < PHASE_CYCLES - 1500);
         // pops pause before a far host flush so that every class queues up
         if ((phase % 4 == 1) && !flushed && n >= PHASE_CYCLES / 2) arbiter_step(0);
+        else if ((phase % 4 == 0) && !up_flushed && n >= PHASE_CYCLES / 2) arbiter_step(0);
         else arbiter_step(n < PHASE_CYCLES - 1500 ? pop_percent : 70);
         if (cycle - last_progress > StallLimit) fail("no progress");
         if (!abrupt && (phase % 2 == 0) && n == PHASE_CYCLES / 3) quiesce_reinit();
@@ -1160,6 +1249,12 @@ module lbn_ingress_harness
           // far host lost, preferably with every class queued
           far_host_flush();
           flushed = 1;
+          stop_prev = 0;
+        end
+        if ((phase % 4 == 0) && !up_flushed && n >= PHASE_CYCLES / 2 &&
+            ((rd_head_valid == '1) || n == PHASE_CYCLES / 2 + 1000)) begin
+          far_flush_link_up();
+          up_flushed = 1;
           stop_prev = 0;
         end
         if (abrupt && n == PHASE_CYCLES / 2) begin
@@ -1216,6 +1311,7 @@ module lbn_ingress_harness
     if (quiesce_inits == 0 || far_flushes == 0) fail("quiesce re-initialization or far flush not run");
     if (full_flushes == 0) fail("no far flush met a P, an NP and a Cpl queued together");
     if (flushes_with_popped == 0) fail("no far flush met a popped tlp still to be released");
+    if (up_flushes == 0 || up_flush_lost == 0) fail("no flush with the link up dropped a tlp");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
@@ -1226,6 +1322,8 @@ module lbn_ingress_harness
              NAME, quiesce_inits, far_flushes, full_flushes);
     $display("%s: %0d far host flushes with popped tlps still to be released", NAME,
              flushes_with_popped);
+    $display("%s: %0d flushes with the link up dropped %0d tlps, every credit came back", NAME,
+             up_flushes, up_flush_lost);
     done = 1'b1;
   end
 
