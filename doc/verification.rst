@@ -226,7 +226,12 @@ end the scoreboard must be empty after a drain timeout.
        completions. Exactly 512 per host must reach die B, with unique tags,
        before the completions are released.
    * - ``np_2048_mixed``
-     - As ``np_2048`` with reads of 4 to 64 bytes.
+     - Reads of one size and offset per host of die A (4 bytes, 64 bytes
+       aligned, 64 bytes one DW past a 64-byte boundary, 32 bytes at DW 12)
+       while die B holds its completions. The reads at die B must equal the
+       outstanding limit of the specification at the reset ring sizes, with Q
+       the reads accepted at die A and not sent. Once the completions are
+       released every read must complete without a UR.
    * - ``stray_cpl``
      - 100 stray completions from die A host 1. None may arrive, die B
        STRAY_CPL_COUNT of host 1 must read 100 and the Cpl ingress credits of
@@ -368,7 +373,8 @@ the registers.
        writes per port are then checked without losses.
    * - ``cpl_timeout_flood``
      - Die B silent, 512 one-DW reads per host of die A with a timeout of 11
-       units while die A's ports take headers at 50%. TIMEOUT_COUNT must read
+       units and EXPIRED_LIMIT above 512 while die A's ports take headers at
+       50%. TIMEOUT_COUNT must read
        512 on every host and every request must end by its deadline, unless
        its port stayed occupied through the last 192 cycles of the deadline.
    * - ``cpl_timeout_min``
@@ -459,9 +465,11 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
        of them across the wrap), one replay across the wrap.
    * - ``cpl_timeout_race``
-     - fail. 348 completions late, 348 timeouts and 348 Completer Aborts, 698
-       requests answered by their deadline, 4 Completer Aborts offered 1 to
-       111 cycles after it.
+     - fail. Before the two-lane scan, 348 completions late, 348 timeouts and
+       348 Completer Aborts, 698 requests answered by their deadline, 4
+       Completer Aborts offered 1 to 111 cycles after it. On the two-lane
+       scan the run stops at 3.86 ms on the arbiter checker
+       ``a_reservation_not_negative`` of die B, before any timeout.
    * - ``hot_reset_replay``
      - fail, see the known failures.
    * - ``split_crc``
@@ -853,7 +861,8 @@ on the design as integrated shortly before.
      - pass, 2,048 requests outstanding
    * - ``np_2048_mixed``
      - 1
-     - fail, 251 to 256 requests per host reach die B
+     - fail, host 3 reaches 257 where the limit is 256 (30 queued), the
+       other hosts reach their limits of 512, 176 and 140
    * - ``stray_cpl``
      - 1
      - pass
@@ -916,9 +925,7 @@ and ``lbn_d2d_no_ido`` were not run.
        UR
    * - ``ur_atomic``
      - 1
-     - fail, the URs carry the operand size as byte count (8 for FetchAdd
-       and Swap of 8 bytes and CAS of 16 bytes, 16 for CAS of 32 bytes),
-       where the reference model expects 4
+     - pass, every UR carries the operand size as byte count
 
 In ``reset_core`` two faults are seen. A 4 KB read of die B host 3 that had
 received its first 128-byte completion when die A was reset gets a Completer
