@@ -2,6 +2,7 @@
   localparam logic [ApbAddrW-1:0] RegNakSentCount = 16'h00a8;
   localparam logic [ApbAddrW-1:0] RegLateCplCount = 16'h0020;
   localparam logic [ApbAddrW-1:0] RegCrcRetrainLimit = 16'h0118;
+  localparam logic [ApbAddrW-1:0] RegExpiredLimit = 16'h0120;
   localparam real GoodputLossTarget = 2.0;
   localparam int GoodputWrites = 3000;
   localparam int FloodReadyPercent = 50;
@@ -525,6 +526,8 @@
     end
     bring_up();
     for (int h = 0; h < NumHosts; h++) apb_write(0, host_reg(h, RegCplTimeout), timeout_units);
+    // every entry of a host is quarantined, above the reset limit at which the far host is lost
+    apb_write(0, RegExpiredLimit, 1023);
     apb_write(0, RegCommit, 1);
     wait_core(0, 200);
     sb.ca_min = time'(timeout_units * ScanPeriodCycles) * CorePeriodPs;
