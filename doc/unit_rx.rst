@@ -105,7 +105,9 @@ from before its reset.
 ``hs_ctrl.reinit`` takes the partition into the store, which empties it. No
 head is picked in that cycle. A release still in the two-cycle pipeline is
 dropped, and the TLP still being read is read to its end without a release,
-because the store no longer holds it.
+because the store no longer holds it. A TLP from the link whose data writes
+began before the reinit is not written further, and its commit is dropped,
+so the new rings start with aligned data and header tails.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits

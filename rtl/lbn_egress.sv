@@ -145,6 +145,34 @@ module lbn_egress
     end
   end
 
+  // A reinit empties the store, so the rest of a link TLP whose data began before it is not
+  // written, up to and including its commit.
+  logic link_commit;
+  logic write_open;
+  logic write_open_q;
+  logic write_void_q;
+  logic store_data_valid;
+  logic store_hdr_valid;
+
+  assign link_commit = wr_hdr_valid_q && !wr_hdr_q.local_cpl;
+  assign write_open = (write_open_q || wr_data_valid_q) && !link_commit && !wr_abort_q;
+  assign store_data_valid = wr_data_valid_q && !write_void_q;
+  assign store_hdr_valid = wr_hdr_valid_q && !(write_void_q && link_commit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open_q <= 1'b0;
+      write_void_q <= 1'b0;
+    end else begin
+      write_open_q <= write_open;
+      if (hs_ctrl.reinit) begin
+        write_void_q <= write_open;
+      end else if (link_commit || wr_abort_q) begin
+        write_void_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dfr_eg_data_valid) begin
       wr_data_class_q <= dfr_eg_data_class;
@@ -205,11 +233,11 @@ module lbn_egress
       .cfg_ring        (cfg_ring),
       .cfg_apply       (hs_ctrl.reinit),
       .flush           (1'b0),
-      .wr_data_valid   (wr_data_valid_q),
+      .wr_data_valid   (store_data_valid),
       .wr_data_class   (wr_data_class_q),
       .wr_data_count   (wr_data_count_q),
       .wr_data         (wr_data_q),
-      .wr_hdr_valid    (wr_hdr_valid_q),
+      .wr_hdr_valid    (store_hdr_valid),
       .wr_hdr          (wr_hdr_q),
       .wr_abort        (wr_abort_q),
       .free_hdr        (st_free_hdr),
