@@ -418,7 +418,10 @@ die in a quiesce has drained its own ingress, egress and sent requests for the
 host and still holds quarantined requests, it declares the far host lost in the
 same way instead of sending DRAINED. In both cases the die drains as for a far
 hot reset, the quarantined requests are freed, and both dies re-initialize the
-host and bring it up again. The quiesce ends in that exchange, and
+host and bring it up again. The far die drains as well, so that its own
+outstanding requests toward the host get one Completer Abort each, and it
+raises ``host_far_hot_reset`` until the host is up again, so its function
+never answers the freed requests. The quiesce ends in that exchange, and
 ``host_far_link_up`` falls and rises again on both dies.
 
 Test mode. Setting TEST_CTRL.TRK_TEST_TIME makes the completion timeout run 64
