@@ -327,9 +327,10 @@ changes.
 Both tests were also run against a copy of the RTL without the fix. The host
 state test fails on its epoch check when each die flips its own epoch at
 DOWN_ACK, and the credit manager test fails when the mute is removed from
-either the sending or the applying of updates. The
-other three counterexamples (hot reset with a write in the far ring, second
-quiesce while the far die waits, completion queued at HOST_DOWN) are not yet
-directed tests, and none of the five is a top-level test. The RTL was not
+either the sending or the applying of updates. The second counterexample (second quiesce while the far die waits) is the
+back-to-back quiesce of ``lbn_host_state_tb``, in which die 1 must keep the
+QUIESCE and DRAINED that arrive while it waits for its egress. The other two
+(hot reset with a write in the far ring, completion queued at HOST_DOWN) are
+not directed unit tests. All five are top-level tests (``model_*``). The RTL was not
 checked against the model state by state, and the model leaves out the
 quiesce that ends on quarantined tracker entries.

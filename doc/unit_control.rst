@@ -39,22 +39,29 @@ it.
        re-initialization or the start of another round
    * - ``reinit``
      - one cycle per DOWN_ACK sent, per DOWN_ACK received and per finished
-       quiesce, with at least one idle cycle between two pulses
+       quiesce, with at least one idle cycle between two pulses. For a
+       flagged DOWN_ACK received in UP, QUIESCE or a drain the pulse comes at
+       the end of the drain
    * - ``epoch_load``, ``epoch``
      - ``epoch_load`` with every ``reinit``, so that the credit manager takes
        ``epoch`` as the host's credit epoch instead of flipping its own
    * - ``credit_mute``
      - from the cycle after HOST_DOWN is loaded into the output register
-       until the cycle after the ``reinit`` that follows DOWN_ACK
+       until the cycle after the ``reinit`` that follows DOWN_ACK, from a
+       flagged DOWN_ACK received until the cycle after the ``reinit`` at the
+       end of its drain, and from a flagged DOWN_ACK sent until HOST_UP is
+       received
    * - ``far_lost``
-     - one cycle on HOST_DOWN received, on the far host declared lost, and in
-       the cycle after a link reset for every host that was up or draining
+     - one cycle on HOST_DOWN received, on the far host declared lost, on a
+       flagged DOWN_ACK received in UP or QUIESCE, and in the cycle after a
+       link reset for every host that was up or draining
    * - ``local_down``
-     - one cycle on DOWN_ACK received
+     - one cycle on a DOWN_ACK received without the flag
    * - ``host_far_hot_reset``
-     - from the end of a drain until the host is UP again, and from a link
-       reset until the host is UP again for a host that had received HOST_UP
-       without being up
+     - from the end of a drain (for HOST_DOWN, a far host declared lost, a
+       flagged DOWN_ACK or a link reset) until the host is UP again, and from
+       a link reset until the host is UP again for a host that had received
+       HOST_UP without being up
 
 Bring-up
 ~~~~~~~~
@@ -95,22 +102,40 @@ low until the far-lost sweep has handed every Completer Abort to the egress,
 so the drain also waits for the aborts of requests that were still queued.
 
 Both hosts can go down at once. Each die then answers the other's HOST_DOWN
-while it waits for its own DOWN_ACK, and both see two re-initializations. Each
-DOWN_ACK is built before its sender has received the other one, so both carry
-the same value when the dies started the exchange in the same epoch, and both
-dies end in that value whatever the order of the four events. A crossed
-host-down that starts with the epochs unequal (one die re-initialized by a
-quiesce and the other not) is not covered by this rule and has not been
-modelled.
+while it waits for its own DOWN_ACK, and both see two re-initializations. A
+die that receives HOST_DOWN while it waits for DOWN_ACK knows that the
+exchange is crossed, and the far die knows it too, because each sent its
+HOST_DOWN before the other's arrived. In a crossed exchange both DOWN_ACK
+messages carry epoch 0, whatever the epochs were, so both dies end in epoch 0
+in any order of the four events, also when a quiesce had re-initialized only
+one of them. Both dies are muted from their own HOST_DOWN until the
+re-initialization after the DOWN_ACK they receive, so no update of an earlier
+epoch is applied on either side. The Rumur model does not cover the crossed
+exchange.
 
 When ``trk_expired_over`` rises for a host in UP or QUIESCE, the far host is
 declared lost. The same happens in the drain step of a quiesce when the
 ingress, egress and sent tracker entries are empty and ``trk_quarantine``
 shows quarantined entries, which may never be answered. The die runs the same
 drain as for a received HOST_DOWN, whose ``far_lost`` pulse frees the
-quarantined entries, and sends DOWN_ACK with the flag set. The far die treats that DOWN_ACK as a loss of
-its own host. It leaves UP, pulses ``local_down`` and ``reinit``, and sends
-HOST_UP again, because its host port has not gone down.
+quarantined entries, and sends DOWN_ACK with the flag set. It stays muted
+until the far die's HOST_UP arrives, because the far die may still send
+updates of an epoch equal to the one just taken.
+
+The far die receives the flagged DOWN_ACK while its own host is still up, with
+requests outstanding whose completions the sender has dropped. It takes the
+carried epoch, mutes its updates, pulses ``far_lost`` (not ``local_down``) and
+drains as for a received HOST_DOWN, so that its requests end with Completer
+Aborts at its port. At the end of the drain it raises ``host_far_hot_reset``,
+pulses ``reinit`` and returns to DOWN without sending DOWN_ACK, and then sends
+HOST_UP because its host port has not gone down. The re-initialization waits
+for the drain because it re-partitions the egress store, which holds the
+aborts. A HOST_DOWN received during this drain turns it into the normal
+host-down exchange, which then ends with two re-initializations.
+
+The ingress flush of a drain discards TLPs whose credits the local controller
+has spent while its link stays up. The ingress returns those credits, as
+described in the ingress unit.
 
 Link reset
 ~~~~~~~~~~
@@ -149,6 +174,11 @@ rounds:
    either is set, both release ``arb_hold`` and repeat from the first step.
    Otherwise each die waits for its egress to be empty, pulses ``reinit`` with
    ``arb_hold`` still asserted, and returns to UP in the next cycle.
+
+The far die may finish first and start the next quiesce while this die still
+waits for its egress. A QUIESCE received after both STOPPED messages, and a
+DRAINED received while waiting for the egress, are kept. The die then enters
+the next quiesce from UP one cycle after its re-initialization.
 
 A flag being clear on both sides means no TLP of the host was sent after
 either DRAINED. Because each DRAINED follows the sender's earlier TLPs, no TLP
@@ -210,7 +240,13 @@ FAIL line.
        flagged DOWN_ACK, no DRAINED and the rejoin. In every test a monitor
        checks ``credit_mute`` from HOST_DOWN to the re-initialization after
        DOWN_ACK, the epoch taken at that re-initialization, and no epoch in
-       any message but DOWN_ACK.
+       any message but DOWN_ACK. After a flagged DOWN_ACK it checks the
+       receiver's mute, ``far_lost``, aborts and far hot reset before its
+       re-initialization, and the sender's mute until HOST_UP. The expired
+       limit and quarantine tests have requests outstanding on the receiving
+       die. A crossed host down that starts in unequal epochs, checked for
+       equal epochs and traffic after the rejoin. A second quiesce started by
+       die 0 while die 1 waits for its egress, which must finish.
    * - ``lbn_credit_mgr_tb``
      - Two credit managers whose update fields cross a link with a fixed
        delay. Bring-up to the far partition. A re-initialization with the

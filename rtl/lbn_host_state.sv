@@ -95,6 +95,12 @@ module lbn_host_state
     logic                              link_drain_q;
     logic                              epoch_q;
     logic                              mute_q;
+    logic                              mute_up_q;
+    logic                              ack_drain_q;
+    logic                              ack_reinit_q;
+    logic                              crossed_q;
+    logic                              quiesce_next_q;
+    logic                              drained_next_q;
     logic                              link_lost;
     logic                              far_done;
 
@@ -110,6 +116,9 @@ module lbn_host_state
     logic                              sent_flag;
     logic                              rcv_host_down;
     logic                              rcv_down_ack;
+    logic                              rcv_lost_ack;
+    logic                              ack_defer;
+    logic                              leave_now;
     logic                              expired_rise;
     logic                              quarantine_lost;
     logic                              host_lost;
@@ -143,6 +152,8 @@ module lbn_host_state
     assign rcv_flag = dfr_hs_ctrl.payload.flag;
     assign rcv_host_down = my_rcvd && (rcv_type == CTRL_HOST_DOWN);
     assign rcv_down_ack = my_rcvd && (rcv_type == CTRL_DOWN_ACK);
+    assign rcv_lost_ack = rcv_down_ack && rcv_flag && is_up;
+    assign ack_defer = rcv_lost_ack || (rcv_down_ack && rcv_flag && (state_q == HS_FAR_DRAIN));
     assign expired_rise = hs_stat[h].trk_expired_over && !expired_over_q && is_up;
     assign host_lost = expired_rise || quarantine_lost;
     assign local_fall = is_up && !local_ok;
@@ -160,6 +171,7 @@ module lbn_host_state
                             (my_flag_q || far_flag_q);
     assign quiesce_clear = quiesce_repeat || !in_quiesce;
     assign drained_load = out_load && (out_host == HostW'(h)) && (req_msg.msg_type == CTRL_DRAINED);
+    assign leave_now = local_fall || rcv_lost_ack || rcv_host_down || host_lost;
 
     // message this host wants to send
     always_comb begin
@@ -170,7 +182,7 @@ module lbn_host_state
           req              = 1'b1;
           req_msg.msg_type = CTRL_DOWN_ACK;
           req_msg.flag     = lost_q;
-          req_msg.epoch    = !epoch_q;
+          req_msg.epoch    = crossed_q ? 1'b0 : !epoch_q;
         end
         HS_DOWN: begin
           if (up_sent_q && !local_ok) begin
@@ -215,7 +227,7 @@ module lbn_host_state
           end
         end
         HS_UP: begin
-          if (my_rcvd && (rcv_type == CTRL_QUIESCE)) begin
+          if ((my_rcvd && (rcv_type == CTRL_QUIESCE)) || quiesce_next_q) begin
             state_d = HS_Q_DRAIN;
           end else if (rg_hs_quiesce_req[h]) begin
             state_d = HS_Q_NOTIFY;
@@ -244,7 +256,7 @@ module lbn_host_state
         end
         HS_FAR_DRAIN: begin
           if (far_done) begin
-            state_d = link_drain_q ? HS_DOWN : HS_FAR_ACK;
+            state_d = (link_drain_q || ack_drain_q) ? HS_DOWN : HS_FAR_ACK;
           end
         end
         HS_FAR_ACK: begin
@@ -259,10 +271,7 @@ module lbn_host_state
       if (local_fall) begin
         state_d = HS_DOWN;
       end
-      if (rcv_down_ack && rcv_flag && is_up) begin
-        state_d = HS_DOWN;
-      end
-      if (rcv_host_down || host_lost) begin
+      if (rcv_host_down || host_lost || rcv_lost_ack) begin
         state_d = HS_FAR_DRAIN;
       end
     end
@@ -285,6 +294,45 @@ module lbn_host_state
         link_drain_q <= link_lost;
       end else if (rcv_host_down || (state_q != HS_FAR_DRAIN)) begin
         link_drain_q <= 1'b0;
+      end
+    end
+
+    // The far die declared this host lost and has already re-initialized, so the drain after
+    // its flagged DOWN_ACK is answered by nothing. Its re-initialization waits for the end of
+    // this or a drain already running, because the egress still holds the aborts of the local
+    // requests.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ack_drain_q  <= 1'b0;
+        ack_reinit_q <= 1'b0;
+      end else if (link_reset) begin
+        ack_drain_q  <= 1'b0;
+        ack_reinit_q <= 1'b0;
+      end else begin
+        if (rcv_lost_ack) begin
+          ack_drain_q <= 1'b1;
+        end else if (rcv_host_down || host_lost || (state_q != HS_FAR_DRAIN)) begin
+          ack_drain_q <= 1'b0;
+        end
+        if (ack_defer) begin
+          ack_reinit_q <= 1'b1;
+        end else if (far_done) begin
+          ack_reinit_q <= 1'b0;
+        end
+      end
+    end
+
+    // Both hosts went down at once. Each die then sends DOWN_ACK with epoch 0 whatever its
+    // own epoch, because the two epochs may differ after a quiesce that finished on one die.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        crossed_q <= 1'b0;
+      end else if (link_reset) begin
+        crossed_q <= 1'b0;
+      end else if (rcv_host_down && down_wait_q) begin
+        crossed_q <= 1'b1;
+      end else if (my_sent && (sent_type == CTRL_DOWN_ACK)) begin
+        crossed_q <= 1'b0;
       end
     end
 
@@ -355,8 +403,11 @@ module lbn_host_state
           my_flag_q      <= 1'b0;
           far_flag_q     <= 1'b0;
         end
-        if (my_rcvd && (rcv_type == CTRL_DRAINED) && (in_quiesce || state_d == HS_Q_DRAIN)) begin
+        if (my_rcvd && (rcv_type == CTRL_DRAINED) && (in_quiesce || state_d == HS_Q_DRAIN) &&
+            (state_q != HS_Q_FINISH)) begin
           drained_rcvd_q <= 1'b1;
+        end else if ((state_q == HS_UP) && quiesce_next_q) begin
+          drained_rcvd_q <= drained_next_q;
         end else if (quiesce_clear) begin
           drained_rcvd_q <= 1'b0;
         end
@@ -370,6 +421,26 @@ module lbn_host_state
         if (my_rcvd && (rcv_type == CTRL_STOPPED) && in_quiesce) begin
           stopped_rcvd_q <= 1'b1;
           far_flag_q     <= rcv_flag;
+        end
+      end
+    end
+
+    // the far die may finish first and start the next quiesce while this one still waits
+    // for its egress, so that QUIESCE and DRAINED are kept for the next round
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiesce_next_q <= 1'b0;
+        drained_next_q <= 1'b0;
+      end else if (link_reset || !in_quiesce) begin
+        quiesce_next_q <= 1'b0;
+        drained_next_q <= 1'b0;
+      end else begin
+        if (my_rcvd && (rcv_type == CTRL_QUIESCE) &&
+            ((state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH))) begin
+          quiesce_next_q <= 1'b1;
+        end
+        if (my_rcvd && (rcv_type == CTRL_DRAINED) && (state_q == HS_Q_FINISH)) begin
+          drained_next_q <= 1'b1;
         end
       end
     end
@@ -428,7 +499,7 @@ module lbn_host_state
         far_hot_reset_q <= 1'b0;
       end else if (link_reset) begin
         far_hot_reset_q <= far_hot_reset_q || (!link_lost && up_rcvd_q);
-      end else if ((state_d == HS_FAR_ACK) || (far_done && link_drain_q)) begin
+      end else if ((state_d == HS_FAR_ACK) || (far_done && (link_drain_q || ack_drain_q))) begin
         far_hot_reset_q <= 1'b1;
       end else if (state_d == HS_UP) begin
         far_hot_reset_q <= 1'b0;
@@ -445,14 +516,17 @@ module lbn_host_state
 
     // reinit pulses, one per DOWN_ACK sent or received and per finished quiesce
     assign finish_pulse = (state_q == HS_Q_FINISH) && hs_stat[h].egr_empty &&
-                          (reinit_owed_q == '0) && !reinit_q;
+                          (reinit_owed_q == '0) && !reinit_q && !leave_now;
 
     always_comb begin
       reinit_inc = '0;
       if (my_sent && (sent_type == CTRL_DOWN_ACK)) begin
         reinit_inc = reinit_inc + 2'd1;
       end
-      if (rcv_down_ack) begin
+      if (rcv_down_ack && !ack_defer) begin
+        reinit_inc = reinit_inc + 2'd1;
+      end
+      if (far_done && ack_reinit_q) begin
         reinit_inc = reinit_inc + 2'd1;
       end
     end
@@ -497,8 +571,24 @@ module lbn_host_state
         mute_q <= 1'b0;
       end else if (out_load && (out_host == HostW'(h)) && (req_msg.msg_type == CTRL_HOST_DOWN)) begin
         mute_q <= 1'b1;
-      end else if (reinit_q && !down_wait_q) begin
+      end else if (rcv_lost_ack) begin
+        mute_q <= 1'b1;
+      end else if (reinit_q && !down_wait_q && !ack_reinit_q) begin
         mute_q <= 1'b0;
+      end
+    end
+
+    // After a flagged DOWN_ACK the far die may still send updates of its old epoch, which can
+    // equal the one just taken, so nothing is sent or applied until its HOST_UP.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mute_up_q <= 1'b0;
+      end else if (link_reset) begin
+        mute_up_q <= 1'b0;
+      end else if (my_sent && (sent_type == CTRL_DOWN_ACK) && sent_flag) begin
+        mute_up_q <= 1'b1;
+      end else if (my_rcvd && (rcv_type == CTRL_HOST_UP)) begin
+        mute_up_q <= 1'b0;
       end
     end
 
@@ -510,8 +600,8 @@ module lbn_host_state
         far_lost_q   <= link_lost;
         local_down_q <= 1'b0;
       end else begin
-        far_lost_q   <= rcv_host_down || host_lost;
-        local_down_q <= rcv_down_ack;
+        far_lost_q   <= rcv_host_down || host_lost || rcv_lost_ack;
+        local_down_q <= rcv_down_ack && !rcv_flag;
       end
     end
 
@@ -525,7 +615,7 @@ module lbn_host_state
     assign hs_ctrl[h].reinit = reinit_q;
     assign hs_ctrl[h].epoch_load = reinit_q;
     assign hs_ctrl[h].epoch = epoch_q;
-    assign hs_ctrl[h].credit_mute = mute_q;
+    assign hs_ctrl[h].credit_mute = mute_q || mute_up_q;
     assign hs_ctrl[h].far_lost = far_lost_q;
     assign hs_ctrl[h].local_down = local_down_q;
 

@@ -91,6 +91,17 @@ module lbn_host_state_chk
     a_mute_while_down :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ctrl[h].credit_mute |-> !hs_ctrl[h].up);
+    // a flagged DOWN_ACK never means that this host went down
+    a_flagged_ack_not_local :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        dfr_hs_ctrl_valid && (dfr_hs_ctrl.host == HostW'(h)) &&
+        (dfr_hs_ctrl.payload.msg_type == CTRL_DOWN_ACK) && dfr_hs_ctrl.payload.flag |=>
+        !hs_ctrl[h].local_down);
+    a_flagged_ack_sent_mutes :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        hs_pk_ctrl_valid && pk_hs_ctrl_ready && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_DOWN_ACK) && hs_pk_ctrl.payload.flag |=>
+        hs_ctrl[h].credit_mute);
     a_local_down_flushes :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         !host_link_up[h] || host_hot_reset[h] |-> hs_ctrl[h].ing_flush && hs_ctrl[h].egr_flush);

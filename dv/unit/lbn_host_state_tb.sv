@@ -80,6 +80,12 @@ module lbn_host_state_tb;
   bit    down_open           [Dies][NumHosts];
   bit    ack_seen            [Dies][NumHosts];
   bit    ack_epoch           [Dies][NumHosts];
+  bit    lost_open           [Dies][NumHosts];
+  bit    lost_epoch          [Dies][NumHosts];
+  bit    lost_mute           [Dies][NumHosts];
+  bit    lost_mute_arm       [Dies][NumHosts];
+  int    far_resets          [Dies][NumHosts];
+  bit    far_reset_q         [Dies][NumHosts];
   bit    cm_epoch            [Dies][NumHosts];
   bit    granted             [Dies][NumHosts];
   int    generated           [Dies][NumHosts];
@@ -155,6 +161,7 @@ module lbn_host_state_tb;
             fail($sformatf("die %0d host %0d sent DOWN_ACK before raising far hot reset", d, h));
           end
           if (t == int'(CTRL_HOST_DOWN)) down_open[d][h] = 1'b1;
+          if (t == int'(CTRL_DOWN_ACK) && pk_msg[d].payload.flag) lost_mute_arm[d][h] = 1'b1;
           if (t != int'(CTRL_DOWN_ACK) && pk_msg[d].payload.epoch) begin
             fail($sformatf("die %0d host %0d sent an epoch outside DOWN_ACK", d, h));
           end
@@ -219,6 +226,8 @@ module lbn_host_state_tb;
             trk_out[d][h]   = 0;
             down_open[d][h] = 1'b0;
             ack_seen[d][h]  = 1'b0;
+            lost_open[d][h] = 1'b0;
+            lost_mute[d][h] = 1'b0;
           end
           if (hs_ctrl[d][h].far_lost) begin
             far_losts[d][h]++;
@@ -233,6 +242,49 @@ module lbn_host_state_tb;
           if (ca_pending[d][h] > 0 && $urandom_range(1) == 1) begin
             ca_pending[d][h]--;
             egr_ca[d][h]++;
+          end
+
+          if (far_hot_reset[d][h] && !far_reset_q[d][h]) far_resets[d][h]++;
+          far_reset_q[d][h] = far_hot_reset[d][h];
+
+          // A flagged DOWN_ACK received while up mutes the receiver until the reinit at the
+          // end of its drain, which comes after its aborts left and takes the carried epoch.
+          // The sender stays muted from that DOWN_ACK until it receives HOST_UP.
+          if (lost_open[d][h] && !hs_ctrl[d][h].credit_mute) begin
+            fail($sformatf("die %0d host %0d credit updates not muted after a flagged DOWN_ACK",
+                           d, h));
+          end
+          if (lost_open[d][h] && hs_ctrl[d][h].reinit) begin
+            if (hs_ctrl[d][h].epoch != lost_epoch[d][h]) begin
+              fail($sformatf("die %0d host %0d did not take the flagged DOWN_ACK epoch", d, h));
+            end
+            if (egr_ca[d][h] != 0 || ca_pending[d][h] != 0 || trk_out[d][h] != 0) begin
+              fail($sformatf("die %0d host %0d reinit before the aborts of a flagged DOWN_ACK",
+                             d, h));
+            end
+            if (!far_hot_reset[d][h]) begin
+              fail($sformatf("die %0d host %0d reinit after a flagged DOWN_ACK without far hot reset",
+                             d, h));
+            end
+            lost_open[d][h] = 1'b0;
+          end
+          if (dfr_valid[d] && dfr_msg[d].host == HostW'(h) &&
+              dfr_msg[d].payload.msg_type == CTRL_HOST_UP) begin
+            lost_mute[d][h] = 1'b0;
+          end
+          if (lost_mute[d][h] && !hs_ctrl[d][h].credit_mute) begin
+            fail($sformatf("die %0d host %0d unmuted after a flagged DOWN_ACK before HOST_UP", d,
+                           h));
+          end
+          if (lost_mute_arm[d][h]) begin
+            lost_mute[d][h] = 1'b1;
+            lost_mute_arm[d][h] = 1'b0;
+          end
+          if (dfr_valid[d] && dfr_msg[d].host == HostW'(h) &&
+              dfr_msg[d].payload.msg_type == CTRL_DOWN_ACK && dfr_msg[d].payload.flag &&
+              hs_ctrl[d][h].up) begin
+            lost_open[d][h]  = 1'b1;
+            lost_epoch[d][h] = dfr_msg[d].payload.epoch;
           end
 
           // credit updates stay muted from HOST_DOWN to the reinit after DOWN_ACK,
@@ -317,6 +369,10 @@ module lbn_host_state_tb;
         quarantine[d][h] = 1'b0;
         down_open[d][h] = 1'b0;
         ack_seen[d][h] = 1'b0;
+        lost_open[d][h] = 1'b0;
+        lost_mute[d][h] = 1'b0;
+        lost_mute_arm[d][h] = 1'b0;
+        far_resets[d][h] = 0;
         generated[d][h] = 0;
         delivered[d][h] = 0;
         dropped[d][h] = 0;
@@ -608,13 +664,19 @@ module lbn_host_state_tb;
     int host = 3;
     clear_model();
     trk_out[1][host] = 4;
+    trk_out[0][host] = OUTSTANDING_READS;
     expired_over[1][host] = 1'b1;
     while (!far_hot_reset[1][host]) @(posedge clk);
     expired_over[1][host] = 1'b0;
     wait_all_up(host, "expired limit");
     settle();
     check_epochs("expired limit");
-    if (far_losts[1][host] != 1 || local_downs[0][host] != 1) fail("expired limit: pulses");
+    // die 0's host stayed up, so its own requests end with aborts, not a silent free
+    if (far_losts[1][host] != 1 || far_losts[0][host] != 1 || local_downs[0][host] != 0)
+      fail("expired limit: pulses");
+    if (far_resets[0][host] != 1) fail("expired limit: die 0 did not hold its function in reset");
+    if (trk_out[0][host] != 0 || ca_pending[0][host] != 0 || egr_ca[0][host] != 0)
+      fail("expired limit: die 0 requests not answered");
     if (sent_count[1][host][CTRL_DOWN_ACK] != 1 || !last_sent_flag[1][host][CTRL_DOWN_ACK]) begin
       fail("expired limit: no flagged DOWN_ACK");
     end
@@ -716,6 +778,7 @@ module lbn_host_state_tb;
     clear_model();
     wait_all_up(host, "quiesce with quarantine setup");
     quarantine[1][host] = 1'b1;
+    trk_out[0][host] = OUTSTANDING_READS;
     quiesce_req[0][host] <= 1'b1;
     @(posedge clk);
     quiesce_req[0][host] <= 1'b0;
@@ -727,9 +790,11 @@ module lbn_host_state_tb;
     settle();
     check_epochs("quiesce with quarantine");
     if (quarantine[1][host]) fail("quiesce with quarantine: entries not freed");
-    if (far_losts[1][host] != 1 || local_downs[0][host] != 1) begin
+    if (far_losts[1][host] != 1 || far_losts[0][host] != 1 || local_downs[0][host] != 0) begin
       fail("quiesce with quarantine: far_lost or local_down count");
     end
+    if (trk_out[0][host] != 0 || ca_pending[0][host] != 0 || egr_ca[0][host] != 0)
+      fail("quiesce with quarantine: die 0 requests not answered");
     if (sent_count[1][host][CTRL_DOWN_ACK] != 1 || !last_sent_flag[1][host][CTRL_DOWN_ACK]) begin
       fail("quiesce with quarantine: no flagged DOWN_ACK");
     end
@@ -741,6 +806,124 @@ module lbn_host_state_tb;
       if (h != host) check_untouched(h, "quiesce with quarantine");
     end
     $display("quiesce with quarantine: far host declared lost, quiesce ended in %0d cycles", n);
+  endtask
+
+  // traffic both ways after a rejoin, every TLP delivered
+  task automatic check_traffic(input int host, input string what);
+    int n = 0;
+    for (int d = 0; d < Dies; d++) begin
+      generated[d][host] = 0;
+      delivered[d][host] = 0;
+      traffic_pct[d][host] = 30;
+    end
+    wait_cycles(300);
+    for (int d = 0; d < Dies; d++) traffic_pct[d][host] = 0;
+    for (int d = 0; d < Dies; d++) begin
+      while (ing_q[d][host] != 0) begin
+        @(posedge clk);
+        if (++n > 4 * STEP_LIMIT) fail($sformatf("%s: no credits after the rejoin", what));
+      end
+    end
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      if (generated[d][host] == 0 || generated[d][host] != delivered[d][host]) begin
+        fail($sformatf("%s: die %0d generated %0d delivered %0d", what, d, generated[d][host],
+                       delivered[d][host]));
+      end
+    end
+  endtask
+
+  // both hosts go down at once after a quiesce finished on die 1 only, so the two dies start
+  // the crossed exchange in different epochs
+  task automatic test_crossed_unequal();
+    int host = 3;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "crossed unequal setup");
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (hs_ctrl[0][host].arb_hold == '0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("crossed unequal: die 0 never holds");
+    end
+    hold_rx[0] = 1'b1;
+    while (reinits[1][host] == 0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("crossed unequal: die 1 never re-initializes");
+    end
+    hold_rx[1] = 1'b1;
+    wait_cycles(2);
+    if (hs_ctrl[0][host].epoch == hs_ctrl[1][host].epoch || reinits[0][host] != 0)
+      fail("crossed unequal: epochs not apart before the host down");
+    host_hot_reset[0][host] <= 1'b1;
+    host_hot_reset[1][host] <= 1'b1;
+    while (sent_count[0][host][CTRL_HOST_DOWN] == 0 || sent_count[1][host][CTRL_HOST_DOWN] == 0)
+        begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("crossed unequal: HOST_DOWN not sent by both");
+    end
+    hold_rx[0] = 1'b0;
+    hold_rx[1] = 1'b0;
+    wait_cycles(400);
+    host_hot_reset[0][host] <= 1'b0;
+    host_hot_reset[1][host] <= 1'b0;
+    wait_all_up(host, "crossed unequal rejoin");
+    settle();
+    if (reinits[0][host] != 2 || reinits[1][host] != 3)
+      fail($sformatf("crossed unequal: %0d and %0d reinits", reinits[0][host], reinits[1][host]));
+    if (hs_ctrl[0][host].epoch != hs_ctrl[1][host].epoch) fail("crossed unequal: epochs differ");
+    check_traffic(host, "crossed unequal");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "crossed unequal");
+    end
+    $display("crossed host down from unequal epochs: both dies end in epoch %0d",
+             hs_ctrl[0][host].epoch);
+  endtask
+
+  // die 0 finishes a quiesce and starts the next one while die 1 still waits for its egress
+  task automatic test_quiesce_back_to_back();
+    int host = 2;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "back-to-back setup");
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (hs_ctrl[1][host].arb_hold == '0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("back-to-back: die 1 never holds");
+    end
+    egr_tlp[1][host]  = 3;
+    drain_on[1][host] = 1'b0;
+    while (reinits[0][host] == 0 || !hs_ctrl[0][host].up || hs_ctrl[0][host].arb_hold != '0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("back-to-back: die 0 never finishes");
+    end
+    if (reinits[1][host] != 0) fail("back-to-back: die 1 finished with its egress full");
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (sent_count[0][host][CTRL_DRAINED] < 2 || chan[0].size() != 0) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("back-to-back: die 0 sent no second DRAINED");
+    end
+    wait_cycles(50);
+    if (reinits[1][host] != 0) fail("back-to-back: die 1 finished with its egress full");
+    drain_on[1][host] = 1'b1;
+    n = 0;
+    while (reinits[0][host] < 2 || reinits[1][host] < 2 || !all_up(host)) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("back-to-back: second quiesce does not finish");
+    end
+    settle();
+    check_epochs("back-to-back");
+    if (reinits[0][host] != 2) fail("back-to-back: expected two reinits per die");
+    check_traffic(host, "back-to-back");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "back-to-back");
+    end
+    $display("back-to-back quiesce: QUIESCE and DRAINED kept while die 1 waited for its egress");
   endtask
 
   // die 1 loses its core, die 0 drains its four tunnels and brings them up again
@@ -857,6 +1040,8 @@ module lbn_host_state_tb;
     test_crossed_down();
     test_reset_after_reinit();
     test_quiesce_quarantine();
+    test_crossed_unequal();
+    test_quiesce_back_to_back();
     test_link_reset();
 
     $display("PASS lbn_host_state_tb");
