@@ -601,15 +601,23 @@
     drain(250_000);
   endtask
 
-  // quiesce while the only tracker entries left are timed out and waiting for late completions
+  // Quiesce while the only tracker entries left are timed out and waiting for late completions.
+  // Die A declares the far host lost instead of sending DRAINED, both dies drain and rejoin,
+  // and die B holds its function in hot reset, so the freed requests are never answered.
   task automatic test_reconfig_quiesce_quarantined();
     int host = 3;
     int reads = 20;
     int timeout_units = 11;
     int cycles = 0;
-    int late;
+    int strays;
+    int acks;
+    int drained;
+    bit seen_down[NumDies];
+    bit seen_far_reset;
     lbn_tb_host_ctl requester = get_host(0, host);
     lbn_tb_host_ctl function_host = get_host(1, host);
+    logic [ApbDataW-1:0] state_a;
+    logic [ApbDataW-1:0] state_b;
     logic [ApbDataW-1:0] value;
     function_host.hold_completions = 1;
     sb.far_silent[0][host] = 1;
@@ -628,23 +636,55 @@
       tb_error($sformatf(
                "%0d of %0d reads ended with a Completer Abort", sb.ca_count[0][host], reads));
 
-    quiesce_host(host, 1, 0, cycles);
-    late = sb.stray_count[1][host];
+    acks = ctrl_sent[0][host][CTRL_DOWN_ACK];
+    drained = ctrl_sent[0][host][CTRL_DRAINED];
+    strays = sb.stray_count[1][host];
+    sb.loss_allowed[0][host] = 1;
+    sb.loss_allowed[1][host] = 1;
+    seen_down = '{0, 0};
+    seen_far_reset = 0;
+    reg_write(0, host_reg(host, ReconfigHostCtrl), 1);
+    cycles = 0;
+    while (!(seen_down[0] && seen_down[1] && host_far_link_up[0][host] &&
+             host_far_link_up[1][host]) && cycles < ReconfigQuiesceLimit) begin
+      wait_core(0);
+      cycles++;
+      for (int d = 0; d < NumDies; d++) if (!host_far_link_up[d][host]) seen_down[d] = 1;
+      if (host_far_hot_reset[1][host]) seen_far_reset = 1;
+    end
+    if (cycles >= ReconfigQuiesceLimit)
+      tb_error($sformatf(
+               "host %0d: quiesce with only quarantined entries not back up within %0d cycles (tunnel down on A %0d B %0d)",
+               host,
+               ReconfigQuiesceLimit,
+               seen_down[0],
+               seen_down[1]
+               ));
+    $display("host %0d quiesce ended in the far host loss and rejoin after %0d cycles", host,
+             cycles);
+    if (ctrl_sent[0][host][CTRL_DOWN_ACK] != acks + 1)
+      tb_error($sformatf("die A sent %0d DOWN_ACK, expected 1", ctrl_sent[0][host][CTRL_DOWN_ACK] - acks));
+    if (ctrl_sent[0][host][CTRL_DRAINED] != drained)
+      tb_error("die A sent DRAINED while it held quarantined entries");
+    if (!seen_far_reset) tb_error("die B did not raise host_far_hot_reset");
+    reg_read(0, host_reg(host, ReconfigHostState), state_a);
+    reg_read(1, host_reg(host, ReconfigHostState), state_b);
+    if (host_state(state_a) != ReconfigStateUp || host_state(state_b) != ReconfigStateUp)
+      tb_error($sformatf("HOST_STATE A %03h B %03h after the rejoin", state_a, state_b));
+
     function_host.hold_completions = 0;
     drain(100_000);
-
-    // a read split at the completion boundary is answered late more than once
-    late = sb.stray_count[1][host] - late;
     reg_read(0, host_reg(host, ReconfigLateCplCount), value);
-    if (late < reads || value[15:0] != 16'(late))
-      tb_error($sformatf("LATE_CPL_COUNT reads %0d, %0d late completions for %0d reads", value[15:0],
-                         late, reads));
+    if (sb.stray_count[1][host] != strays || value[15:0] != 16'd0)
+      tb_error($sformatf(
+               "%0d completions of freed requests crossed, LATE_CPL_COUNT reads %0d",
+               sb.stray_count[1][host] - strays,
+               value[15:0]
+               ));
     sb.far_silent[0][host] = 0;
     sb.ca_min = 0;
     sb.ca_window = 0;
-    plan_traffic(0, host, 100, PLAN_RANDOM);
-    plan_traffic(1, host, 100, PLAN_RANDOM);
-    drain(200_000);
+    host_strict_traffic(host, 100);
   endtask
 
   // quiesce model counterexample: hot reset with a write held in the far egress ring
