@@ -535,10 +535,13 @@ with 150 to 300 requests per die and no loss allowed.
    * - ``quiesce_quarantined``
      - Die B host 3 holds its completions. 20 reads from die A host 3 with a
        timeout of 11 units each end with one Completer Abort in the timeout
-       window. Host 3 is then quiesced while only these entries wait for their
-       late completions, and the quiesce must finish before the completions
-       are released. LATE_CPL_COUNT must then equal the number of late
-       completions, at least one per read.
+       window. Host 3 is then quiesced from die A while only these entries
+       wait for their late completions. Die A must send a DOWN_ACK and no
+       DRAINED, ``host_far_link_up`` must fall and rise on both dies within
+       50,000 cycles, die B must raise ``host_far_hot_reset`` and both must
+       read UP. After the completions are released, none may cross and
+       LATE_CPL_COUNT must read 0, because die B's function was held in
+       reset. 100 requests per die then pass without loss.
    * - ``model_ring_write_hot_reset``
      - First quiesce model counterexample. Die B host 0 has 2 P header credits
        and holds them, so 22 writes from die A host 0 wait in die B's egress
@@ -649,6 +652,47 @@ have not been run.
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
        die B to A, nothing lost
+
+The tests below were run again with seed 1 from one build of the testbench
+with the runner's options, on the design with the host state and ingress
+credit changes of the control plane (flagged DOWN_ACK drain, crossed host-down
+epoch, kept QUIESCE, credits of a flush). ``quiesce_cross_drained``,
+``quiesce_stopped_crc``, ``model_reset_after_reinit``,
+``model_second_quiesce``, ``quiesce_partition``, ``mgmt_retry_traffic`` and
+``mgmt_ctrl_mix`` were also run on the design before those changes, with the
+same outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``smoke``, ``mgmt_retry_limit``, ``mgmt_link_down``
+     - pass
+   * - ``quiesce_cross_drained``
+     - pass, three quiesces of 443 to 463 cycles
+   * - ``quiesce_stopped_crc``
+     - pass, three quiesces of 1,072 and 1,073 cycles
+   * - ``mgmt_retry_traffic``
+     - pass
+   * - ``quiesce_quarantined``
+     - fail. The quiesce ends in the far host loss and both tunnels are up
+       again after 498 cycles, with one DOWN_ACK, no DRAINED, die B's far hot
+       reset and both dies UP. The arbiter checker ``a_reservation_not_negative``
+       then fires on die B at 14.7 us, before the late completion check.
+   * - ``model_reset_after_reinit``, ``model_update_during_reset``
+     - fail. Host 0 is up again 90 cycles after the hot reset and no credit
+       update is sent in die A's HOST_DOWN window, then
+       ``a_reservation_not_negative`` fires on die A at 3.57 us.
+   * - ``model_second_quiesce``
+     - fail. Both quiesces finish (the second in 2,508 cycles), then
+       ``a_reservation_not_negative`` fires on die A at 21.8 us.
+   * - ``quiesce_partition``
+     - fail. ``a_reservation_not_negative`` fires on die B at 5.19 us, under
+       traffic and before the partition checks.
+   * - ``mgmt_ctrl_mix``
+     - fail. ``a_reservation_not_negative`` fires on die B at 4.36 us, with no
+       quiesce or reset.
 
 Replay release proof
 --------------------

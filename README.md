@@ -127,13 +127,9 @@ control changes were merged. No unit has been placed and routed to sign-off.
 | `top_tx_fifo_reset_core_1` fails: a core reset of die A in mid-flit leaves a flit with a zero fourth word and a bad CRC on the lanes (3 of 4 resets), and after the last reset the writes queued at die A are never sent | Not yet diagnosed. The specification does not say what the lanes carry while the sending die's core is in reset. |
 | `top_error_stress_1` failed as run because its requests ran out before the stuck-lane phase | The test now starts fresh requests in every phase; that version has not been run. |
 | The 64 ms end of the completion timeout range has no top-level test | Even on the test time base it takes about 533,000 core cycles, far more than the run time of one test. |
-| A die that receives a flagged DOWN_ACK (its host declared lost by the far die, by the expired limit or by quarantined entries in a quiesce) frees its own outstanding requests with `local_down`, so they get no completion although its host is still up | They should be aborted as on `far_lost`; the host state unit test still expects `local_down` here. |
-| A crossed host down that starts with unequal epochs (a quiesce finished on one die only) can leave the epochs unequal | Each DOWN_ACK carries its sender's flipped epoch; this case was not in the quiesce model and has no test. |
-| TLPs dropped from the ingress store after a HOST_DOWN do not return their credits to the local controller | That controller stays up, so its credits for the dropped TLPs are lost until its next link-up. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | `top_perf_hot_reset_die_b_1`, `top_core_reset_after_hot_reset_1`, `top_model_ring_write_hot_reset_1` and `top_model_cpl_at_host_down_1` fail: the store checker `a_release_used` fires on the host's ingress or egress store at a hot reset | Seen with the reset on either die, with writes held in the far egress ring, and during a quiesce; same area as the `a_pop_order` failure of `top_hot_reset_1`. |
-| `top_model_reset_after_reinit_1` and `top_model_update_during_reset_1` fail: after a hot reset of die A host 0 between die B's STOPPED and its arrival, host 0 rejoins and then carries no TLP in either direction | The third quiesce model counterexample. Run before DOWN_ACK carried the epoch, and not run again since. |
-| `top_quiesce_partition_1`, `top_quiesce_cross_drained_1`, `top_quiesce_stopped_crc_1` and `top_model_second_quiesce_1` fail: every quiesce finishes, but afterwards a controller keeps requests it never sends while nothing is in flight | Not yet diagnosed; the quiesced host probably gets no P or NP ingress credits back after the re-initialization. |
+| `top_model_reset_after_reinit_1`, `top_model_update_during_reset_1`, `top_model_second_quiesce_1`, `top_quiesce_partition_1` and `top_quiesce_quarantined_1` fail on the arbiter checker `a_reservation_not_negative` | The quiesce, hot reset and rejoin steps of these tests pass, and the checker then fires in the traffic that follows (in `quiesce_partition` before its partition checks). The same checker fails `top_mgmt_ctrl_mix_1` without any quiesce or reset, on this branch and on the design it started from. |
 | `top_commit_drr_1` fails: with DRR_QUANTUM committed as 64, 64, 64 and 48 under full traffic, host 3 keeps a 0.240 share instead of 3/15 | Not yet diagnosed. COMMIT_STATUS.PENDING clears, and the per-host ceiling of the single-host row may be involved. |
 | `top_lane_degrade_x8_1` fails: a flit with a bad CRC is seen on die B's transmit lanes just after a second lane toward die A sticks; the link then runs at x8 (113.0 Gb/s die B to A) without loss | Not yet diagnosed. |
-| `top_perf_hot_reset_1`, `top_perf_hot_reset_two_1`, `top_quiesce_quarantined_1` and `top_mgmt_retry_traffic_1` are listed as failing | Their last run failed on testbench faults that were corrected afterwards; they have not been run again. |
+| `top_perf_hot_reset_1` and `top_perf_hot_reset_two_1` are listed as failing | Their last run failed on a controller model fault that was corrected afterwards; they have not been run again. |
