@@ -205,7 +205,9 @@ ingress store. An NP header credit is released only when a completion tracker
 entry and an egress completion header entry are set aside for it, so an NP
 accepted within credits never waits at the port and never blocks the P and Cpl
 TLPs behind it. While the host is quiesced, P and NP credits are held back and
-Cpl credits keep flowing.
+Cpl credits keep flowing. When the far host is lost while the local link stays
+up, the adapter drops the TLPs it holds for the host and returns their credits
+as for TLPs that leave the store (NP header credits by the rule above).
 
 Egress. The controller's initial credits are sampled on the cycle after
 ``host_link_up`` rises. A value of 0 means infinite for that counter. The
