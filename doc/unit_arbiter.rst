@@ -201,10 +201,14 @@ Measured results
 The results come from ``lbn_flit_packer_tb`` and ``lbn_arbiter_tb``, run by
 ``make test``. The arbiter testbench checks every grant against the credits the
 far model advertised and the completion space against its own ring model, so a
-grant that spends a stale credit fails it. The bound assertions
-``a_credit_not_negative`` and ``a_reservation_not_negative`` check in every
-build that the credit and completion counts seen with a grant, which include
-every earlier grant, still cover it.
+grant that spends a stale credit fails it. The bound assertion
+``a_credit_not_negative`` checks in every build that the link credits seen with
+a grant, which include every earlier grant, still cover it.
+``a_reservation_not_negative`` checks an NP grant against the completion space
+of its decision cycle, which must cover the grant together with the grant then
+in flight. The completion space is not checked in the grant cycle, because a
+completion written into the egress ring before its reservation is released
+lowers it between the two cycles without any grant.
 
 .. list-table::
    :header-rows: 1

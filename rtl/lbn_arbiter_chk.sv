@@ -63,7 +63,12 @@ module lbn_arbiter_chk
   logic       [NumHosts-1:0][NumClasses-1:0]                pop_q;
   logic                                                     rst_seen_q;
   logic                                                     grant_counted;
-  logic                                                     resv_counted;
+  logic                                                     inflight_valid_q;
+  logic       [   HostW-1:0]                                inflight_host_q;
+  logic       [RingHdrW-1:0]                                inflight_hdr_q;
+  logic       [ RingSlotW:0]                                inflight_slots_q;
+  logic       [RingHdrW+1:0]                                resv_hdr_sum;
+  logic       [RingSlotW+1:0]                               resv_slots_sum;
 
   always_ff @(posedge clk) begin
     valid_q          <= st_arb_head_valid;
@@ -76,13 +81,32 @@ module lbn_arbiter_chk
     ctrl_q           <= hs_ctrl;
     expired_q        <= trk_arb_expired;
     pop_q            <= arb_st_pop;
+    inflight_host_q  <= arb_trk_grant_host;
+    inflight_hdr_q   <= arb_trk_grant_hdr;
+    inflight_slots_q <= arb_trk_grant_slots;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_valid_q <= 1'b0;
+    end else begin
+      inflight_valid_q <= arb_trk_grant_valid;
+    end
+  end
+
+  // the decision counts did not yet hold the grant that was on the outputs in that cycle
+  always_comb begin
+    resv_hdr_sum   = (RingHdrW + 2)'(arb_trk_grant_hdr);
+    resv_slots_sum = (RingSlotW + 2)'(arb_trk_grant_slots);
+    if (inflight_valid_q && (inflight_host_q == arb_trk_grant_host)) begin
+      resv_hdr_sum   = resv_hdr_sum + (RingHdrW + 2)'(inflight_hdr_q);
+      resv_slots_sum = resv_slots_sum + (RingSlotW + 2)'(inflight_slots_q);
+    end
   end
 
   // a re-initialization or a host going down clears the counts under a grant in flight
   assign grant_counted = arb_cm_grant_valid && hs_ctrl[arb_cm_grant_host].up &&
       !hs_ctrl[arb_cm_grant_host].reinit && !ctrl_q[arb_cm_grant_host].reinit;
-  assign resv_counted = arb_trk_grant_valid && hs_ctrl[arb_trk_grant_host].up &&
-      !hs_ctrl[arb_trk_grant_host].reinit && !ctrl_q[arb_trk_grant_host].reinit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,11 +158,6 @@ module lbn_arbiter_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_cm_grant_valid |-> pop_q[arb_cm_grant_host][arb_cm_grant_class] && !arb_pk_discard &&
       (arb_cm_grant_slots == arb_pk_entry.data_slots));
-  a_np_has_cpl_space :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
-      arb_trk_grant_valid |->
-      (cpl_hdr_avail_q[arb_trk_grant_host] >= arb_trk_grant_hdr) &&
-      (cpl_data_avail_q[arb_trk_grant_host] >= arb_trk_grant_slots));
   // The counts seen with a grant include every earlier grant but not this one, so they must
   // still cover it. Back-to-back grants of one ring are checked here.
   a_credit_not_negative :
@@ -146,12 +165,14 @@ module lbn_arbiter_chk
       grant_counted |->
       (cm_arb_hdr_avail[arb_cm_grant_host][arb_cm_grant_class] != '0) &&
       (cm_arb_data_avail[arb_cm_grant_host][arb_cm_grant_class] >= CredDataW'(arb_cm_grant_slots)));
+  // Completion space also shrinks when a completion lands in the egress ring ahead of its
+  // release, so it is checked on the counts of the decision cycle. Those lack the grant then
+  // in flight, which must fit together with this one.
   a_reservation_not_negative :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
-      resv_counted |->
-      ((RingHdrW + 1)'(cm_arb_cpl_hdr_avail[arb_trk_grant_host]) + (RingHdrW + 1)'(1) >=
-       (RingHdrW + 1)'(arb_trk_grant_hdr)) &&
-      (cm_arb_cpl_data_avail[arb_trk_grant_host] >= arb_trk_grant_slots));
+      arb_trk_grant_valid |->
+      ((RingHdrW + 2)'(cpl_hdr_avail_q[arb_trk_grant_host]) >= resv_hdr_sum) &&
+      ((RingSlotW + 2)'(cpl_data_avail_q[arb_trk_grant_host]) >= resv_slots_sum));
   a_np_grant_pairs :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       arb_trk_grant_valid |-> arb_cm_grant_valid && (arb_cm_grant_class == ClassW'(CLASS_NP)) &&
