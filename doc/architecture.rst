@@ -113,7 +113,8 @@ Clock domains
 The core domain runs at 533.33 MHz and the two word domains at 500 MHz. Beats
 cross between them through two dual-clock FIFOs (``lbn_flit_fifo``) of three
 flits each that publish whole flits. A reset of either side of a FIFO empties
-it. The TX FIFO depth adds directly to the ACK, NAK and credit loops. Training
+it, except that a core reset lets the PHY TX finish the flit it is sending
+first. The TX FIFO depth adds directly to the ACK, NAK and credit loops. Training
 control and status cross through handshake synchronizers.
 
 Memories

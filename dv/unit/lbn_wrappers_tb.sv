@@ -891,6 +891,8 @@ module lbn_wrappers_tb;
   logic [         1:0] cut_rd_beat_idx;
   logic                cut_wr_flit_space;
   logic                cut_rd_flit_avail;
+  logic                cut_core_alive_n;
+  logic                cut_draining_q;
   int                  cut_wr_left;
   int                  cut_wr_index;
   int                  cut_wr_id;
@@ -900,15 +902,29 @@ module lbn_wrappers_tb;
 
   lbn_rst_sync u_cut_wr_rst (
       .clk      (clk_core),
-      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
+      .rst_n_in (cut_core_rst_n & cut_word_rst_n & !cut_draining_q),
       .rst_n_out(cut_wr_rst_n)
   );
 
   lbn_rst_sync u_cut_rd_rst (
       .clk      (clk_word),
-      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
+      .rst_n_in (cut_word_rst_n),
       .rst_n_out(cut_rd_rst_n)
   );
+
+  lbn_rst_sync u_cut_core_alive (
+      .clk      (clk_word),
+      .rst_n_in (cut_core_rst_n),
+      .rst_n_out(cut_core_alive_n)
+  );
+
+  always_ff @(posedge clk_word or negedge cut_rd_rst_n) begin
+    if (!cut_rd_rst_n) begin
+      cut_draining_q <= 1'b0;
+    end else begin
+      cut_draining_q <= (!cut_core_alive_n || cut_draining_q) && (cut_rd_beat_idx != '0);
+    end
+  end
 
   lbn_flit_fifo #(
       .BEAT_W(CutBeatW),
@@ -924,7 +940,7 @@ module lbn_wrappers_tb;
       .wr_side      (1'b0),
       .rd_clk       (clk_word),
       .rd_rst_n     (cut_rd_rst_n),
-      .rd_flush     (1'b0),
+      .rd_flush     (!cut_core_alive_n || cut_draining_q),
       .rd_valid     (cut_rd_valid),
       .rd_ready     (1'b1),
       .rd_beat      (cut_rd_beat),
@@ -960,7 +976,10 @@ module lbn_wrappers_tb;
   // reader, every beat must belong to the oldest whole flit written
   always @(posedge clk_word) begin
     if (!cut_rd_rst_n) begin
+      if (cut_rd_index != 0 && cut_word_rst_n) fail("cut flit fifo reader reset inside a flit");
       cut_rd_index = 0;
+    end else if (!cut_rd_valid && cut_rd_index != 0) begin
+      fail($sformatf("cut flit fifo stopped after beat %0d of a flit", cut_rd_index - 1));
     end else if (cut_rd_valid) begin
       if (cut_queue.size() == 0) fail("cut flit fifo let a flit out that was never written whole");
       if (int'(cut_rd_beat_idx) != cut_rd_index) begin
@@ -1048,8 +1067,26 @@ module lbn_wrappers_tb;
       if (cut_queue.size() != 0) fail("cut flit fifo: a whole flit was still queued at the reset");
       cut_whole_flits(d == 0 ? "after a core reset" : "after a word clock reset", CutFlits);
     end
+
+    // a core reset while whole flits stream, the flit being read goes out whole
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk_core);
+      cut_wr_left = 4 * CutFlits;
+      repeat (4 + 3 * k) @(posedge clk_core);
+      do @(posedge clk_word); while (cut_rd_index != 1 + k % 3);
+      #($urandom_range(1200) + 0.3);
+      cut_core_rst_n = 1'b0;
+      #($urandom_range(4000) + 100.0);
+      cut_core_rst_n = 1'b1;
+      wait (cut_wr_rst_n && cut_rd_rst_n);
+      repeat (20) @(posedge clk_word);
+      if (cut_rd_index != 0) fail("cut flit fifo left a flit unfinished at a core reset");
+      // whole flits not yet started are dropped by the reset like the partial one
+      cut_queue.delete();
+      cut_whole_flits("after a core reset while streaming", CutFlits);
+    end
     $display(
-        "flit_fifo cut: partial flits of 1 and 3 beats dropped by a core and a word clock reset");
+        "flit_fifo cut: partial flits of 1 and 3 beats dropped by a core and a word clock reset, flits being read at a core reset finished");
     flit_cut_done = 1'b1;
   end
 
