@@ -17,8 +17,13 @@ Transmitter
 
 The transmitter reads beat 0 of a flit only at a flit boundary and only when
 ``fifo_ptx_flit_avail`` is high, then takes one beat per word clock (one per
-two word clocks in x8). A beat missing in the middle of a flit, which happens
-only when a core reset empties the FIFO, goes out as zeros. The stripe, lane
+two word clocks in x8). A core reset does not cut the flit being read. The
+read side of the TX FIFO is reset only by the transmit word reset, and a core
+reset flushes it at the next flit boundary while the write side is held in
+reset until that flit has left. A beat missing in the middle of a flit, which
+no reset sequence should cause, goes out as zeros. The lane map is taken with
+word 0 of a flit and held to its last word, because a retrain can change the
+map while a flit is on the lanes. The stripe, lane
 map and spare parity are computed in one word clock and registered at the
 output, so a beat reaches the lanes one word clock after it is read.
 
@@ -123,8 +128,12 @@ under 4,000 core cycles. The lost start-of-data case must come up within
     -LDFLAGS -lz --top-module lbn_phy_tb -Mdir build/lbn_phy_tb -o sim \
     -f dv/unit/lbn_phy_tb.f && build/lbn_phy_tb/sim
 
-``lbn_wrappers_tb`` also drives a TX flit FIFO wired as ``lbn_d2d`` wires it,
-with both sides reset by the core reset and the transmit word reset, each
-through its own synchronizer. One and then three beats of a flit are left in
-the FIFO and the core reset and then the transmit word reset is pulsed. No
-beat of the cut flit may be read, and six whole flits must pass afterwards.
+``lbn_wrappers_tb`` also drives a TX flit FIFO wired as ``lbn_d2d`` wires it.
+The write side is reset by the core reset and the transmit word reset, the read
+side by the transmit word reset alone and flushed by the core reset. One and
+then three beats of a flit are left in the FIFO and the core reset and then the
+transmit word reset is pulsed. No beat of the cut flit may be read, and six
+whole flits must pass afterwards. The core reset is then pulsed four times
+while whole flits stream, each time with the reader inside a flit. That flit
+must be read to its end without a gap, and six whole flits must pass
+afterwards.

@@ -41,6 +41,7 @@ module lbn_phy_tx
   lane_decision_t ctrl_decision_q;
   lane_map_t      ctrl_map_q;
   logic           armed_q;
+  lane_map_t      map_q;
   lane_map_t      map;
 
   lbn_sync_bit u_req_sync (
@@ -78,13 +79,6 @@ module lbn_phy_tx
     end
   end
 
-  always_comb begin
-    map = ctrl_map_q;
-    if (!LANE_REPAIR_EN) begin
-      map = '0;
-    end
-  end
-
   // mode and word counters
   tx_mode_e                 mode_q;
   logic     [  SetIdxW-1:0] set_word_q;
@@ -95,6 +89,23 @@ module lbn_phy_tx
   logic                     flit_take;
   logic                     flit_real;
   logic                     flit_end;
+
+  // A retrain can move the map while a flit is on the lanes, so the map of
+  // word 0 is kept to the end of the flit.
+  always_comb begin
+    map = ((mode_q == TX_DATA) && (flit_word_q != '0)) ? map_q : ctrl_map_q;
+    if (!LANE_REPAIR_EN) begin
+      map = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q <= '0;
+    end else begin
+      map_q <= map;
+    end
+  end
 
   assign last_word  = map.width_x8 ? LastWordX8 : LastWordX16;
   assign flit_start = (mode_q == TX_DATA) && (flit_word_q == '0);

@@ -18,6 +18,7 @@ module lbn_phy_tx_chk
     input logic                                ctrl_req_s,
     input logic                                ctrl_ack_q,
     input logic                                armed_q,
+    input logic      [                2:0]     flit_word_q,
     input lane_map_t                           map
 );
 
@@ -60,6 +61,9 @@ module lbn_phy_tx_chk
   // lanes
   a_training_all_lanes :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !ptx_tc_stat.sending |=> &phy_tx_valid);
+  a_map_held_in_flit :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ptx_tc_stat.sending && (flit_word_q != '0) |-> $stable(map));
   a_spare_always_on :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending |=> phy_tx_valid[SpareLane]);
