@@ -69,7 +69,12 @@ A head is granted when all of these hold:
 Hosts are served by deficit round robin. A host with a positive deficit is served
 in turn, one TLP per turn, and is charged its header and data slots. When every
 host that can be served is in debt, each active host receives its quantum
-(``cfg_drr_quantum[h]``) and a new round starts. A host whose eligible head has
+(``cfg_drr_quantum[h]``) and a new round starts. A host that still holds a positive
+deficit when a round starts, because it had no credit to spend it on, is given
+its quantum in place of that deficit, and a host without a head drops a
+positive deficit at once. Hosts that stay eligible with credits therefore
+share the granted slots in proportion to their quanta, and a host held back by
+far credits gets less than its share. A host whose eligible head has
 waited ``cfg_starve_bound`` cycles is served ahead of the round (0 disables the
 bound). Classes within a host are served round robin.
 

@@ -1014,7 +1014,9 @@
     int total_quantum = 0;
     int cycles = 0;
     logic [ApbDataW-1:0] value;
-    set_word_delay(50);
+    // no added wire delay, so far credits never hold a host below its share and every host
+    // stays backlogged, which the quantum shares assume
+    set_word_delay(0);
     for (int h = 0; h < NumHosts; h++) get_host(1, h).cred_release_delay = 2;
     bring_up();
     foreach (quantum[h]) total_quantum += quantum[h];
