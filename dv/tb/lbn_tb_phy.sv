@@ -24,6 +24,9 @@ module lbn_tb_phy
   int unsigned burst_threshold = 0;
   int random_burst_words = 8;
   int random_burst_bits = 4;
+  int unsigned spread_words = 0;
+  int unsigned spread_count = 0;
+  int unsigned spread_pick = 0;
 
   // statistics
   int injected_words = 0;
@@ -55,6 +58,14 @@ module lbn_tb_phy
     enable_errors   = (error_threshold != 0);
   endfunction
 
+  // one flipped bit in a random word of every block of 4 / rate words, so the rate holds over
+  // any window of a few blocks and a short test cannot draw no error at all
+  function automatic void set_flit_error_spread(input real rate);
+    spread_words = (rate <= 0.0) ? 0 : int'(4.0 / rate);
+    spread_count = 0;
+    spread_pick  = (spread_words == 0) ? 0 : $urandom % spread_words;
+  endfunction
+
   // bursts of several words at random, started so that the rate of hit flits is about the given
   // flit error rate (a burst of n words touches n / 4 + 1 flits on average)
   function automatic void set_burst_rate(input real rate, input int words, input int bits);
@@ -72,6 +83,7 @@ module lbn_tb_phy
 
   function automatic void clear_faults();
     set_flit_error_rate(0.0);
+    set_flit_error_spread(0.0);
     set_burst_rate(0.0, 8, 4);
     burst_words = 0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -95,6 +107,18 @@ module lbn_tb_phy
       mask[$urandom%DataLanes][$urandom%LaneW] = 1'b1;
       injected_words++;
       injected_bits++;
+    end
+    if (spread_words != 0) begin
+      if (spread_count == spread_pick) begin
+        mask[$urandom%DataLanes][$urandom%LaneW] = 1'b1;
+        injected_words++;
+        injected_bits++;
+      end
+      spread_count++;
+      if (spread_count == spread_words) begin
+        spread_count = 0;
+        spread_pick  = $urandom % spread_words;
+      end
     end
     return mask;
   endfunction

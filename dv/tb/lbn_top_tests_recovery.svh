@@ -122,8 +122,8 @@
       g_die[0].u_phy.set_burst_rate(1e-4, 8, 4);
       g_die[1].u_phy.set_burst_rate(1e-4, 8, 4);
     end else begin
-      g_die[0].u_phy.set_flit_error_rate(1e-4);
-      g_die[1].u_phy.set_flit_error_rate(1e-4);
+      g_die[0].u_phy.set_flit_error_spread(1e-4);
+      g_die[1].u_phy.set_flit_error_spread(1e-4);
     end
     queue_writes(0, 4'hf, count, GEN_MWR32, 256);
     queue_writes(1, 4'hf, count, GEN_MWR32, 256);
@@ -144,6 +144,9 @@
         loss < GoodputLossTarget));
     if (crc[0] + crc[1] == 0) tb_error("no CRC error counted, the errors did not reach a flit");
     if (replays[0] + replays[1] == 0) tb_error("no replay counted");
+    // the spread puts at least one error on each link within the errored phase
+    if (!bursts && (crc[0] == 0 || crc[1] == 0)) tb_error("a die counted no CRC error");
+    if (!bursts && (replays[0] == 0 || replays[1] == 0)) tb_error("a die counted no replay");
     if (loss >= GoodputLossTarget)
       tb_error($sformatf("goodput loss %0.2f%% at a flit error rate of 1e-4", loss));
   endtask
