@@ -69,7 +69,12 @@ A head is granted when all of these hold:
 Hosts are served by deficit round robin. A host with a positive deficit is served
 in turn, one TLP per turn, and is charged its header and data slots. When every
 host that can be served is in debt, each active host receives its quantum
-(``cfg_drr_quantum[h]``) and a new round starts. A host whose eligible head has
+(``cfg_drr_quantum[h]``) and a new round starts. A host that still holds a positive
+deficit when a round starts, because it had no credit to spend it on, is given
+its quantum in place of that deficit, and a host without a head drops a
+positive deficit at once. Hosts that stay eligible with credits therefore
+share the granted slots in proportion to their quanta, and a host held back by
+far credits gets less than its share. A host whose eligible head has
 waited ``cfg_starve_bound`` cycles is served ahead of the round (0 disables the
 bound). Classes within a host are served round robin.
 
@@ -201,10 +206,14 @@ Measured results
 The results come from ``lbn_flit_packer_tb`` and ``lbn_arbiter_tb``, run by
 ``make test``. The arbiter testbench checks every grant against the credits the
 far model advertised and the completion space against its own ring model, so a
-grant that spends a stale credit fails it. The bound assertions
-``a_credit_not_negative`` and ``a_reservation_not_negative`` check in every
-build that the credit and completion counts seen with a grant, which include
-every earlier grant, still cover it.
+grant that spends a stale credit fails it. The bound assertion
+``a_credit_not_negative`` checks in every build that the link credits seen with
+a grant, which include every earlier grant, still cover it.
+``a_reservation_not_negative`` checks an NP grant against the completion space
+of its decision cycle, which must cover the grant together with the grant then
+in flight. The completion space is not checked in the grant cycle, because a
+completion written into the egress ring before its reservation is released
+lowers it between the two cycles without any grant.
 
 .. list-table::
    :header-rows: 1
