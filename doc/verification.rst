@@ -481,8 +481,13 @@ access changes were merged, and have not been repeated on the merged design.
    * - ``tx_fifo_reset_core``
      - fail. A flit with a zero fourth word leaves die A at a core reset.
    * - ``cpl_timeout_flood``
-     - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
-       stopped at the error limit.
+     - fail. Before the two-lane scan, Completer Aborts offered 4 to 11
+       cycles after the deadline, stopped at the error limit. On the two-lane
+       scan, with EXPIRED_LIMIT still at its reset value of 256, no deadline
+       was missed before the far hosts were declared lost at 256 quarantined
+       requests. The run with EXPIRED_LIMIT raised has not been made.
+   * - ``cpl_timeout_min``
+     - pass. 30 Completer Aborts, all by their deadline.
 
 ``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
 completion deadline check and the extended flit monitor.
