@@ -483,9 +483,9 @@ access changes were merged, and have not been repeated on the merged design.
    * - ``cpl_timeout_flood``
      - fail. Before the two-lane scan, Completer Aborts offered 4 to 11
        cycles after the deadline, stopped at the error limit. On the two-lane
-       scan, with EXPIRED_LIMIT still at its reset value of 256, no deadline
-       was missed before the far hosts were declared lost at 256 quarantined
-       requests. The run with EXPIRED_LIMIT raised has not been made.
+       scan, with EXPIRED_LIMIT still at its reset value of 256, the scoreboard
+       reported no deadline error before the far hosts were declared lost at
+       256 quarantined requests. The run with EXPIRED_LIMIT raised has not been made.
    * - ``cpl_timeout_min``
      - pass. 30 Completer Aborts, all by their deadline.
 
