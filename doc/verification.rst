@@ -314,9 +314,10 @@ the registers.
    * - ``perf_error_random``, ``perf_error_burst``
      - 3,000 256-byte writes per host on all eight ports with a 200 ns round
        trip, first error-free and then with a flit error rate of 1e-4 in both
-       directions, as single bit errors or as random 8-word bursts. Nothing may
-       be lost, duplicated or reordered, CRC errors and replays must be
-       counted, and the goodput of both directions together may drop by less
+       directions, as single bit errors placed in a random word of every
+       block of 40,000 words, or as random 8-word bursts. Nothing may be lost,
+       duplicated or reordered, CRC errors and replays must be counted (on
+       both dies for the single bit errors), and the goodput of both directions together may drop by less
        than 2%. Both print a ``GOODPUT`` line.
    * - ``error_stress``
      - A 200 ns round trip and a flit error rate of 1e-2 both ways, then a
@@ -425,18 +426,21 @@ access changes were merged, and have not been repeated on the merged design.
      - fail, die B host 2's ingress credit init values change while it is up
        at the first quiesce, then the drain times out as above
    * - ``commit_drr``
-     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
+     - fail with the earlier 200 ns round trip, shares 0.251, 0.255, 0.254
+       and 0.240 after the commit. Not run since the round trip was removed.
    * - ``lane_degrade_x8``
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
-       die B to A, nothing lost
+       die B to A, nothing lost. The PHY TX now holds the lane map to the end
+       of a flit, not run since.
    * - ``perf_error_random``
      - Seed 1 fails. No error was drawn in the errored phase in either
        direction, because 3,000 writes per host give only about 1.5 expected
        errors per direction at 1e-4. Seed 3 passes with three errors, goodput
        451.8 Gb/s error-free and 449.3 Gb/s errored, a loss of 0.54%. Seed 2,
        which is not in the list, passed with one error and no measurable
-       loss.
+       loss. The single-bit errors are now spread one per block of 4 / rate
+       words, not run since.
    * - ``perf_error_burst``
      - pass. One 8-word burst toward die A, 2 CRC errors on die A, goodput
        451.8 Gb/s error-free and 450.9 Gb/s errored, a loss of 0.18%.
@@ -467,6 +471,7 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 4 resets, all while DATA flits streamed, no bad flit.
    * - ``tx_fifo_reset_core``
      - fail. A flit with a zero fourth word leaves die A at a core reset.
+       The TX FIFO is now flushed at a flit boundary, not run since.
    * - ``cpl_timeout_flood``
      - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
        stopped at the error limit.
@@ -592,8 +597,9 @@ with 150 to 300 requests per die and no loss allowed.
        from die A must end with PSLVERR within one REPLAY_TIMER period. After
        die B returns, a remote read succeeds.
    * - ``commit_drr``
-     - 256-byte writes at full rate from the four hosts of die A with a
-       200 ns round trip. Shares are taken over 8,000 cycles with the reset
+     - 256-byte writes at full rate from the four hosts of die A with no
+       added wire delay, so that far credits hold no host below its share.
+       Shares are taken over 8,000 cycles with the reset
        quanta (25% each within 10%), then DRR_QUANTUM is set to 64, 64, 64
        and 48 and committed. COMMIT_STATUS.PENDING must clear within
        1,000 cycles and the shares must be 4/15, 4/15, 4/15 and 3/15, each
@@ -644,11 +650,13 @@ have not been run.
      - fail, die B host 2's ingress credit init values change while it is up
        at the first quiesce, then the drain times out as above
    * - ``commit_drr``
-     - fail, shares 0.251, 0.255, 0.254 and 0.240 after the commit
+     - fail with the earlier 200 ns round trip, shares 0.251, 0.255, 0.254
+       and 0.240 after the commit. Not run since the round trip was removed.
    * - ``lane_degrade_x8``
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
-       die B to A, nothing lost
+       die B to A, nothing lost. The PHY TX now holds the lane map to the end
+       of a flit, not run since.
 
 Replay release proof
 --------------------
