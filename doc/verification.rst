@@ -431,8 +431,8 @@ access changes were merged, and have not been repeated on the merged design.
    * - ``lane_degrade_x8``
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
-       die B to A, nothing lost. The PHY TX now holds the lane map to the end
-       of a flit, not run since.
+       die B to A, nothing lost. With the lane map held to the end of a flit
+       it passes: die A reports x8 lower (0x005), 113.0 Gb/s die B to A.
    * - ``perf_error_random``
      - Seed 1 fails. No error was drawn in the errored phase in either
        direction, because 3,000 writes per host give only about 1.5 expected
@@ -655,8 +655,8 @@ have not been run.
    * - ``lane_degrade_x8``
      - fail, a flit with a bad CRC on die B's transmit lanes after the
        second stuck lane; die A then reports x8 lower (0x005), 113.0 Gb/s
-       die B to A, nothing lost. The PHY TX now holds the lane map to the end
-       of a flit, not run since.
+       die B to A, nothing lost. With the lane map held to the end of a flit
+       it passes: die A reports x8 lower (0x005), 113.0 Gb/s die B to A.
 
 Replay release proof
 --------------------
