@@ -471,7 +471,8 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 4 resets, all while DATA flits streamed, no bad flit.
    * - ``tx_fifo_reset_core``
      - fail. A flit with a zero fourth word leaves die A at a core reset.
-       The TX FIFO is now flushed at a flit boundary, not run since.
+       With the TX FIFO flushed at a flit boundary no bad flit leaves die A,
+       but the drain after the resets times out with nothing pending.
    * - ``cpl_timeout_flood``
      - fail. Completer Aborts offered 4 to 11 cycles after the deadline,
        stopped at the error limit.
