@@ -246,7 +246,10 @@ FAIL line.
        limit and quarantine tests have requests outstanding on the receiving
        die. A crossed host down that starts in unequal epochs, checked for
        equal epochs and traffic after the rejoin. A second quiesce started by
-       die 0 while die 1 waits for its egress, which must finish.
+       die 0 while die 1 waits for its egress, which must finish. Against
+       copies of the RTL with each of the three fixes taken out, the bound
+       checker ``a_flagged_ack_not_local`` fires, the crossed test fails on
+       unequal epochs and the back-to-back quiesce does not finish.
    * - ``lbn_credit_mgr_tb``
      - Two credit managers whose update fields cross a link with a fixed
        delay. Bring-up to the far partition. A re-initialization with the

@@ -295,7 +295,9 @@ released after the flush, the store must then be empty, and no flushed TLP may
 be shown again. Another far host loss flushes the port with the link up, right
 after the controller's last data beat so that a TLP may still be in the decode
 or write stage, and every header and data credit must then come back to the
-controller, with the NP header credits equal to the promise count.
+controller, with the NP header credits equal to the promise count. Against a
+copy of the RTL that returns nothing at a flush this check fails at the first
+such flush.
 
 .. list-table::
    :header-rows: 1
