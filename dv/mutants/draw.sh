@@ -7,9 +7,10 @@ work=${BUILD:-build}/mutants/draw
 seed_base=lambarene-d2d-mutants
 per_kind=15
 add=0
+only=""
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [--add N]" >&2
+  echo "usage: dv/mutants/draw.sh [--add N [--kind control|data]]" >&2
   exit 2
 }
 
@@ -20,6 +21,11 @@ while [ $# -gt 0 ]; do
       add=$2
       shift 2
       ;;
+    --kind)
+      [ $# -ge 2 ] && [[ $2 =~ ^(control|data)$ ]] || usage
+      only=$2
+      shift 2
+      ;;
     *) usage ;;
   esac
 done
@@ -28,6 +34,9 @@ done
 if [ -e "$table" ] && [ "$add" -eq 0 ]; then
   echo "draw.sh: $table exists and its lines stay drawn; use --add N to append rows" >&2
   exit 1
+fi
+if [ -n "$only" ] && [ "$add" -eq 0 ]; then
+  usage
 fi
 if [ ! -e "$table" ] && [ "$add" -gt 0 ]; then
   echo "draw.sh: no $table to append to" >&2
@@ -41,6 +50,9 @@ if [ "$add" -eq 0 ]; then
 else
   control=$(((add + 1) / 2))
   data=$((add / 2))
+  # a replacement takes the kind of the row it replaces
+  if [ "$only" = control ]; then control=$add data=0; fi
+  if [ "$only" = data ]; then control=0 data=$add; fi
   first=$(($(awk -F'\t' 'NR > 1 && $1 + 0 > max { max = $1 + 0 } END { print max + 0 }' "$table") + 1))
 fi
 

@@ -10,7 +10,7 @@ depth=${DEPTH:-20}
 id=$1
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
 [ -n "$row" ] || { echo "equiv.sh: no mutant $id in $table" >&2; exit 2; }
-IFS=$'\t' read -r _ file line _ old new _ _ <<<"$row"
+IFS=$'\t' read -r _ file line _ old new _ _ above below <<<"$row"
 top=$(basename "$file" .sv)
 
 work=$out/$id
@@ -19,7 +19,7 @@ mkdir -p "$work/gold" "$work/gate"
 cp -r rtl "$work/gold/"
 cp -r rtl "$work/gate/"
 if ! python3 dv/mutants/mutate.py apply --root "$work/gate" --file "$file" --line "$line" \
-  --old="$old" --new="$new"; then
+  --old="$old" --new="$new" --above="$above" --below="$below"; then
   echo "equiv.sh: mutant $id no longer applies"
   exit 1
 fi

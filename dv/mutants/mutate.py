@@ -2,6 +2,7 @@
 import argparse
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 KEYWORDS = {
@@ -509,15 +510,49 @@ def pick_test(root, file, defines, lists):
     return "none"
 
 
-# an edit above a drawn line moves it, so the old text is looked up again:
-# the recorded line, else the nearest line with that text (the earlier on a tie)
-def find_line(lines, recorded, old):
-    if 1 <= recorded <= len(lines) and lines[recorded - 1].strip() == old:
-        return recorded
-    found = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
-    if not found:
-        return 0
-    return min(found, key=lambda number: (abs(number - recorded), number))
+def normal(text):
+    return " ".join(text.split())
+
+
+def is_code(text):
+    stripped = text.strip()
+    return bool(stripped) and not stripped.startswith("//")
+
+
+# the nearest code lines above and below a line tell apart several lines with
+# the same text. they are kept in the table joined by a literal backslash-n.
+CONTEXT = 4
+JOIN = "\\n"
+
+
+def neighbours(lines, number, count=CONTEXT):
+    above = [normal(lines[i]) for i in range(number - 2, -1, -1) if is_code(lines[i])][:count]
+    below = [normal(lines[i]) for i in range(number, len(lines)) if is_code(lines[i])][:count]
+    return JOIN.join(above), JOIN.join(below)
+
+
+# recorded neighbours still found near the line, in a window twice as wide so
+# that a line inserted beside it costs one point, not all of them
+def agreement(recorded, present):
+    return sum((Counter(recorded.split(JOIN)) & Counter(present.split(JOIN))).values())
+
+
+# an edit moves a drawn line, so the fault is placed by its text, whitespace
+# runs counted as one space. the neighbours pick one of several lines with that
+# text, and a tie is refused rather than guessed.
+def find_line(lines, old, above, below):
+    found = [i + 1 for i, line in enumerate(lines) if normal(line) == normal(old)]
+    if len(found) < 2:
+        return (found[0] if found else 0), found
+    score = {}
+    for number in found:
+        near = neighbours(lines, number, 2 * CONTEXT)
+        score[number] = agreement(above, near[0]) + agreement(below, near[1])
+    best = max(score.values())
+    chosen = [number for number in found if score[number] == best]
+    if best == 0 or len(chosen) > 1:
+        return -1, found
+    return chosen[0], found
 
 
 def main():
@@ -531,6 +566,9 @@ def main():
     parser.add_argument("--line", type=int, default=0)
     parser.add_argument("--old", default="")
     parser.add_argument("--new", default="")
+    parser.add_argument("--above", default="")
+    parser.add_argument("--below", default="")
+    parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
     root = Path(args.root)
 
@@ -546,7 +584,7 @@ def main():
             for row in Path(args.table).read_text().split("\n")[1:]:
                 fields = row.split("\t")
                 if len(fields) >= 6:
-                    taken.add((fields[1], fields[4]))
+                    taken.add((fields[1], normal(fields[4])))
         lists = test_lists(root)
         scanned = {}
         next_id = args.first_id
@@ -565,14 +603,16 @@ def main():
             _, _, region, defines = match[0]
             options = mutations(code[number - 1], region, kind)
             old = lines[number - 1].strip()
-            if not options or (file, old) in taken:
+            if not options or (file, normal(old)) in taken:
                 continue
             _, new_code = options[number % len(options)]
             raw = lines[number - 1]
             new = (new_code + raw[len(code[number - 1]):]).strip()
             test = pick_test(root, file, defines, lists)
-            print("\t".join([str(next_id), file, str(number), kind, old, new, test, "drawn"]))
-            taken.add((file, old))
+            above, below = neighbours(lines, number)
+            print("\t".join([str(next_id), file, str(number), kind, old, new, test, "drawn",
+                             above, below]))
+            taken.add((file, normal(old)))
             next_id += 1
             picked += 1
         if picked < args.count:
@@ -583,11 +623,19 @@ def main():
     if args.command == "apply":
         path = root / args.file
         lines = path.read_text().split("\n")
-        number = find_line(lines, args.line, args.old)
+        number, found = find_line(lines, args.old, args.above, args.below)
         if number == 0:
+            print(f"{args.file}: no line holds the text of line {args.line}", file=sys.stderr)
             return 3
+        if number < 0:
+            where = ", ".join(str(n) for n in found)
+            print(f"{args.file}: lines {where} hold the text of line {args.line} and their "
+                  "neighbours do not tell them apart", file=sys.stderr)
+            return 4
         if number != args.line:
             print(f"{args.file}: line {args.line} moved to {number}", file=sys.stderr)
+        if args.dry_run:
+            return 0
         raw = lines[number - 1]
         lines[number - 1] = raw[:len(raw) - len(raw.lstrip())] + args.new
         path.write_text("\n".join(lines))

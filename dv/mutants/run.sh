@@ -109,14 +109,14 @@ baseline() {
 }
 
 mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 label=$6 list top extra dir status
+  local id=$1 file=$2 line=$3 old=$4 new=$5 label=$6 above=$7 below=$8 list top extra dir status
   IFS='|' read -r list top extra <<<"$(resolve "$label")"
   dir=$out/work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$out/tree/rtl" "$out/tree/dv" "$dir"/
   python3 dv/mutants/mutate.py apply --root "$dir" --file "$file" --line "$line" \
-    --old="$old" --new="$new" 2>"$out/logs/$id.apply.log"
+    --old="$old" --new="$new" --above="$above" --below="$below" 2>"$out/logs/$id.apply.log"
   case $? in
     0)
       if ! build "$dir" "$list" "$top" "$out/logs/$id.build.log"; then
@@ -131,6 +131,7 @@ mutant() {
       fi
       ;;
     3) status=LINE-GONE ;;
+    4) status=AMBIGUOUS ;;
     *) status=ERROR ;;
   esac
   echo "$status" >"$out/results/$id"
@@ -144,21 +145,42 @@ mkdir -p "$out/results" "$out/logs" "$out/work" "$out/tree"
 cp -r rtl dv "$out/tree"/
 
 rows=()
+retired_rows=()
 declare -A labels=()
-while IFS=$'\t' read -r id file line kind old new test status; do
+while IFS=$'\t' read -r id file line kind old new test status above below; do
   [ "$id" = id ] && continue
   [ -z "$id" ] && continue
   if [ ${#wanted[@]} -gt 0 ] && [[ ! " ${wanted[*]} " =~ \ $id\  ]]; then
     continue
   fi
+  if [ "$status" = retired ]; then
+    retired_rows+=("$id $file:$line")
+    continue
+  fi
+  if [ -z "${above:-}" ] || [ -z "${below:-}" ]; then
+    echo "run.sh: mutant $id has no recorded neighbours"
+    exit 1
+  fi
   if ! resolve "$test" >/dev/null; then
     echo "run.sh: mutant $id names an unknown test $test"
     exit 1
   fi
-  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test"$'\t'"$above"$'\t'"$below")
   labels[$test]=1
 done <"$table"
 [ ${#rows[@]} -gt 0 ] || { echo "run.sh: no mutant selected"; exit 1; }
+
+# every row is placed before anything is built, so a lost line shows at once
+misplaced=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new test above below <<<"$row"
+  if ! note=$(python3 dv/mutants/mutate.py apply --dry-run --root "$out/tree" --file "$file" \
+    --line "$line" --old="$old" --new="$new" --above="$above" --below="$below" 2>&1); then
+    echo "run.sh: mutant $id cannot be placed: $note"
+    misplaced=$((misplaced + 1))
+  fi
+done
+[ $misplaced -eq 0 ] || echo "run.sh: $misplaced rows cannot be placed, the other rows still run"
 
 # every test must also pass unmutated, or its kills mean nothing
 for label in "${!labels[@]}"; do
@@ -167,8 +189,8 @@ for label in "${!labels[@]}"; do
 done
 
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id file line old new test <<<"$row"
-  mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  IFS=$'\t' read -r id file line old new test above below <<<"$row"
+  mutant "$id" "$file" "$line" "$old" "$new" "$test" "$above" "$below" &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
@@ -179,10 +201,10 @@ retired=0
 broken=0
 declare -A result=()
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id file line old new test <<<"$row"
+  IFS=$'\t' read -r id file line old new test _ <<<"$row"
   base=$(cat "$out/results/base.$test" 2>/dev/null || echo MISSING)
   status=$(cat "$out/results/$id" 2>/dev/null || echo ERROR)
-  if [ "$base" != PASS ] && [ "$status" != LINE-GONE ] && [ "$status" != NO-BUILD ]; then
+  if [ "$base" != PASS ] && [ "$status" != LINE-GONE ] && [ "$status" != AMBIGUOUS ] && [ "$status" != NO-BUILD ]; then
     status="UNCHECKED"
   fi
   note=$(cat "$out/logs/$id.apply.log" 2>/dev/null)
@@ -192,7 +214,7 @@ for row in "${rows[@]}"; do
       survived=$((survived + 1))
       if [ -n "${waived[$id]:-}" ]; then note="$note waived: ${waived[$id]}"; else broken=$((broken + 1)); fi
       ;;
-    LINE-GONE | NO-BUILD) retired=$((retired + 1)) ;;
+    LINE-GONE | AMBIGUOUS | NO-BUILD) retired=$((retired + 1)) ;;
     UNCHECKED)
       note="$note $test is $base without a mutant"
       broken=$((broken + 1))
@@ -210,7 +232,10 @@ if [ $record -eq 1 ]; then
     { print }' "$table" >"$out/table.tsv" && mv "$out/table.tsv" "$table"
 fi
 
-[ $retired -eq 0 ] || echo "line gone or no build: $retired, retire these rows and draw replacements"
-echo "$killed killed, $survived survived"
+for row in "${retired_rows[@]}"; do
+  printf '%-4s %-9s %s\n' "${row%% *}" RETIRED "${row#* }"
+done
+[ $retired -eq 0 ] || echo "line gone, ambiguous or no build: $retired, retire these rows and draw replacements"
+echo "$killed killed, $survived survived, ${#retired_rows[@]} retired rows not run"
 rm -rf "$out/tree"
 [ $broken -eq 0 ] && [ $retired -eq 0 ]
