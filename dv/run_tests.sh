@@ -8,8 +8,13 @@ jobs=${JOBS:-$(nproc)}
 mode=${1:-all}
 only=${TESTS:-.}
 known=dv/tests/cases/known_failures.txt
-flags=(--binary -j "${VJOBS:-4}" --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -LDFLAGS -lz
-       -CFLAGS -O1 --x-assign unique --x-initial unique)
+# -j would also fold the C++ of a build into one file per job, and the top-level
+# testbench then compiles as a few files of tens of megabytes each, so every
+# generated file is compiled on its own. Code that runs once is built without
+# optimization.
+flags=(--binary --build-jobs "${VJOBS:-4}" --output-groups 0 --timing --assert -Wno-fatal -Wno-lint
+       -Wno-style -Irtl -LDFLAGS -lz -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+       -MAKEFLAGS OPT_GLOBAL=-O1 --x-assign unique --x-initial unique)
 mkdir -p "$build/logs"
 
 # a testbench named top@build is built against the defines of rtl/build.f
