@@ -10,10 +10,10 @@ exist only in those copies. None of them is a parameter, define or switch of
 the product.
 
 The faults are kept in ``dv/mutants/mutants.tsv``, one row each. The table is
-committed before any of its rows is run. A row leaves the table only when its
-mutant does not build or its line is gone, and a later draw only adds rows.
-Every unit's own unit tests pass, so every row runs in CI through
-``make mutants``.
+committed before any of its rows is run. A row is retired only when its mutant
+does not build or its line is gone, and a later draw only adds rows. Every
+unit's own unit tests pass, so every row that is not retired runs in CI
+through ``make mutants``.
 
 Candidate lines
 ---------------
@@ -87,7 +87,9 @@ reproduced exactly from the same sources and the same coreutils.
 
 The script refuses to run when the table exists. ``draw.sh --add N`` appends
 ``N`` rows (half control, rounded up) with ids after the last one, drawn with
-the seed of their first id.
+the seed of their first id. ``--kind control`` or ``--kind data`` draws all
+``N`` rows of that kind, which is how a retired row is replaced by one of its
+own kind.
 
 Each row names one test. It is the unit testbench named after the file
 (``lbn_<name>_tb``), else ``lbn_wrappers_tb`` for a wrapper, else the
@@ -117,7 +119,11 @@ that no unit testbench contains is given the first top-level test, named as in
    * - ``test``
      - the test that must catch the fault
    * - ``status``
-     - ``drawn``, or the last recorded result in lower case
+     - ``drawn``, ``retired``, or the last recorded result in lower case
+   * - ``above``, ``below``
+     - the four nearest code lines above and below the drawn line, without
+       indentation and with whitespace runs as one space, joined by a literal
+       ``\n``
 
 Running
 -------
@@ -153,22 +159,36 @@ removed once its result is written.
    * - ``NO-BUILD``
      - the copy did not build
    * - ``LINE-GONE``
-     - the line no longer holds the old text
+     - no line of the file holds the old text
+   * - ``AMBIGUOUS``
+     - several lines hold the old text and the neighbours do not pick one
    * - ``UNCHECKED``
      - the test fails without a fault, so the row is not judged
 
-The script prints ``N killed, N survived`` and exits nonzero when any
-survivor is not waived, any row is unchecked, or any row is ``NO-BUILD`` or
-``LINE-GONE``. The last two rows leave the table, and ``draw.sh --add`` draws
-their replacements.
+The script prints ``N killed, N survived, N retired rows not run`` and exits
+nonzero when any survivor is not waived, any row is unchecked, or any row is
+``NO-BUILD``, ``LINE-GONE`` or ``AMBIGUOUS``.
 
-An edit above a drawn line moves it, so the fault is placed by its text. The
-recorded line is used when it still holds the ``old`` text. Otherwise the
-fault goes on the line whose text, without indentation, is exactly ``old``. When
-several lines match, the one nearest the recorded line is taken, and the
-earlier one on a tie. The result line then names the line used (``line 72
-moved to 74``). A row is ``LINE-GONE`` only when no line of the file holds its
-text. The recorded line number in the table is not rewritten.
+An edit above a drawn line moves it, so a fault is placed by its text and
+never by its line number. Lines are compared without indentation and with
+every run of whitespace taken as one space. When exactly one line of the file
+holds the ``old`` text, the fault goes there. When several do (a reset branch
+such as ``if (!rst_n) begin``, or the same assignment in two branches), each
+of them is scored by how many of the row's recorded neighbours are found
+among its own eight nearest code lines on the same side, and the fault goes
+on the line with the highest score. A tie, or no neighbour found at all, is
+refused. The result line names the line used when it is not the recorded one
+(``line 132 moved to 158``). The recorded line number in the table is not
+rewritten.
+
+Before anything is built, ``run.sh`` places every selected row on the
+snapshot and prints each row that cannot be placed. The other rows still
+run, and the row ends as ``LINE-GONE`` (no line holds its text) or
+``AMBIGUOUS`` (the neighbours do not settle it), both of which fail the step.
+A row is never skipped because its text moved or vanished. It is retired by
+setting its ``status`` to ``retired``, which ``run.sh`` prints as
+``RETIRED`` and does not run, and a replacement of the same kind is drawn with
+``draw.sh --add 1 --kind <kind>``.
 
 A survivor gets a new test case in the owning unit testbench, or is shown
 equivalent with eqy or mcy. ``dv/mutants/equiv.sh ID`` runs eqy on the
@@ -187,14 +207,31 @@ with it CI, fails until the owning testbenches have the cases below. Rows 2,
 4, 8 and 20 have since been killed by new unit cases (row 2 now names
 ``lbn_credit_mgr_tb``), and row 30 still survives.
 
-Rows 13 and 21 were run again with the runner as it is now (two baselines and
-two mutants, ``JOBS=2``, on a shared and loaded machine). Both were killed, in
-3.6 minutes of wall time and 2.6 minutes of processor time, so a unit build
-and run costs about 40 s of processor time. The full table (13 baselines and
-30 mutants) was not run again. With the sources of this landing, the text of
-rows 5, 10, 23 and 25 sits five lines below its recorded line in
-``lbn_ingress.sv`` and every other row is on its recorded line. Rows 5 and
-10 were run there and both were killed.
+Row 27 is retired, because its line was rewritten (``cost_q`` became
+``cost_pick``), and row 31, a data row in ``lbn_ingress.sv``, was drawn in its
+place with ``draw.sh --add 1 --kind data``. On the current sources, placed by
+text and neighbours, rows 3, 5, 10, 23, 24, 25, 26 and 29 sit on another line
+than the recorded one and every other row on its recorded line. Before the
+neighbours were recorded, rows 3 and 29 went to the nearest line with their
+text, and in both cases that was another statement than the one drawn
+(another reset branch of ``lbn_arbiter.sv``, and the sizing of a one-block
+memory read instead of that of an atomic).
+
+One run of the whole table on the current sources (``JOBS=4``, on the shared
+machine at a load average of 24 to 45 with its memory nearly full) was
+stopped by its one-hour limit after 11 baselines and 3 mutants. Every
+baseline that ended passed, and rows 1, 2 and 3 were killed. The run used
+1,183 s of user and 748 s of system processor time. A second run, of rows 4, 5, 8,
+10, 20, 23, 24, 25, 29, 30 and 31 with ``JOBS=6`` and the build flags of the
+current ``dv/run_tests.sh``, finished only the baselines of
+``lbn_arbiter_tb`` and ``lbn_link_tx_tb`` (both passed) in 40 minutes at a load
+average of 26 to 45. The other 27 rows have therefore not been run on the
+current sources, and ``make mutants`` has not yet been shown to pass.
+
+On an idle machine a unit build and run costs about 40 s of processor time
+(rows 13 and 21, run alone), so the step (13 baselines and 30 mutants) should
+need about 30 minutes of processor time, or four to five minutes of wall time
+on eight cores. This is an estimate, not a measured figure.
 
 .. list-table:: Survivors
    :header-rows: 1

@@ -776,8 +776,10 @@ is reported as ``XFAIL`` and does not fail the run.
 
 One test is built and run from the repository root with::
 
-   verilator --binary -j 4 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     -Irtl -LDFLAGS -lz -CFLAGS -O1 --x-assign unique --x-initial unique \
+   verilator --binary --build-jobs 4 --output-groups 0 --timing --assert \
+     -Wno-fatal -Wno-lint -Wno-style -Irtl -LDFLAGS -lz \
+     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+     --x-assign unique --x-initial unique \
      --top-module lbn_top_tb -Mdir build/lbn_top_tb -o sim -f dv/tb/lbn_top_tb.f
    build/lbn_top_tb/sim +verilator+rand+reset+2 +verilator+seed+7 \
      +test=traffic_random +seed=7
@@ -803,15 +805,29 @@ ordering and the firewall). The option builds run these tests:
 ``+verbose`` prints every TLP at ingress and egress and ``+watchdog=<cycles>``
 changes the watchdog.
 
+Verilator 5.052 takes ``-j N`` as both its own thread count and the number
+of C++ compile jobs, and with it also concatenates the generated C++ into
+``N`` files for the run-often code and ``N`` for the run-once code. The
+top-level testbench generates 134 files and 97 MB of C++ (the largest file
+2.7 MB), so ``-j 2`` left it four translation units, of which the two
+run-often ones took 1.3 to 1.8 GB of memory each in ``cc1plus``. The runner
+therefore gives ``--build-jobs`` and ``--output-groups 0``, so every file is
+compiled on its own, and compiles the run-once code (``OPT_SLOW``) without
+optimization. The run-often code and the Verilator runtime keep ``-O1``.
+
+The two forms were compared on ``lbn_top_tb`` by running Verilator and then
+the generated makefile with two jobs, both at the same time on the shared
+8-core machine (load average 24 to 40, memory nearly full). Verilation took
+94 to 100 s of processor time either way. With every file on its own, the
+compile took 971 s user and 53 s system time, 22.5 minutes of wall time and
+at most 500 MB in one compiler process. The grouped compile had not finished
+after 60 minutes of wall time, when its time limit stopped it, so its
+processor time was not measured.
+
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test`` and ``make
-mutants`` on a clean clone, with ``VJOBS`` set to 2. Verilator groups the C++
-of one build into ``VJOBS`` units, and a CI run holds six top-level builds,
-so two jobs each already fill the cores. On the shared 8-core machine (load
-average 8 to 25) one top-level build with ``VJOBS=3`` took 7 to 16 minutes
-of wall time and about 14 minutes of processor time, and 27 minutes at the
-highest load. Before every test got its own fork branch, a build had not
-finished after 43 minutes, 27 of them spent on one C++ file. The whole CI run
-was not timed, because the machine is shared. ``make formal`` runs every ``dv/formal/*.sby`` job
+mutants`` on a clean clone, with ``VJOBS`` set to 2, and prints the wall time
+of each step and the processor time of the whole run. The whole CI run was
+not timed on this machine, because it is shared. ``make formal`` runs every ``dv/formal/*.sby`` job
 with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,

@@ -115,9 +115,10 @@ control changes were merged. No unit has been placed and routed to sign-off.
 | `top_ur_atomic_1` fails: a UR completion for a refused atomic carries the operand size as byte count (8 for an 8-byte Swap, 16 for a 32-byte CAS), the reference model expects 4 | The specification gives the UR byte count for non-memory requests (4) and memory reads only, not for atomics. |
 | At 1e-4 the top-level goodput tests draw only zero to three errors per run, and `top_perf_error_random_1` fails because it draws none | 3,000 writes per host give about 1.5 expected errors per direction, so the top-level loss figures rest on a few errors. |
 | Input-port path of `lbn_egress` missed 533 MHz by 34 ps after synthesis; the unit has not been synthesized again since its store write port was registered | The register adds one cycle to every TLP from the link, and the latency figures above were measured before it. |
-| Mutants: rows 2, 4, 8, 20 and 30 now have catching unit cases, each shown killed alone; the full table has not been run on the landed sources, and edits moved the lines of rows 3, 5, 10, 23, 24, 25, 27 and 29 | The runner places a moved row on its old text; a row whose text is gone reads as gone and needs a replacement draw. |
+| Mutants: the full table has not been run to its end on the current sources, so `make mutants` is not shown to pass; rows 1, 2 and 3 were killed, row 27 is retired and row 31 replaces it | Two runs on the shared machine were stopped by their time limits, mostly in the unit builds. Rows are now placed by their text and recorded neighbours, so a moved row goes to its own statement and a vanished or ambiguous one fails the step. |
+| Full-size `make synth` has not been repeated on the current sources, so the synthesis figures above are from an earlier commit | A run was started on the current sources and stopped after 40 minutes, still in Yosys, because the shared machine was out of memory and the run would not have finished in the time available. |
 | `make pnr` has not been run on the full top, and the full top and `lbn_cpl_tracker` are mapped with ABC's area script | The speed script spends over 8 minutes of processor time per tracker host on its per-entry index decodes; the area script costs margin (egress ordering path 31.5 ps against 269 ps). |
-| The full CI run (`.ci/run`) was not timed to its end on the landed sources | Six top-level testbench builds with two compile jobs each took over 30 minutes on the loaded machine; the half-hour aim is not shown. |
+| The full CI run (`.ci/run`) has not been timed to its end, so the half-hour aim is not shown | The test step stops on failing top-level tests. The testbench builds now compile every generated C++ file on its own; on the shared machine one top-level build then took 17 minutes of processor time and 22.5 minutes of wall time, while the earlier grouped build, run at the same time, had not finished after 60 minutes. |
 | The cut-through data path is specified (architecture, "Cut-through forwarding") and reviewed, but not built | The RTL is still store-and-forward per TLP. |
 | Three of the quiesce model's five counterexamples (write in the far ring, second quiesce while the far die waits, completion queued at HOST_DOWN) are not directed tests | The model finished after the RTL was integrated. The epoch in DOWN_ACK and the credit mute are in the RTL and covered by `lbn_host_state_tb` and `lbn_credit_mgr_tb`. The ingress flush on HOST_DOWN drops queued completions with every other queued TLP, covered by `lbn_ingress_tb`. |
 | The tracker's exactly-once formal job (`dv/formal/trk_exactly_once.sby`) is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends | Unbounded runs of `abc pdr` did not finish within about 25 minutes; the bounded depth is the one that finished on this machine. |
