@@ -229,7 +229,7 @@ average of 26 to 45. The other 27 rows have therefore not been run on the
 current sources, and ``make mutants`` has not yet been shown to pass.
 
 On an idle machine a unit build and run costs about 40 s of processor time
-(rows 13 and 21, run alone), so the step (13 baselines and 30 mutants) should
+(rows 13 and 21, run alone), so the step (12 baselines and 30 mutants) should
 need about 30 minutes of processor time, or four to five minutes of wall time
 on eight cores. This is an estimate, not a measured figure.
 
