@@ -832,8 +832,11 @@ with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,
 a time-out (``TIMEOUT``, default 3600 s) or an empty ``dv/formal`` fails it.
-It is not part of CI yet. Run on the ``replay_release`` job, both of its tasks
-ended in ``PASS`` within 12 s.
+It is not part of CI yet. On the current sources both tasks of
+``replay_release`` and the bounded ``trk_exactly_once`` job ended in ``PASS``,
+in 41 s of wall time and 31 s of processor time for the target. With the
+``replay_release`` depth lowered to 1 in a scratch copy, both tasks ended in
+``UNKNOWN`` and the target failed, as it did with a 15 s time limit.
 
 Results
 -------
