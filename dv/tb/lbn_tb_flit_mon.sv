@@ -65,6 +65,12 @@ module lbn_tb_flit_mon
   int split_starts = 0;
   time replay_start_time = 0;
 
+  // cut-through segments of fresh flits
+  int cont_segments = 0;
+  int nullify_markers = 0;
+  int open_first_segments = 0;
+  event flit_cont;
+
   function automatic int lanes_with(input logic [31:0] value);
     int count = 0;
     for (int l = 0; l < DataLanes; l++) if (tx_data[l] == value) count++;
@@ -129,6 +135,7 @@ module lbn_tb_flit_mon
   function automatic void parse_segments(input byte unsigned flit[256], input int seq,
                                          input bit replayed);
     int remaining = seq_state_known[seq] ? seq_state[seq] : 0;
+    bit cont_seen = 0;
     for (int slot = 1; slot < 16; slot++) begin
       logic [31:0] prefix;
       if (remaining > 0) begin
@@ -142,12 +149,27 @@ module lbn_tb_flit_mon
         continue;
       end
       if (prefix[1:0] == PFX_TLP) begin
-        remaining = int'(prefix[6]) + (int'(prefix[16:7]) + 3) / 4;
+        remaining = segment_slots(prefix);
         if (replayed && $time >= mark_time) replayed_tlps[prefix[3:2]]++;
+        if (!replayed) begin
+          if (prefix[17]) cont_segments++;
+          if (prefix[19]) nullify_markers++;
+          if (!prefix[17] && !prefix[18] && !prefix[19] && prefix[25:20] != '0)
+            open_first_segments++;
+        end
+        if (prefix[17] && !prefix[19]) cont_seen = 1;
       end
     end
     seq_state[(seq+1)%1024] = remaining;
     seq_state_known[(seq+1)%1024] = 1;
+    if (cont_seen && !replayed) ->flit_cont;
+  endfunction
+
+  // slots after the prefix slot, a prefix without segment fields carries its whole length
+  function automatic int segment_slots(input logic [31:0] prefix);
+    int header = prefix[17] ? 0 : int'(prefix[6]);
+    if (prefix[25:17] == '0) return header + (int'(prefix[16:7]) + 3) / 4;
+    return header + int'(prefix[25:20]);
   endfunction
 
   // sequence, replay, ack and nak tracking of one good flit

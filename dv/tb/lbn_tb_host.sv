@@ -45,6 +45,7 @@ module lbn_tb_host
   typedef struct {
     logic [PortDataW-1:0] data;
     logic last;
+    logic discontinue;
   } beat_t;
 
   typedef struct {
@@ -64,6 +65,7 @@ module lbn_tb_host
   lbn_tb_tlp cpl_queue[$];
   longint cpl_due[$];
   int data_beat = 0;
+  int pause_left = 0;
   int link_up_cycles = 0;
   logic [NumClasses-1:0][PortCredHdrW-1:0] ing_hdr_init_seen = '0;
   logic [NumClasses-1:0][PortCredDataW-1:0] ing_data_init_seen = '0;
@@ -85,6 +87,8 @@ module lbn_tb_host
   bit tunnel_seen = 0;
   bit port_flushed = 0;
   bit hot_reset_q = 0;
+  bit egr_beat_held = 0;
+  beat_t egr_beat_offered;
 
   initial begin
     ctl = get_host(DIE, HOST);
@@ -198,6 +202,23 @@ module lbn_tb_host
       cpls.push_back(make_cpl(req, CplStatusSc, 4, 7'd0, 1, hdr_addr(req)));
     end
     foreach (cpls[i]) begin
+      int natural = cpls[i].data_beats();
+      if (natural > 0 && ctl.cpl_abandon_count > 0) begin
+        if (ctl.cpl_abandon_skip > 0) begin
+          ctl.cpl_abandon_skip--;
+        end else begin
+          ctl.cpl_abandon_count--;
+          cpls[i].abandon = 1;
+          cpls[i].beats = (ctl.cpl_abandon_beat + 1 < natural) ? ctl.cpl_abandon_beat + 1 : natural;
+        end
+      end
+      // a pause goes to the abandoned completion while one is planned
+      if (cpls[i].data_beats() > ctl.cpl_pause_beat && ctl.cpl_pause_beat > 0 &&
+          ctl.cpl_pause_count > 0 && (cpls[i].abandon || ctl.cpl_abandon_count == 0)) begin
+        ctl.cpl_pause_count--;
+        cpls[i].pause_beat = ctl.cpl_pause_beat;
+        cpls[i].pause_cycles = ctl.cpl_pause_cycles;
+      end
       cpl_queue.push_back(cpls[i]);
       cpl_due.push_back(cycle + longint'(ctl.cpl_delay));
     end
@@ -216,6 +237,15 @@ module lbn_tb_host
       tb_error($sformatf("%s: 3 DW header with nonzero DW3 %s", where, obs.describe()));
     if (hdr_has_data(obs.hdr) && hdr_length_dw(obs.hdr) > MaxPayloadDw)
       tb_error($sformatf("%s: payload above 512 bytes %s", where, obs.describe()));
+
+    // discarded whole, its credits go back as for any tlp taken
+    if (obs.cut) begin
+      ctl.egr_cut++;
+      sb.egress_cut(DIE, HOST, obs);
+      releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
+                         hdr_has_data(obs.hdr) ? data_units(hdr_length_dw(obs.hdr)) : 0});
+      return;
+    end
 
     ctl.egr_tlps++;
     ctl.egr_payload_bytes += longint'(obs.payload.size() * 4);
@@ -240,6 +270,23 @@ module lbn_tb_host
       int length = hdr_length_dw(obs.hdr);
       int index = obs.payload.size();
       int last_index = length - 1;
+
+      // the adapter ended the tlp early, this extra beat carries no data
+      if (beat.last && beat.discontinue) begin
+        if (beat.data != '0)
+          tb_error($sformatf(
+                   "die %0d host %0d: discontinue beat with nonzero data after %0d DW of %s",
+                   DIE,
+                   HOST,
+                   index,
+                   obs.describe()
+                   ));
+        obs.cut = 1;
+        obs.complete = 1;
+        void'(egr_wait_data.pop_front());
+        continue;
+      end
+
       for (int i = 0; i < BeatDw && index + i <= last_index; i++)
       obs.payload.push_back(beat.data[i*DwW+:DwW]);
       if (obs.payload.size() == length) begin
@@ -296,12 +343,15 @@ module lbn_tb_host
     hdr_pending.delete();
     data_pending.delete();
     data_beat = 0;
+    pause_left = 0;
     port_flushed = 1;
     cpl_queue.delete();
     cpl_due.delete();
     egr_wait_data.delete();
     egr_order.delete();
     beat_buffer.delete();
+    egr_beat_held = 0;
+    ctl.egr_open = 0;
     hdr_valid_seen = 0;
     releases.delete();
     for (int c = 0; c < NumClasses; c++) begin
@@ -362,14 +412,19 @@ module lbn_tb_host
       tlp.ingress_time = $time;
       ctl.ing_tlps++;
       sb.ingress(tlp);
+      if (tlp.abandon && tlp_class_of(tlp.hdr) == CLASS_NP) ctl.free_tag(int'(req_tag(tlp.hdr)));
     end
     if (ing_data_valid && ing_data_ready && data_pending.size() == 0) begin
       tb_error($sformatf("die %0d host %0d: data beat taken while none was offered", DIE, HOST));
     end else if (ing_data_valid && ing_data_ready) begin
       data_beat++;
       if (data_beat == data_pending[0].data_beats()) begin
+        if (data_pending[0].abandon) ctl.ing_abandoned++;
         void'(data_pending.pop_front());
         data_beat = 0;
+      end else if (data_beat == data_pending[0].pause_beat && data_pending[0].pause_cycles > 0) begin
+        pause_left = data_pending[0].pause_cycles;
+        ctl.ing_paused++;
       end
     end
     if (ctl.ing_cred_valid) begin
@@ -407,11 +462,19 @@ module lbn_tb_host
       hdr_valid_seen  = 1;
       hdr_valid_since = $time;
     end
+    // an offered beat stays until taken, except in hot reset
+    if (egr_beat_held && rst_n && !hot_reset && !ctl.hot_reset &&
+        (!egr_data_valid || egr_data != egr_beat_offered.data ||
+         egr_data_last != egr_beat_offered.last ||
+         egr_data_discontinue != egr_beat_offered.discontinue))
+      tb_error($sformatf("die %0d host %0d: egress data beat withdrawn or changed before taken",
+                         DIE, HOST));
+    egr_beat_held = egr_data_valid && !egr_data_ready;
+    egr_beat_offered = '{egr_data, egr_data_last, egr_data_discontinue};
+
     // beats pair with headers by order, a beat may come before its header
-    if (egr_data_valid && egr_data_ready) beat_buffer.push_back('{egr_data, egr_data_last});
-    // the store-and-forward data path never ends a TLP early
-    if (egr_data_valid && egr_data_discontinue)
-      $error("die %0d host %0d: discontinue on an egress data beat", DIE, HOST);
+    if (egr_data_valid && egr_data_ready)
+      beat_buffer.push_back('{egr_data, egr_data_last, egr_data_discontinue});
     if (egr_hdr_valid && egr_hdr_ready) begin
       automatic lbn_tb_tlp obs = new(egr_hdr);
       automatic int cls = tlp_class_of(egr_hdr);
@@ -449,6 +512,7 @@ module lbn_tb_host
       else obs.complete = 1;
     end
     egress_beats();
+    ctl.egr_open = (egr_wait_data.size() > 0 && egr_wait_data[0].payload.size() > 0) ? 1 : 0;
 
     // the port still transfers in the cycle the controller enters hot reset
     if (ctl.hot_reset && !hot_reset_q) begin
@@ -491,6 +555,7 @@ module lbn_tb_host
       ing_hdr_valid  <= 1'b0;
       ing_data_valid <= 1'b0;
       ing_data_last  <= 1'b0;
+      ing_data_discontinue <= 1'b0;
       port_flushed = 0;
     end else begin
       if (!(ing_hdr_valid && !ing_hdr_ready)) begin
@@ -502,13 +567,22 @@ module lbn_tb_host
         end
       end
       if (!(ing_data_valid && !ing_data_ready)) begin
-        if (data_pending.size() > 0 && chance(ctl.ing_valid_percent)) begin
+        if (pause_left > 0) begin
+          pause_left--;
+          ctl.ing_pause_cycles++;
+          ing_data_valid <= 1'b0;
+          ing_data_last <= 1'b0;
+          ing_data_discontinue <= 1'b0;
+        end else if (data_pending.size() > 0 && chance(ctl.ing_valid_percent)) begin
+          automatic bit last = (data_beat == data_pending[0].data_beats() - 1);
           ing_data_valid <= 1'b1;
           ing_data <= data_pending[0].beat(data_beat);
-          ing_data_last <= (data_beat == data_pending[0].data_beats() - 1);
+          ing_data_last <= last;
+          ing_data_discontinue <= last && data_pending[0].abandon;
         end else begin
           ing_data_valid <= 1'b0;
           ing_data_last  <= 1'b0;
+          ing_data_discontinue <= 1'b0;
         end
       end
     end

@@ -226,6 +226,14 @@ package lbn_tb_pkg;
     time egress_valid_time;
     bit complete = 0;
 
+    // ingress, the controller abandons it with discontinue on its last beat
+    bit abandon = 0;
+    int pause_beat = -1;
+    int pause_cycles = 0;
+
+    // egress, the adapter ended it with discontinue
+    bit cut = 0;
+
     function new(input tlp_hdr_t hdr_value = '0);
       uid   = next_uid++;
       hdr   = hdr_value;
@@ -247,6 +255,9 @@ package lbn_tb_pkg;
       result.die = die;
       result.host = host;
       result.ingress_time = ingress_time;
+      result.abandon = abandon;
+      result.pause_beat = pause_beat;
+      result.pause_cycles = pause_cycles;
       return result;
     endfunction
 
@@ -297,6 +308,14 @@ package lbn_tb_pkg;
     bit link_up = 0;
     bit hot_reset = 0;
 
+    // completions this completer pauses or abandons, applied to the next ones it builds
+    int cpl_pause_count = 0;
+    int cpl_pause_beat = 1;
+    int cpl_pause_cycles = 0;
+    int cpl_abandon_count = 0;
+    int cpl_abandon_skip = 0;
+    int cpl_abandon_beat = 1;
+
     // ingress credits as seen by the controller
     int ing_cred_hdr[NumClasses];
     int ing_cred_data[NumClasses];
@@ -313,6 +332,12 @@ package lbn_tb_pkg;
     int egr_tlps = 0;
     int ing_tlps = 0;
     int held_cpls = 0;
+    int ing_abandoned = 0;
+    int ing_paused = 0;
+    longint ing_pause_cycles = 0;
+    int egr_cut = 0;
+    int egr_open = 0;
+    int egr_open_max = 0;
     bit measure = 0;
     longint measure_bytes = 0;
     time measure_first = 0;

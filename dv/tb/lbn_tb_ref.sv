@@ -5,7 +5,8 @@ package lbn_tb_ref;
   typedef enum int {
     OUT_FORWARD,
     OUT_DROP,
-    OUT_DROP_UR
+    OUT_DROP_UR,
+    OUT_ABANDON
   } outcome_e;
 
   typedef struct {
@@ -42,6 +43,12 @@ package lbn_tb_ref;
         if (hdr_type(hdr) == TypeMemLk && hdr_fmt(hdr) inside {FmtNoData3Dw, FmtNoData4Dw})
           return OUT_DROP_UR;
         return OUT_DROP;
+      end
+
+      // a discontinued tlp is never malformed and never delivered
+      if (tlp.abandon) begin
+        reason = "discontinued by its controller";
+        return OUT_ABANDON;
       end
 
       if (hdr_has_data(hdr) && tlp.data_beats() != (length + BeatDw - 1) / BeatDw) begin

@@ -32,6 +32,7 @@ package lbn_tb_scoreboard;
     bit done = 0;
     bit got_cpl = 0;
     bit lost = 0;
+    bit nullified = 0;
     time lost_time;
     time deadline;
   endclass
@@ -42,6 +43,8 @@ package lbn_tb_scoreboard;
     expect_kind_e kind;
     lbn_tb_np np;
     bit optional = 0;
+    // never delivered good, at most ended with discontinue
+    bit abandon = 0;
   endclass
 
   class lbn_tb_sb;
@@ -65,6 +68,18 @@ package lbn_tb_scoreboard;
     bit loss_allowed[NumDies][NumHosts];
     int lost_count[NumDies][NumHosts];
     int passed_posted[NumDies][NumHosts][NumClasses];
+    int abandoned_count[NumDies][NumHosts];
+    int abandoned_unseen[NumDies][NumHosts];
+    int nullified_cpls[NumDies][NumHosts];
+    int cut_count[NumDies][NumHosts];
+    int cut_abandoned[NumDies][NumHosts];
+    int cut_lost[NumDies][NumHosts];
+    int cut_timeout[NumDies][NumHosts];
+    int timeout_aborts[NumDies][NumHosts];
+    int nullify_aborts[NumDies][NumHosts];
+    longint host_latency_sum[NumDies][NumHosts];
+    int host_latency_count[NumDies][NumHosts];
+    int host_latency_max[NumDies][NumHosts];
     time ca_window = 0;
     time ca_min = 0;
 
@@ -162,6 +177,11 @@ package lbn_tb_scoreboard;
         np_count[tlp.die][tlp.host]++;
       end
 
+      if (outcome == OUT_ABANDON || (outcome == OUT_DROP && reason == "malformed: data beats")) begin
+        abandoned(tlp, cls);
+        return;
+      end
+
       if (outcome == OUT_DROP) begin
         dropped_count[tlp.die][tlp.host]++;
         return;
@@ -212,6 +232,47 @@ package lbn_tb_scoreboard;
       if (tunnel_down[tlp.die][tlp.host]) expect_item.optional = 1;
       ordered[far_die][tlp.host].push_back(expect_item);
       forwarded_count[tlp.die][tlp.host]++;
+    endfunction
+
+    // a tlp ended by its controller or by a data count that disagrees with its length; it is
+    // never delivered good but may reach the far port ended with discontinue, a completion
+    // ends its request at once
+    function void abandoned(input lbn_tb_tlp tlp, input int cls);
+      int far_die = 1 - tlp.die;
+      lbn_tb_expect expect_item;
+      abandoned_count[tlp.die][tlp.host]++;
+      if (cls == CLASS_NP) return;
+      expect_item = new();
+      expect_item.sent = tlp;
+      expect_item.hdr = tlp.hdr;
+      expect_item.kind = EXP_EXACT;
+      expect_item.abandon = 1;
+      expect_item.optional = 1;
+      if (cls == CLASS_CPL) begin
+        lbn_tb_np request;
+        int tag = int'(cpl_tag(tlp.hdr));
+        if (!np_by_link[far_die][tlp.host].exists(tag) ||
+            np_by_link[far_die][tlp.host][tag].link_closed ||
+            hdr_id(np_by_link[far_die][tlp.host][tag].req.hdr) != cpl_requester_id(tlp.hdr)) begin
+          stray_count[tlp.die][tlp.host]++;
+          return;
+        end
+        request = np_by_link[far_die][tlp.host][tag];
+        request.nullified = 1;
+        request.link_closed = 1;
+        np_by_link[far_die][tlp.host].delete(tag);
+        nullified_cpls[tlp.die][tlp.host]++;
+        expect_item.hdr = set_cpl_tag(tlp.hdr, 10'(request.orig_tag));
+        expect_item.np = request;
+      end
+      ordered[far_die][tlp.host].push_back(expect_item);
+    endfunction
+
+    // the request may have been timed out by the tracker
+    function bit timed_out(input lbn_tb_np np);
+      longint cycles = ref_model.timeout_min_cycles(
+          cpl_timeout_units[np.die][np.host], test_time_base[np.die]);
+      return $time >= np.req.ingress_time + time'(cycles) * core_period_ps(np.die);
     endfunction
 
     // bytes of the request answered by one successful completion
@@ -267,35 +328,15 @@ package lbn_tb_scoreboard;
 
       if (index >= 0) begin
         lbn_tb_expect found = ordered[die][host][index];
-        bit passed = 0;
-        for (int j = 0; j < index; j++) begin
-          lbn_tb_expect earlier = ordered[die][host][j];
-          if (earlier.optional) continue;
-          if (tlp_class_of(earlier.sent.hdr) == CLASS_P && tlp_class_of(found.sent.hdr) != CLASS_P)
-            passed = 1;
-          if (!ref_model.may_pass(found.sent.hdr, earlier.sent.hdr)) begin
-            tb_error($sformatf(
-                     "die %0d host %0d: order, %s (uid %0d) passed earlier %s (uid %0d, %s)",
-                     die,
-                     host,
-                     tlp_name(
-                         found.sent.hdr
-                     ),
-                     found.sent.uid,
-                     tlp_name(
-                         earlier.sent.hdr
-                     ),
-                     earlier.sent.uid,
-                     (tlp_class_of(
-                         found.sent.hdr
-                     ) == tlp_class_of(
-                         earlier.sent.hdr
-                     )) ? "same class, lost or reordered" : "not allowed to pass"
-                     ));
-            break;
-          end
-        end
-        if (passed) passed_posted[die][host][tlp_class_of(found.sent.hdr)]++;
+        if (found.abandon)
+          tb_error($sformatf(
+                   "die %0d host %0d: %s (uid %0d) delivered good although its sender ended it",
+                   die,
+                   host,
+                   found.sent.describe(),
+                   found.sent.uid
+                   ));
+        check_order(die, host, index);
         ordered[die][host].delete(index);
         record_latency(found.sent, obs);
         if (found.kind == EXP_NP) far_np(die, host, found, obs);
@@ -329,6 +370,102 @@ package lbn_tb_scoreboard;
           ));
     endfunction
 
+    // header order, every earlier tlp still pending must be one the found one may pass
+    function void check_order(input int die, input int host, input int index);
+      lbn_tb_expect found = ordered[die][host][index];
+      begin
+        bit passed = 0;
+        for (int j = 0; j < index; j++) begin
+          lbn_tb_expect earlier = ordered[die][host][j];
+          if (earlier.optional) continue;
+          if (tlp_class_of(earlier.sent.hdr) == CLASS_P && tlp_class_of(found.sent.hdr) != CLASS_P)
+            passed = 1;
+          if (!ref_model.may_pass(found.sent.hdr, earlier.sent.hdr)) begin
+            tb_error($sformatf(
+                     "die %0d host %0d: order, %s (uid %0d) passed earlier %s (uid %0d, %s)",
+                     die,
+                     host,
+                     tlp_name(
+                         found.sent.hdr
+                     ),
+                     found.sent.uid,
+                     tlp_name(
+                         earlier.sent.hdr
+                     ),
+                     earlier.sent.uid,
+                     (tlp_class_of(
+                         found.sent.hdr
+                     ) == tlp_class_of(
+                         earlier.sent.hdr
+                     )) ? "same class, lost or reordered" : "not allowed to pass"
+                     ));
+            break;
+          end
+        end
+        if (passed) passed_posted[die][host][tlp_class_of(found.sent.hdr)]++;
+      end
+    endfunction
+
+    // the sent payload starts with every DW seen before the discontinue beat
+    function bit cut_matches(input lbn_tb_expect expect_item, input lbn_tb_tlp obs);
+      int sent_dw = expect_item.sent.data_beats() * BeatDw;
+      if (expect_item.sent.payload.size() < sent_dw) sent_dw = expect_item.sent.payload.size();
+      if (expect_item.kind == EXP_NP) begin
+        if (mask_req_tag(obs.hdr) !== mask_req_tag(expect_item.hdr)) return 0;
+      end else if (obs.hdr !== expect_item.hdr) begin
+        return 0;
+      end
+      if (obs.payload.size() > sent_dw) return 0;
+      foreach (obs.payload[i]) if (obs.payload[i] !== expect_item.sent.payload[i]) return 0;
+      return 1;
+    endfunction
+
+    // tlp ended with discontinue at an egress port, header taken and its data discarded
+    function void egress_cut(input int die, input int host, input lbn_tb_tlp obs);
+      int index = -1;
+      lbn_tb_expect found;
+      cut_count[die][host]++;
+      if (verbose)
+        $display("%0t egress die %0d host %0d discontinued after %0d DW, %s", $time, die, host,
+                 obs.payload.size(), obs.describe());
+      foreach (ordered[die][host][i]) begin
+        if (cut_matches(ordered[die][host][i], obs)) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        tb_error($sformatf(
+                 "die %0d host %0d: unexpected %s ended with discontinue after %0d DW%s",
+                 die,
+                 host,
+                 obs.describe(),
+                 obs.payload.size(),
+                 where_else(die, host, obs)
+                 ));
+        return;
+      end
+      found = ordered[die][host][index];
+      if (found.abandon) begin
+        cut_abandoned[die][host]++;
+      end else if (found.optional) begin
+        cut_lost[die][host]++;
+      end else if (is_cpl(found.hdr) && found.np != null && timed_out(found.np)) begin
+        cut_timeout[die][host]++;
+      end else begin
+        tb_error($sformatf(
+                 "die %0d host %0d: %s (uid %0d) ended with discontinue after %0d DW with its sender, both hosts and the link up",
+                 die,
+                 host,
+                 found.sent.describe(),
+                 found.sent.uid,
+                 obs.payload.size()
+                 ));
+      end
+      check_order(die, host, index);
+      ordered[die][host].delete(index);
+    endfunction
+
     // a synthesized completer abort for a lost or timed out request
     function bit completer_abort(input int die, input int host, input lbn_tb_tlp obs);
       int tag = int'(cpl_tag(obs.hdr));
@@ -336,14 +473,16 @@ package lbn_tb_scoreboard;
       string mismatch;
       if (cpl_status(obs.hdr) != CplStatusCa || !np_by_tag[die][host].exists(tag)) return 0;
       np = np_by_tag[die][host][tag];
-      if (!np.lost && !far_silent[die][host]) return 0;
+      if (!np.lost && !far_silent[die][host] && !np.nullified && !timed_out(np)) return 0;
       mismatch = ref_model.local_cpl_mismatch(obs.hdr, np.req.hdr, CplStatusCa, np.remaining);
       if (mismatch != "") begin
         tb_error($sformatf(
                  "die %0d host %0d: completer abort for tag %0d, %s", die, host, tag, mismatch));
         return 1;
       end
-      if (!np.lost && $time < np.req.ingress_time + ca_min)
+      if (np.nullified) nullify_aborts[die][host]++;
+      else if (!np.lost) timeout_aborts[die][host]++;
+      if (!np.lost && !np.nullified && $time < np.req.ingress_time + ca_min)
         tb_error($sformatf(
                  "die %0d host %0d: completer abort for tag %0d after only %0t",
                  die,
@@ -351,7 +490,7 @@ package lbn_tb_scoreboard;
                  tag,
                  $time - np.req.ingress_time
                  ));
-      if (!np.lost && ca_window != 0 && $time > np.req.ingress_time + ca_window)
+      if (!np.lost && !np.nullified && ca_window != 0 && $time > np.req.ingress_time + ca_window)
         tb_error($sformatf(
                  "die %0d host %0d: completer abort for tag %0d after %0t",
                  die,
@@ -593,6 +732,21 @@ package lbn_tb_scoreboard;
       if (!latency_samples.exists(key) || cycles < latency_min[key]) latency_min[key] = cycles;
       if (!latency_samples.exists(key) || cycles > latency_max[key]) latency_max[key] = cycles;
       latency_samples[key]++;
+      if (obs.die >= 0 && obs.host >= 0) begin
+        host_latency_sum[obs.die][obs.host] += longint'(cycles);
+        host_latency_count[obs.die][obs.host]++;
+        if (cycles > host_latency_max[obs.die][obs.host])
+          host_latency_max[obs.die][obs.host] = cycles;
+      end
+    endfunction
+
+    function void latency_clear();
+      for (int d = 0; d < NumDies; d++)
+      for (int h = 0; h < NumHosts; h++) begin
+        host_latency_sum[d][h] = 0;
+        host_latency_count[d][h] = 0;
+        host_latency_max[d][h] = 0;
+      end
     endfunction
 
     function int pending();
@@ -610,7 +764,8 @@ package lbn_tb_scoreboard;
         for (int h = 0; h < NumHosts; h++) begin
           for (int i = ordered[d][h].size() - 1; i >= 0; i--) begin
             if (ordered[d][h][i].optional) begin
-              lost_count[d][h]++;
+              if (ordered[d][h][i].abandon) abandoned_unseen[d][h]++;
+              else lost_count[d][h]++;
               ordered[d][h].delete(i);
             end
           end
@@ -648,7 +803,7 @@ package lbn_tb_scoreboard;
       for (int d = 0; d < NumDies; d++)
       for (int h = 0; h < NumHosts; h++)
       $display(
-          "die %0d host %0d: sent %0d (np %0d) forwarded %0d dropped %0d stray %0d, received %0d (ur %0d ca %0d), lost by reset %0d",
+          "die %0d host %0d: sent %0d (np %0d) forwarded %0d dropped %0d stray %0d discontinued %0d, received %0d (ur %0d ca %0d) cut %0d, lost by reset %0d",
           d,
           h,
           sent_count[d][h],
@@ -656,9 +811,11 @@ package lbn_tb_scoreboard;
           forwarded_count[d][h],
           dropped_count[d][h],
           stray_count[d][h],
+          abandoned_count[d][h],
           received_count[d][h],
           ur_count[d][h],
           ca_count[d][h],
+          cut_count[d][h],
           lost_count[d][h]
       );
     endfunction

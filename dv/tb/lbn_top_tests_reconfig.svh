@@ -109,7 +109,7 @@
           continue;
         end
         case (prefix[1:0])
-          PFX_TLP: decode_left[die] = int'(prefix[6]) + (int'(prefix[16:7]) + 3) / 4;
+          PFX_TLP: decode_left[die] = g_die[0].u_mon.segment_slots(prefix);
           PFX_CTRL: begin
             int kind = int'(slot[35:32]);
             if (kind < 8) ctrl_sent[die][host][kind]++;
