@@ -86,6 +86,24 @@ header, and that the adapter never sends a TLP without egress credits. Its own
 egress credits are programmable (0 is infinite) and are returned after a
 programmable delay.
 
+A test can make any TLP pause its data after a chosen beat for a chosen number
+of cycles, end it with ``host_ing_data_discontinue`` on its last beat (which
+may come before the beat its Length ends with), or send it with too few or too
+many data beats. A completer can pause or discontinue the next completions it
+builds, skipping a given number first, so that one completion in the middle of
+a split read is ended. A TLP is decided once, before it is committed to the
+port, so a discontinued TLP is never sent again. The tag of a discontinued NP
+is free again once its header has been taken, because no completion will come.
+
+On egress the model accepts gaps in ``host_egr_data_valid`` between the beats
+of one TLP and checks that an offered beat stays offered, unchanged, until it
+is taken, except while the model holds its ``host_hot_reset`` high. A beat with
+``host_egr_data_last`` and ``host_egr_data_discontinue`` ends the TLP it
+belongs to, whatever data it has received. That beat must carry zero data. The
+model discards the TLP, header included, reports it to the scoreboard as
+discontinued, and returns its header credit and the data credits of its whole
+Length after the usual release delay.
+
 A received NP is answered from a memory model after a programmable delay.
 Memory reads are split at a programmable completion boundary (64 bytes by
 default). IO and configuration reads return one DW, writes get a completion
@@ -109,6 +127,13 @@ port and predicts one of three outcomes.
   for memory reads).
 * Dropped: a P or Cpl that fails an ingress check, and a completion that
   matches no outstanding request (stray), are expected nowhere.
+* Abandoned: a TLP that its controller discontinues is never delivered. A P or
+  Cpl, and a P or Cpl whose data count disagrees with its Length, may still
+  reach the far port ended with discontinue, carrying at most a prefix of the
+  payload that was sent. An NP abandoned on its only beat is expected nowhere
+  and gets no completion. An abandoned completion ends its request at once: the
+  requester must get exactly one Completer Abort with the bytes it still
+  expects, and later completions of that request are expected nowhere.
 
 The ingress checks are those of the specification's table, applied in order,
 with a Max_Payload_Size of 512 bytes and the firewall disabled.
@@ -138,14 +163,23 @@ must be one that it may pass:
   differs from its own requester or completer ID.
 
 Egress order is the order of header transfers, because the header of one TLP
-may be transferred before the payload of the one before it.
+may be transferred before the payload of the one before it. A TLP ended with
+discontinue is placed in that order by its header as well.
+
+A TLP ended with discontinue at a port must match an expected TLP by header
+and by the payload it carried so far. It is accepted only when the expected TLP
+was abandoned by its sender, when its loss is allowed (a hot reset of either
+host, a lost far host or a core reset, as below), or when it is a completion
+whose request has reached its earliest timeout. Any other TLP ended early is an
+error, and a TLP delivered whole after it was abandoned is an error.
 
 Completer aborts
 ~~~~~~~~~~~~~~~~
 
 A Completer Abort is accepted for an outstanding request only when its far host
 was lost (``host_far_hot_reset`` rose or ``host_far_link_up`` fell) or is
-silent. It must carry the remaining byte count and the original tag. With a
+silent, when one of its completions was abandoned, or when the request has
+reached the earliest cycle of its timeout window. It must carry the remaining byte count and the original tag. With a
 silent far host it must arrive no earlier than the programmed timeout and no
 later than the timeout plus 960 ns plus 200 cycles, measured from the header
 transfer of the request.
@@ -178,7 +212,9 @@ whenever a DATA flit does not follow the one before it, and a nested replay when
 that happens before the replay has reached the newest flit again. It takes the
 ACK sequence number from every flit and counts NAK events by their identifier.
 It parses the tunnel prefixes of every DATA flit, carrying the open segment from
-one sequence number to the next, so it knows which flits open with the rest of a
+one sequence number to the next (a segment with the cut-through fields set
+carries its header slots, none for a continuation, and ``seg_slots`` data
+slots), so it knows which flits open with the rest of a
 TLP and which hosts' TLPs a replayed flit carries. A test reads these counts to
 prove that the event it aims at took place.
 
@@ -473,6 +509,82 @@ access changes were merged, and have not been repeated on the merged design.
 
 ``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
 completion deadline check and the extended flit monitor.
+
+Cut-through tests
+-----------------
+
+These tests cover the cut-through data path and are listed in
+``dv/tests/cases/top_tests_cut.txt``. Each must see its event in a nonzero
+count. Until the cut-through RTL is merged the tests that need it fail, and
+they are listed in ``dv/tests/cases/known_failures.txt``. A long pause is
+12,000 cycles and a short one 300.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``cut_pause_long``
+     - 256-byte writes from die A hosts 1 to 3 at full rate with a 200 ns
+       round trip, alone and then while host 0 pauses a 512-byte write after
+       two beats for a long pause. The paused write must arrive whole. Hosts 1
+       to 3 lose, duplicate and reorder nothing, keep 95% of their rate and
+       their mean latency rises by at most 10% and 4 cycles.
+   * - ``cut_hot_reset_sender``, ``cut_hot_reset_receiver``
+     - Die A host 1 pauses a 512-byte write after three beats while the other
+       hosts write both ways. Once die B host 1 has taken its header and some
+       data, die A host 1 (sender) or die B host 1 (receiver) goes through a
+       hot reset. For the sender, die B host 1 must see the write ended with
+       discontinue. Host 1 then rejoins and carries random traffic without
+       loss.
+   * - ``cut_core_reset_sender``, ``cut_core_reset_receiver``
+     - As above with random traffic on the other hosts, and a core reset of
+       die A or die B while the write is partly delivered at die B host 1.
+       After a reset of die A, die B host 1 must see the write ended with
+       discontinue. Every tunnel returns and random traffic then passes
+       without loss.
+   * - ``cut_split_crc``
+     - Die A host 0 sends 512-byte writes that pause after one to four beats
+       while hosts 1 to 3 write at full rate. Four flits that carry a
+       continuation segment are corrupted on the lanes toward die B. Die B
+       must count the CRC errors, die A a replay, and nothing may be lost.
+   * - ``cut_discontinue``
+     - Die A host 2 discontinues 12 writes of 512 bytes after three beats
+       (with a pause after the first), writes and a MsgD on their natural
+       last beat, and an IOWr, a CfgWr0, a FetchAdd and a CAS on their only
+       beat, between good requests. Die B host 2 discontinues the completion
+       of a 256-byte read after four beats. Nothing abandoned may be
+       delivered, the read gets exactly one Completer Abort, MALFORMED_COUNT
+       and UNSUPPORTED_COUNT stay 0, and the P and Cpl ingress credits and NP
+       data credits return to their initial values.
+   * - ``cut_cpl_nullify``, ``cut_cpl_nullify_split``
+     - Four reads from die A host 3, each answered by die B host 3 with a
+       discontinued completion: a single 256-byte completion ended after six
+       beats, or the fourth of eight 64-byte completions. Each read must end
+       with exactly one Completer Abort and nothing after it.
+       LATE_CPL_COUNT must read 16 for the split reads and 0 otherwise,
+       STRAY_CPL_COUNT 0.
+   * - ``cut_cpl_timeout_partial``
+     - Die A host 2 has a timeout of 11 units. Three 512-byte reads, one at a
+       time, are answered after 1,500 cycles by one completion whose data
+       pauses after two beats for a long pause. Each completion must be ended
+       with discontinue at die A after the request's earliest timeout and be
+       followed by one Completer Abort by the deadline. TIMEOUT_COUNT must
+       read 3 and LATE_CPL_COUNT 0.
+   * - ``cut_malformed``
+     - Three rounds from die A host 1 of a 256-byte write with three beats
+       after a pause, a 64-byte write with three beats, a 512-byte write with
+       20 beats after a pause, a 96-byte MsgD with one beat, and an IOWr and
+       a CfgWr0 with two beats. MALFORMED_COUNT must read 18, the six NPs get
+       a UR each, no bad P is delivered, and the credits return.
+   * - ``perf_cut``
+     - Throughput of 256-byte writes from the four hosts of die A with 3 DW
+       and then 4 DW headers and a 200 ns round trip, where every fourth write
+       of hosts 0 and 1 pauses 40 cycles after two beats. Each must reach
+       205 Gb/s. Then idle-link latency at zero delay of every TLP type, with
+       writes, MsgD, reads and their single completions of every size from
+       4 to 64 bytes in DW steps and from 80 to 512 bytes in 16-byte steps.
+       Every type and size must take at most 48 cycles.
 
 Reconfiguration tests
 ---------------------

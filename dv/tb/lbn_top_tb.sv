@@ -1031,10 +1031,11 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery and reconfiguration areas
+  // tests of the recovery, reconfiguration, option and cut-through areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
+`include "lbn_top_tests_cut.svh"
 
   initial begin
     sb = get_sb();
@@ -1072,6 +1073,7 @@ module lbn_top_tb;
       "hot_reset": fork test_hot_reset(); join
       default: begin
         fork run_recovery_test(test_name, test_found); join
+        if (!test_found) fork run_cut_test(test_name, test_found); join
         if (!test_found) fork run_reconfig_test(test_name, test_found); join
         if (!test_found) fork run_options_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
