@@ -328,6 +328,8 @@ module lbn_tb_host
       if (is_cpl(tlp.hdr)) continue;
       if (tlp_class_of(tlp.hdr) == CLASS_NP || hdr_type(tlp.hdr) == TypeMemLk)
         ctl.free_tag(int'(req_tag(tlp.hdr)));
+      // its discontinued beat may already have gone, and it is never sent again
+      if (tlp.abandon) continue;
       ctl.send_queue.push_front(tlp);
     end
     if (verbose && data_pending.size() > 0)

@@ -803,7 +803,7 @@ package lbn_tb_scoreboard;
       for (int d = 0; d < NumDies; d++)
       for (int h = 0; h < NumHosts; h++)
       $display(
-          "die %0d host %0d: sent %0d (np %0d) forwarded %0d dropped %0d stray %0d discontinued %0d, received %0d (ur %0d ca %0d) cut %0d, lost by reset %0d",
+          "die %0d host %0d: sent %0d (np %0d) forwarded %0d dropped %0d stray %0d abandoned %0d, received %0d (ur %0d ca %0d) cut %0d, lost by reset %0d",
           d,
           h,
           sent_count[d][h],

@@ -1,7 +1,8 @@
   localparam int CutPauseLong = 12_000;
   localparam int CutPauseShort = 300;
   localparam int CutRejoinLimit = 100_000;
-  localparam int CutOpenWait = 20_000;
+  localparam int CutOpenWait = 6_000;
+  localparam int CutOpenHold = 200;
   localparam real CutLatencySlack = 1.10;
   localparam int CutLatencyExtra = 4;
   localparam logic [ApbAddrW-1:0] CutLateCplCount = 16'h0020;
@@ -75,13 +76,16 @@
                          host_ing_cred_data_init[die][host][CLASS_NP]));
   endtask
 
-  // header taken at a port and some of its data delivered, the rest still missing
+  // header taken at a port and some of its data delivered, the rest missing for a while, so a
+  // short tlp on its way through does not count
   task automatic cut_wait_open(input int die, input int host, input int cycles, output bit seen);
     lbn_tb_host_ctl ctl = get_host(die, host);
+    int open_cycles = 0;
     seen = 0;
     for (int i = 0; i < cycles && !seen; i++) begin
       wait_core(die);
-      seen = (ctl.egr_open != 0);
+      open_cycles = (ctl.egr_open != 0) ? open_cycles + 1 : 0;
+      seen = (open_cycles >= CutOpenHold);
     end
   endtask
 
