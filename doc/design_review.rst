@@ -167,8 +167,10 @@ Cut-through change
 ------------------
 
 The cut-through data path (architecture, "Cut-through forwarding") was
-reviewed before its RTL from the specification and the change alone. Its RTL
-is not yet built, so the tests named below are not yet written unless stated.
+reviewed before its RTL from the specification and the change alone. The
+top-level tests named below exist and fail on the store-and-forward RTL, except
+``cut_pause_long``, which passes there. Other tests are not yet written where
+stated.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +189,7 @@ is not yet built, so the tests named below are not yet written unless stated.
      - high
      - A completion in progress on the port when its entry expires is ended
        with discontinue, and the Completer Abort follows it.
-     - directed top-level test, not yet written
+     - top-level test ``cut_cpl_timeout_partial``
    * - C2
      - A stall timer nullifies a posted write whose controller only paused,
        so the write is lost and a read stamped behind it returns stale data.
@@ -197,8 +199,7 @@ is not yet built, so the tests named below are not yet written unless stated.
      - A pause never ends a TLP. Nullify only on discontinue, host down or
        hot reset, far host lost, or a data count that disagrees with the
        Length. Each host has its own open TLP.
-     - directed top-level test with a long mid-TLP pause while three hosts
-       run at full rate, not yet written
+     - top-level test ``cut_pause_long``
    * - C3
      - A nullified completion counted as not received keeps its entry in
        quarantine for bytes that never come, which in time declares a healthy
@@ -208,8 +209,8 @@ is not yet built, so the tests named below are not yet written unless stated.
      - A nullified completion ends its request at once with a Completer
        Abort, its bytes come off what the entry waits for, and later
        completions of the request are dropped as late.
-     - directed tests with a nullified single completion and a nullified
-       middle completion of a split read, not yet written
+     - top-level tests ``cut_cpl_nullify`` (single completion) and
+       ``cut_cpl_nullify_split`` (fourth of eight completions)
    * - C4
      - The receiving host hot-resets with a TLP half delivered at its port.
        The sending die acknowledges without ending its open TLP, the nullify
@@ -219,8 +220,8 @@ is not yet built, so the tests named below are not yet written unless stated.
      - A local host down abandons the TLP in progress on its port at once,
        far host lost nullifies the host's open TLP at once, the drain waits
        for no open TLP, and a nullify marker is handled in any host state.
-     - directed test of a receiving-host hot reset with a TLP partly
-       delivered, then rejoin, not yet written
+     - top-level tests ``cut_hot_reset_receiver`` and
+       ``cut_hot_reset_sender``
    * - C5
      - With the arbiter pipelined so one ring can be granted on consecutive
        cycles, two grants pass the same stale credit check and 32 slots go
@@ -253,7 +254,8 @@ any of its RTL was written.
      - high
      - A nullify frees the TLP's unread slots and returns every data credit
        of its Length not yet released, with its header credit.
-     - ingress unit test and top-level discontinue test, not yet written
+     - top-level test ``cut_discontinue`` (12 writes of 512 bytes, ingress
+       credits checked when idle); ingress unit test not yet written
    * - X2
      - A 512-byte write is granted with 2 slots and a 64-byte write of the
        same ring is packed before its continuation. One beat then writes
@@ -306,7 +308,7 @@ any of its RTL was written.
        returned once. The deframer discards the rest of the TLP without
        writing it or returning credits, and the tracker entry stays out of
        the free list until the end or nullify segment arrives.
-     - deframer unit test and top-level timeout-during-delivery test, not
+     - top-level test ``cut_cpl_timeout_partial``; deframer unit test not
        yet written
    * - X7
      - An atomic operation arrives with discontinue on its only beat. Either
@@ -315,7 +317,8 @@ any of its RTL was written.
      - medium
      - Such an NP is dropped before tracker allocation, with no completion
        and no counter, and its credits are returned.
-     - ingress unit test, not yet written
+     - top-level test ``cut_discontinue`` (FetchAdd and CAS discontinued on
+       their only beat); ingress unit test not yet written
    * - X8
      - A core reset on one die while the other has a TLP open makes the
        other die send a nullify on the fresh link, which the reset die counts
@@ -323,4 +326,5 @@ any of its RTL was written.
      - low
      - A link reset closes every open TLP without a nullify, and a nullify
        for a host with no open TLP is dropped without counting.
-     - top-level core reset test with a TLP open, not yet written
+     - top-level tests ``cut_core_reset_sender`` and
+       ``cut_core_reset_receiver``

@@ -586,6 +586,42 @@ they are listed in ``dv/tests/cases/known_failures.txt``. A long pause is
        4 to 64 bytes in DW steps and from 80 to 512 bytes in 16-byte steps.
        Every type and size must take at most 48 cycles.
 
+``perf`` is left as it was, so that it keeps passing on the store-and-forward
+RTL. ``perf_cut`` holds the latency check that the cut-through data path must
+meet, and ``make perf`` runs both.
+
+The cut-through tests were run once each with seed 1 on the store-and-forward
+RTL, from a build of the testbench before two later changes (the partly
+delivered TLP that a reset test waits for must now stay open for 200 cycles,
+and a port reset no longer queues a discontinued TLP again).
+
+.. list-table:: Cut-through results, store-and-forward RTL
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``cut_pause_long``
+     - pass. Hosts 1 to 3 at 191.6 Gb/s alone and 196.6 Gb/s during the
+       12,000-cycle pause, mean latency 348.4 and 346.2 cycles.
+   * - ``cut_malformed``
+     - pass. MALFORMED_COUNT 18, 6 UR completions.
+   * - ``cut_discontinue``
+     - fail. Writes and a MsgD discontinued on their natural last beat are
+       delivered good, and the discontinued NPs reach die B and are answered.
+   * - ``cut_cpl_nullify_split``
+     - fail. The discontinued fourth completion is delivered good and the
+       four after it follow.
+   * - ``cut_cpl_timeout_partial``
+     - fail. No completion is ended with discontinue, 3 Completer Aborts,
+       TIMEOUT_COUNT 3 and LATE_CPL_COUNT 3.
+   * - ``cut_split_crc``
+     - fail. No flit carries a continuation segment.
+   * - ``perf_cut``
+     - fail on latency. With hosts 0 and 1 pausing, 225.3 Gb/s (3 DW) and
+       213.3 Gb/s (4 DW). 85 of 241 types and sizes take more than 48 cycles,
+       from 240 bytes for MWr32, 192 for MWr64, 160 for MsgD and 176 for
+       CplD, up to 66 cycles at 512 bytes.
+
 Reconfiguration tests
 ---------------------
 
