@@ -591,9 +591,12 @@ RTL. ``perf_cut`` holds the latency check that the cut-through data path must
 meet, and ``make perf`` runs both.
 
 The cut-through tests were run once each with seed 1 on the store-and-forward
-RTL, from a build of the testbench before two later changes (the partly
-delivered TLP that a reset test waits for must now stay open for 200 cycles,
-and a port reset no longer queues a discontinued TLP again).
+RTL, from a build of the testbench before three later changes (the partly
+delivered TLP that a reset test waits for must now stay open for 200 cycles, a
+port reset no longer queues a discontinued TLP again, and the controller model
+drops what its egress takes during its own hot reset). The later build was not
+finished, and ``cut_hot_reset_sender``, ``cut_core_reset_sender`` and
+``cut_core_reset_receiver`` have not been run to their end.
 
 .. list-table:: Cut-through results, store-and-forward RTL
    :header-rows: 1
@@ -611,6 +614,14 @@ and a port reset no longer queues a discontinued TLP again).
    * - ``cut_cpl_nullify_split``
      - fail. The discontinued fourth completion is delivered good and the
        four after it follow.
+   * - ``cut_cpl_nullify``
+     - fail. The completion discontinued after six of its eight beats is
+       dropped as malformed, and each read waits for its 10 ms timeout.
+   * - ``cut_hot_reset_receiver``
+     - fail. When die A host 1's paused write resumes after the rejoin, its
+       remaining beats are paired with the headers of the next writes, which
+       reach die B with the wrong payload. The build ran lacked the 200-cycle
+       open check, so the hot reset hit a short write in flight.
    * - ``cut_cpl_timeout_partial``
      - fail. No completion is ended with discontinue, 3 Completer Aborts,
        TIMEOUT_COUNT 3 and LATE_CPL_COUNT 3.

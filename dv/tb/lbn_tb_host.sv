@@ -474,10 +474,12 @@ module lbn_tb_host
     egr_beat_held = egr_data_valid && !egr_data_ready;
     egr_beat_offered = '{egr_data, egr_data_last, egr_data_discontinue};
 
-    // beats pair with headers by order, a beat may come before its header
-    if (egr_data_valid && egr_data_ready)
+    // beats pair with headers by order, a beat may come before its header; a controller in hot
+    // reset drops whatever it still takes, so no beat of an abandoned tlp pairs with a later header
+    if (egr_data_valid && egr_data_ready && !ctl.hot_reset)
       beat_buffer.push_back('{egr_data, egr_data_last, egr_data_discontinue});
-    if (egr_hdr_valid && egr_hdr_ready) begin
+    if (egr_hdr_valid && egr_hdr_ready && ctl.hot_reset) hdr_valid_seen = 0;
+    if (egr_hdr_valid && egr_hdr_ready && !ctl.hot_reset) begin
       automatic lbn_tb_tlp obs = new(egr_hdr);
       automatic int cls = tlp_class_of(egr_hdr);
       obs.die = DIE;
