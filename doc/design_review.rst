@@ -168,9 +168,10 @@ Cut-through change
 
 The cut-through data path (architecture, "Cut-through forwarding") was
 reviewed before its RTL from the specification and the change alone. The
-top-level tests named below exist and fail on the store-and-forward RTL, except
-``cut_pause_long``, which passes there. Other tests are not yet written where
-stated.
+top-level tests named below exist and are listed as known failures on the
+store-and-forward RTL, except ``cut_pause_long``, which passes there. Their
+runs are recorded in the verification document. Other tests are not yet
+written where stated.
 
 .. list-table::
    :header-rows: 1
