@@ -27,6 +27,9 @@ module lbn_tb_phy
   int unsigned spread_words = 0;
   int unsigned spread_count = 0;
   int unsigned spread_pick = 0;
+  int unsigned burst_spread_words = 0;
+  int unsigned burst_spread_count = 0;
+  int unsigned burst_spread_pick = 0;
 
   // statistics
   int injected_words = 0;
@@ -75,6 +78,17 @@ module lbn_tb_phy
     burst_threshold = (per_word <= 0.0) ? 0 : int'(per_word * 4294967295.0);
   endfunction
 
+  // one burst started at a random word of every block, the block sized so that the rate of hit
+  // flits is about the given flit error rate, so a run longer than one block always gets a burst
+  function automatic void set_burst_spread(input real rate, input int words, input int bits);
+    real per_word = rate / 4.0 / (real'(words) / 4.0 + 1.0);
+    random_burst_words = words;
+    random_burst_bits = bits;
+    burst_spread_words = (per_word <= 0.0) ? 0 : int'(1.0 / per_word);
+    burst_spread_count = 0;
+    burst_spread_pick  = (burst_spread_words == 0) ? 0 : $urandom % burst_spread_words;
+  endfunction
+
   function automatic void start_burst(input int words, input int lanes);
     burst_words = words;
     burst_lanes = lanes;
@@ -84,6 +98,7 @@ module lbn_tb_phy
   function automatic void clear_faults();
     set_flit_error_rate(0.0);
     set_flit_error_spread(0.0);
+    set_burst_spread(0.0, 8, 4);
     set_burst_rate(0.0, 8, 4);
     burst_words = 0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -96,6 +111,15 @@ module lbn_tb_phy
     word_t mask = '0;
     if (burst_words == 0 && burst_threshold != 0 && $urandom < burst_threshold)
       start_burst(random_burst_words, random_burst_bits);
+    if (burst_spread_words != 0) begin
+      if (burst_spread_count == burst_spread_pick && burst_words == 0)
+        start_burst(random_burst_words, random_burst_bits);
+      burst_spread_count++;
+      if (burst_spread_count == burst_spread_words) begin
+        burst_spread_count = 0;
+        burst_spread_pick  = $urandom % burst_spread_words;
+      end
+    end
     if (burst_words > 0) begin
       burst_words--;
       injected_words++;

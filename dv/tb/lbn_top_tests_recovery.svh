@@ -5,6 +5,8 @@
   localparam logic [ApbAddrW-1:0] RegExpiredLimit = 16'h0120;
   localparam real GoodputLossTarget = 2.0;
   localparam int GoodputWrites = 3000;
+  // one 8-word burst per 120,000 words keeps 1e-4, so the burst run must span more than that
+  localparam int GoodputBurstWrites = 9000;
   localparam int FloodReadyPercent = 50;
 
   // programmed completion timeouts, followed from the apb writes of every test
@@ -120,8 +122,8 @@
     drain(400_000);
 
     if (bursts) begin
-      g_die[0].u_phy.set_burst_rate(1e-4, 8, 4);
-      g_die[1].u_phy.set_burst_rate(1e-4, 8, 4);
+      g_die[0].u_phy.set_burst_spread(1e-4, 8, 4);
+      g_die[1].u_phy.set_burst_spread(1e-4, 8, 4);
     end else begin
       g_die[0].u_phy.set_flit_error_spread(1e-4);
       g_die[1].u_phy.set_flit_error_spread(1e-4);
@@ -145,9 +147,9 @@
         loss < GoodputLossTarget));
     if (crc[0] + crc[1] == 0) tb_error("no CRC error counted, the errors did not reach a flit");
     if (replays[0] + replays[1] == 0) tb_error("no replay counted");
-    // the spread puts at least one error on each link within the errored phase
-    if (!bursts && (crc[0] == 0 || crc[1] == 0)) tb_error("a die counted no CRC error");
-    if (!bursts && (replays[0] == 0 || replays[1] == 0)) tb_error("a die counted no replay");
+    // the spread puts at least one error or burst on each link within the errored phase
+    if (crc[0] == 0 || crc[1] == 0) tb_error("a die counted no CRC error");
+    if (replays[0] == 0 || replays[1] == 0) tb_error("a die counted no replay");
     if (loss >= GoodputLossTarget)
       tb_error($sformatf("goodput loss %0.2f%% at a flit error rate of 1e-4", loss));
   endtask
@@ -584,7 +586,7 @@
     found = 1'b1;
     case (name)
       "perf_error_random": fork test_error_goodput(0, GoodputWrites); join
-      "perf_error_burst": fork test_error_goodput(1, GoodputWrites); join
+      "perf_error_burst": fork test_error_goodput(1, GoodputBurstWrites); join
       "error_stress": fork test_error_stress(); join
       "nak_mid_replay": fork test_nak_mid_replay(); join
       "seq_wrap_full": fork test_seq_wrap_full(); join
