@@ -119,6 +119,7 @@ module lbn_host_state
     logic                              rcv_lost_ack;
     logic                              ack_defer;
     logic                              leave_now;
+    logic                              far_gone;
     logic                              expired_rise;
     logic                              quarantine_lost;
     logic                              host_lost;
@@ -171,7 +172,8 @@ module lbn_host_state
                             (my_flag_q || far_flag_q);
     assign quiesce_clear = quiesce_repeat || !in_quiesce;
     assign drained_load = out_load && (out_host == HostW'(h)) && (req_msg.msg_type == CTRL_DRAINED);
-    assign leave_now = local_fall || rcv_lost_ack || rcv_host_down || host_lost;
+    assign far_gone = rcv_host_down || host_lost || rcv_lost_ack;
+    assign leave_now = local_fall || far_gone;
 
     // message this host wants to send
     always_comb begin
@@ -271,7 +273,7 @@ module lbn_host_state
       if (local_fall) begin
         state_d = HS_DOWN;
       end
-      if (rcv_host_down || host_lost || rcv_lost_ack) begin
+      if (far_gone) begin
         state_d = HS_FAR_DRAIN;
       end
     end
@@ -600,7 +602,7 @@ module lbn_host_state
         far_lost_q   <= link_lost;
         local_down_q <= 1'b0;
       end else begin
-        far_lost_q   <= rcv_host_down || host_lost || rcv_lost_ack;
+        far_lost_q   <= far_gone;
         local_down_q <= rcv_down_ack && !rcv_flag;
       end
     end

@@ -692,7 +692,6 @@ module lbn_ingress
         taken = hdr_fire_q && (decode_q.tlp_class == ClassW'(c));
         held_hdr_q[c] <= '0;
         if (credit_load) begin
-          held_hdr_q[c]  <= '0;
           held_data_q[c] <= '0;
         end else begin
           if (ClassW'(c) != CLASS_NP) begin
