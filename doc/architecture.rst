@@ -207,12 +207,13 @@ flits, about 35 flits at a 200 ns round trip, a goodput loss near 0.35%.
 Cut-through forwarding
 ----------------------
 
-The data path above is store and forward per TLP, so a 512-byte write waits
-for its last port beat at the ingress and misses the 48-cycle latency target.
-This section specifies the cut-through data path that replaces it. It is not
-yet in the RTL. The interface specification changes as stated here when the
-RTL lands, and until then the store-and-forward rules of the interface
-specification hold.
+A data path that stores and forwards each TLP makes a 512-byte write wait for
+its last port beat at the ingress and misses the 48-cycle latency target. This
+section specifies the cut-through data path that replaces it. The sending side
+(host ingress, ingress store, arbiter and packer) is in the RTL and the
+interface specification states its rules. The receiving side (deframer, egress
+and completion tracker) is not yet in the RTL, and until it is the
+store-and-forward rules of the interface specification hold for it.
 
 Host ports
 ~~~~~~~~~~

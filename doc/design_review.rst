@@ -167,8 +167,9 @@ Cut-through change
 ------------------
 
 The cut-through data path (architecture, "Cut-through forwarding") was
-reviewed before its RTL from the specification and the change alone. Its RTL
-is not yet built, so the tests named below are not yet written unless stated.
+reviewed before its RTL from the specification and the change alone. The
+sending side of its RTL is built and the receiving side is not yet, so the
+tests named below are not yet written unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -253,7 +254,9 @@ any of its RTL was written.
      - high
      - A nullify frees the TLP's unread slots and returns every data credit
        of its Length not yet released, with its header credit.
-     - ingress unit test and top-level discontinue test, not yet written
+     - ingress unit test (TLPs popped before their end, then discontinued or
+       miscounted, with every credit checked back at each phase end);
+       top-level discontinue test not yet run
    * - X2
      - A 512-byte write is granted with 2 slots and a 64-byte write of the
        same ring is packed before its continuation. One beat then writes
@@ -262,8 +265,9 @@ any of its RTL was written.
      - high
      - No later TLP of a ring is granted while the ring has an open TLP, so
        segments of one ring arrive in allocation order.
-     - packer bound assertion (one bank per beat per ring) and arbiter unit
-       test, not yet written
+     - arbiter unit test (no grant of a ring behind its open TLP) and packer
+       bound assertion ``a_ring_in_order`` on the segment stream; the
+       one-bank-per-beat assertion at the deframer is not yet written
    * - X3
      - A completion is offered on the far port after a paused write whose
        data is still missing. Its entry expires, but its discontinue beat
@@ -294,8 +298,10 @@ any of its RTL was written.
      - A pending continuation goes ahead of new grants once three of its
        data slots, or its last one, are in the store. Continuation prefixes
        and their padding are charged to the host's DRR deficit.
-     - directed top-level test with a paused host under full traffic, not
-       yet written
+     - packer unit test (a 512-byte write paused for 3,500 cycles while three
+       hosts send at full rate, and continuation and padding charges checked
+       against the stream); arbiter unit test of the charged share; directed
+       top-level test not yet run
    * - X6
      - An open completion is dropped at the far die after its header was
        taken. Freeing its space while its continuation data still arrives
@@ -315,7 +321,8 @@ any of its RTL was written.
      - medium
      - Such an NP is dropped before tracker allocation, with no completion
        and no counter, and its credits are returned.
-     - ingress unit test, not yet written
+     - ingress unit test (discontinued NPs in random traffic take no tracker
+       entry, get no UR and return their credits and promise)
    * - X8
      - A core reset on one die while the other has a TLP open makes the
        other die send a nullify on the fresh link, which the reset die counts

@@ -125,13 +125,28 @@ rest of the beat.
      - the TLP header has 4 DW
    * - 16:7
      - length_dw
-     - payload DW carried, 0 for none
-   * - 31:17
+     - payload DW of the whole TLP, 0 for none; 0 in a continuation
+   * - 17
+     - cont
+     - continuation segment or nullify marker of the host's open TLP, with no
+       header slots
+   * - 18
+     - end
+     - the segment carries the last data slot of its TLP
+   * - 19
+     - nullify
+     - the open TLP ends here and is discarded; the segment carries no data
+   * - 25:20
+     - seg_slots
+     - data slots carried by this segment, 0 to 32
+   * - 31:26
      - reserved
      - zero
 
-A TLP segment with a 3 DW header is one slot: the prefix, then header DW0, DW1
-and DW2 in bits 63:32, 95:64 and 127:96. A 4 DW header takes two slots: DW0 to
+A TLP is sent as one or more segments. Its first segment carries the header,
+its continuation segments carry only data, and every segment names the host and
+class of the TLP. A TLP segment with a 3 DW header is one slot: the prefix, then
+header DW0, DW1 and DW2 in bits 63:32, 95:64 and 127:96. A 4 DW header takes two slots: DW0 to
 DW2 as before, and DW3 in bits 31:0 of the next slot, whose other bits are
 zero. Header DWs keep the host port layout (PCIe byte 0 in bits 31:24). The
 payload follows in whole slots: data slot ``j`` holds payload DW ``4j`` to
@@ -139,10 +154,30 @@ payload follows in whole slots: data slot ``j`` holds payload DW ``4j`` to
 the low bits, and unused DWs of the last slot are zero. A segment continues
 across beats and flits, skipping slot 0 of every flit.
 
-The packer keeps two rules that the receiver relies on. A beat holds at most
-one prefix of any kind. Segments of one host in one beat belong to one class.
-When the next segment would break a rule, the rest of the beat is padded. When
-nothing is pending, the current flit is closed at once with padding.
+The first segment's ``length_dw`` is the Length of the whole TLP and its
+``seg_slots`` counts data slots only, never header slots. A continuation has
+``cont`` set, ``length_dw`` and ``hdr_4dw`` zero and a prefix slot whose other
+bits are zero, followed by its ``seg_slots`` data slots, which continue the
+TLP's payload where the previous segment stopped. A nullify marker is one slot
+with ``cont`` and ``nullify`` set, ``end``, ``seg_slots`` and ``hdr_4dw`` zero.
+``end`` and ``nullify`` are never both set. A TLP that is complete in the
+ingress store when it is granted is sent as one segment with ``end`` set.
+
+Each host has at most one open TLP, one whose first segment has been sent and
+whose end segment or nullify marker has not. Segments of one class of one host
+follow the order of their TLPs: no first segment of a class is sent while the
+host has an open TLP of that class. A link reset closes every open TLP without
+a nullify marker, and a nullify marker for a host with no open TLP is dropped.
+A host's nullify marker always precedes its own HOST_DOWN, DRAINED and
+STOPPED messages.
+
+The packer keeps three rules that the receiver relies on. A beat holds at most
+one prefix of any kind, continuation and nullify prefixes included. Segments
+of one host in one beat belong to one class. A segment that stops before the
+end of its TLP is followed by padding to the end of its beat, so the data
+written to one host's ring in one beat stays contiguous. When the next segment
+would break a rule, the rest of the beat is padded. When nothing is pending,
+the current flit is closed at once with padding.
 
 CTRL and MGMT slots
 ~~~~~~~~~~~~~~~~~~~

@@ -87,9 +87,7 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
    * - ``host_ing_data_discontinue``
      - in
      - 1
-     - the controller abandons the TLP; valid on a last beat only. The
-       store-and-forward data path ignores it (see the architecture,
-       "Cut-through forwarding", for the data path that takes it)
+     - the controller abandons the TLP; valid on a last beat only
    * - ``host_ing_cred_hdr_inc[c]``
      - out
      - 1 per class
@@ -165,7 +163,16 @@ On ingress the controller presents each TLP's header on the header channel and,
 for a TLP with data, its payload on the data channel as consecutive beats, the
 last with ``host_ing_data_last``. The data of a TLP follows its header in the
 order of the headers. The adapter may take the header before, with or after the
-data. On egress the adapter presents each header on the header channel and its
+data.
+
+A pause in the controller's data is legal and never ends a TLP. A TLP whose
+last beat carries ``host_ing_data_discontinue`` is abandoned by the
+controller, which never sends it again. It may carry fewer data beats than its
+Length implies, never more. The adapter discards it whole, header included,
+never counts it as malformed, and returns its credits. A discontinued NP
+takes no tracker entry and gets no completion.
+
+On egress the adapter presents each header on the header channel and its
 payload beats on the data channel, in the same order. It may offer a TLP's
 first data beat before its header has been taken, so the controller must pair
 data beats with headers by order and must not wait for a data beat before
@@ -201,7 +208,9 @@ ingress only when ``host_link_up`` next rises, because the controller can still
 spend credits of the old partition until its link goes down. The controller
 must never send a TLP without credits for it. The adapter returns credits on
 ``host_ing_cred_hdr_inc`` and ``host_ing_cred_data_inc`` as TLPs leave the
-ingress store. An NP header credit is released only when a completion tracker
+ingress store. Data credits of a forwarded TLP return as its segments leave,
+and its header credit with its last segment. A TLP ended with a nullify
+returns every data credit of its Length and its header credit. An NP header credit is released only when a completion tracker
 entry and an egress completion header entry are set aside for it, so an NP
 accepted within credits never waits at the port and never blocks the P and Cpl
 TLPs behind it. While the host is quiesced, P and NP credits are held back and
@@ -252,9 +261,19 @@ adapter does not split completions.
 Ingress checks
 ~~~~~~~~~~~~~~
 
-Every TLP is checked before anything of it is sent. A TLP is taken whole into
-the ingress store (store and forward), so a TLP that fails a check is dropped
-completely.
+The header of every TLP is checked before anything of it is sent. A P or Cpl
+with more than one beat of data is forwarded once its header and first data
+beat are in the ingress store (cut-through), and every other TLP once it is
+stored whole. A TLP that fails a header check, and a TLP stored whole whose
+data beats disagree with its Length, are dropped completely. A forwarded TLP
+whose data beats disagree with its Length, either through a last marker before
+the beat its Length ends with or through no last marker on that beat, is ended
+with a nullify marker, so the far die discards it and it never reaches the far
+port. Its beats are taken up to the last marker and dropped. The same happens
+to a forwarded TLP that its controller discontinues, or whose host goes down,
+hot-resets or loses its far host while its data is still arriving. A TLP that
+has not been sent yet when it ends this way is removed from its queue without
+being sent.
 
 .. list-table::
    :header-rows: 1

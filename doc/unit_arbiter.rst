@@ -104,6 +104,19 @@ The expired bit of the NP head is read again in the decision cycle. When it
 differs from the registered copy for a host with an NP candidate, no grant is
 made in that cycle and the decision is taken again on the new value.
 
+A head that the ingress is still writing (``st_arb_head_complete`` low) is
+checked like any other and its grant spends credits for the whole TLP, but it
+goes only when no complete head of any host can go in that cycle and its host
+has no open TLP. Its grant sets the host's open flag (``arb_open``) with its
+class and carries ``arb_pk_incomplete``. While the flag is set, nothing more of
+that ring is granted, so segments of one ring leave in ring order, and no
+second incomplete head of the host is granted. The packer clears the flag with
+``pk_arb_done`` when it sends the TLP's last segment or nullify marker, or
+drops the TLP at a link reset. ``arb_open`` also goes to the host state
+manager, whose drain waits for it. The starvation bound counts waiting complete
+heads only. ``pk_arb_charge`` subtracts the continuation prefixes and padding
+of a host from its deficit.
+
 An NP whose ``trk_arb_expired`` bit is set is popped without credits and passed
 to the packer with ``arb_pk_discard``. ``arb_trk_discard_*`` reports it to the
 tracker and ``arb_hs_granted`` stays low.
@@ -151,8 +164,9 @@ Flit packer
 -----------
 
 A planner builds one beat per cycle. It continues the segment left from the
-previous beat and then starts at most one new segment (CTRL first, then MGMT,
-then the next grant). A new TLP is not started in a beat that holds a segment of
+previous beat and then starts at most one new segment: CTRL first, then MGMT,
+then a nullify marker, then a continuation with three data slots or its last
+slot in the store, then the next grant, and last any other continuation. A new TLP is not started in a beat that holds a segment of
 the same host in another class, and the rest of that beat is padded with zero
 slots. The planner issues the store reads for the data slots of the beat in the
 same cycle, one read per host. The tail of one TLP and the start of the next TLP
@@ -167,14 +181,29 @@ nothing to carry are zero. ``ltx_pk_ready`` may therefore drop only at flit
 boundaries. The grant is taken through a two-entry queue that is bypassed when
 empty.
 
-Each TLP is released to its store (``pk_st_release``) one cycle after the read
-data of its last slot returned. A discarded NP is released in order with the
-other segments. A release that meets a second release of the same host in one
-beat waits one cycle.
+A grant with ``arb_pk_incomplete`` is sent as segments. Its first segment
+carries the header and the data slots the store reports written
+(``st_pk_open_written``) when the prefix is built. When that is not the whole
+TLP, the segment stops, the rest of its beat is padded and the TLP waits in a
+per-host register with its ring pointer and remaining slots. A continuation
+(own prefix, ``cont`` set) carries what has been written since, and the one
+that carries the last slot has ``end`` set. When the store reports the TLP
+nullified (``st_pk_open_nullified``), a one-slot nullify marker ends it. A
+waiting TLP never shares a beat with another segment of its host. A CTRL
+message HOST_DOWN, DRAINED or STOPPED of a host waits while the host's
+``arb_open`` is set, so a nullify marker always precedes it. A grant that is
+complete is sent as one segment with ``end`` set.
+
+Each segment is released to its store (``pk_st_release``) one cycle after the
+read data of its last slot returned, with a header count of one when it ends
+its TLP. A nullify marker releases the TLP's remaining slots with its header.
+A discarded NP is released in order with the other segments. The releases of
+one host in one beat are of one class and merge into one release.
 
 After ``link_reset`` the packer drops its planned beats, messages and pending
-releases and drains both queues. Grants offered during the drain (up to ten
-cycles) are accepted and dropped.
+releases, closes every waiting TLP without a nullify marker and drains both
+queues. Grants offered during the drain (up to ten cycles) are accepted and
+dropped, and an incomplete one raises ``pk_arb_done`` for its host.
 
 Throughput of one host
 ----------------------

@@ -11,13 +11,23 @@ the egress sizes.
 Ingress
 -------
 
-The ingress is store-and-forward per TLP. A header accepted on the header
-channel is decoded in the next cycle and then moves to the write stage, which
-owns the data channel until the TLP is complete. Data beats are written to the
-store as they arrive, two slots per 256-bit beat and one or two for the last
-beat. The header entry is committed in the cycle of the last data write, or at
+A header accepted on the header channel is decoded in the next cycle and then
+moves to the write stage, which owns the data channel until the TLP's last
+beat. Data beats are written to the store as they arrive, two slots per
+256-bit beat and one or two for the last beat. A P or Cpl whose header passes
+its checks and whose first beat neither carries the last marker nor ends its
+Length is committed with that first beat (``ing_st_hdr_open``), so it enters
+its ring before its data is complete. The store allocates its whole Length at
+the commit, and its later beats fill that allocation. Its last beat either
+closes it (``ing_st_close``) or, when it carries discontinue or the beat count
+disagrees with the Length, ends it with ``ing_st_nullify``. A TLP without a
+last marker on the beat its Length ends with is nullified on that beat, and
+its remaining beats are taken and dropped up to the last marker. Every other
+TLP, NPs included, is committed in the cycle of its last data write, or at
 once for a header-only TLP, so a header-only TLP reaches the store write three
-cycles after it is accepted. The port takes one data beat per cycle and one
+cycles after it is accepted. When a flush cuts a TLP off, the rest of its
+beats are still taken and dropped up to its last marker while the host's
+link stays up, so they are never read as the data of the next header. The port takes one data beat per cycle and one
 header every other cycle. Both ready outputs are flops that reset low and are
 low while ``hs_ctrl.ing_accept`` is low.
 
@@ -39,6 +49,11 @@ requester ID of a request or the completer ID of a completion.
 
 Malformed, unsupported and filtered TLPs
 ----------------------------------------
+
+A TLP whose last beat carries ``host_ing_data_discontinue`` is dropped
+silently: no event, no log, no UR completion, and its credits go back to the
+controller. A discontinued NP takes no tracker entry and returns its NP header
+promise at once.
 
 A TLP that fails a check is dropped. Data already written is removed with
 ``ing_st_abort``, the event is counted, the header is placed in
@@ -62,8 +77,8 @@ unsupported, malformed and firewall is counted.
      - drop
      - ``unsupported``
      - UR if MRdLk
-   * - data beats fewer or more than the header length (seen at the last beat)
-     - drop
+   * - data beats fewer or more than the header length (seen at the last beat, or at the beat the length ends without a last marker)
+     - drop, or nullify when committed at its first beat
      - ``malformed``
      - UR if NP
    * - length above Max_Payload_Size (``cfg_max_payload`` 0, 1, 2 = 128, 256, 512 bytes) with data
@@ -139,7 +154,13 @@ at the host's next link-up.
      - data ring size in slots, rounded down to a multiple of 4
 
 P and Cpl header credits and all data credits are released when the store
-reports a release (``st_ing_rel_*``) and when a TLP is dropped. While
+reports a release (``st_ing_rel_*``) and when a TLP is dropped. A release
+carries the data slots of the segments that left and the number of TLPs that
+ended with them (``st_ing_rel_hdrs``), so data credits of a forwarded TLP
+return segment by segment and its header credit with its last segment. When
+the store reports that a nullified TLP was removed before its pop
+(``st_ing_discarded``), every data credit of its Length and its header credit
+are returned. While
 ``hs_ctrl.stop_req_credits`` is high, P and NP releases are counted and held,
 and Cpl releases continue.
 
@@ -210,6 +231,20 @@ written together. ``wr_abort`` drops all speculative data, including a write
 in the same cycle. ``free_hdr`` and ``free_data`` count committed and
 speculative use until ``rd_release``.
 
+A commit with ``wr_hdr_open`` marks the entry open. The store then allocates
+its whole ``data_slots`` at once, its later writes (always of the same class)
+fill the allocation, and ``free_data`` does not change with them. At most one
+entry of a store is open, and it is always the last one committed.
+``wr_close`` ends it normally. ``wr_nullify`` ends it early: when the entry
+has not been popped it is removed from its ring as if never committed (header
+entry, data allocation, posted count and IDO counter), and ``wr_discarded``
+pulses in the same cycle. A pop in the cycle of the nullify counts as before
+it. ``rd_head_complete`` is low while the head is the open entry.
+``rd_open_writing``, ``rd_open_nullified`` and ``rd_open_written`` describe the
+last entry popped while open: still being written with that many data slots
+stored, ended by a nullify (or by a flush while it was being written), or
+neither once it closed. They hold until the next open entry is popped.
+
 Read side
 ~~~~~~~~~
 
@@ -230,9 +265,10 @@ is not read for an entry that bypasses it.
 ring of ``rd_data_class``. The pointer may run up to one TLP past the ring end
 and the store wraps it. The slots arrive two cycles later with
 ``rd_data_valid``, slot 0 of the read in ``rd_data[127:0]`` and unread slots
-zero. One request can be issued every cycle. ``rd_release`` frees one header
-entry and ``rd_release_slots`` data slots of a class, in pop order within the
-class, and is reported on ``rel_*`` one cycle later. A TLP popped before a
+zero. One request can be issued every cycle. ``rd_release`` frees
+``rd_release_hdrs`` header entries (0 to 2) and ``rd_release_slots`` data
+slots of a class, in pop order within the class, and is reported on ``rel_*``
+one cycle later. The egress wrapper releases one header with every release. A TLP popped before a
 partition change must not be released after it, while one popped before a
 flush is released as usual. ``empty`` is high when no ring holds committed,
 speculative or popped and unreleased content.
@@ -282,7 +318,12 @@ appear at the next link-up. A far host loss flushes the port while TLPs are
 queued, at least once with a P, an NP and a Cpl at the ring heads together and
 once with a popped TLP still to be released. The popped TLPs are read and
 released after the flush, the store must then be empty, and no flushed TLP may
-be shown again.
+be shown again. Every TLP with data may end with discontinue, some with fewer
+beats than its Length, and none of them may produce an event, a UR completion
+or a tracker allocation. In every other phase the arbiter model also pops
+incomplete heads, reads only the slots the store reports written, releases
+them segment by segment, and releases the rest with the header once the TLP
+closes or is nullified (discontinue, a wrong beat count or a flush).
 
 .. list-table::
    :header-rows: 1

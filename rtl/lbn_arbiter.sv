@@ -10,6 +10,7 @@ module lbn_arbiter
 
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid,
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible,
+    input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_complete,
     input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head,
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid,
     input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next,
@@ -42,6 +43,10 @@ module lbn_arbiter
     output logic       [   HostW-1:0] arb_pk_host,
     output hdr_entry_t                arb_pk_entry,
     output logic                      arb_pk_discard,
+    output logic                      arb_pk_incomplete,
+    input  logic       [NumHosts-1:0] pk_arb_done,
+    input  logic       [NumHosts-1:0][2:0] pk_arb_charge,
+    output logic       [NumHosts-1:0] arb_open,
     output logic       [NumHosts-1:0] arb_hs_granted
 );
 
@@ -104,6 +109,16 @@ module lbn_arbiter
   logic       [  NumHosts-1:0]                                           expired_now;
   logic       [  NumHosts-1:0]                                           expiry_moved;
   logic       [  NumHosts-1:0]                                           host_can;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           go_complete;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           go_incomplete;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                           can_pick;
+  logic                                                                  any_complete;
+
+  // TLPs granted before their last beat was stored, at most one per host
+  logic       [  NumHosts-1:0]                                           open_q;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                           open_class_q;
+  logic       [  NumHosts-1:0][           2:0]                           charge_q;
+  logic                                                                  pick_complete;
   logic       [  NumHosts-1:0]                                           host_waiting;
   logic       [  NumHosts-1:0][    ClassW-1:0]                           class_pick;
 
@@ -311,16 +326,28 @@ module lbn_arbiter
           (NeedSlotW'(cm_arb_cpl_data_avail[h]) >= np_space_slots_pick[h]);
       expiry_moved[h] = (send_pick[h][CLASS_NP] || discard_pick[h]) &&
           (expired_now[h] != expired_pick[h]);
+      // a ring with an open TLP grants nothing behind it, so its segments stay in ring order
       for (int c = 0; c < NumClasses; c++) begin
-        head_ok[h][c] = st_arb_head_valid[h][c] && hs_ctrl[h].up && !hs_ctrl[h].arb_hold[c];
+        head_ok[h][c] = st_arb_head_valid[h][c] && hs_ctrl[h].up && !hs_ctrl[h].arb_hold[c]
+            && !(open_q[h] && (open_class_q[h] == ClassW'(c)));
         can_go[h][c] = head_ok[h][c] && st_arb_head_eligible[h][c] &&
             (cm_arb_hdr_avail[h][c] != '0) && send_pick[h][c];
       end
       can_go[h][CLASS_NP] = (can_go[h][CLASS_NP] && np_space_ok[h]) ||
           (head_ok[h][CLASS_NP] && discard_pick[h] &&
            (np_idx_pick[h] == st_arb_head[h][CLASS_NP].trk_idx));
-      host_can[h] = |can_go[h];
-      host_waiting[h] = |(st_arb_head_valid[h] & st_arb_head_eligible[h]);
+      go_complete[h] = can_go[h] & st_arb_head_complete[h];
+      go_incomplete[h] = (can_go[h] & ~st_arb_head_complete[h]) & {NumClasses{!open_q[h]}};
+      host_waiting[h] = |(st_arb_head_valid[h] & st_arb_head_eligible[h] & st_arb_head_complete[h]);
+    end
+  end
+
+  // an incomplete head goes only when no complete head of any host can
+  always_comb begin
+    any_complete = |go_complete;
+    for (int h = 0; h < NumHosts; h++) begin
+      can_pick[h] = any_complete ? go_complete[h] : go_incomplete[h];
+      host_can[h] = |can_pick[h];
     end
   end
 
@@ -334,7 +361,7 @@ module lbn_arbiter
         if (c >= NumClasses) begin
           c = c - NumClasses;
         end
-        if (can_go[h][c]) begin
+        if (can_pick[h][c]) begin
           class_pick[h] = ClassW'(c);
         end
       end
@@ -361,6 +388,7 @@ module lbn_arbiter
     pick_class = class_pick[host_pick];
     pick_entry = st_arb_head[host_pick][pick_class];
     pick_discard = (pick_class == ClassW'(CLASS_NP)) && discard_pick[host_pick];
+    pick_complete = st_arb_head_complete[host_pick][pick_class];
   end
 
   // a host stays active while its next head is being fetched after a pop
@@ -401,8 +429,47 @@ module lbn_arbiter
       end else begin
         deficit_next[h] = current;
       end
+
+      // continuation prefixes and the padding behind a paused segment
+      deficit_next[h] = deficit_next[h] - deficit_t'({1'b0, charge_q[h]});
+      if (deficit_next[h] < DeficitFloor) begin
+        deficit_next[h] = DeficitFloor;
+      end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_q <= '0;
+    end else begin
+      charge_q <= pk_arb_charge;
+    end
+  end
+
+  // open TLPs, closed by the packer at their last segment, nullify or drop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (pk_arb_done[h]) begin
+          open_q[h] <= 1'b0;
+        end else if (decide && (host_pick == HostW'(h)) && !pick_complete && !pick_discard) begin
+          open_q[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (decide && (host_pick == HostW'(h)) && !pick_complete) begin
+        open_class_q[h] <= pick_class;
+      end
+    end
+  end
+
+  assign arb_open = open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,6 +527,7 @@ module lbn_arbiter
       arb_pk_host    <= host_pick;
       arb_pk_entry   <= pick_entry;
       arb_pk_discard <= pick_discard;
+      arb_pk_incomplete <= !pick_complete && !pick_discard;
     end
   end
 

@@ -42,7 +42,19 @@ module lbn_arbiter_chk
     input logic       [   HostW-1:0] arb_pk_host,
     input hdr_entry_t                arb_pk_entry,
     input logic                      arb_pk_discard,
-    input logic       [NumHosts-1:0] arb_hs_granted
+    input logic                      arb_pk_incomplete,
+    input logic       [NumHosts-1:0] pk_arb_done,
+    input logic       [NumHosts-1:0] arb_open,
+    input logic       [NumHosts-1:0] arb_hs_granted,
+
+    // decision state
+    input logic                                 decide,
+    input logic       [   HostW-1:0]            host_pick,
+    input logic       [  ClassW-1:0]            pick_class,
+    input logic                                 pick_complete,
+    input logic                                 pick_discard,
+    input logic                                 any_complete,
+    input logic       [NumHosts-1:0][ClassW-1:0] open_class_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -170,6 +182,23 @@ module lbn_arbiter_chk
   a_np_sent_live :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !rst_seen_q)
       arb_trk_grant_valid |-> !expired_q[arb_trk_grant_host][arb_trk_grant_idx]);
+  // cut-through grants
+  a_one_open_per_host :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      decide && !pick_complete && !pick_discard |-> !arb_open[host_pick]);
+  a_ring_open_blocks :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      decide |-> !(arb_open[host_pick] && (open_class_q[host_pick] == pick_class)));
+  a_complete_first :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      decide && !pick_complete |-> !any_complete);
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (pk_arb_done & ~arb_open) == '0);
+  a_incomplete_not_discard :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      arb_pk_valid |-> !(arb_pk_incomplete && arb_pk_discard));
+
   a_granted_pulse :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (arb_hs_granted != '0) |-> arb_cm_grant_valid &&

@@ -68,12 +68,6 @@ module lbn_d2d
     output logic                irq
 );
 
-  // the store-and-forward data path never ends a TLP early, and takes no
-  // discontinued TLP from its controllers (interface specification, host ports)
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumHosts-1:0] ing_discontinue_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign ing_discontinue_unused    = host_ing_data_discontinue;
   assign host_egr_data_discontinue = '0;
 
   // resets
@@ -167,6 +161,11 @@ module lbn_d2d
   logic          [NumHosts-1:0]               ing_st_hdr_valid;
   hdr_entry_t    [NumHosts-1:0]               ing_st_hdr;
   logic          [NumHosts-1:0]               ing_st_abort;
+  logic          [NumHosts-1:0]               ing_st_hdr_open;
+  logic          [NumHosts-1:0]               ing_st_close;
+  logic          [NumHosts-1:0]               ing_st_nullify;
+  logic          [NumHosts-1:0]               st_ing_discarded;
+  logic          [NumHosts-1:0][1:0]          st_ing_rel_hdrs;
   logic          [NumHosts-1:0]               ing_st_apply;
   logic          [NumHosts-1:0]               st_ing_rel_valid;
   logic          [NumHosts-1:0][ClassW-1:0]   st_ing_rel_class;
@@ -178,6 +177,15 @@ module lbn_d2d
   // store to arbiter and packer
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible;
+  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_complete;
+  logic       [NumHosts-1:0]                 st_pk_open_writing;
+  logic       [NumHosts-1:0]                 st_pk_open_nullified;
+  logic       [NumHosts-1:0][DataSlotsW-1:0] st_pk_open_written;
+  logic       [NumHosts-1:0][1:0]            pk_st_release_hdrs;
+  logic                                      arb_pk_incomplete;
+  logic       [NumHosts-1:0]                 pk_arb_done;
+  logic       [NumHosts-1:0][2:0]            pk_arb_charge;
+  logic       [NumHosts-1:0]                 arb_open;
   hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid;
   hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next;
@@ -359,6 +367,7 @@ module lbn_d2d
         .host_ing_data_ready    (host_ing_data_ready[h]),
         .host_ing_data          (host_ing_data[h]),
         .host_ing_data_last     (host_ing_data_last[h]),
+        .host_ing_data_discontinue(host_ing_data_discontinue[h]),
         .host_ing_cred_hdr_inc  (host_ing_cred_hdr_inc[h]),
         .host_ing_cred_data_inc (host_ing_cred_data_inc[h]),
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[h]),
@@ -375,10 +384,15 @@ module lbn_d2d
         .ing_st_hdr_valid       (ing_st_hdr_valid[h]),
         .ing_st_hdr             (ing_st_hdr[h]),
         .ing_st_abort           (ing_st_abort[h]),
+        .ing_st_hdr_open        (ing_st_hdr_open[h]),
+        .ing_st_close           (ing_st_close[h]),
+        .ing_st_nullify         (ing_st_nullify[h]),
+        .st_ing_discarded       (st_ing_discarded[h]),
         .ing_st_apply           (ing_st_apply[h]),
         .st_ing_free_hdr        (st_ing_free_hdr[h]),
         .st_ing_free_data       (st_ing_free_data[h]),
         .st_ing_rel_valid       (st_ing_rel_valid[h]),
+        .st_ing_rel_hdrs        (st_ing_rel_hdrs[h]),
         .st_ing_rel_class       (st_ing_rel_class[h]),
         .st_ing_rel_slots       (st_ing_rel_slots[h]),
         .st_ing_empty           (st_ing_empty[h]),
@@ -416,10 +430,18 @@ module lbn_d2d
         .wr_hdr_valid      (ing_st_hdr_valid[h]),
         .wr_hdr            (ing_st_hdr[h]),
         .wr_abort          (ing_st_abort[h]),
+        .wr_hdr_open       (ing_st_hdr_open[h]),
+        .wr_close          (ing_st_close[h]),
+        .wr_nullify        (ing_st_nullify[h]),
+        .wr_discarded      (st_ing_discarded[h]),
         .free_hdr          (st_ing_free_hdr[h]),
         .free_data         (st_ing_free_data[h]),
         .rd_head_valid     (st_arb_head_valid[h]),
         .rd_head_eligible  (st_arb_head_eligible[h]),
+        .rd_head_complete  (st_arb_head_complete[h]),
+        .rd_open_writing   (st_pk_open_writing[h]),
+        .rd_open_nullified (st_pk_open_nullified[h]),
+        .rd_open_written   (st_pk_open_written[h]),
         .rd_head           (st_arb_head[h]),
         .rd_next_valid     (st_arb_next_valid[h]),
         .rd_next           (st_arb_next[h]),
@@ -431,9 +453,11 @@ module lbn_d2d
         .rd_data_valid     (st_pk_rd_valid[h]),
         .rd_data           (st_pk_rd_data[h]),
         .rd_release        (pk_st_release[h]),
+        .rd_release_hdrs   (pk_st_release_hdrs[h]),
         .rd_release_class  (pk_st_release_class[h]),
         .rd_release_slots  (pk_st_release_slots[h]),
         .rel_valid         (st_ing_rel_valid[h]),
+        .rel_hdrs          (st_ing_rel_hdrs[h]),
         .rel_class         (st_ing_rel_class[h]),
         .rel_slots         (st_ing_rel_slots[h]),
         .empty             (st_ing_empty[h])
@@ -486,6 +510,7 @@ module lbn_d2d
     assign hs_stat[h].egr_empty        = eg_hs_empty[h];
     assign hs_stat[h].trk_sent_empty   = trk_hs_sent_empty[h];
     assign hs_stat[h].granted          = arb_hs_granted[h];
+    assign hs_stat[h].open_tlp         = arb_open[h];
     assign hs_stat[h].trk_expired_over = trk_hs_expired_over[h];
     assign hs_stat[h].trk_quarantine   = trk_hs_quarantined[h];
   end
@@ -541,6 +566,7 @@ module lbn_d2d
       .hs_ctrl              (hs_ctrl),
       .st_arb_head_valid    (st_arb_head_valid),
       .st_arb_head_eligible (st_arb_head_eligible),
+      .st_arb_head_complete (st_arb_head_complete),
       .st_arb_head          (st_arb_head),
       .st_arb_next_valid    (st_arb_next_valid),
       .st_arb_next          (st_arb_next),
@@ -569,6 +595,10 @@ module lbn_d2d
       .arb_pk_host          (arb_pk_host),
       .arb_pk_entry         (arb_pk_entry),
       .arb_pk_discard       (arb_pk_discard),
+      .arb_pk_incomplete    (arb_pk_incomplete),
+      .pk_arb_done          (pk_arb_done),
+      .pk_arb_charge        (pk_arb_charge),
+      .arb_open             (arb_open),
       .arb_hs_granted       (arb_hs_granted)
   );
 
@@ -581,6 +611,10 @@ module lbn_d2d
       .arb_pk_host        (arb_pk_host),
       .arb_pk_entry       (arb_pk_entry),
       .arb_pk_discard     (arb_pk_discard),
+      .arb_pk_incomplete  (arb_pk_incomplete),
+      .arb_open           (arb_open),
+      .pk_arb_done        (pk_arb_done),
+      .pk_arb_charge      (pk_arb_charge),
       .pk_st_rd_req       (pk_st_rd_req),
       .pk_st_rd_class     (pk_st_rd_class),
       .pk_st_rd_ptr       (pk_st_rd_ptr),
@@ -590,6 +624,10 @@ module lbn_d2d
       .pk_st_release      (pk_st_release),
       .pk_st_release_class(pk_st_release_class),
       .pk_st_release_slots(pk_st_release_slots),
+      .pk_st_release_hdrs (pk_st_release_hdrs),
+      .st_pk_open_writing (st_pk_open_writing),
+      .st_pk_open_nullified(st_pk_open_nullified),
+      .st_pk_open_written (st_pk_open_written),
       .hs_pk_ctrl_valid   (hs_pk_ctrl_valid),
       .pk_hs_ctrl_ready   (pk_hs_ctrl_ready),
       .hs_pk_ctrl         (hs_pk_ctrl),

@@ -10,6 +10,10 @@ module lbn_flit_packer
     input  logic       [HostW-1:0] arb_pk_host,
     input  hdr_entry_t             arb_pk_entry,
     input  logic                   arb_pk_discard,
+    input  logic                   arb_pk_incomplete,
+    input  logic [NumHosts-1:0]    arb_open,
+    output logic [NumHosts-1:0]    pk_arb_done,
+    output logic [NumHosts-1:0][2:0] pk_arb_charge,
 
     output logic [NumHosts-1:0]                 pk_st_rd_req,
     output logic [NumHosts-1:0][    ClassW-1:0] pk_st_rd_class,
@@ -21,8 +25,12 @@ module lbn_flit_packer
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [NumHosts-1:0][     BeatW-1:0] st_pk_rd_data,
     output logic [NumHosts-1:0]                 pk_st_release,
+    output logic [NumHosts-1:0][           1:0] pk_st_release_hdrs,
     output logic [NumHosts-1:0][    ClassW-1:0] pk_st_release_class,
     output logic [NumHosts-1:0][DataSlotsW-1:0] pk_st_release_slots,
+    input  logic [NumHosts-1:0]                 st_pk_open_writing,
+    input  logic [NumHosts-1:0]                 st_pk_open_nullified,
+    input  logic [NumHosts-1:0][DataSlotsW-1:0] st_pk_open_written,
 
     input  logic      hs_pk_ctrl_valid,
     output logic      pk_hs_ctrl_ready,
@@ -46,6 +54,7 @@ module lbn_flit_packer
 
   typedef struct packed {
     logic             discard;
+    logic             incomplete;
     logic [HostW-1:0] host;
     hdr_entry_t       entry;
   } grant_t;
@@ -54,6 +63,7 @@ module lbn_flit_packer
     logic                  valid;
     logic [HostW-1:0]      host;
     logic [ClassW-1:0]     tlp_class;
+    logic [1:0]            hdrs;
     logic [DataSlotsW-1:0] slots;
   } release_t;
 
@@ -67,11 +77,13 @@ module lbn_flit_packer
     release_t [1:0]                  rel;
   } plan_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     NEW_NONE,
     NEW_CTRL,
     NEW_MGMT,
-    NEW_TLP
+    NEW_TLP,
+    NEW_CONT,
+    NEW_NULL
   } new_kind_e;
 
   // grant queue with bypass
@@ -90,6 +102,7 @@ module lbn_flit_packer
   logic      [            BeatIdxW-1:0]      flit_beat_q;
   logic                                      ctrl_held_q;
   ctrl_msg_t                                 ctrl_q;
+  logic                                      ctrl_blocked;
   logic                                      mgmt_held_q;
   mgmt_msg_t                                 mgmt_q;
 
@@ -102,6 +115,28 @@ module lbn_flit_packer
   logic      [          DataSlotsW-1:0]      cur_data_left_q;
   logic      [           RingSlotW-1:0]      cur_ptr_q;
   logic      [          DataSlotsW-1:0]      cur_slots_q;
+  logic                                      cur_last_q;
+  logic                                      cur_stop_q;
+
+  // open TLPs waiting for data, one per host
+  logic      [            NumHosts-1:0]      wait_valid_q;
+  logic      [            NumHosts-1:0][    ClassW-1:0] wait_class_q;
+  logic      [            NumHosts-1:0][ RingSlotW-1:0] wait_ptr_q;
+  logic      [            NumHosts-1:0][DataSlotsW-1:0] wait_left_q;
+  logic      [            NumHosts-1:0][DataSlotsW-1:0] wait_sent_q;
+  logic      [            NumHosts-1:0][DataSlotsW-1:0] wait_avail;
+  logic      [            NumHosts-1:0]      wait_null;
+  logic      [            NumHosts-1:0]      wait_ready;
+  logic      [            NumHosts-1:0]      wait_any;
+  logic      [            NumHosts-1:0]      wait_free;
+  logic      [            NumHosts-1:0]      wait_set;
+  logic      [            NumHosts-1:0]      wait_clear;
+  logic      [            NumHosts-1:0]      grant_dropped;
+  logic      [            NumHosts-1:0]      plan_done;
+  logic                                      sel_null;
+  logic                                      sel_ready;
+  logic                                      sel_any;
+  logic      [               HostW-1:0]      sel_host;
 
   // planner
   logic                                      plan_beat;
@@ -121,8 +156,21 @@ module lbn_flit_packer
   logic                                      take_ctrl;
   logic                                      take_mgmt;
   logic                                      take_tlp;
+  logic                                      take_cont;
+  logic                                      take_null;
+  logic                                      take_seg;
+  logic                                      take_open;
   logic                                      same_host;
   logic                                      rules_ok;
+  logic      [               HostW-1:0]      new_host;
+  logic      [              ClassW-1:0]      new_class;
+  logic      [           RingSlotW-1:0]      new_ptr;
+  logic      [          DataSlotsW-1:0]      new_tlp_left;
+  logic      [          DataSlotsW-1:0]      new_sent;
+  logic      [          DataSlotsW-1:0]      first_avail;
+  logic      [          DataSlotsW-1:0]      new_seg_slots;
+  logic                                      new_last;
+  logic                                      new_stop;
   logic      [                PosW-1:0]      new_room;
   logic      [                PosW-1:0]      new_hdr_slots;
   logic      [                SegW-1:0]      new_left;
@@ -131,12 +179,14 @@ module lbn_flit_packer
   logic      [                PosW-1:0]      new_data_in;
   logic                                      new_end;
   logic      [                PosW-1:0]      new_idx_base;
+  logic      [               SlotW-1:0]      new_first_slot;
   prefix_t                                   new_prefix;
   prefix_t                                   ctrl_prefix;
   prefix_t                                   mgmt_prefix;
   plan_t                                     plan;
   plan_t                                     plan_s1_q;
   plan_t                                     plan_s2_q;
+  logic      [            NumHosts-1:0][2:0] charge;
 
   // output queue
   logic      [               BeatW-1:0]      beat_s2;
@@ -150,14 +200,16 @@ module lbn_flit_packer
   logic      [           OutCountW-1:0]      out_count;
 
   // releases
-  release_t  [            NumHosts-1:0][2:0] rel_queue;
-  release_t  [            NumHosts-1:0]      rel_pending_q;
-  release_t  [            NumHosts-1:0]      rel_pending_next;
   release_t  [            NumHosts-1:0]      rel_out;
   release_t  [            NumHosts-1:0]      rel_out_q;
 
   // grant queue
-  assign grant_in = '{discard: arb_pk_discard, host: arb_pk_host, entry: arb_pk_entry};
+  assign grant_in = '{
+          discard: arb_pk_discard,
+          incomplete: arb_pk_incomplete,
+          host: arb_pk_host,
+          entry: arb_pk_entry
+      };
   assign grant_head_valid = !draining_q && (grant_fifo_valid || arb_pk_valid);
   assign grant_head = grant_fifo_valid ? grant_fifo_data : grant_in;
   assign grant_fifo_wr_valid = arb_pk_valid && !draining_q && !(grant_take && !grant_fifo_valid);
@@ -177,6 +229,17 @@ module lbn_flit_packer
       .rd_data (grant_fifo_data),
       .count   (grant_fifo_count)
   );
+
+  // grants dropped by a link reset close their open TLP as well
+  always_comb begin
+    grant_dropped = '0;
+    if (draining_q && grant_fifo_valid && grant_fifo_data.incomplete) begin
+      grant_dropped[grant_fifo_data.host] = 1'b1;
+    end
+    if (draining_q && arb_pk_valid && pk_arb_ready && arb_pk_incomplete) begin
+      grant_dropped[arb_pk_host] = 1'b1;
+    end
+  end
 
   // message holding registers
   assign pk_hs_ctrl_ready = !ctrl_held_q;
@@ -200,6 +263,10 @@ module lbn_flit_packer
     end
   end
 
+  // a host's nullify goes out ahead of its own down, drained and stopped messages
+  assign ctrl_blocked = arb_open[ctrl_q.host] && ((ctrl_q.payload.msg_type == CTRL_HOST_DOWN)
+      || (ctrl_q.payload.msg_type == CTRL_DRAINED) || (ctrl_q.payload.msg_type == CTRL_STOPPED));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mgmt_held_q <= 1'b0;
@@ -218,15 +285,60 @@ module lbn_flit_packer
     end
   end
 
+  // data of the waiting TLPs that is in the store and not yet packed
+  // A waiting TLP never shares a beat with another segment of its host, so its read stays alone.
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      logic [DataSlotsW:0] fresh;
+      fresh = {1'b0, st_pk_open_written[h]} - {1'b0, wait_sent_q[h]};
+      if (st_pk_open_writing[h]) begin
+        wait_avail[h] = fresh[DataSlotsW] ? '0 :
+            (DataSlotsW'(fresh) > wait_left_q[h]) ? wait_left_q[h] : DataSlotsW'(fresh);
+      end else if (st_pk_open_nullified[h]) begin
+        wait_avail[h] = '0;
+      end else begin
+        wait_avail[h] = wait_left_q[h];
+      end
+      wait_free[h]  = !(cur_valid_q && (cur_take != '0) && (cur_host_q == HostW'(h)));
+      wait_null[h]  = wait_valid_q[h] && !st_pk_open_writing[h] && st_pk_open_nullified[h]
+          && wait_free[h];
+      wait_any[h]   = wait_valid_q[h] && (wait_avail[h] != '0) && wait_free[h];
+      wait_ready[h] = wait_any[h] && ((wait_avail[h] >= DataSlotsW'(3))
+          || (wait_avail[h] == wait_left_q[h]));
+    end
+  end
+
+  always_comb begin
+    sel_host = '0;
+    for (int h = NumHosts - 1; h >= 0; h--) begin
+      if (wait_any[h]) begin
+        sel_host = HostW'(h);
+      end
+    end
+    for (int h = NumHosts - 1; h >= 0; h--) begin
+      if (wait_ready[h]) begin
+        sel_host = HostW'(h);
+      end
+    end
+    for (int h = NumHosts - 1; h >= 0; h--) begin
+      if (wait_null[h]) begin
+        sel_host = HostW'(h);
+      end
+    end
+    sel_null  = |wait_null;
+    sel_ready = |wait_ready;
+    sel_any   = |wait_any;
+  end
+
   // flit start
   assign out_room = (32'(out_count) + 32'(plan_s1_q.valid) + 32'(plan_s2_q.valid)) <=
       (OutDepth - FlitBeats);
-  assign pending_any = cur_valid_q || ctrl_held_q || mgmt_held_q ||
-      (grant_head_valid && !grant_head.discard);
+  assign pending_any = cur_valid_q || (ctrl_held_q && !ctrl_blocked) || mgmt_held_q ||
+      (grant_head_valid && !grant_head.discard) || sel_null || sel_any;
   assign plan_beat = !draining_q && !link_reset &&
       ((flit_beat_q != '0) || (pending_any && out_room));
 
-  // continuing segment
+  // continuing segment, a segment that stops before the end of its TLP pads its beat
   assign base = (flit_beat_q == '0) ? PosW'(1) : PosW'(0);
   assign beat_room = PosW'(BeatSlots) - base;
   assign cur_left = SegW'(cur_dw3_pending_q) + SegW'(cur_data_left_q);
@@ -235,23 +347,66 @@ module lbn_flit_packer
   assign cur_hdr_in = cur_valid_q && cur_dw3_pending_q;
   assign cur_data_in = cur_take - PosW'(cur_hdr_in);
   assign free_pos = base + cur_take;
-  assign open_new = plan_beat && (!cur_valid_q || cur_end) && (free_pos < PosW'(BeatSlots));
+  assign open_new = plan_beat && (!cur_valid_q || cur_end) && !(cur_end && cur_stop_q)
+      && (free_pos < PosW'(BeatSlots));
 
-  // next segment, messages ahead of tlps
+  // next segment: messages, nullify markers, continuations with enough data, grants, then
+  // any other continuation, which also goes ahead of a discard so that a flit it starts
+  // carries it
   always_comb begin
     new_kind = NEW_NONE;
-    if (ctrl_held_q) begin
+    if (ctrl_held_q && !ctrl_blocked) begin
       new_kind = NEW_CTRL;
     end else if (mgmt_held_q) begin
       new_kind = NEW_MGMT;
-    end else if (grant_head_valid && !grant_head.discard) begin
+    end else if (sel_null) begin
+      new_kind = NEW_NULL;
+    end else if (sel_ready) begin
+      new_kind = NEW_CONT;
+    end else if (grant_head_valid && !(grant_head.discard && sel_any)) begin
       new_kind = NEW_TLP;
+    end else if (sel_any) begin
+      new_kind = NEW_CONT;
     end
   end
 
+  // data in the store for the first segment of a grant that is still being written
+  always_comb begin
+    first_avail = grant_head.entry.data_slots;
+    if (grant_head.incomplete) begin
+      if (st_pk_open_writing[grant_head.host]) begin
+        first_avail = (st_pk_open_written[grant_head.host] > grant_head.entry.data_slots) ?
+            grant_head.entry.data_slots : st_pk_open_written[grant_head.host];
+      end else if (st_pk_open_nullified[grant_head.host]) begin
+        first_avail = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (new_kind == NEW_TLP) begin
+      new_host      = grant_head.host;
+      new_class     = grant_head.entry.tlp_class;
+      new_ptr       = grant_head.entry.data_ptr;
+      new_tlp_left  = grant_head.entry.data_slots;
+      new_sent      = '0;
+      new_seg_slots = first_avail;
+      new_hdr_slots = grant_head.entry.hdr_4dw ? PosW'(2) : PosW'(1);
+    end else begin
+      new_host      = sel_host;
+      new_class     = wait_class_q[sel_host];
+      new_ptr       = wait_ptr_q[sel_host];
+      new_tlp_left  = wait_left_q[sel_host];
+      new_sent      = wait_sent_q[sel_host];
+      new_seg_slots = (new_kind == NEW_NULL) ? '0 : wait_avail[sel_host];
+      new_hdr_slots = PosW'(1);
+    end
+    new_last = (new_kind != NEW_NULL) && (new_seg_slots == new_tlp_left);
+    new_stop = (new_kind != NEW_NULL) && !new_last;
+  end
+
   assign new_room = PosW'(BeatSlots) - free_pos;
-  assign new_hdr_slots = grant_head.entry.hdr_4dw ? PosW'(2) : PosW'(1);
-  assign new_left = SegW'(new_hdr_slots) + SegW'(grant_head.entry.data_slots);
+  assign new_left = SegW'(new_hdr_slots) + SegW'(new_seg_slots);
   assign new_end = new_left <= SegW'(new_room);
   assign new_take = new_end ? PosW'(new_left) : new_room;
   assign new_hdr_in = (new_hdr_slots < new_room) ? new_hdr_slots : new_room;
@@ -259,28 +414,40 @@ module lbn_flit_packer
 
   // one class per host in a beat; two segments of one host and class are neighbours in
   // their ring, so their data comes from a single read
-  assign same_host = cur_valid_q && (cur_take != '0) && (cur_host_q == grant_head.host);
-  assign rules_ok = !same_host || (cur_class_q == grant_head.entry.tlp_class);
+  assign same_host = cur_valid_q && (cur_take != '0) && (cur_host_q == new_host);
+  assign rules_ok = !same_host || ((new_kind == NEW_TLP) && (cur_class_q == new_class));
   assign new_idx_base = (same_host && (cur_data_in != '0)) ? cur_data_in : '0;
 
   assign take_ctrl = open_new && (new_kind == NEW_CTRL);
   assign take_mgmt = open_new && (new_kind == NEW_MGMT);
-  assign take_tlp = open_new && (new_kind == NEW_TLP) && rules_ok;
+  assign take_tlp  = open_new && (new_kind == NEW_TLP) && !grant_head.discard && rules_ok;
+  assign take_cont = open_new && (new_kind == NEW_CONT) && rules_ok;
+  assign take_null = open_new && (new_kind == NEW_NULL) && rules_ok;
+  assign take_seg  = take_tlp || take_cont;
+  assign take_open = take_tlp && grant_head.incomplete;
 
   // a discard only frees store space, after every earlier segment has released
-  assign take_discard = grant_head_valid && grant_head.discard && !ctrl_held_q && !mgmt_held_q &&
-      (open_new || (!plan_beat && !cur_valid_q));
+  assign take_discard = (new_kind == NEW_TLP) && grant_head.discard &&
+      ((open_new && rules_ok) || (!plan_beat && !cur_valid_q));
   assign grant_take = take_tlp || take_discard;
 
   always_comb begin
     new_prefix            = '0;
     new_prefix.kind       = PFX_TLP;
-    new_prefix.host       = grant_head.host;
-    new_prefix.tlp_class  = grant_head.entry.tlp_class;
-    new_prefix.hdr_4dw    = grant_head.entry.hdr_4dw;
-    new_prefix.length_dw  = (grant_head.entry.data_slots == '0) ? '0 : grant_head.entry.length_dw;
-    new_prefix.seg_end    = 1'b1;
-    new_prefix.seg_slots  = SegSlotsW'(grant_head.entry.data_slots);
+    new_prefix.host       = new_host;
+    new_prefix.tlp_class  = new_class;
+    new_prefix.seg_slots  = SegSlotsW'(new_seg_slots);
+    new_prefix.seg_end    = new_last;
+    if (new_kind == NEW_TLP) begin
+      new_prefix.hdr_4dw   = grant_head.entry.hdr_4dw;
+      new_prefix.length_dw = (grant_head.entry.data_slots == '0) ? '0 :
+          grant_head.entry.length_dw;
+      new_first_slot       = {grant_head.entry.hdr[95:0], new_prefix};
+    end else begin
+      new_prefix.cont      = 1'b1;
+      new_prefix.nullify   = (new_kind == NEW_NULL);
+      new_first_slot       = SlotW'(new_prefix);
+    end
     ctrl_prefix           = '0;
     ctrl_prefix.kind      = PFX_CTRL;
     ctrl_prefix.host      = ctrl_q.host;
@@ -308,27 +475,55 @@ module lbn_flit_packer
         plan.fixed[j] = {ctrl_q.payload, ctrl_prefix};
       end else if (take_mgmt && (PosW'(j) == free_pos)) begin
         plan.fixed[j] = {mgmt_q.payload, mgmt_prefix};
-      end else if (take_tlp && (PosW'(j) == free_pos)) begin
-        plan.fixed[j] = {grant_head.entry.hdr[95:0], new_prefix};
+      end else if ((take_seg || take_null) && (PosW'(j) == free_pos)) begin
+        plan.fixed[j] = new_first_slot;
       end else if (take_tlp && (PosW'(j) < free_pos + new_hdr_in)) begin
         plan.fixed[j] = SlotW'(grant_head.entry.hdr[127:96]);
-      end else if (take_tlp && (PosW'(j) < free_pos + new_take)) begin
+      end else if (take_seg && (PosW'(j) < free_pos + new_take)) begin
         plan.is_data[j]   = 1'b1;
-        plan.data_host[j] = grant_head.host;
+        plan.data_host[j] = new_host;
         plan.data_idx[j]  = 2'(PosW'(j) - free_pos - new_hdr_in + new_idx_base);
       end
     end
 
-    // releases in segment order
-    plan.rel[0].valid     = plan_beat && cur_end;
+    // releases in segment order, the header with the last segment
+    plan.rel[0].valid     = plan_beat && cur_end && ((cur_slots_q != '0) || cur_last_q);
     plan.rel[0].host      = cur_host_q;
     plan.rel[0].tlp_class = cur_class_q;
+    plan.rel[0].hdrs      = 2'(cur_last_q);
     plan.rel[0].slots     = cur_slots_q;
-    plan.rel[1].valid     = (take_tlp && new_end) || take_discard;
-    plan.rel[1].host      = grant_head.host;
-    plan.rel[1].tlp_class = grant_head.entry.tlp_class;
-    plan.rel[1].slots     = grant_head.entry.data_slots;
+    plan.rel[1].host      = new_host;
+    plan.rel[1].tlp_class = new_class;
+    if (take_discard) begin
+      plan.rel[1].valid = 1'b1;
+      plan.rel[1].hdrs  = 2'd1;
+      plan.rel[1].slots = grant_head.entry.data_slots;
+    end else if (take_null) begin
+      plan.rel[1].valid = 1'b1;
+      plan.rel[1].hdrs  = 2'd1;
+      plan.rel[1].slots = new_tlp_left;
+    end else if (take_seg && new_end) begin
+      plan.rel[1].valid = (new_seg_slots != '0) || new_last;
+      plan.rel[1].hdrs  = 2'(new_last);
+      plan.rel[1].slots = new_seg_slots;
+    end
   end
+
+  // deficit charge for continuation and nullify prefixes and the padding of a paused segment
+  always_comb begin
+    charge = '0;
+    if (plan_beat && cur_end && cur_stop_q) begin
+      charge[cur_host_q] = 3'(PosW'(BeatSlots) - free_pos);
+    end
+    if (take_cont || take_null) begin
+      charge[new_host] = 3'd1;
+    end
+    if (take_seg && new_end && new_stop) begin
+      charge[new_host] = charge[new_host] + 3'(PosW'(BeatSlots) - free_pos - new_take);
+    end
+  end
+
+  assign pk_arb_charge = charge;
 
   // store reads, one per host and beat
   always_comb begin
@@ -337,17 +532,17 @@ module lbn_flit_packer
       pk_st_rd_class[h] = '0;
       pk_st_rd_ptr[h]   = '0;
       pk_st_rd_count[h] = '0;
-      if (take_tlp && (new_data_in != '0) && (grant_head.host == HostW'(h))) begin
+      if (take_seg && (new_data_in != '0) && (new_host == HostW'(h))) begin
         pk_st_rd_req[h]   = 1'b1;
-        pk_st_rd_class[h] = grant_head.entry.tlp_class;
-        pk_st_rd_ptr[h]   = grant_head.entry.data_ptr;
+        pk_st_rd_class[h] = new_class;
+        pk_st_rd_ptr[h]   = new_ptr;
         pk_st_rd_count[h] = new_data_in;
       end
       if (plan_beat && (cur_data_in != '0) && (cur_host_q == HostW'(h))) begin
         pk_st_rd_req[h]   = 1'b1;
         pk_st_rd_class[h] = cur_class_q;
         pk_st_rd_ptr[h]   = cur_ptr_q;
-        pk_st_rd_count[h] = cur_data_in + ((take_tlp && same_host) ? new_data_in : '0);
+        pk_st_rd_count[h] = cur_data_in + ((take_seg && same_host) ? new_data_in : '0);
       end
     end
   end
@@ -368,7 +563,7 @@ module lbn_flit_packer
       cur_valid_q <= 1'b0;
     end else if (link_reset) begin
       cur_valid_q <= 1'b0;
-    end else if (take_tlp && !new_end) begin
+    end else if (take_seg && !new_end) begin
       cur_valid_q <= 1'b1;
     end else if (plan_beat && cur_end) begin
       cur_valid_q <= 1'b0;
@@ -376,20 +571,62 @@ module lbn_flit_packer
   end
 
   always_ff @(posedge clk) begin
-    if (take_tlp && !new_end) begin
-      cur_host_q        <= grant_head.host;
-      cur_class_q       <= grant_head.entry.tlp_class;
-      cur_dw3_pending_q <= grant_head.entry.hdr_4dw && (new_hdr_in == PosW'(1));
+    if (take_seg && !new_end) begin
+      cur_host_q        <= new_host;
+      cur_class_q       <= new_class;
+      cur_dw3_pending_q <= take_tlp && grant_head.entry.hdr_4dw && (new_hdr_in == PosW'(1));
       cur_dw3_q         <= grant_head.entry.hdr[127:96];
-      cur_data_left_q   <= grant_head.entry.data_slots - DataSlotsW'(new_data_in);
-      cur_ptr_q         <= grant_head.entry.data_ptr + RingSlotW'(new_data_in);
-      cur_slots_q       <= grant_head.entry.data_slots;
+      cur_data_left_q   <= new_seg_slots - DataSlotsW'(new_data_in);
+      cur_ptr_q         <= new_ptr + RingSlotW'(new_data_in);
+      cur_slots_q       <= new_seg_slots;
+      cur_last_q        <= new_last;
+      cur_stop_q        <= new_stop;
     end else if (plan_beat && cur_valid_q && !cur_end) begin
       cur_dw3_pending_q <= 1'b0;
       cur_data_left_q   <= cur_data_left_q - DataSlotsW'(cur_data_in);
       cur_ptr_q         <= cur_ptr_q + RingSlotW'(cur_data_in);
     end
   end
+
+  // waiting TLPs
+  // A TLP waits from a segment that stops before its end until its last segment or nullify
+  // marker. A link reset closes them without a nullify.
+  always_comb begin
+    wait_set   = '0;
+    wait_clear = '0;
+    plan_done  = '0;
+    if (take_open || take_cont || take_null) begin
+      if (new_stop) begin
+        wait_set[new_host] = 1'b1;
+      end else begin
+        wait_clear[new_host] = 1'b1;
+        plan_done[new_host]  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= '0;
+    end else if (link_reset) begin
+      wait_valid_q <= '0;
+    end else begin
+      wait_valid_q <= (wait_valid_q | wait_set) & ~wait_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (wait_set[h]) begin
+        wait_class_q[h] <= new_class;
+        wait_ptr_q[h]   <= new_ptr + RingSlotW'(new_seg_slots);
+        wait_left_q[h]  <= new_tlp_left - new_seg_slots;
+        wait_sent_q[h]  <= new_sent + new_seg_slots;
+      end
+    end
+  end
+
+  assign pk_arb_done = plan_done | grant_dropped | (link_reset ? wait_valid_q : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,44 +684,39 @@ module lbn_flit_packer
   assign pk_ltx_sof   = out_rd_data[BeatW];
   assign pk_ltx_beat  = out_rd_data[BeatW-1:0];
 
-  // store release, at most one per host and cycle
+  // store release, one per host and beat
+  // Both releases of a host in one beat are of one class, so they merge.
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
+      logic first;
+      logic second;
+      first = plan_s2_q.rel[0].valid && (plan_s2_q.rel[0].host == HostW'(h));
+      second = plan_s2_q.rel[1].valid && (plan_s2_q.rel[1].host == HostW'(h));
       rel_out[h] = '0;
-      rel_pending_next[h] = '0;
-      rel_queue[h][0] = rel_pending_q[h];
-      rel_queue[h][1]     = (plan_s2_q.rel[0].valid && (plan_s2_q.rel[0].host == HostW'(h))) ?
-          plan_s2_q.rel[0] : '0;
-      rel_queue[h][2]     = (plan_s2_q.rel[1].valid && (plan_s2_q.rel[1].host == HostW'(h))) ?
-          plan_s2_q.rel[1] : '0;
-      for (int k = 0; k < 3; k++) begin
-        if (rel_queue[h][k].valid) begin
-          if (!rel_out[h].valid) begin
-            rel_out[h] = rel_queue[h][k];
-          end else begin
-            rel_pending_next[h] = rel_queue[h][k];
-          end
-        end
-      end
+      rel_out[h].valid = first || second;
+      rel_out[h].host = HostW'(h);
+      rel_out[h].tlp_class = first ? plan_s2_q.rel[0].tlp_class : plan_s2_q.rel[1].tlp_class;
+      rel_out[h].hdrs = (first ? plan_s2_q.rel[0].hdrs : 2'd0)
+          + (second ? plan_s2_q.rel[1].hdrs : 2'd0);
+      rel_out[h].slots = (first ? plan_s2_q.rel[0].slots : '0)
+          + (second ? plan_s2_q.rel[1].slots : '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_pending_q <= '0;
-      rel_out_q     <= '0;
+      rel_out_q <= '0;
     end else if (link_reset) begin
-      rel_pending_q <= '0;
-      rel_out_q     <= '0;
+      rel_out_q <= '0;
     end else begin
-      rel_pending_q <= rel_pending_next;
-      rel_out_q     <= rel_out;
+      rel_out_q <= rel_out;
     end
   end
 
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       pk_st_release[h]       = rel_out_q[h].valid;
+      pk_st_release_hdrs[h]  = rel_out_q[h].hdrs;
       pk_st_release_class[h] = rel_out_q[h].tlp_class;
       pk_st_release_slots[h] = rel_out_q[h].slots;
     end

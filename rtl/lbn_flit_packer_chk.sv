@@ -10,6 +10,7 @@ module lbn_flit_packer_chk
     input logic       [HostW-1:0] arb_pk_host,
     input hdr_entry_t             arb_pk_entry,
     input logic                   arb_pk_discard,
+    input logic                   arb_pk_incomplete,
 
     input logic [NumHosts-1:0]                 pk_st_rd_req,
     input logic [NumHosts-1:0][    ClassW-1:0] pk_st_rd_class,
@@ -20,6 +21,7 @@ module lbn_flit_packer_chk
     input logic [NumHosts-1:0]                 pk_st_release,
     input logic [NumHosts-1:0][    ClassW-1:0] pk_st_release_class,
     input logic [NumHosts-1:0][DataSlotsW-1:0] pk_st_release_slots,
+    input logic [NumHosts-1:0][           1:0] pk_st_release_hdrs,
 
     input logic      hs_pk_ctrl_valid,
     input logic      pk_hs_ctrl_ready,
@@ -31,7 +33,12 @@ module lbn_flit_packer_chk
     input logic             pk_ltx_valid,
     input logic             ltx_pk_ready,
     input logic             pk_ltx_sof,
-    input logic [BeatW-1:0] pk_ltx_beat
+    input logic [BeatW-1:0] pk_ltx_beat,
+
+    // planner state
+    input logic                take_open,
+    input logic [   HostW-1:0] new_host,
+    input logic [NumHosts-1:0] wait_valid_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -55,6 +62,14 @@ module lbn_flit_packer_chk
   logic                bad_second_prefix;
   logic                bad_null;
   logic                bad_class;
+  logic [NumHosts-1:0] open_q;
+  logic [NumHosts-1:0] open_next;
+  logic [NumHosts-1:0][ClassW-1:0] open_class_q;
+  logic [NumHosts-1:0][ClassW-1:0] open_class_next;
+  logic                bad_second_open;
+  logic                bad_ring_order;
+  logic                bad_cont;
+  logic                bad_flags;
 
   assign beat_fire = pk_ltx_valid && ltx_pk_ready;
 
@@ -74,6 +89,12 @@ module lbn_flit_packer_chk
     bad_second_prefix = 1'b0;
     bad_null          = 1'b0;
     bad_class         = 1'b0;
+    bad_second_open   = 1'b0;
+    bad_ring_order    = 1'b0;
+    bad_cont          = 1'b0;
+    bad_flags         = 1'b0;
+    open_next         = open_q;
+    open_class_next   = open_class_q;
     for (int j = 0; j < BeatSlots; j++) begin
       slot   = pk_ltx_beat[j*SlotW+:SlotW];
       prefix = prefix_t'(slot[PrefixW-1:0]);
@@ -90,10 +111,34 @@ module lbn_flit_packer_chk
           bad_null = (slot != '0);
         end else if (prefix.kind == PFX_TLP) begin
           seg_tlp   = 1'b1;
-          seg_left  = SegW'(prefix.hdr_4dw) + SegW'(data_slots_of(prefix.length_dw));
+          seg_left  = SegW'(prefix.cont ? 1'b0 : prefix.hdr_4dw) + SegW'(prefix.seg_slots);
           bad_class = cont_tlp && (seg_host_q == prefix.host) && (seg_class_q != prefix.tlp_class);
           seg_host  = prefix.host;
           seg_class = prefix.tlp_class;
+
+          // segments of one host as the far die sees them
+          bad_flags = (prefix.seg_end && prefix.nullify) || (prefix.nullify && !prefix.cont)
+              || (prefix.nullify && (prefix.seg_slots != '0))
+              || (prefix.cont && ((prefix.length_dw != '0) || prefix.hdr_4dw))
+              || (!prefix.cont && !prefix.seg_end
+                  && (prefix.seg_slots >= SegSlotsW'(data_slots_of(prefix.length_dw))))
+              || (!prefix.cont && prefix.seg_end && (prefix.length_dw != '0)
+                  && (prefix.seg_slots != SegSlotsW'(data_slots_of(prefix.length_dw))));
+          if (prefix.cont) begin
+            bad_cont = !open_next[prefix.host]
+                || (open_class_next[prefix.host] != prefix.tlp_class);
+            if (prefix.seg_end || prefix.nullify) begin
+              open_next[prefix.host] = 1'b0;
+            end
+          end else begin
+            bad_ring_order = open_next[prefix.host]
+                && (open_class_next[prefix.host] == prefix.tlp_class);
+            if (!prefix.seg_end) begin
+              bad_second_open = open_next[prefix.host];
+              open_next[prefix.host] = 1'b1;
+              open_class_next[prefix.host] = prefix.tlp_class;
+            end
+          end
         end
       end
     end
@@ -106,13 +151,17 @@ module lbn_flit_packer_chk
       seg_tlp_q   <= 1'b0;
       seg_host_q  <= '0;
       seg_class_q <= '0;
+      open_q      <= '0;
     end else if (link_reset) begin
+      open_q      <= '0;
       beat_idx_q  <= '0;
       seg_left_q  <= '0;
       seg_tlp_q   <= 1'b0;
       seg_host_q  <= '0;
       seg_class_q <= '0;
     end else if (beat_fire) begin
+      open_q       <= open_next;
+      open_class_q <= open_class_next;
       beat_idx_q  <= beat_idx_q + 1'b1;
       seg_left_q  <= seg_left;
       seg_tlp_q   <= seg_tlp;
@@ -129,6 +178,22 @@ module lbn_flit_packer_chk
       beat_fire |-> !bad_second_prefix && !bad_null);
   a_one_class_per_host_in_beat :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset) beat_fire |-> !bad_class);
+  a_segment_flags :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+      beat_fire |-> !bad_flags);
+  a_one_open_per_host :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+      beat_fire |-> !bad_second_open);
+  a_ring_in_order :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+      beat_fire |-> !bad_ring_order);
+  a_continuation_open :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+      beat_fire |-> !bad_cont);
+  a_incomplete_grant_alone :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+      take_open |-> !wait_valid_q[new_host]);
+
   a_sof_position :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
       beat_fire |-> (pk_ltx_sof == (beat_idx_q == '0)));
@@ -153,6 +218,9 @@ module lbn_flit_packer_chk
     a_read_count :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         pk_st_rd_req[h] |-> (pk_st_rd_count[h] != '0) && (pk_st_rd_count[h] <= 3'(BeatSlots)));
+    a_release_headers :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        (pk_st_release_hdrs[h] != '0) |-> pk_st_release[h]);
     m_read_latency :
     assume property (@(posedge clk) disable iff (!rst_n || link_reset)
         pk_st_rd_req[h] |-> ##2 st_pk_rd_valid[h]);

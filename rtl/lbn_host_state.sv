@@ -148,7 +148,8 @@ module lbn_host_state
     assign local_fall = is_up && !local_ok;
 
     assign far_settled = drain_timer_q >= 16'(FarSettleCycles);
-    assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty;
+    assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty
+        && !hs_stat[h].open_tlp;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
     assign far_done = (state_q == HS_FAR_DRAIN) && ((far_settled && far_empty) || drain_timeout);
 

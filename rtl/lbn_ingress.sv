@@ -18,6 +18,7 @@ module lbn_ingress
     output logic                                         host_ing_data_ready,
     input  logic     [ PortDataW-1:0]                    host_ing_data,
     input  logic                                         host_ing_data_last,
+    input  logic                                         host_ing_data_discontinue,
     output logic     [NumClasses-1:0]                    host_ing_cred_hdr_inc,
     output logic     [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
     output logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
@@ -40,11 +41,16 @@ module lbn_ingress
     output logic                                      ing_st_hdr_valid,
     output hdr_entry_t                                ing_st_hdr,
     output logic                                      ing_st_abort,
+    output logic                                      ing_st_hdr_open,
+    output logic                                      ing_st_close,
+    output logic                                      ing_st_nullify,
+    input  logic                                      st_ing_discarded,
     output logic                                      ing_st_apply,
     input  logic       [NumClasses-1:0][RingHdrW-1:0] st_ing_free_hdr,
     input  logic       [NumClasses-1:0][ RingSlotW:0] st_ing_free_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      st_ing_rel_valid,
+    input  logic       [           1:0]               st_ing_rel_hdrs,
     input  logic       [    ClassW-1:0]               st_ing_rel_class,
     input  logic       [DataSlotsW-1:0]               st_ing_rel_slots,
     input  logic                                      st_ing_empty,
@@ -254,6 +260,31 @@ module lbn_ingress
   logic                                              decode_valid_next;
   logic                                              flush;
 
+  // cut-through of P and Cpl with more than one beat
+  logic                                              committed_q;
+  logic                                              nulled_q;
+  logic                                              disc_q;
+  logic                                              tail_drop_q;
+  logic                                              discontinued;
+  logic                                              storable;
+  logic                                              length_end;
+  logic                                              open_commit;
+  logic                                              open_beat;
+  logic                                              open_good_end;
+  logic                                              open_null;
+  logic                                              open_malformed;
+  logic                                              open_done;
+  logic                                              hdr_load;
+  logic                                              st_hdr_open_q;
+  logic                                              st_close_q;
+  logic                                              st_nullify_q;
+  logic                                              discard_credit_q;
+  logic                                              np_disc_q;
+  logic         [     ClassW-1:0]                    open_class_q;
+  logic         [CreditSlotW-1:0]                    open_credit_q;
+  logic         [     ClassW-1:0]                    discard_class_q;
+  logic         [CreditSlotW-1:0]                    discard_slots_q;
+
   // outputs to the store, tracker and egress
   logic                                              st_data_valid_q;
   logic         [     ClassW-1:0]                    st_data_class_q;
@@ -329,7 +360,8 @@ module lbn_ingress
   assign host_ing_data_ready = data_ready_q;
 
   // decode stage
-  assign decode_advance = decode_valid_q && ((state_q == W_IDLE) || finish);
+  assign decode_advance = decode_valid_q && !tail_drop_q
+      && ((state_q == W_IDLE) || finish || open_done);
   assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,25 +401,90 @@ module lbn_ingress
   // write stage
   // Beats past the header length are taken but not stored, and a last beat that does not
   // match the header length turns the tlp into a malformed drop.
-  assign last_beat = data_fire && host_ing_data_last;
+  assign last_beat = data_fire && host_ing_data_last && (state_q == W_RECV);
   assign beat_bad = data_fire && (slots_left_q == '0);
   assign count_bad = count_bad_q || beat_bad || (last_beat && (beats_seen_q + 1'b1 != tlp_q.beats));
-  assign drop = tlp_q.unsupported || tlp_q.malformed || count_bad || fw_reject;
-  assign needs_ur = drop && (tlp_q.tlp_class == CLASS_NP);
+  assign discontinued = disc_q || (last_beat && host_ing_data_discontinue);
+  assign drop = tlp_q.unsupported || tlp_q.malformed || count_bad || fw_reject || discontinued;
+  assign needs_ur = drop && !discontinued && (tlp_q.tlp_class == CLASS_NP);
+
+  // A P or Cpl enters its ring with its first beat unless that beat ends it. An NP has one beat
+  // at most and still enters whole, so a discontinued NP never takes a tracker entry.
+  assign storable = !tlp_q.unsupported && !tlp_q.malformed && !fw_reject;
+  assign length_end = data_fire && (slots_left_q != '0) && (slots_left_q <= DataSlotsW'(PortSlots));
+  assign open_commit = (state_q == W_RECV) && data_fire && !committed_q && (beats_seen_q == '0)
+      && (tlp_q.tlp_class != CLASS_NP) && storable && !host_ing_data_last && !length_end;
+  assign open_beat = (state_q == W_RECV) && data_fire && committed_q && !nulled_q;
+  assign open_good_end = open_beat && last_beat && !host_ing_data_discontinue
+      && (beats_seen_q + 1'b1 == tlp_q.beats);
+  assign open_null = open_beat && ((last_beat && !open_good_end)
+      || (length_end && !host_ing_data_last));
+  assign open_malformed = open_null && !(last_beat && host_ing_data_discontinue);
+  assign open_done = committed_q && last_beat;
 
   // an np needs the tracker index of the previous allocation to have moved on
   assign finish_ready = (needs_ur ? ur_push_ready : 1'b1)
       && !(!drop && (tlp_q.tlp_class == CLASS_NP) && alloc_valid_q);
-  assign finish = finish_ready && (((state_q == W_RECV) && last_beat) || (state_q == W_FINISH));
+  assign finish = finish_ready && !committed_q
+      && (((state_q == W_RECV) && last_beat) || (state_q == W_FINISH));
+  assign hdr_load = finish || open_commit;
 
   always_comb begin
     state_next = state_q;
     if (decode_advance) begin
       state_next = decode_q.with_data ? W_RECV : W_FINISH;
-    end else if (finish) begin
+    end else if (finish || open_done) begin
       state_next = W_IDLE;
     end else if ((state_q == W_RECV) && last_beat) begin
       state_next = W_FINISH;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_q <= 1'b0;
+      nulled_q    <= 1'b0;
+      disc_q      <= 1'b0;
+    end else if (flush || decode_advance) begin
+      committed_q <= 1'b0;
+      nulled_q    <= 1'b0;
+      disc_q      <= 1'b0;
+    end else begin
+      if (open_commit) begin
+        committed_q <= 1'b1;
+      end
+      if (open_null) begin
+        nulled_q <= 1'b1;
+      end
+      if (last_beat && host_ing_data_discontinue) begin
+        disc_q <= 1'b1;
+      end
+    end
+  end
+
+  // The rest of a TLP cut off by a flush is taken and dropped up to its last marker, so that
+  // its beats are never read as the data of the next header.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_drop_q <= 1'b0;
+    end else if (!host_link_up) begin
+      tail_drop_q <= 1'b0;
+    end else if (flush && (state_q == W_RECV) && !last_beat) begin
+      tail_drop_q <= 1'b1;
+    end else if (tail_drop_q && host_ing_data_valid && data_ready_q && host_ing_data_last) begin
+      tail_drop_q <= 1'b0;
+    end
+  end
+
+  // the next TLP can open before the store reports the discard of this one
+  always_ff @(posedge clk) begin
+    if (open_commit) begin
+      open_class_q  <= tlp_q.tlp_class;
+      open_credit_q <= tlp_q.credit_slots;
+    end
+    if (open_null) begin
+      discard_class_q <= open_class_q;
+      discard_slots_q <= open_credit_q;
     end
   end
 
@@ -432,7 +529,9 @@ module lbn_ingress
       data_ready_q <= 1'b0;
     end else begin
       hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next;
-      data_ready_q <= hs_ctrl.ing_accept && !flush && (state_next == W_RECV);
+      data_ready_q <= (hs_ctrl.ing_accept && !flush && (state_next == W_RECV))
+          || (host_link_up && (tail_drop_q || (flush && (state_q == W_RECV) && !last_beat))
+              && !(tail_drop_q && host_ing_data_valid && data_ready_q && host_ing_data_last));
     end
   end
 
@@ -441,22 +540,33 @@ module lbn_ingress
     if (!rst_n) begin
       st_data_valid_q <= 1'b0;
       st_hdr_valid_q  <= 1'b0;
+      st_hdr_open_q   <= 1'b0;
+      st_close_q      <= 1'b0;
+      st_nullify_q    <= 1'b0;
+      discard_credit_q <= 1'b0;
       st_abort_q      <= 1'b0;
       alloc_valid_q   <= 1'b0;
       event_q         <= '0;
       drop_credit_q   <= 1'b0;
+      np_disc_q       <= 1'b0;
     end else begin
-      st_data_valid_q <= !flush && data_fire && !beat_bad && !tlp_q.unsupported
-          && !tlp_q.malformed && !fw_reject;
-      st_hdr_valid_q <= !flush && finish && !drop;
+      st_data_valid_q <= !flush && data_fire && (state_q == W_RECV) && !beat_bad && storable
+          && !(committed_q && (nulled_q || open_null));
+      st_hdr_valid_q <= !flush && ((finish && !drop) || open_commit);
+      st_hdr_open_q <= !flush && open_commit;
+      st_close_q <= !flush && open_good_end;
+      st_nullify_q <= !flush && open_null;
+      discard_credit_q <= st_ing_discarded;
       st_abort_q <= flush || (finish && drop);
       alloc_valid_q <= !flush && finish && !drop && (tlp_q.tlp_class == CLASS_NP);
-      event_q.unsupported <= !flush && finish && tlp_q.unsupported;
-      event_q.malformed <= !flush && finish && !tlp_q.unsupported && (tlp_q.malformed || count_bad);
-      event_q.firewall <= !flush && finish && !tlp_q.unsupported && !tlp_q.malformed
-          && !count_bad && fw_reject;
-      event_q.poisoned <= !flush && finish && !drop && tlp_q.poisoned;
+      event_q.unsupported <= !flush && finish && !discontinued && tlp_q.unsupported;
+      event_q.malformed <= !flush && ((finish && !discontinued && !tlp_q.unsupported
+          && (tlp_q.malformed || count_bad)) || open_malformed);
+      event_q.firewall <= !flush && finish && !discontinued && !tlp_q.unsupported
+          && !tlp_q.malformed && !count_bad && fw_reject;
+      event_q.poisoned <= !flush && ((finish && !drop) || open_good_end) && tlp_q.poisoned;
       drop_credit_q <= !flush && finish && drop;
+      np_disc_q <= !flush && finish && discontinued && (tlp_q.tlp_class == CLASS_NP);
     end
   end
 
@@ -466,7 +576,7 @@ module lbn_ingress
       st_data_count_q <= (slots_left_q >= DataSlotsW'(PortSlots)) ? 3'(PortSlots) : 3'd1;
       st_data_q       <= host_ing_data;
     end
-    if (finish) begin
+    if (hdr_load) begin
       st_hdr_q <= '{
           hdr: tlp_q.hdr,
           tlp_class: tlp_q.tlp_class,
@@ -500,7 +610,7 @@ module lbn_ingress
       drop_class_q <= tlp_q.tlp_class;
       drop_slots_q <= tlp_q.with_data ? tlp_q.credit_slots : '0;
     end
-    if (finish && drop) begin
+    if ((finish && drop) || open_malformed) begin
       log_hdr_q <= tlp_q.hdr;
     end
   end
@@ -512,6 +622,9 @@ module lbn_ingress
   assign ing_st_hdr_valid    = st_hdr_valid_q;
   assign ing_st_hdr          = st_hdr_q;
   assign ing_st_abort        = st_abort_q;
+  assign ing_st_hdr_open     = st_hdr_open_q;
+  assign ing_st_close        = st_close_q;
+  assign ing_st_nullify      = st_nullify_q;
   assign ing_trk_alloc_valid = alloc_valid_q;
   assign ing_trk_alloc       = alloc_q;
   assign ing_cm_np_write     = alloc_valid_q;
@@ -600,9 +713,11 @@ module lbn_ingress
       logic held;
       logic rel_here;
       logic drop_here;
+      logic discard_here;
       held = hs_ctrl.stop_req_credits && (ClassW'(c) != CLASS_CPL);
       rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
       drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
+      discard_here = discard_credit_q && (discard_class_q == ClassW'(c));
 
       data_out[c] = (pend_data_q[c] > PendDataW'(MaxCreditInc)) ? PortCredIncW'(MaxCreditInc) :
           PortCredIncW'(pend_data_q[c]);
@@ -610,12 +725,13 @@ module lbn_ingress
         data_out[c] = '0;
       end
       pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
-          + (drop_here ? PendDataW'(drop_slots_q) : '0) - PendDataW'(data_out[c]);
+          + (drop_here ? PendDataW'(drop_slots_q) : '0)
+          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c]);
 
       // np header credits follow the promise rule instead
       hdr_out[c] = !held && (pend_hdr_q[c] != '0);
-      pend_hdr_next[c] = pend_hdr_q[c] + PendHdrW'(rel_here) + PendHdrW'(drop_here)
-          - PendHdrW'(hdr_out[c]);
+      pend_hdr_next[c] = pend_hdr_q[c] + (rel_here ? PendHdrW'(st_ing_rel_hdrs) : '0)
+          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]);
       if (ClassW'(c) == CLASS_NP) begin
         hdr_out[c] = np_release;
         pend_hdr_next[c] = '0;
@@ -660,7 +776,8 @@ module lbn_ingress
         && (cm_ing_cpl_hdr_free != '0);
   end
 
-  // a dropped np keeps its promise until its UR completion enters the egress
+  // a dropped np keeps its promise until its UR completion enters the egress, a discontinued
+  // one gives it back at once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       promised_q   <= '0;
@@ -670,7 +787,8 @@ module lbn_ingress
           8'(cfg_ring.hdr_size[CLASS_NP]);
       np_release_q <= 1'b0;
     end else begin
-      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop);
+      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop)
+          - 8'(np_disc_q);
       np_release_q <= np_release;
     end
   end
@@ -678,6 +796,6 @@ module lbn_ingress
   assign ing_cm_np_promised = promised_q;
 
   assign ing_hs_empty = !decode_valid_q && (state_q == W_IDLE) && !st_data_valid_q
-      && !st_hdr_valid_q && (ur_count == '0) && st_ing_empty;
+      && !st_hdr_valid_q && !st_nullify_q && !discard_credit_q && (ur_count == '0) && st_ing_empty;
 
 endmodule

@@ -13,6 +13,7 @@ module lbn_ingress_chk
     input logic                                           host_ing_data_ready,
     input logic       [ PortDataW-1:0]                    host_ing_data,
     input logic                                           host_ing_data_last,
+    input logic                                           host_ing_data_discontinue,
     input logic       [NumClasses-1:0]                    host_ing_cred_hdr_inc,
     input logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc,
     input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
@@ -29,6 +30,9 @@ module lbn_ingress_chk
     input logic                                           ing_st_hdr_valid,
     input hdr_entry_t                                     ing_st_hdr,
     input logic                                           ing_st_abort,
+    input logic                                           ing_st_hdr_open,
+    input logic                                           ing_st_close,
+    input logic                                           ing_st_nullify,
     input logic                                           ing_st_apply,
     input logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr,
     input logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data,
@@ -48,7 +52,11 @@ module lbn_ingress_chk
     input tlp_hdr_t                                       ing_eg_ur_hdr,
     input logic                                           ing_hs_empty,
     input ing_event_t                                     ing_rg_event,
-    input tlp_hdr_t                                       ing_rg_log_hdr
+    input tlp_hdr_t                                       ing_rg_log_hdr,
+
+    // write stage
+    input logic                                           tail_drop_q,
+    input logic                                           np_disc_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -67,10 +75,13 @@ module lbn_ingress_chk
   // port
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
+  // the tail of a TLP cut off by a flush is still taken
   a_ready_accept :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
       hs_ctrl.ing_accept
-  ) |-> !host_ing_hdr_ready && !host_ing_data_ready);
+  ) |-> !host_ing_hdr_ready && (!host_ing_data_ready || $past(
+      tail_drop_q || hs_ctrl.ing_flush
+  )));
 
   // store writes
   a_data_count :
@@ -79,6 +90,20 @@ module lbn_ingress_chk
   a_data_upper_zero :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_data_valid |-> ing_st_data[BeatW-1:PortDataW] == '0);
+  a_open_with_data :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_st_hdr_open |-> ing_st_hdr_valid && ing_st_data_valid
+                          && (ing_st_hdr.tlp_class != CLASS_NP));
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !(ing_st_close && ing_st_nullify) && !((ing_st_close || ing_st_nullify) && ing_st_hdr_valid));
+  a_nullify_no_data :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_st_nullify |-> !ing_st_data_valid);
+  m_discontinue_on_last :
+  assume property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      host_ing_data_valid && host_ing_data_discontinue |-> host_ing_data_last);
+
   a_commit_not_abort :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !(ing_st_hdr_valid && ing_st_abort));
 
@@ -113,6 +138,8 @@ module lbn_ingress_chk
       ing_trk_alloc_valid
   )) + 8'($past(
       ur_pop
+  )) + 8'($past(
+      np_disc_q
   ))) == 8'(np_credit));
   a_promise_backed :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |-> $past(

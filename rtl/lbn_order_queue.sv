@@ -19,9 +19,15 @@ module lbn_order_queue
     input  logic                        data_write,
     input  logic       [           2:0] data_count,
     input  logic                        commit,
+    input  logic                        commit_open,
     input  logic       [DataSlotsW-1:0] commit_slots,
     input  hdr_entry_t                  commit_entry,
     input  logic                        abort_write,
+    input  logic                        open_close,
+    input  logic                        open_nullify,
+    output logic                        open_pop,
+    output logic                        open_discard,
+    output logic       [DataSlotsW-1:0] open_written,
     output logic       [ RingSlotW-1:0] spec_tail,
     output logic       [ RingSlotW-1:0] commit_tail,
     output logic       [  RingHdrW-1:0] hdr_wr_ptr,
@@ -31,6 +37,7 @@ module lbn_order_queue
 
     // release
     input logic                  release_valid,
+    input logic [           1:0] release_hdrs,
     input logic [DataSlotsW-1:0] release_slots,
 
     // header ram read
@@ -42,6 +49,7 @@ module lbn_order_queue
     // head
     output logic       head_valid,
     output logic       head_eligible,
+    output logic       head_complete,
     output hdr_entry_t head,
     output logic       next_valid,
     output hdr_entry_t next,
@@ -68,6 +76,15 @@ module lbn_order_queue
   logic       [   CountW-1:0] buffer_count_q;
   logic                       inflight_q;
   logic                       ordered_q;
+  logic                       open_q;
+  logic                       open_popped_q;
+  logic       [DataSlotsW-1:0] open_slots_q;
+  logic       [DataSlotsW-1:0] open_written_q;
+  logic                       open_at_head;
+  logic                       pre_write;
+  logic       [   RingSlotW:0] uncommit_diff;
+  logic       [ RingSlotW-1:0] uncommit_tail;
+  logic                       drop_push;
   logic       [ RingHdrW-1:0] out_hdr_q;
   logic       [  RingSlotW:0] out_slots_q;
   logic       [ RingHdrW-1:0] pop_hdr_q;
@@ -96,13 +113,18 @@ module lbn_order_queue
   logic                       ro_ok;
   logic                       ido_ok;
 
+  function automatic logic [RingHdrW-1:0] hdr_prev(input logic [RingHdrW-1:0] ptr,
+                                                   input logic [RingHdrW-1:0] size);
+    return (ptr == '0) ? size - 1'b1 : ptr - 1'b1;
+  endfunction
+
   function automatic logic [RingHdrW-1:0] hdr_next(input logic [RingHdrW-1:0] ptr,
                                                    input logic [RingHdrW-1:0] size);
     return (ptr + 1'b1 == size) ? '0 : ptr + 1'b1;
   endfunction
 
   // popped and not yet released, kept through a flush because the reader still releases them
-  assign out_hdr_next = out_hdr_q + RingHdrW'(pop) - RingHdrW'(release_valid);
+  assign out_hdr_next = out_hdr_q + RingHdrW'(pop) - (release_valid ? RingHdrW'(release_hdrs) : '0);
   assign out_slots_next = out_slots_q + (pop ? (RingSlotW + 1)'(head.data_slots) : '0)
       - (release_valid ? (RingSlotW + 1)'(release_slots) : '0);
   assign pop_hdr_next = pop ? hdr_next(pop_hdr_q, hdr_size) : pop_hdr_q;
@@ -130,15 +152,23 @@ module lbn_order_queue
   end
 
   // data ring pointers
+  // Writes up to the commit are speculative. A commit with more data to come allocates the whole
+  // TLP at once, and its later writes fill that allocation behind the committed tail.
+  assign pre_write = data_write && !open_q;
   assign spec_sum = {1'b0, spec_tail_q} + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
   assign commit_sum = {1'b0, commit_tail_q} + (RingSlotW + 1)'(commit ? commit_slots : '0);
   assign spec_tail_next = RingSlotW'((spec_sum >= data_size) ? spec_sum - data_size : spec_sum);
   assign commit_tail_next = RingSlotW'((commit_sum >= data_size) ? commit_sum - data_size :
                                                                     commit_sum);
 
-  assign spec_added = spec_count_q + (RingSlotW + 1)'(data_write ? data_count : 3'd0);
+  assign spec_added = spec_count_q + (RingSlotW + 1)'(pre_write ? data_count : 3'd0);
   assign spec_committed = (RingSlotW + 1)'(commit ? commit_slots : '0);
-  assign spec_left = spec_added - spec_committed;
+  assign spec_left = (commit && commit_open) ? '0 : spec_added - spec_committed;
+
+  // a nullified TLP that was never popped leaves the ring as if it had not been committed
+  assign uncommit_diff = {1'b0, commit_tail_q} - (RingSlotW + 1)'(open_slots_q);
+  assign uncommit_tail = RingSlotW'(uncommit_diff[RingSlotW] ? uncommit_diff + data_size :
+                                                               uncommit_diff);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,15 +186,58 @@ module lbn_order_queue
       commit_tail_q <= pop_data_next;
       spec_count_q  <= '0;
       data_used_q   <= out_slots_next;
-    end else if (data_write || commit || abort_write || release_valid) begin
+    end else if (open_discard) begin
+      commit_tail_q <= uncommit_tail;
+      spec_tail_q   <= uncommit_tail;
+      spec_count_q  <= '0;
+      data_used_q   <= data_used_q - (RingSlotW + 1)'(open_slots_q)
+          - (RingSlotW + 1)'(release_valid ? release_slots : '0);
+    end else if (data_write || commit || abort_write || release_valid || open_nullify) begin
       commit_tail_q <= commit_tail_next;
-      spec_tail_q <= abort_write ? commit_tail_next : spec_tail_next;
+      spec_tail_q <= (abort_write || open_nullify) ? commit_tail_next : spec_tail_next;
       spec_count_q <= abort_write ? '0 : spec_left;
-      data_used_q <= data_used_q + (RingSlotW + 1)'(data_write ? data_count : 3'd0)
+      data_used_q <= data_used_q + (RingSlotW + 1)'(pre_write ? data_count : 3'd0)
+          + ((commit && commit_open) ? (RingSlotW + 1)'(commit_slots) - spec_added : '0)
           - (abort_write ? spec_left : '0)
           - (RingSlotW + 1)'(release_valid ? release_slots : '0);
     end
   end
+
+  // the TLP still being written, always the last one committed
+  assign open_at_head = open_q && !open_popped_q && (unread_q == '0) && !inflight_q
+      && (buffer_count_q == CountW'(1));
+  assign open_pop = pop && open_at_head;
+  assign open_discard = open_nullify && open_q && !open_popped_q && !open_pop && !clear && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q         <= 1'b0;
+      open_popped_q  <= 1'b0;
+      open_slots_q   <= '0;
+      open_written_q <= '0;
+    end else if (clear || flush) begin
+      open_q         <= 1'b0;
+      open_popped_q  <= 1'b0;
+      open_written_q <= '0;
+    end else if (commit && commit_open) begin
+      open_q         <= 1'b1;
+      open_popped_q  <= 1'b0;
+      open_slots_q   <= commit_slots;
+      open_written_q <= DataSlotsW'(spec_added);
+    end else if (open_close || open_nullify) begin
+      open_q        <= 1'b0;
+      open_popped_q <= 1'b0;
+    end else begin
+      if (open_pop) begin
+        open_popped_q <= 1'b1;
+      end
+      if (data_write && open_q) begin
+        open_written_q <= open_written_q + DataSlotsW'(data_count);
+      end
+    end
+  end
+
+  assign open_written = open_written_q;
 
   assign spec_tail = spec_tail_q;
   assign commit_tail = commit_tail_q;
@@ -173,7 +246,7 @@ module lbn_order_queue
   // header ring pointers
   assign prefetch_room = ({1'b0, buffer_count_q} + (CountW + 1)'(inflight_q)) <
       (CountW + 1)'(PrefetchDepth);
-  assign ram_rd_req = (unread_q != '0) && prefetch_room;
+  assign ram_rd_req = (unread_q != '0) && prefetch_room && !open_nullify;
   assign ram_rd_ptr = hdr_rd_q;
   assign issue = ram_rd_req && ram_rd_grant;
   assign bypass = commit && (unread_q == '0) && !inflight_q
@@ -202,15 +275,21 @@ module lbn_order_queue
       inflight_q <= issue;
       if (commit) begin
         hdr_wr_q <= hdr_next(hdr_wr_q, hdr_size);
+      end else if (open_discard) begin
+        hdr_wr_q <= hdr_prev(hdr_wr_q, hdr_size);
       end
       if (issue || bypass) begin
         hdr_rd_q <= hdr_next(hdr_rd_q, hdr_size);
+      end else if (open_discard && (unread_q == '0)) begin
+        hdr_rd_q <= hdr_prev(hdr_rd_q, hdr_size);
       end
-      if (commit || release_valid) begin
-        hdr_used_q <= hdr_used_q + RingHdrW'(commit) - RingHdrW'(release_valid);
+      if (commit || release_valid || open_discard) begin
+        hdr_used_q <= hdr_used_q + RingHdrW'(commit)
+            - (release_valid ? RingHdrW'(release_hdrs) : '0) - RingHdrW'(open_discard);
       end
-      if ((commit && !bypass) || issue) begin
-        unread_q <= unread_q + RingHdrW'(commit && !bypass) - RingHdrW'(issue);
+      if ((commit && !bypass) || issue || (open_discard && (unread_q != '0))) begin
+        unread_q <= unread_q + RingHdrW'(commit && !bypass) - RingHdrW'(issue)
+            - RingHdrW'(open_discard && (unread_q != '0));
       end
     end
   end
@@ -220,7 +299,8 @@ module lbn_order_queue
   assign busy            = (hdr_used_q != '0) || (data_used_q != '0);
 
   // head prefetch
-  assign push            = inflight_q || bypass;
+  assign drop_push       = open_discard && (unread_q == '0) && inflight_q;
+  assign push            = (inflight_q && !drop_push) || bypass;
   assign push_entry      = inflight_q ? ram_rd_entry : commit_entry;
   assign count_after_pop = buffer_count_q - CountW'(pop);
 
@@ -229,8 +309,9 @@ module lbn_order_queue
       buffer_count_q <= '0;
     end else if (clear || flush) begin
       buffer_count_q <= '0;
-    end else if (push || pop) begin
-      buffer_count_q <= count_after_pop + CountW'(push);
+    end else if (push || pop || open_discard) begin
+      buffer_count_q <= count_after_pop + CountW'(push)
+          - CountW'(open_discard && (unread_q == '0) && !inflight_q);
     end
   end
 
@@ -247,6 +328,7 @@ module lbn_order_queue
 
   assign head_valid = (buffer_count_q != '0);
   assign head = buffer_q[0];
+  assign head_complete = !open_at_head;
   assign next_valid = (buffer_count_q > CountW'(1));
   assign next = buffer_q[1];
 
@@ -262,7 +344,7 @@ module lbn_order_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordered_q <= 1'b0;
-    end else if (clear || flush || pop) begin
+    end else if (clear || flush || pop || (open_discard && open_at_head)) begin
       ordered_q <= 1'b0;
     end else if (head_valid && order_ok) begin
       ordered_q <= 1'b1;

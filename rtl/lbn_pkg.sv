@@ -370,6 +370,7 @@ package lbn_pkg;
 
   // per-host status to the host state manager
   typedef struct packed {
+    logic open_tlp;
     logic ing_empty;
     logic egr_empty;
     logic trk_sent_empty;

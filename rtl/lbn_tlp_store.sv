@@ -53,7 +53,15 @@ module lbn_tlp_store
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NumClasses-1:0] next_valid;
   hdr_entry_t [NumClasses-1:0] next;
+  logic       [NumClasses-1:0] head_complete;
+  logic                        discarded;
+  logic                        open_writing;
+  logic                        open_nullified;
+  logic       [DataSlotsW-1:0] open_written;
+  logic       [           1:0] release_hdrs;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // every TLP is committed whole here and released with its last slot
 
   lbn_tlp_store_core #(
       .HDR_DEPTH (HDR_DEPTH),
@@ -74,14 +82,22 @@ module lbn_tlp_store
       .wr_hdr_valid    (wr_hdr_valid),
       .wr_hdr          (wr_hdr),
       .wr_abort        (wr_abort),
+      .wr_hdr_open     (1'b0),
+      .wr_close        (1'b0),
+      .wr_nullify      (1'b0),
+      .wr_discarded    (discarded),
       .free_hdr        (free_hdr),
       .free_data       (free_data),
       .rd_head_valid   (rd_head_valid),
       .rd_head_eligible(rd_head_eligible),
+      .rd_head_complete(head_complete),
       .rd_head         (rd_head),
       .rd_next_valid   (next_valid),
       .rd_next         (next),
       .rd_pop          (rd_pop),
+      .rd_open_writing (open_writing),
+      .rd_open_nullified(open_nullified),
+      .rd_open_written (open_written),
       .rd_data_req     (rd_data_req),
       .rd_data_class   (rd_data_class),
       .rd_data_ptr     (rd_data_ptr),
@@ -89,9 +105,11 @@ module lbn_tlp_store
       .rd_data_valid   (rd_data_valid),
       .rd_data         (rd_data),
       .rd_release      (rd_release),
+      .rd_release_hdrs (2'd1),
       .rd_release_class(rd_release_class),
       .rd_release_slots(rd_release_slots),
       .rel_valid       (rel_valid),
+      .rel_hdrs        (release_hdrs),
       .rel_class       (rel_class),
       .rel_slots       (rel_slots),
       .empty           (empty)

@@ -18,6 +18,10 @@ module lbn_tlp_store_chk
     input logic                                      wr_hdr_valid,
     input hdr_entry_t                                wr_hdr,
     input logic                                      wr_abort,
+    input logic                                      wr_hdr_open,
+    input logic                                      wr_close,
+    input logic                                      wr_nullify,
+    input logic                                      wr_discarded,
     input logic       [NumClasses-1:0][RingHdrW-1:0] free_hdr,
     input logic       [NumClasses-1:0][ RingSlotW:0] free_data,
     input logic       [NumClasses-1:0]               rd_head_valid,
@@ -33,12 +37,19 @@ module lbn_tlp_store_chk
     input logic                                      rd_data_valid,
     input logic       [     BeatW-1:0]               rd_data,
     input logic                                      rd_release,
+    input logic       [           1:0]               rd_release_hdrs,
     input logic       [    ClassW-1:0]               rd_release_class,
     input logic       [DataSlotsW-1:0]               rd_release_slots,
     input logic                                      rel_valid,
+    input logic       [           1:0]               rel_hdrs,
     input logic       [    ClassW-1:0]               rel_class,
     input logic       [DataSlotsW-1:0]               rel_slots,
-    input logic                                      empty
+    input logic                                      empty,
+    input logic       [NumClasses-1:0]               rd_head_complete,
+    input logic                                      rd_open_writing,
+    input logic                                      rd_open_nullified,
+    input logic       [    ClassW-1:0]               open_class_q,
+    input logic       [  IdoHashW-1:0]               open_hash_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -61,6 +72,7 @@ module lbn_tlp_store_chk
   int                      hdr_used         [NumClasses];
   int                      out_used         [NumClasses];
   logic                    reload;
+  logic                    open_q;
 
   assign reload = !started_q || cfg_apply;
   assign clear = reload || flush;
@@ -86,7 +98,8 @@ module lbn_tlp_store_chk
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      release_over[c] = rd_release && (rd_release_class == ClassW'(c)) && (hdr_used[c] == 0);
+      release_over[c] = rd_release && (rd_release_class == ClassW'(c))
+          && (hdr_used[c] < int'(rd_release_hdrs));
     end
   end
 
@@ -97,7 +110,7 @@ module lbn_tlp_store_chk
         out_used[c] <= 0;
       end else begin
         out_used[c] <= out_used[c] + int'(rd_pop[c])
-            - int'(rd_release && (rd_release_class == ClassW'(c)));
+            - ((rd_release && (rd_release_class == ClassW'(c))) ? int'(rd_release_hdrs) : 0);
       end
     end
   end
@@ -109,7 +122,7 @@ module lbn_tlp_store_chk
       for (int c = 0; c < NumClasses; c++) begin
         stamps[c].delete();
         hdr_used[c] <= (!rst_n || reload) ? 0 : out_used[c] + int'(rd_pop[c])
-            - int'(rd_release && (rd_release_class == ClassW'(c)));
+            - ((rd_release && (rd_release_class == ClassW'(c))) ? int'(rd_release_hdrs) : 0);
       end
       for (int k = 0; k < NumHashes; k++) begin
         ido_pending[k] <= 0;
@@ -121,22 +134,67 @@ module lbn_tlp_store_chk
           posted_committed <= posted_committed + 1;
         end
       end
+
+      // a TLP nullified before its pop leaves as if never committed
+      if (wr_discarded) begin
+        if (stamps[open_class_q].size() != 0) begin
+          void'(stamps[open_class_q].pop_back());
+        end
+        if (open_class_q == CLASS_P) begin
+          posted_committed <= posted_committed - 1;
+        end
+      end
       for (int c = 0; c < NumClasses; c++) begin
         if (rd_pop[c] && (stamps[c].size() != 0)) begin
           void'(stamps[c].pop_front());
         end
         hdr_used[c] <= hdr_used[c] + int'(wr_hdr_valid && (wr_hdr.tlp_class == ClassW'(c)))
-            - int'(rd_release && (rd_release_class == ClassW'(c)));
+            - ((rd_release && (rd_release_class == ClassW'(c))) ? int'(rd_release_hdrs) : 0)
+            - int'(wr_discarded && (open_class_q == ClassW'(c)));
       end
       if (rd_pop[CLASS_P]) begin
         posted_popped <= posted_popped + 1;
       end
       for (int k = 0; k < NumHashes; k++) begin
         ido_pending[k] <= ido_pending[k] + int'(posted_commit && (wr_hdr.ido_hash == IdoHashW'(k)))
-            - int'(rd_pop[CLASS_P] && (rd_head[CLASS_P].ido_hash == IdoHashW'(k)));
+            - int'(rd_pop[CLASS_P] && (rd_head[CLASS_P].ido_hash == IdoHashW'(k)))
+            - int'(wr_discarded && (open_class_q == CLASS_P) && (open_hash_q == IdoHashW'(k)));
       end
     end
   end
+
+  // the TLP being written, one at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open_q <= 1'b0;
+    end else if (wr_hdr_valid && wr_hdr_open) begin
+      open_q <= 1'b1;
+    end else if (wr_close || wr_nullify) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  a_open_commit_alone :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      wr_hdr_valid |-> !open_q);
+  a_open_end :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      (wr_close || wr_nullify) |-> open_q && !(wr_close && wr_nullify));
+  a_open_data_class :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      wr_data_valid && open_q |-> (wr_data_class == open_class_q));
+  a_discard_on_nullify :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      wr_discarded |-> wr_nullify);
+  a_open_state :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !(rd_open_writing && rd_open_nullified));
+  a_one_incomplete_head :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      $onehot0(~rd_head_complete));
+  a_incomplete_is_open :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (~rd_head_complete != '0) |-> open_q);
 
   // pops
   a_pop_onehot :
@@ -151,17 +209,20 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_next_valid & ~rd_head_valid) == '0);
   a_next_moves_up :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (rd_next_valid[0] && rd_pop[0] && !clear) |=> rd_head_valid[0] && (rd_head[0] == $past(
+      (rd_next_valid[0] && rd_pop[0] && !clear
+       && !(wr_discarded && (open_class_q == ClassW'(0)))) |=> rd_head_valid[0] && (rd_head[0] == $past(
       rd_next[0]
   )));
   a_next_moves_up_np :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (rd_next_valid[1] && rd_pop[1] && !clear) |=> rd_head_valid[1] && (rd_head[1] == $past(
+      (rd_next_valid[1] && rd_pop[1] && !clear
+       && !(wr_discarded && (open_class_q == ClassW'(1)))) |=> rd_head_valid[1] && (rd_head[1] == $past(
       rd_next[1]
   )));
   a_next_moves_up_cpl :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (rd_next_valid[2] && rd_pop[2] && !clear) |=> rd_head_valid[2] && (rd_head[2] == $past(
+      (rd_next_valid[2] && rd_pop[2] && !clear
+       && !(wr_discarded && (open_class_q == ClassW'(2)))) |=> rd_head_valid[2] && (rd_head[2] == $past(
       rd_next[2]
   )));
   a_head_stable :
@@ -186,7 +247,7 @@ module lbn_tlp_store_chk
       wr_data_valid |-> (wr_data_count >= 3'd1) && (wr_data_count <= 3'd4));
   a_write_space :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      wr_data_valid |-> free_data[wr_data_class] >= (RingSlotW + 1)'(wr_data_count));
+      wr_data_valid && !open_q |-> free_data[wr_data_class] >= (RingSlotW + 1)'(wr_data_count));
   a_commit_space :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       wr_hdr_valid |-> free_hdr[wr_hdr.tlp_class] != '0);
@@ -208,6 +269,8 @@ module lbn_tlp_store_chk
       rd_release_class
   )) && (rel_slots == $past(
       rd_release_slots
+  )) && (rel_hdrs == $past(
+      rd_release_hdrs
   )));
   a_release_only :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rel_valid |-> $past(

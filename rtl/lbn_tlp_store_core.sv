@@ -26,16 +26,26 @@ module lbn_tlp_store_core
     input  hdr_entry_t                                wr_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      wr_abort,
+    input  logic                                      wr_hdr_open,
+    input  logic                                      wr_close,
+    input  logic                                      wr_nullify,
+    output logic                                      wr_discarded,
     output logic       [NumClasses-1:0][RingHdrW-1:0] free_hdr,
     output logic       [NumClasses-1:0][ RingSlotW:0] free_data,
 
     // heads
     output logic       [NumClasses-1:0] rd_head_valid,
     output logic       [NumClasses-1:0] rd_head_eligible,
+    output logic       [NumClasses-1:0] rd_head_complete,
     output hdr_entry_t [NumClasses-1:0] rd_head,
     output logic       [NumClasses-1:0] rd_next_valid,
     output hdr_entry_t [NumClasses-1:0] rd_next,
     input  logic       [NumClasses-1:0] rd_pop,
+
+    // the last TLP popped while still being written
+    output logic                  rd_open_writing,
+    output logic                  rd_open_nullified,
+    output logic [DataSlotsW-1:0] rd_open_written,
 
     // data read
     input  logic                 rd_data_req,
@@ -47,9 +57,11 @@ module lbn_tlp_store_core
 
     // release
     input  logic                  rd_release,
+    input  logic [           1:0] rd_release_hdrs,
     input  logic [    ClassW-1:0] rd_release_class,
     input  logic [DataSlotsW-1:0] rd_release_slots,
     output logic                  rel_valid,
+    output logic [           1:0] rel_hdrs,
     output logic [    ClassW-1:0] rel_class,
     output logic [DataSlotsW-1:0] rel_slots,
     output logic                  empty
@@ -85,6 +97,18 @@ module lbn_tlp_store_core
   hdr_entry_t                                 commit_entry;
   hdr_entry_t                                 ram_rd_entry;
   logic       [NumClasses-1:0]                read_turn_q;
+
+  // TLP still being written
+  logic       [NumClasses-1:0]                queue_open_pop;
+  logic       [NumClasses-1:0]                queue_open_discard;
+  logic       [NumClasses-1:0][DataSlotsW-1:0] queue_open_written;
+  logic       [NumClasses-1:0]                queue_close;
+  logic       [NumClasses-1:0]                queue_nullify;
+  logic       [    ClassW-1:0]                open_class_q;
+  logic       [  IdoHashW-1:0]                open_hash_q;
+  logic                                       open_writing_q;
+  logic                                       open_nullified_q;
+  logic                                       posted_discard;
 
   // posted ordering state
   logic       [    StampW-1:0]                posted_committed_q;
@@ -171,6 +195,8 @@ module lbn_tlp_store_core
     assign queue_write[c]   = wr_data_valid && (wr_data_class == ClassW'(c));
     assign queue_commit[c]  = wr_hdr_valid && (wr_hdr.tlp_class == ClassW'(c));
     assign queue_release[c] = rd_release && (rd_release_class == ClassW'(c));
+    assign queue_close[c]   = wr_close && (open_class_q == ClassW'(c));
+    assign queue_nullify[c] = wr_nullify && (open_class_q == ClassW'(c));
 
     lbn_order_queue #(
         .TLP_CLASS(tlp_class_e'(c)),
@@ -187,9 +213,15 @@ module lbn_tlp_store_core
         .data_write    (queue_write[c]),
         .data_count    (wr_data_count),
         .commit        (queue_commit[c]),
+        .commit_open   (wr_hdr_open),
         .commit_slots  (wr_hdr.data_slots),
         .commit_entry  (commit_entry),
         .abort_write   (wr_abort),
+        .open_close    (queue_close[c]),
+        .open_nullify  (queue_nullify[c]),
+        .open_pop      (queue_open_pop[c]),
+        .open_discard  (queue_open_discard[c]),
+        .open_written  (queue_open_written[c]),
         .spec_tail     (spec_tail[c]),
         .commit_tail   (commit_tail[c]),
         .hdr_wr_ptr    (hdr_wr_ptr[c]),
@@ -197,6 +229,7 @@ module lbn_tlp_store_core
         .free_data     (free_data[c]),
         .busy          (queue_busy[c]),
         .release_valid (queue_release[c]),
+        .release_hdrs  (rd_release_hdrs),
         .release_slots (rd_release_slots),
         .ram_rd_req    (ram_rd_req[c]),
         .ram_rd_ptr    (ram_rd_ptr[c]),
@@ -204,6 +237,7 @@ module lbn_tlp_store_core
         .ram_rd_entry  (ram_rd_entry),
         .head_valid    (rd_head_valid[c]),
         .head_eligible (rd_head_eligible[c]),
+        .head_complete (rd_head_complete[c]),
         .head          (rd_head[c]),
         .next_valid    (rd_next_valid[c]),
         .next          (rd_next[c]),
@@ -215,6 +249,40 @@ module lbn_tlp_store_core
   end
 
   assign empty          = !(|queue_busy);
+
+  // the TLP being written and the last one popped before its end
+  // A pop and an end in the same cycle leave the popped TLP closed or nullified, never writing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_writing_q   <= 1'b0;
+      open_nullified_q <= 1'b0;
+    end else if (apply) begin
+      open_writing_q   <= 1'b0;
+      open_nullified_q <= 1'b0;
+    end else if (flush) begin
+      open_writing_q   <= 1'b0;
+      open_nullified_q <= open_nullified_q || open_writing_q || (queue_open_pop != '0);
+    end else if (queue_open_pop != '0) begin
+      open_writing_q   <= !wr_close && !wr_nullify;
+      open_nullified_q <= wr_nullify;
+    end else if (open_writing_q && (wr_close || wr_nullify)) begin
+      open_writing_q   <= 1'b0;
+      open_nullified_q <= wr_nullify;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_hdr_valid && wr_hdr_open) begin
+      open_class_q <= wr_hdr.tlp_class;
+      open_hash_q  <= wr_hdr.ido_hash;
+    end
+  end
+
+  assign rd_open_writing   = open_writing_q;
+  assign rd_open_nullified = open_nullified_q;
+  assign rd_open_written   = queue_open_written[open_class_q];
+  assign wr_discarded      = |queue_open_discard;
+  assign posted_discard    = queue_open_discard[CLASS_P];
 
   // posted counts for stamps
   assign posted_commit  = queue_commit[CLASS_P];
@@ -231,6 +299,8 @@ module lbn_tlp_store_core
     end else begin
       if (posted_commit) begin
         posted_committed_q <= posted_committed_q + 1'b1;
+      end else if (posted_discard) begin
+        posted_committed_q <= posted_committed_q - 1'b1;
       end
       if (posted_pop) begin
         posted_popped_q <= posted_popped_q + 1'b1;
@@ -246,16 +316,19 @@ module lbn_tlp_store_core
       logic up;
       logic down;
 
+      logic gone;
+
       assign up   = posted_commit && (wr_hdr.ido_hash == IdoHashW'(k));
       assign down = posted_pop && (rd_head[CLASS_P].ido_hash == IdoHashW'(k));
+      assign gone = posted_discard && (open_hash_q == IdoHashW'(k));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pending_q[k] <= '0;
         end else if (clear) begin
           pending_q[k] <= '0;
-        end else if (up != down) begin
-          pending_q[k] <= up ? pending_q[k] + 1'b1 : pending_q[k] - 1'b1;
+        end else if (up || down || gone) begin
+          pending_q[k] <= pending_q[k] + RingHdrW'(up) - RingHdrW'(down) - RingHdrW'(gone);
         end
       end
 
@@ -432,6 +505,7 @@ module lbn_tlp_store_core
 
   always_ff @(posedge clk) begin
     if (rd_release) begin
+      rel_hdrs  <= rd_release_hdrs;
       rel_class <= rd_release_class;
       rel_slots <= rd_release_slots;
     end

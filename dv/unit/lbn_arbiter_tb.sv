@@ -20,6 +20,7 @@ module lbn_arbiter_tb;
     int         tlp_class;
     hdr_entry_t entry;
     bit         eligible;
+    bit         incomplete;
     int         need_hdr;
     int         need_slots;
     longint     enq_cycle;
@@ -45,6 +46,11 @@ module lbn_arbiter_tb;
   ring_cfg_t   [  NumHosts-1:0]                                cfg_egr_ring;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_head_valid;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_head_eligible;
+  logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_head_complete;
+  logic                                                        arb_pk_incomplete;
+  logic        [  NumHosts-1:0]                                pk_arb_done;
+  logic        [  NumHosts-1:0][           2:0]                pk_arb_charge;
+  logic        [  NumHosts-1:0]                                arb_open;
   hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_head;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_next_valid;
   hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_next;
@@ -148,6 +154,7 @@ module lbn_arbiter_tb;
       .hs_ctrl              (hs_ctrl),
       .st_arb_head_valid    (st_arb_head_valid),
       .st_arb_head_eligible (st_arb_head_eligible),
+      .st_arb_head_complete (st_arb_head_complete),
       .st_arb_head          (st_arb_head),
       .st_arb_next_valid    (st_arb_next_valid),
       .st_arb_next          (st_arb_next),
@@ -176,6 +183,10 @@ module lbn_arbiter_tb;
       .arb_pk_host          (arb_pk_host),
       .arb_pk_entry         (arb_pk_entry),
       .arb_pk_discard       (arb_pk_discard),
+      .arb_pk_incomplete    (arb_pk_incomplete),
+      .pk_arb_done          (pk_arb_done),
+      .pk_arb_charge        (pk_arb_charge),
+      .arb_open             (arb_open),
       .arb_hs_granted       (arb_hs_granted)
   );
 
@@ -252,6 +263,20 @@ module lbn_arbiter_tb;
   longint                                wait_start      [  NumHosts];
   int                                    discards_seen;
   int                                    discards_made;
+
+  // cut-through: the TLP each host's ingress is still writing, the packer's open TLPs
+  int                                    incomplete_pct;
+  int                                    traffic_pct;
+  int                                    finish_odds;
+  req_c                                  inc_req         [  NumHosts];
+  bit                                    popped_open     [  NumHosts] [  NumClasses];
+  bit                                    pk_open         [  NumHosts];
+  int                                    pk_open_class   [  NumHosts];
+  longint                                pk_done_at      [  NumHosts];
+  int                                    charge_period;
+  longint                                charged         [  NumHosts];
+  int                                    open_grants;
+  int                                    ring_waits;
 
   task automatic fail(input string reason);
     $display("FAIL lbn_arbiter_tb: %s (cycle %0d)", reason, cycle);
@@ -396,6 +421,7 @@ module lbn_arbiter_tb;
       for (int c = 0; c < NumClasses; c++) begin
         st_arb_head_valid[h][c]    = (queue[h][c].size() != 0) && (head_delay[h][c] == 0);
         st_arb_head_eligible[h][c] = st_arb_head_valid[h][c] && queue[h][c][0].eligible;
+        st_arb_head_complete[h][c] = (queue[h][c].size() == 0) || !queue[h][c][0].incomplete;
         st_arb_head[h][c]          = (queue[h][c].size() != 0) ? queue[h][c][0].entry : '0;
         st_arb_next_valid[h][c]    = st_arb_head_valid[h][c] && (queue[h][c].size() > 1) &&
             (next_delay[h][c] == 0);
@@ -429,6 +455,21 @@ module lbn_arbiter_tb;
               discards_seen++;
             end else begin
               int cost;
+              if (arb_pk_incomplete != popped_open[h][c]) begin
+                fail("incomplete flag does not follow the popped head");
+              end
+              if (pk_open[h] && pk_open_class[h] == c) begin
+                fail($sformatf("host %0d class %0d granted behind its open TLP", h, c));
+              end
+              if (arb_pk_incomplete) begin
+                if (pk_open[h]) begin
+                  fail($sformatf("host %0d granted a second open TLP", h));
+                end
+                pk_open[h]       = 1'b1;
+                pk_open_class[h] = c;
+                pk_done_at[h]    = cycle + $urandom_range(400, 5);
+                open_grants++;
+              end
               if (!arb_cm_grant_valid || arb_cm_grant_host != HostW'(h) ||
                   arb_cm_grant_class != ClassW'(c) || arb_cm_grant_slots != r.entry.data_slots) begin
                 fail("credit grant does not match the pop");
@@ -488,6 +529,7 @@ module lbn_arbiter_tb;
               fail("pop of an empty queue");
             end
             shown = st_arb_next_valid[h][c];
+            popped_open[h][c] = !st_arb_head_complete[h][c];
             just_popped[h][c] = queue[h][c].pop_front();
             head_delay[h][c] = shown ? 0 : $urandom_range(1);
             next_delay[h][c] = next_prompt ? 0 : $urandom_range(2);
@@ -503,6 +545,18 @@ module lbn_arbiter_tb;
       end
       if (arb_pk_valid && pk_arb_ready) begin
         sink_backlog += (arb_pk_entry.hdr_4dw ? 2 : 1) + int'(arb_pk_entry.data_slots);
+      end
+      for (int h = 0; h < NumHosts; h++) begin
+        if (pk_arb_done[h]) begin
+          if (!pk_open[h]) begin
+            fail($sformatf("host %0d open TLP state lost", h));
+          end
+          pk_open[h] = 1'b0;
+        end
+        if (pk_open[h] && queue[h][pk_open_class[h]].size() != 0 &&
+            st_arb_head_valid[h][pk_open_class[h]]) begin
+          ring_waits++;
+        end
       end
       sink_backlog = (sink_backlog > 4) ? sink_backlog - 4 : 0;
       for (int h = 0; h < NumHosts; h++) begin
@@ -605,11 +659,21 @@ module lbn_arbiter_tb;
         for (int h = 0; h < NumHosts; h++) begin
           int c;
           c = writes_only ? CLASS_P : $urandom_range(NumClasses - 1);
-          if (queue[h][c].size() < 4 && (writes_only || $urandom_range(3) == 0)) begin
+          if (queue[h][c].size() < 4 && (writes_only || $urandom_range(99) < traffic_pct)) begin
             if (c != CLASS_NP || cm_ing_cpl_hdr_free[h] >= 1) begin
               req_c r;
               r = make_req(h, c, writes_only);
               r.enq_cycle = cycle;
+              // a new TLP of the host means the ingress finished the one before
+              if (inc_req[h] != null) begin
+                inc_req[h].incomplete = 1'b0;
+                inc_req[h] = null;
+              end
+              if (c != CLASS_NP && r.entry.data_slots >= 3 &&
+                  $urandom_range(99) < incomplete_pct) begin
+                r.incomplete = 1'b1;
+                inc_req[h] = r;
+              end
               queue[h][c].push_back(r);
               if (c == CLASS_NP) begin
                 ing_cm_np_write[h] <= 1'b1;
@@ -622,6 +686,24 @@ module lbn_arbiter_tb;
               end
             end
           end
+        end
+      end
+
+      // the ingress writes the last beat of an incomplete TLP, the packer ends open TLPs
+      pk_arb_done <= '0;
+      pk_arb_charge <= '0;
+      for (int h = 0; h < NumHosts; h++) begin
+        if (inc_req[h] != null && $urandom_range(finish_odds) == 0) begin
+          inc_req[h].incomplete = 1'b0;
+          inc_req[h] = null;
+        end
+        if (pk_open[h] && cycle >= pk_done_at[h]) begin
+          pk_arb_done[h] <= 1'b1;
+          pk_done_at[h] = longint'(1) << 60;
+        end
+        if (charge_period != 0 && h == 0 && cycle % charge_period == 0) begin
+          pk_arb_charge[h] <= 3'd1;
+          charged[h] += 1;
         end
       end
 
@@ -835,6 +917,12 @@ module lbn_arbiter_tb;
       granted_count[h] = 0;
       max_wait[h]      = 0;
       wait_start[h]    = -1;
+      inc_req[h]       = null;
+      pk_open[h]       = 1'b0;
+      charged[h]       = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        popped_open[h][c] = 1'b0;
+      end
     end
     adv_hdr[NumChans-1]  = MgmtBuffers;
     adv_data[NumChans-1] = 0;
@@ -872,6 +960,9 @@ module lbn_arbiter_tb;
       bit busy;
       @(posedge clk);
       busy = (cpl_queue.size() != 0) || (drain_due.size() != 0) || arb_pk_valid;
+      for (int h = 0; h < NumHosts; h++) begin
+        busy |= pk_open[h];
+      end
       for (int h = 0; h < NumHosts; h++) begin
         for (int c = 0; c < NumClasses; c++) begin
           busy |= (queue[h][c].size() != 0);
@@ -919,6 +1010,12 @@ module lbn_arbiter_tb;
     next_prompt        = 1'b0;
     discards_seen      = 0;
     discards_made      = 0;
+    incomplete_pct     = 0;
+    traffic_pct        = 25;
+    finish_odds        = 63;
+    charge_period      = 0;
+    open_grants        = 0;
+    ring_waits         = 0;
     worst_gap          = 0;
     gap_check_on       = 1'b0;
     cpl_ring_hdr       = 512;
@@ -961,6 +1058,8 @@ module lbn_arbiter_tb;
     mg_cm_req_sent         = 1'b0;
     mg_cm_req_freed        = 1'b0;
     pk_arb_ready           = 1'b1;
+    pk_arb_done            = '0;
+    pk_arb_charge          = '0;
     reset_models();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1138,6 +1237,59 @@ module lbn_arbiter_tb;
       fail("one ring of small writes granted less than nine cycles in ten");
     end
     next_prompt = 1'b0;
+
+    // heads granted before their last beat is stored, under mixed traffic with expiries
+    far_ring_hdr   = '{64, 8, 64};
+    far_ring_data  = '{512, 16, 512};
+    incomplete_pct = 70;
+    traffic_pct    = 3;
+    finish_odds    = 255;
+    random_expire  = 1'b1;
+    traffic_on     = 1'b1;
+    repeat (20000) @(negedge clk);
+    traffic_on     = 1'b0;
+    random_expire  = 1'b0;
+    wait_idle("cut-through");
+    incomplete_pct = 0;
+    traffic_pct    = 25;
+    finish_odds    = 63;
+    $display("cut-through: %0d open grants, %0d cycles a ring waited behind its open TLP",
+             open_grants, ring_waits);
+    if (open_grants < 100 || ring_waits < 100) begin
+      fail("too few open grants or ring waits");
+    end
+    check_space_returned("cut-through");
+
+    // continuation prefixes and padding charged to host 0 shrink its share
+    for (int h = 0; h < NumHosts; h++) begin
+      granted_slots[h] = 0;
+      granted_count[h] = 0;
+      charged[h]       = 0;
+    end
+    far_ring_hdr    = '{2000, 8, 32};
+    far_ring_data   = '{4000, 16, 128};
+    cfg_drr_quantum = {12'd18, 12'd18, 12'd18, 12'd18};
+    writes_only     = 1'b1;
+    charge_period   = 4;
+    traffic_on      = 1'b1;
+    repeat (20000) @(negedge clk);
+    traffic_on    = 1'b0;
+    charge_period = 0;
+    wait_idle("drr charge");
+    writes_only = 1'b0;
+    begin
+      longint others;
+      others = (granted_slots[1] + granted_slots[2] + granted_slots[3]) / 3;
+      $display("drr charge: host 0 granted %0d and charged %0d slots, other hosts %0d each",
+               granted_slots[0], charged[0], others);
+      if ((granted_slots[0] + charged[0]) * 100 > others * (100 + ShareTolerancePct) ||
+          (granted_slots[0] + charged[0]) * 100 < others * (100 - ShareTolerancePct)) begin
+        fail("charged host share off its weight");
+      end
+      if (granted_slots[0] * 100 > others * 90) begin
+        fail("charges did not reduce the host's grants");
+      end
+    end
 
     $display("PASS lbn_arbiter_tb");
     $finish;

@@ -26,7 +26,23 @@ module lbn_flit_packer_tb;
     bit           discard;
     logic [127:0] hdr;
     logic [127:0] data      [$];
+    // cut-through: slots in the store, where the writer pauses or nullifies
+    bit           incomplete;
+    int           written;
+    int           pause_at;
+    int           pause_len;
+    int           nullify_at;
+    bit           nullified;
+    int           released;
+    int           dec_idx;
   endclass
+
+  typedef enum int {
+    WR_NONE,
+    WR_WRITING,
+    WR_CLOSED,
+    WR_NULLIFIED
+  } write_state_e;
 
   typedef enum int {
     GEN_IDLE,
@@ -44,6 +60,14 @@ module lbn_flit_packer_tb;
   logic       [   HostW-1:0]                 arb_pk_host;
   hdr_entry_t                                arb_pk_entry;
   logic                                      arb_pk_discard;
+  logic                                      arb_pk_incomplete;
+  logic       [NumHosts-1:0]                 arb_open;
+  logic       [NumHosts-1:0]                 pk_arb_done;
+  logic       [NumHosts-1:0][           2:0] pk_arb_charge;
+  logic       [NumHosts-1:0][           1:0] pk_st_release_hdrs;
+  logic       [NumHosts-1:0]                 st_pk_open_writing;
+  logic       [NumHosts-1:0]                 st_pk_open_nullified;
+  logic       [NumHosts-1:0][DataSlotsW-1:0] st_pk_open_written;
   logic       [NumHosts-1:0]                 pk_st_rd_req;
   logic       [NumHosts-1:0][    ClassW-1:0] pk_st_rd_class;
   logic       [NumHosts-1:0][ RingSlotW-1:0] pk_st_rd_ptr;
@@ -73,6 +97,10 @@ module lbn_flit_packer_tb;
       .arb_pk_host        (arb_pk_host),
       .arb_pk_entry       (arb_pk_entry),
       .arb_pk_discard     (arb_pk_discard),
+      .arb_pk_incomplete  (arb_pk_incomplete),
+      .arb_open           (arb_open),
+      .pk_arb_done        (pk_arb_done),
+      .pk_arb_charge      (pk_arb_charge),
       .pk_st_rd_req       (pk_st_rd_req),
       .pk_st_rd_class     (pk_st_rd_class),
       .pk_st_rd_ptr       (pk_st_rd_ptr),
@@ -82,6 +110,10 @@ module lbn_flit_packer_tb;
       .pk_st_release      (pk_st_release),
       .pk_st_release_class(pk_st_release_class),
       .pk_st_release_slots(pk_st_release_slots),
+      .pk_st_release_hdrs (pk_st_release_hdrs),
+      .st_pk_open_writing (st_pk_open_writing),
+      .st_pk_open_nullified(st_pk_open_nullified),
+      .st_pk_open_written (st_pk_open_written),
       .hs_pk_ctrl_valid   (hs_pk_ctrl_valid),
       .pk_hs_ctrl_ready   (pk_hs_ctrl_ready),
       .hs_pk_ctrl         (hs_pk_ctrl),
@@ -114,6 +146,31 @@ module lbn_flit_packer_tb;
   int                                  ctrl_budget;
   int                                  mgmt_budget;
   int                                  write_host;
+  int                                  incomplete_pct;
+  int                                  nullify_pct;
+  int                                  pause_pct;
+  int                                  pause_max;
+  int                                  write_pct;
+
+  // writer of the store and the arbiter's open TLPs
+  tlp_c                                wr_tlp               [NumHosts];
+  write_state_e                        wr_state             [NumHosts];
+  int                                  wr_paused            [NumHosts];
+  bit                                  open_ring            [NumRings];
+  tlp_c                                tlp_by_id            [int];
+  longint                              quiet_until;
+  bit                                  grant_shown;
+  bit                                  done_pending         [NumHosts];
+
+  // decoded open TLPs and deficit charges
+  tlp_c                                dec_open             [NumHosts];
+  int                                  charge_seen          [NumHosts];
+  int                                  charge_expect        [NumHosts];
+  int                                  nullified_seen;
+  int                                  cont_seen;
+  int                                  incomplete_granted;
+  bit                                  seg_stop;
+  bit                                  pad_rest;
 
   // store model
   logic      [       127:0]            ring_mem             [NumRings] [RingSlots];
@@ -171,6 +228,23 @@ module lbn_flit_packer_tb;
       end
     end
     grant_q.delete();
+    tlp_by_id.delete();
+    for (int h = 0; h < NumHosts; h++) begin
+      wr_tlp[h]        = null;
+      wr_state[h]      = WR_NONE;
+      wr_paused[h]     = 0;
+      dec_open[h]      = null;
+      charge_seen[h]   = 0;
+      charge_expect[h] = 0;
+      arb_open[h]      = 1'b0;
+      done_pending[h]  = 1'b0;
+    end
+    for (int r = 0; r < NumRings; r++) begin
+      open_ring[r] = 1'b0;
+    end
+    grant_shown = 1'b0;
+    seg_stop    = 1'b0;
+    pad_rest    = 1'b0;
     tlp_expect.delete();
     ctrl_expect.delete();
     mgmt_expect.delete();
@@ -196,6 +270,25 @@ module lbn_flit_packer_tb;
     t.slots     = with_data ? (length_dw + 3) / 4 : 0;
     t.discard   = discard;
     t.hdr       = random_slot();
+    t.incomplete = 1'b0;
+    t.written    = t.slots;
+    t.pause_at   = -1;
+    t.pause_len  = 0;
+    t.nullify_at = -1;
+    t.nullified  = 1'b0;
+    t.released   = 0;
+    t.dec_idx    = 0;
+    if (tlp_class != CLASS_NP && t.slots >= 3 && $urandom_range(99) < incomplete_pct) begin
+      t.incomplete = 1'b1;
+      t.written    = $urandom_range(t.slots - 1, 1);
+      if ($urandom_range(99) < pause_pct) begin
+        t.pause_at  = $urandom_range(t.slots - 1, t.written);
+        t.pause_len = $urandom_range(pause_max, 1);
+      end
+      if ($urandom_range(99) < nullify_pct) begin
+        t.nullify_at = $urandom_range(t.slots - 1, t.written);
+      end
+    end
     if (!hdr_4dw) begin
       t.hdr[127:96] = '0;
     end
@@ -213,6 +306,7 @@ module lbn_flit_packer_tb;
       t.data.push_back(ring_mem[r][slot]);
     end
     ring_tail[r] += t.slots;
+    tlp_by_id[t.id] = t;
     next_id++;
     return t;
   endfunction
@@ -314,6 +408,16 @@ module lbn_flit_packer_tb;
           if (ring_owner[r][slot] < 0) begin
             fail($sformatf("host %0d class %0d read of free slot %0d", h, pk_st_rd_class[h], slot));
           end
+          begin
+            tlp_c o;
+            int   idx;
+            o   = tlp_by_id[ring_owner[r][slot]];
+            idx = (slot - o.ptr + RingSlots) % RingSlots;
+            if (idx >= o.written) begin
+              fail($sformatf("tlp %0d slot %0d read before it was written (%0d written)", o.id,
+                             idx, o.written));
+            end
+          end
           ring_read[r][slot]   = cycle;
           data[i*SlotW+:SlotW] = ring_mem[r][slot];
         end
@@ -326,32 +430,102 @@ module lbn_flit_packer_tb;
   end
 
   // store release port
+  // A release covers the slots of the segments that ended in one beat, and its header count
+  // says how many TLPs ended with it.
   always @(posedge clk) begin
     if (rst_n && !link_reset) begin
       for (int h = 0; h < NumHosts; h++) begin
+        if (pk_st_release_hdrs[h] != 0 && !pk_st_release[h]) begin
+          fail("release header count without a release");
+        end
         if (pk_st_release[h]) begin
-          int   r;
-          tlp_c t;
-          r = ring_of(h, int'(pk_st_release_class[h]));
-          if (release_q[r].size() == 0) begin
-            fail($sformatf(
-                 "host %0d class %0d release with nothing granted", h, pk_st_release_class[h]));
+          int r;
+          int left;
+          int hdrs;
+          r    = ring_of(h, int'(pk_st_release_class[h]));
+          left = int'(pk_st_release_slots[h]);
+          hdrs = int'(pk_st_release_hdrs[h]);
+          if (hdrs == 0 && left == 0) begin
+            fail("empty release");
           end
-          t = release_q[r].pop_front();
-          if (int'(pk_st_release_slots[h]) != t.slots) begin
-            fail($sformatf(
-                 "tlp %0d released %0d slots, has %0d", t.id, pk_st_release_slots[h], t.slots));
-          end
-          for (int s = 0; s < t.slots; s++) begin
-            int slot;
-            slot = (t.ptr + s) % RingSlots;
-            if (!t.discard && (ring_read[r][slot] < 0 || cycle - ring_read[r][slot] < 2)) begin
-              fail($sformatf("tlp %0d released before its data was read", t.id));
+          while (hdrs > 0 || left > 0) begin
+            tlp_c t;
+            int   take;
+            if (release_q[r].size() == 0) begin
+              fail($sformatf(
+                   "host %0d class %0d release with nothing granted", h, pk_st_release_class[h]));
             end
-            ring_owner[r][slot] = -1;
-            ring_mem[r][slot]   = random_slot();
+            t    = release_q[r][0];
+            take = t.slots - t.released;
+            if (hdrs == 0) begin
+              if (left >= take) begin
+                fail($sformatf("tlp %0d fully released without its header", t.id));
+              end
+              take = left;
+            end else if (left < take) begin
+              fail($sformatf("tlp %0d header released with %0d of %0d slots left", t.id, left,
+                             take));
+            end
+            for (int s = t.released; s < t.released + take; s++) begin
+              int slot;
+              slot = (t.ptr + s) % RingSlots;
+              if (!t.discard && !t.nullified &&
+                  (ring_read[r][slot] < 0 || cycle - ring_read[r][slot] < 2)) begin
+                fail($sformatf("tlp %0d released before its data was read", t.id));
+              end
+              ring_owner[r][slot] = -1;
+              ring_mem[r][slot]   = random_slot();
+            end
+            t.released += take;
+            left -= take;
+            ring_head[r] += take;
+            if (hdrs > 0) begin
+              void'(release_q[r].pop_front());
+              hdrs--;
+            end
           end
-          ring_head[r] += t.slots;
+        end
+      end
+    end
+  end
+
+  // writer: data of the granted incomplete TLPs reaches the store a slot or two at a time
+  always @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (rst_n && !link_reset && wr_state[h] == WR_WRITING) begin
+        tlp_c t;
+        t = wr_tlp[h];
+        if (t.pause_at >= 0 && t.written >= t.pause_at && t.pause_len > 0) begin
+          t.pause_len--;
+        end else if (t.nullify_at >= 0 && t.written >= t.nullify_at) begin
+          wr_state[h] = WR_NULLIFIED;
+          t.nullified = 1'b1;
+        end else if ($urandom_range(99) < write_pct) begin
+          t.written += $urandom_range(2, 1);
+          if (t.written >= t.slots) begin
+            t.written   = t.slots;
+            wr_state[h] = WR_CLOSED;
+          end
+        end
+      end
+      st_pk_open_writing[h]   <= (wr_state[h] == WR_WRITING);
+      st_pk_open_nullified[h] <= (wr_state[h] == WR_NULLIFIED);
+      st_pk_open_written[h]   <= (wr_tlp[h] == null) ? '0 : DataSlotsW'(wr_tlp[h].written);
+    end
+  end
+
+  // arbiter side: open TLPs close with the packer's done, charges add up
+  always @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (rst_n && !link_reset) begin
+        charge_seen[h] += int'(pk_arb_charge[h]);
+      end
+      if (rst_n && !link_reset && cycle >= quiet_until) begin
+        if (pk_arb_done[h]) begin
+          if (!arb_open[h] || done_pending[h]) begin
+            fail($sformatf("host %0d done without an open TLP", h));
+          end
+          done_pending[h] = 1'b1;
         end
       end
     end
@@ -363,6 +537,7 @@ module lbn_flit_packer_tb;
       if (arb_pk_valid && pk_arb_ready) begin
         tlp_c t;
         t = grant_q.pop_front();
+        grant_shown = 1'b0;
         release_q[ring_of(t.host, t.tlp_class)].push_back(t);
         if (!t.discard) begin
           tlp_expect.push_back(t);
@@ -382,6 +557,13 @@ module lbn_flit_packer_tb;
 
   // drivers, away from the sampling edge
   always @(negedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (done_pending[h]) begin
+        done_pending[h] = 1'b0;
+        arb_open[h]     = 1'b0;
+        open_ring[ring_of(h, wr_tlp[h].tlp_class)] = 1'b0;
+      end
+    end
     if (!rst_n || link_reset || gen_mode == GEN_IDLE && grant_q.size() == 0) begin
       arb_pk_valid     <= 1'b0;
       hs_pk_ctrl_valid <= 1'b0;
@@ -389,11 +571,30 @@ module lbn_flit_packer_tb;
     end else begin
       generate_tlp();
       if (!arb_pk_valid || pk_arb_ready_sampled) begin
-        if (grant_q.size() != 0 && $urandom_range(99) >= grant_gap_pct) begin
-          arb_pk_valid   <= 1'b1;
-          arb_pk_host    <= HostW'(grant_q[0].host);
-          arb_pk_entry   <= entry_of(grant_q[0]);
-          arb_pk_discard <= grant_q[0].discard;
+        if (grant_q.size() != 0 && $urandom_range(99) >= grant_gap_pct &&
+            grant_allowed(grant_q[0])) begin
+          tlp_c t;
+          t = grant_q[0];
+          arb_pk_valid      <= 1'b1;
+          arb_pk_host       <= HostW'(t.host);
+          arb_pk_entry      <= entry_of(t);
+          arb_pk_discard    <= t.discard;
+          arb_pk_incomplete <= t.incomplete && (t.written < t.slots);
+          if (t.incomplete && !grant_shown) begin
+            if (t.written < t.slots) begin
+              wr_tlp[t.host]   = t;
+              wr_state[t.host] = WR_WRITING;
+              st_pk_open_writing[t.host]   <= 1'b1;
+              st_pk_open_nullified[t.host] <= 1'b0;
+              st_pk_open_written[t.host]   <= DataSlotsW'(t.written);
+              arb_open[t.host] = 1'b1;
+              open_ring[ring_of(t.host, t.tlp_class)] = 1'b1;
+              incomplete_granted++;
+            end else begin
+              t.incomplete = 1'b0;
+            end
+          end
+          grant_shown = 1'b1;
         end else begin
           arb_pk_valid <= 1'b0;
         end
@@ -436,6 +637,18 @@ module lbn_flit_packer_tb;
     end
   end
 
+  // an incomplete TLP waits for its host to have none open, and nothing of a ring passes its
+  // open TLP
+  function automatic bit grant_allowed(input tlp_c t);
+    if (open_ring[ring_of(t.host, t.tlp_class)]) begin
+      return 1'b0;
+    end
+    if (t.incomplete && t.written < t.slots && arb_open[t.host]) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     pk_arb_ready_sampled = pk_arb_ready;
     ctrl_ready_sampled   = pk_hs_ctrl_ready;
@@ -444,9 +657,18 @@ module lbn_flit_packer_tb;
 
   // flit decoder
   task automatic finish_tlp();
-    used_slots += (seg_tlp.hdr_4dw ? 2 : 1) + seg_tlp.slots;
     tlps_done++;
     seg_tlp = null;
+  endtask
+
+  task automatic end_segment();
+    if (seg_stop) begin
+      pad_rest = 1'b1;
+    end else if (seg_tlp != null) begin
+      finish_tlp();
+    end
+    seg_tlp  = null;
+    seg_stop = 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -486,6 +708,7 @@ module lbn_flit_packer_tb;
       end
       beat_idx   = (beat_idx + 1) % FlitBeats;
       has_prefix = 1'b0;
+      pad_rest   = 1'b0;
       cont_tlp   = (seg_tlp != null);
       cont_host  = cont_tlp ? seg_tlp.host : -1;
       cont_class = cont_tlp ? seg_tlp.tlp_class : -1;
@@ -497,7 +720,7 @@ module lbn_flit_packer_tb;
           if (slot != '0) begin
             fail("slot 0 of beat 0 is not left zero");
           end
-        end else if (seg_tlp != null) begin
+        end else if (seg_tlp != null && seg_left > 0) begin
           if (seg_dw3) begin
             if (slot != {96'b0, seg_tlp.hdr[127:96]}) begin
               fail($sformatf("tlp %0d header slot 2 wrong", seg_tlp.id));
@@ -509,13 +732,17 @@ module lbn_flit_packer_tb;
             end
             seg_data_idx++;
           end
+          used_slots++;
           seg_left--;
           if (seg_left == 0) begin
-            finish_tlp();
+            end_segment();
           end
-        end else if (has_prefix) begin
+        end else if (has_prefix || pad_rest) begin
           if (slot != '0) begin
             fail($sformatf("second prefix or dirty pad in beat, slot %0d", j));
+          end
+          if (pad_rest) begin
+            charge_expect[cont_host] += 1;
           end
         end else begin
           has_prefix = 1'b1;
@@ -527,28 +754,74 @@ module lbn_flit_packer_tb;
             end
             PFX_TLP: begin
               tlp_c t;
-              if (tlp_expect.size() == 0) begin
-                fail("tlp on the link that was never granted");
+              if (prefix.rsvd != '0 || (prefix.seg_end && prefix.nullify)) begin
+                fail($sformatf("prefix %h reserved bits or flags wrong", prefix));
               end
-              t = tlp_expect.pop_front();
-              if (int'(prefix.host) != t.host || int'(prefix.tlp_class) != t.tlp_class ||
-                  prefix.hdr_4dw != t.hdr_4dw || prefix.rsvd != '0 ||
-                  int'(prefix.length_dw) != (t.slots != 0 ? t.length_dw : 0)) begin
-                fail($sformatf("tlp %0d prefix %h wrong", t.id, prefix));
+              if (!prefix.cont) begin
+                if (tlp_expect.size() == 0) begin
+                  fail("tlp on the link that was never granted");
+                end
+                t = tlp_expect.pop_front();
+                if (int'(prefix.host) != t.host || int'(prefix.tlp_class) != t.tlp_class ||
+                    prefix.hdr_4dw != t.hdr_4dw || prefix.nullify ||
+                    int'(prefix.length_dw) != (t.slots != 0 ? t.length_dw : 0) ||
+                    int'(prefix.seg_slots) > t.slots ||
+                    prefix.seg_end != (int'(prefix.seg_slots) == t.slots) ||
+                    (!t.incomplete && !prefix.seg_end)) begin
+                  fail($sformatf("tlp %0d prefix %h wrong", t.id, prefix));
+                end
+                if (slot[127:32] != t.hdr[95:0]) begin
+                  fail($sformatf("tlp %0d header slot wrong", t.id));
+                end
+                if (cont_tlp && cont_host == t.host && cont_class != t.tlp_class) begin
+                  fail($sformatf("host %0d has two classes in one beat", t.host));
+                end
+                if (dec_open[t.host] != null && (!prefix.seg_end ||
+                    dec_open[t.host].tlp_class == t.tlp_class)) begin
+                  fail($sformatf("tlp %0d starts while host %0d has tlp %0d open", t.id, t.host,
+                                 dec_open[t.host].id));
+                end
+                seg_dw3      = t.hdr_4dw;
+                seg_data_idx = 0;
+                seg_left     = (t.hdr_4dw ? 1 : 0) + int'(prefix.seg_slots);
+              end else begin
+                t = dec_open[prefix.host];
+                if (t == null || int'(prefix.tlp_class) != t.tlp_class || prefix.hdr_4dw ||
+                    prefix.length_dw != '0) begin
+                  fail($sformatf("continuation or nullify %h with no open tlp", prefix));
+                end
+                if (slot[127:32] != '0) begin
+                  fail($sformatf("tlp %0d continuation prefix slot not zero", t.id));
+                end
+                charge_expect[t.host] += 1;
+                if (prefix.nullify) begin
+                  if (!t.nullified || prefix.seg_slots != '0) begin
+                    fail($sformatf("tlp %0d nullified by the packer alone", t.id));
+                  end
+                  nullified_seen++;
+                end else if (prefix.seg_slots == '0 || int'(prefix.seg_slots) > t.slots - t.dec_idx
+                             || prefix.seg_end != (int'(prefix.seg_slots) == t.slots - t.dec_idx)) begin
+                  fail($sformatf("tlp %0d continuation %h wrong", t.id, prefix));
+                end
+                cont_seen++;
+                seg_dw3      = 1'b0;
+                seg_data_idx = t.dec_idx;
+                seg_left     = int'(prefix.seg_slots);
               end
-              if (slot[127:32] != t.hdr[95:0]) begin
-                fail($sformatf("tlp %0d header slot wrong", t.id));
+              used_slots++;
+              seg_tlp  = t;
+              seg_stop = !prefix.seg_end && !prefix.nullify;
+              t.dec_idx += int'(prefix.seg_slots);
+              if (prefix.cont || seg_stop) begin
+                dec_open[t.host] = seg_stop ? t : null;
               end
-              if (cont_tlp && cont_host == t.host && cont_class != t.tlp_class) begin
-                fail($sformatf("host %0d has two classes in one beat", t.host));
-              end
-              seg_tlp      = t;
-              seg_dw3      = t.hdr_4dw;
-              seg_data_idx = 0;
-              seg_left     = (t.hdr_4dw ? 1 : 0) + t.slots;
-              if (seg_left == 0) begin
+              if (prefix.nullify) begin
+                seg_tlp = null;
                 finish_tlp();
+              end else if (seg_left == 0) begin
+                end_segment();
               end
+              cont_host = t.host;
             end
             PFX_CTRL: begin
               ctrl_msg_t m;
@@ -559,6 +832,11 @@ module lbn_flit_packer_tb;
               if (prefix != prefix_t'({15'b0, 10'b0, 1'b0, 2'b0, m.host, PFX_CTRL}) ||
                   slot[127:32] != m.payload) begin
                 fail("ctrl slot wrong");
+              end
+              if (dec_open[m.host] != null && (m.payload.msg_type inside
+                  {CTRL_HOST_DOWN, CTRL_DRAINED, CTRL_STOPPED})) begin
+                fail($sformatf("host %0d message %0d ahead of its open tlp's end", m.host,
+                               m.payload.msg_type));
               end
               msgs_done++;
             end
@@ -586,10 +864,20 @@ module lbn_flit_packer_tb;
     start = cycle;
     while (tlps_made < tlp_budget || grant_q.size() != 0 || tlp_expect.size() != 0 ||
            ctrl_budget > 0 || mgmt_budget > 0 || ctrl_expect.size() != 0 ||
-           mgmt_expect.size() != 0 || hs_pk_ctrl_valid || mg_pk_valid || arb_pk_valid) begin
+           mgmt_expect.size() != 0 || hs_pk_ctrl_valid || mg_pk_valid || arb_pk_valid ||
+           arb_open != '0) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (dec_open[h] != null) begin
+        fail($sformatf("%s: host %0d tlp %0d left open", phase, h, dec_open[h].id));
+      end
+      if (charge_seen[h] != charge_expect[h]) begin
+        fail($sformatf("%s: host %0d charged %0d slots, its padding and prefixes take %0d",
+                       phase, h, charge_seen[h], charge_expect[h]));
+      end
+    end
     for (int r = 0; r < NumRings; r++) begin
       if (release_q[r].size() != 0) begin
         fail($sformatf("%s: ring %0d has %0d tlps never released", phase, r, release_q[r].size()));
@@ -597,6 +885,8 @@ module lbn_flit_packer_tb;
     end
     $display("%s: %0d tlps and %0d messages in %0d cycles", phase, tlps_done, msgs_done,
              cycle - start);
+    $display("%s: %0d granted incomplete, %0d continuations, %0d nullified", phase,
+             incomplete_granted, cont_seen, nullified_seen);
   endtask
 
   task automatic start_phase(input gen_mode_e mode, input int tlps);
@@ -605,6 +895,9 @@ module lbn_flit_packer_tb;
     tlps_done  = 0;
     msgs_done  = 0;
     gen_mode   = mode;
+    incomplete_granted = 0;
+    cont_seen  = 0;
+    nullified_seen = 0;
   endtask
 
   // grants offered while the packer drains after a link reset are dropped, so the sources
@@ -622,6 +915,7 @@ module lbn_flit_packer_tb;
     @(negedge clk);
     link_reset = 1'b0;
     clear_models();
+    quiet_until = cycle + 40;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (16) @(negedge clk);
@@ -663,6 +957,82 @@ module lbn_flit_packer_tb;
       end
     end
     run_until_drained("discard gaps");
+  endtask
+
+  // one host pauses for a long time inside a 512-byte write while three others send at full
+  // rate; the others must not wait for it
+  task automatic paused_host_case();
+    tlp_c t;
+    int   done_before;
+    int   during;
+    start_phase(GEN_IDLE, 0);
+    incomplete_pct = 100;
+    pause_pct      = 100;
+    nullify_pct    = 0;
+    pause_max      = 1;
+    write_pct      = 60;
+    t = make_tlp(0, CLASS_P, 1'b1, MaxPayloadDw, 1'b1, 1'b0);
+    t.written   = 2;
+    t.pause_at  = 4;
+    t.pause_len = 3500;
+    grant_q.push_back(t);
+    incomplete_pct = 0;
+    repeat (100) @(posedge clk);
+    if (dec_open[0] != t) begin
+      fail("paused write did not start on the link");
+    end
+    done_before = tlps_done;
+    for (int k = 0; k < 400; k++) begin
+      int h;
+      tlp_c w;
+      h = 1 + (k % 3);
+      w = make_tlp(h, CLASS_P, 1'b0, 64, 1'b1, 1'b0);
+      while (w == null) begin
+        @(posedge clk);
+        w = make_tlp(h, CLASS_P, 1'b0, 64, 1'b1, 1'b0);
+      end
+      grant_q.push_back(w);
+      while (grant_q.size() > 4) @(posedge clk);
+    end
+    during = tlps_done - done_before;
+    if (dec_open[0] != t) begin
+      fail("paused write ended during its pause");
+    end
+    if (during < 350) begin
+      fail($sformatf("only %0d tlps of other hosts passed a paused host", during));
+    end
+    run_until_drained("paused host");
+    if (t.dec_idx != t.slots) begin
+      fail("paused write not completed after its pause");
+    end
+    pause_pct = 0;
+  endtask
+
+  // a TLP nullified before its first segment still sends its header, then the marker
+  task automatic nullify_first_case();
+    start_phase(GEN_IDLE, 0);
+    incomplete_pct = 100;
+    nullify_pct    = 100;
+    pause_pct      = 0;
+    for (int k = 0; k < 40; k++) begin
+      tlp_c t;
+      t = make_tlp(k % NumHosts, (k % 2 == 0) ? CLASS_P : CLASS_CPL, k % 3 == 0,
+                   $urandom_range(MaxPayloadDw, 9), 1'b1, 1'b0);
+      while (t == null) begin
+        @(posedge clk);
+        t = make_tlp(k % NumHosts, (k % 2 == 0) ? CLASS_P : CLASS_CPL, k % 3 == 0,
+                     $urandom_range(MaxPayloadDw, 9), 1'b1, 1'b0);
+      end
+      t.nullify_at = t.written;
+      grant_q.push_back(t);
+      while (grant_q.size() > 2) @(posedge clk);
+    end
+    run_until_drained("nullify at first segment");
+    if (nullified_seen != 40) begin
+      fail($sformatf("%0d of 40 nullify markers", nullified_seen));
+    end
+    incomplete_pct = 0;
+    nullify_pct    = 0;
   endtask
 
   task automatic efficiency_case(input gen_mode_e mode);
@@ -720,12 +1090,22 @@ module lbn_flit_packer_tb;
     arb_pk_host      = '0;
     arb_pk_entry     = '0;
     arb_pk_discard   = 1'b0;
+    arb_pk_incomplete = 1'b0;
+    incomplete_pct   = 0;
+    nullify_pct      = 0;
+    pause_pct        = 0;
+    pause_max        = 1;
+    write_pct        = 50;
+    quiet_until      = 0;
     hs_pk_ctrl_valid = 1'b0;
     hs_pk_ctrl       = '0;
     mg_pk_valid      = 1'b0;
     mg_pk_msg        = '0;
     ltx_pk_ready     = 1'b1;
     st_pk_rd_valid   = '0;
+    st_pk_open_writing   = '0;
+    st_pk_open_nullified = '0;
+    st_pk_open_written   = '0;
     st_pk_rd_data    = '0;
     read_valid_s1    = '0;
     read_data_s1     = '0;
@@ -773,6 +1153,60 @@ module lbn_flit_packer_tb;
       start_phase(GEN_RANDOM, 400);
       run_until_drained(k % 2 == 1 ? "after core reset" : "after link reset");
     end
+
+    // cut-through: incomplete grants, pauses, nullifies, continuations with messages
+    grant_gap_pct  = 20;
+    ready_low_pct  = 20;
+    ctrl_budget    = 300;
+    mgmt_budget    = 200;
+    discard_pct    = 5;
+    incomplete_pct = 50;
+    nullify_pct    = 15;
+    pause_pct      = 20;
+    pause_max      = 300;
+    write_pct      = 40;
+    start_phase(GEN_RANDOM, RandomTlps / 2);
+    run_until_drained("cut-through mix");
+    if (incomplete_granted < 500 || cont_seen < 500 || nullified_seen < 50) begin
+      fail("cut-through mix too thin");
+    end
+
+    // slow writers on every host, so continuations follow each other under the one prefix
+    // per beat rule
+    grant_gap_pct  = 0;
+    ready_low_pct  = 0;
+    incomplete_pct = 100;
+    nullify_pct    = 0;
+    pause_pct      = 0;
+    write_pct      = 15;
+    write_host     = 0;
+    start_phase(GEN_WRITES_4DW, 200);
+    run_until_drained("slow writers");
+
+    paused_host_case();
+    nullify_first_case();
+
+    // link resets with TLPs open
+    incomplete_pct = 60;
+    nullify_pct    = 10;
+    pause_pct      = 30;
+    pause_max      = 400;
+    write_pct      = 30;
+    for (int k = 0; k < 4; k++) begin
+      ctrl_budget = 20;
+      mgmt_budget = 20;
+      start_phase(GEN_RANDOM, ResetTlps);
+      repeat ($urandom_range(900, 200)) @(posedge clk);
+      apply_reset(k % 2 == 1);
+      ctrl_budget = 0;
+      mgmt_budget = 0;
+      start_phase(GEN_RANDOM, 300);
+      run_until_drained(k % 2 == 1 ? "open tlps, core reset" : "open tlps, link reset");
+    end
+    incomplete_pct = 0;
+    nullify_pct    = 0;
+    pause_pct      = 0;
+    write_pct      = 50;
 
     // back-to-back 256-byte writes from four hosts
     ctrl_budget = 0;

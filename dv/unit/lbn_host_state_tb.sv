@@ -121,6 +121,7 @@ module lbn_host_state_tb;
   always_comb begin
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) begin
+        hs_stat[d][h].open_tlp         = 1'b0;
         hs_stat[d][h].ing_empty        = (ing_q[d][h] == 0);
         hs_stat[d][h].egr_empty        = (egr_tlp[d][h] == 0) && (egr_ca[d][h] == 0);
         hs_stat[d][h].trk_sent_empty   = (trk_out[d][h] == 0) && (ca_pending[d][h] == 0);

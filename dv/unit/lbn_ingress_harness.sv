@@ -19,7 +19,8 @@ module lbn_ingress_harness
     OUT_ACCEPT,
     OUT_MALFORMED,
     OUT_UNSUPPORTED,
-    OUT_FIREWALL
+    OUT_FIREWALL,
+    OUT_DISCONTINUED
   } outcome_e;
 
   typedef enum int {
@@ -61,6 +62,13 @@ module lbn_ingress_harness
     bit              cpl_data;
     int              data_ptr;
     string           fault;
+    // cut-through: a multi-beat P or Cpl with a good header enters its ring at its first beat
+    bit              discontinue;
+    bit              opens;
+    bit              open_pop;
+    bit              flushed;
+    int              released;
+    longint          pop_cycle;
   endclass
 
   // dut and store
@@ -72,6 +80,7 @@ module lbn_ingress_harness
   logic                                           host_ing_data_ready;
   logic       [ PortDataW-1:0]                    host_ing_data;
   logic                                           host_ing_data_last;
+  logic                                           host_ing_data_discontinue;
   logic       [NumClasses-1:0]                    host_ing_cred_hdr_inc;
   logic       [NumClasses-1:0][ PortCredIncW-1:0] host_ing_cred_data_inc;
   logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init;
@@ -89,6 +98,18 @@ module lbn_ingress_harness
   logic                                           ing_st_hdr_valid;
   hdr_entry_t                                     ing_st_hdr;
   logic                                           ing_st_abort;
+  logic                                           ing_st_hdr_open;
+  logic                                           ing_st_close;
+  logic                                           ing_st_nullify;
+  logic                                           st_ing_discarded;
+  logic       [           1:0]                    st_ing_rel_hdrs;
+  logic       [NumClasses-1:0]                    rd_head_complete;
+  logic       [NumClasses-1:0]                    rd_next_valid;
+  hdr_entry_t [NumClasses-1:0]                    rd_next;
+  logic                                           rd_open_writing;
+  logic                                           rd_open_nullified;
+  logic       [DataSlotsW-1:0]                    rd_open_written;
+  logic       [           1:0]                    rd_release_hdrs;
   logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr;
   logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data;
   logic                                           st_ing_rel_valid;
@@ -135,6 +156,7 @@ module lbn_ingress_harness
       .host_ing_data_ready    (host_ing_data_ready),
       .host_ing_data          (host_ing_data),
       .host_ing_data_last     (host_ing_data_last),
+      .host_ing_data_discontinue(host_ing_data_discontinue),
       .host_ing_cred_hdr_inc  (host_ing_cred_hdr_inc),
       .host_ing_cred_data_inc (host_ing_cred_data_inc),
       .host_ing_cred_hdr_init (host_ing_cred_hdr_init),
@@ -151,10 +173,15 @@ module lbn_ingress_harness
       .ing_st_hdr_valid       (ing_st_hdr_valid),
       .ing_st_hdr             (ing_st_hdr),
       .ing_st_abort           (ing_st_abort),
+      .ing_st_hdr_open        (ing_st_hdr_open),
+      .ing_st_close           (ing_st_close),
+      .ing_st_nullify         (ing_st_nullify),
+      .st_ing_discarded       (st_ing_discarded),
       .ing_st_apply           (ing_st_apply),
       .st_ing_free_hdr        (st_ing_free_hdr),
       .st_ing_free_data       (st_ing_free_data),
       .st_ing_rel_valid       (st_ing_rel_valid),
+      .st_ing_rel_hdrs        (st_ing_rel_hdrs),
       .st_ing_rel_class       (st_ing_rel_class),
       .st_ing_rel_slots       (st_ing_rel_slots),
       .st_ing_empty           (st_ing_empty),
@@ -173,11 +200,12 @@ module lbn_ingress_harness
       .ing_rg_log_hdr         (ing_rg_log_hdr)
   );
 
-  lbn_tlp_store #(
+  lbn_tlp_store_core #(
       .HDR_DEPTH (IngHdrDepth),
       .DATA_SLOTS(IngDataSlots),
       .RO_EN     (1'b1),
-      .IDO_EN    (1'b1)
+      .IDO_EN    (1'b1),
+      .PREFETCH  (2)
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -191,12 +219,22 @@ module lbn_ingress_harness
       .wr_hdr_valid    (ing_st_hdr_valid),
       .wr_hdr          (ing_st_hdr),
       .wr_abort        (ing_st_abort),
+      .wr_hdr_open     (ing_st_hdr_open),
+      .wr_close        (ing_st_close),
+      .wr_nullify      (ing_st_nullify),
+      .wr_discarded    (st_ing_discarded),
       .free_hdr        (st_ing_free_hdr),
       .free_data       (st_ing_free_data),
       .rd_head_valid   (rd_head_valid),
       .rd_head_eligible(rd_head_eligible),
+      .rd_head_complete(rd_head_complete),
       .rd_head         (rd_head),
+      .rd_next_valid   (rd_next_valid),
+      .rd_next         (rd_next),
       .rd_pop          (rd_pop),
+      .rd_open_writing (rd_open_writing),
+      .rd_open_nullified(rd_open_nullified),
+      .rd_open_written (rd_open_written),
       .rd_data_req     (rd_data_req),
       .rd_data_class   (rd_data_class),
       .rd_data_ptr     (rd_data_ptr),
@@ -204,9 +242,11 @@ module lbn_ingress_harness
       .rd_data_valid   (rd_data_valid),
       .rd_data         (rd_data),
       .rd_release      (rd_release),
+      .rd_release_hdrs (rd_release_hdrs),
       .rd_release_class(rd_release_class),
       .rd_release_slots(rd_release_slots),
       .rel_valid       (st_ing_rel_valid),
+      .rel_hdrs        (st_ing_rel_hdrs),
       .rel_class       (st_ing_rel_class),
       .rel_slots       (st_ing_rel_slots),
       .empty           (st_ing_empty)
@@ -256,6 +296,13 @@ module lbn_ingress_harness
   } read_expect_t;
   read_expect_t reads            [      $];
   bit           stop_prev;
+  tlp_c         open_recent      [      $];
+  int           discontinue_pct = 0;
+  int           incomplete_pct = 0;
+  int           discontinued;
+  int           open_pops;
+  int           open_nullified;
+  int           open_discards;
 
   // statistics
   int           kinds_accepted   [K_KINDS];
@@ -529,6 +576,10 @@ module lbn_ingress_harness
       t.beats_to_send = 0;
     end
 
+    // a discontinued TLP may stop early, never late
+    t.discontinue = t.with_data && (t.fault != "many beats") && chance(discontinue_pct);
+    if (t.discontinue && chance(50)) t.beats_to_send = pick(1, t.beats_to_send);
+
     // classes for credits and the store
     if (t.kind inside {K_CPL, K_CPLD, K_CPLLK}) t.credit_cls = CLASS_CPL;
     else if (t.kind inside {K_MRD, K_IORD, K_IOWR, K_CFGRD, K_CFGWR, K_FETCHADD, K_SWAP, K_CAS,
@@ -543,6 +594,13 @@ module lbn_ingress_harness
     else if (t.fault != "") t.outcome = OUT_MALFORMED;
     else if (fw_rejects(t)) t.outcome = OUT_FIREWALL;
     else t.outcome = OUT_ACCEPT;
+    t.opens = (t.cls != CLASS_NP) && t.with_data && (t.length > 8) && (t.beats_to_send >= 2)
+        && !(t.kind inside {K_MRDLK, K_CPLLK, K_PREFIX, K_RESERVED}) && !fw_rejects(t)
+        && (t.fault inside {"", "few beats", "many beats"});
+    if (t.discontinue) t.outcome = OUT_DISCONTINUED;
+    t.open_pop = 0;
+    t.flushed = 0;
+    t.released = 0;
 
     // completion the requester expects
     byte_span(t.length, first_be, last_be, first, last);
@@ -632,12 +690,14 @@ module lbn_ingress_harness
     cpl_return.delete();
     hdr_driven  = 0;
     data_driven = 0;
+    open_recent.delete();
   endfunction
 
   task automatic drive_idle();
     host_ing_hdr_valid  <= 1'b0;
     host_ing_data_valid <= 1'b0;
     host_ing_data_last  <= 1'b0;
+    host_ing_data_discontinue <= 1'b0;
     rd_pop              <= '0;
     rd_data_req         <= 1'b0;
     rd_release          <= 1'b0;
@@ -718,11 +778,35 @@ module lbn_ingress_harness
     end
   endtask
 
+  // a TLP popped before its end is nullified by the flush that takes its host down
+  task automatic flush_open();
+    bit any_open;
+    any_open = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      foreach (popped[c][i]) if (popped[c][i].open_pop) any_open = 1;
+    end
+    if (any_open) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        foreach (popped[c][i]) popped[c][i].flushed = 1;
+      end
+      repeat (3) begin
+        @(negedge clk);
+        cycle++;
+        drive_idle();
+        drive_tracker();
+        hs_ctrl.ing_flush <= 1'b1;
+        arbiter_step(0);
+      end
+      for (int c = 0; c < NumClasses; c++) expect_class[c].delete();
+    end
+  endtask
+
   // host down: the port stops, queued tlps are flushed and credits start over at link-up
   task automatic host_reset();
     // the pops and releases driven in this cycle still reach the store
     hs_ctrl.ing_accept <= 1'b0;
     port_idle();
+    flush_open();
     release_popped();
     models_reset();
     hs_ctrl.ing_flush <= 1'b1;
@@ -773,7 +857,10 @@ module lbn_ingress_harness
     drive_idle();
     arbiter_step(0);
     if (popped[0].size() + popped[1].size() + popped[2].size() != 0) flushes_with_popped++;
-    for (int c = 0; c < NumClasses; c++) expect_class[c].delete();
+    for (int c = 0; c < NumClasses; c++) begin
+      expect_class[c].delete();
+      foreach (popped[c][i]) popped[c][i].flushed = 1;
+    end
     hs_ctrl.ing_flush <= 1'b1;
     repeat (10) begin
       @(negedge clk);
@@ -941,6 +1028,8 @@ module lbn_ingress_harness
           if (t.cls == CLASS_NP) expect_np.push_back(t);
           if (t.poisoned) expect_poisoned++;
           kinds_accepted[t.kind]++;
+        end else if (t.outcome == OUT_DISCONTINUED) begin
+          discontinued++;
         end else begin
           expect_drop.push_back(t);
           if (t.credit_cls == CLASS_NP) expect_ur.push_back(ur_of(t));
@@ -977,10 +1066,15 @@ module lbn_ingress_harness
       end
       host_ing_data_valid <= 1'b1;
       host_ing_data_last <= (data_beat + 1 == t.beats_to_send);
+      host_ing_data_discontinue <= (data_beat + 1 == t.beats_to_send) && t.discontinue;
       host_ing_data <= beat;
       data_driven = 1;
       if (host_ing_data_ready) begin
         data_driven = 0;
+        if (data_beat == 0 && t.opens) begin
+          open_recent.push_back(t);
+          if (open_recent.size() > 3) void'(open_recent.pop_front());
+        end
         data_beat++;
         if (data_beat == t.beats_to_send) begin
           void'(data_pending.pop_front());
@@ -992,6 +1086,7 @@ module lbn_ingress_harness
 
   task automatic arbiter_step(input int pop_percent);
     int candidates[$];
+    bit any_open;
     // data read results
     if (reads.size() != 0 && reads[0].due == cycle) begin
       read_expect_t r;
@@ -1009,8 +1104,18 @@ module lbn_ingress_harness
       data_checks++;
     end
 
+    // a ring with a popped TLP still open pops nothing behind it, and one TLP is open at most
+    any_open = 0;
     for (int c = 0; c < NumClasses; c++) begin
-      if (rd_head_valid[c] && rd_head_eligible[c]) candidates.push_back(c);
+      foreach (popped[c][i]) if (popped[c][i].open_pop) any_open = 1;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      bit ring_open;
+      ring_open = 0;
+      foreach (popped[c][i]) if (popped[c][i].open_pop) ring_open = 1;
+      if (rd_head_valid[c] && rd_head_eligible[c] && !ring_open
+          && (rd_head_complete[c] || (!any_open && chance(incomplete_pct))))
+        candidates.push_back(c);
     end
     if (candidates.size() != 0 && chance(pop_percent)) begin
       int c;
@@ -1018,17 +1123,33 @@ module lbn_ingress_harness
       hdr_entry_t want;
       hdr_entry_t got;
       c = candidates[pick(0, candidates.size()-1)];
-      if (expect_class[c].size() == 0) fail($sformatf("class %0d tlp not expected", c));
-      t = expect_class[c].pop_front();
-      want = entry_of(t);
       got = rd_head[c];
       got.data_ptr = '0;
       got.stamp = '0;
       if (c != CLASS_NP) got.trk_idx = '0;
-      if (got !== want)
-        fail($sformatf("class %0d entry %h, expected %h (%s)", c, got, want, t.kind.name()));
+      if (!rd_head_complete[c]) begin
+        // the incomplete head is one of the last TLPs whose data started on the port
+        t = null;
+        foreach (open_recent[i]) if (entry_of(open_recent[i]) === got) t = open_recent[i];
+        if (t == null) fail($sformatf("class %0d incomplete entry %h not open on the port", c, got));
+        if (t.outcome == OUT_ACCEPT) begin
+          if (expect_class[c].size() == 0 || expect_class[c][0] != t)
+            fail("incomplete head out of order");
+          void'(expect_class[c].pop_front());
+        end
+        t.open_pop = 1;
+        t.pop_cycle = cycle;
+        open_pops++;
+      end else begin
+        if (expect_class[c].size() == 0) fail($sformatf("class %0d tlp not expected", c));
+        t = expect_class[c].pop_front();
+        want = entry_of(t);
+        if (got !== want)
+          fail($sformatf("class %0d entry %h, expected %h (%s)", c, got, want, t.kind.name()));
+      end
       rd_pop[c] <= 1'b1;
       t.data_ptr = int'(rd_head[c].data_ptr);
+      t.released = 0;
       popped[c].push_back(t);
       if (c == CLASS_NP) begin
         trk_return.push_back(cycle + pick(10, 200));
@@ -1037,31 +1158,63 @@ module lbn_ingress_harness
       last_progress = cycle;
     end
 
-    // read the data of the oldest popped tlp of one class, then release it
+    // read the data of the oldest popped tlp of one class, then release it; a TLP popped
+    // before its end is read as far as it is written and released segment by segment
     begin
       int c;
       c = pick(0, 2);
       if (popped[c].size() != 0) begin
         tlp_c t;
         int   slots;
+        int   avail;
+        bit   ended;
         t = popped[c][0];
         slots = t.with_data ? (t.length + 3) / 4 : 0;
-        if (read_next[c] < slots) begin
+        avail = slots;
+        ended = 1;
+        // the store shows the open state of a popped TLP from the cycle after its pop
+        if (t.open_pop && cycle == t.pop_cycle) begin
+          avail = read_next[c];
+          ended = 0;
+        end else if (t.open_pop) begin
+          if (rd_open_writing) begin
+            avail = int'(rd_open_written);
+            ended = 0;
+          end else if (rd_open_nullified) begin
+            avail = read_next[c];
+          end else if (t.outcome != OUT_ACCEPT) begin
+            fail($sformatf("a %s TLP that must end nullified was closed (%s, %0d of %0d beats)",
+                           t.outcome.name(), t.fault, t.beats_to_send, (t.length + 7) / 8));
+          end
+        end
+        if (t.open_pop && cycle != t.pop_cycle && !rd_open_writing && rd_open_nullified && t.outcome == OUT_ACCEPT
+            && !t.flushed) begin
+          fail("a good TLP was nullified");
+        end
+        if (read_next[c] < avail) begin
           int n;
           n = pick(1, 4);
-          if (n > slots - read_next[c]) n = slots - read_next[c];
+          if (n > avail - read_next[c]) n = avail - read_next[c];
           rd_data_req   <= 1'b1;
           rd_data_class <= 2'(c);
           rd_data_ptr   <= RingSlotW'(t.data_ptr + read_next[c]);
           rd_data_count <= 3'(n);
           reads.push_back('{due: cycle + 2, t: t, offset: read_next[c], count: n});
           read_next[c] += n;
-        end else if (chance(70)) begin
+        end else if (ended && chance(70)) begin
           void'(popped[c].pop_front());
+          if (t.open_pop && rd_open_nullified) open_nullified++;
           read_next[c] = 0;
           rd_release       <= 1'b1;
+          rd_release_hdrs  <= 2'd1;
           rd_release_class <= 2'(c);
-          rd_release_slots <= DataSlotsW'(slots);
+          rd_release_slots <= DataSlotsW'(slots - t.released);
+        end else if (!ended && read_next[c] > t.released && chance(30)) begin
+          rd_release       <= 1'b1;
+          rd_release_hdrs  <= 2'd0;
+          rd_release_class <= 2'(c);
+          rd_release_slots <= DataSlotsW'(read_next[c] - t.released);
+          t.released = read_next[c];
         end
       end
     end
@@ -1116,6 +1269,7 @@ module lbn_ingress_harness
     rd_data_count = '0;
     rd_release_class = '0;
     rd_release_slots = '0;
+    rd_release_hdrs = '0;
     host_ing_hdr = '0;
     host_ing_data = '0;
     // start released so that the first reset is an edge
@@ -1131,6 +1285,8 @@ module lbn_ingress_harness
       bit flushed;
       flushed = 0;
       pop_percent = (phase % 3 == 1) ? 15 : 60;
+      incomplete_pct = (phase % 2 == 0) ? 60 : 0;
+      discontinue_pct = 6;
       abrupt = (phase % 4 == 3);
       for (int n = 0; n < PHASE_CYCLES; n++) begin
         @(negedge clk);
@@ -1218,6 +1374,8 @@ module lbn_ingress_harness
     if (flushes_with_popped == 0) fail("no far flush met a popped tlp still to be released");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
+    if (discontinued < 20 || open_pops < 50 || open_nullified < 5)
+      fail("too few discontinued TLPs or TLPs popped before their end");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
              outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
     $display("%s: allocs %0d urs %0d reads %0d max promised %0d at limit %0d resets %0d/%0d", NAME,
@@ -1226,6 +1384,8 @@ module lbn_ingress_harness
              NAME, quiesce_inits, far_flushes, full_flushes);
     $display("%s: %0d far host flushes with popped tlps still to be released", NAME,
              flushes_with_popped);
+    $display("%s: %0d discontinued, %0d popped before their end, %0d of them nullified", NAME,
+             discontinued, open_pops, open_nullified);
     done = 1'b1;
   end
 

@@ -111,6 +111,16 @@ module lbn_tlp_store_harness
     assign rd_next_valid = '0;
     assign rd_next       = '0;
   end else begin : g_core
+    // the cut-through ports are driven by the ingress, here every TLP is committed whole
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  discarded;
+    logic [NumClasses-1:0] head_complete;
+    logic                  open_writing;
+    logic                  open_nullified;
+    logic [DataSlotsW-1:0] open_written;
+    logic [           1:0] rel_hdrs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     lbn_tlp_store_core #(
         .HDR_DEPTH (HDR_DEPTH),
         .DATA_SLOTS(DATA_SLOTS),
@@ -130,10 +140,18 @@ module lbn_tlp_store_harness
         .wr_hdr_valid    (wr_hdr_valid),
         .wr_hdr          (wr_hdr),
         .wr_abort        (wr_abort),
+        .wr_hdr_open     (1'b0),
+        .wr_close        (1'b0),
+        .wr_nullify      (1'b0),
+        .wr_discarded    (discarded),
         .free_hdr        (free_hdr),
         .free_data       (free_data),
         .rd_head_valid   (rd_head_valid),
         .rd_head_eligible(rd_head_eligible),
+        .rd_head_complete(head_complete),
+        .rd_open_writing (open_writing),
+        .rd_open_nullified(open_nullified),
+        .rd_open_written (open_written),
         .rd_head         (rd_head),
         .rd_next_valid   (rd_next_valid),
         .rd_next         (rd_next),
@@ -145,9 +163,11 @@ module lbn_tlp_store_harness
         .rd_data_valid   (rd_data_valid),
         .rd_data         (rd_data),
         .rd_release      (rd_release),
+        .rd_release_hdrs (2'd1),
         .rd_release_class(rd_release_class),
         .rd_release_slots(rd_release_slots),
         .rel_valid       (rel_valid),
+        .rel_hdrs        (rel_hdrs),
         .rel_class       (rel_class),
         .rel_slots       (rel_slots),
         .empty           (empty)
