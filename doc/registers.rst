@@ -166,6 +166,11 @@ Global registers
      - WC
      - 0
      - [31:0] duplicate flits dropped by the link receiver
+   * - 0x0B8
+     - SEGMENT_ERR_COUNT
+     - WC
+     - 0
+     - [31:0] TLP segments dropped by the deframer as protocol errors
    * - 0x0C0
      - TRK_LOG_INFO
      - RO

@@ -309,6 +309,7 @@ module lbn_d2d
   hdr_entry_t [NumHosts-1:0]                 dfr_eg_hdr;
   logic       [NumHosts-1:0]                 dfr_eg_abort;
   logic       [NumHosts-1:0]                 eg_dfr_ready;
+  logic                                      dfr_rg_proto_err;
   logic                                      dfr_cm_rel_valid;
   logic       [HostW-1:0]                    dfr_cm_rel_host;
   logic       [ClassW-1:0]                   dfr_cm_rel_class;
@@ -778,7 +779,8 @@ module lbn_d2d
       .dfr_hs_ctrl_valid(dfr_hs_ctrl_valid),
       .dfr_hs_ctrl      (dfr_hs_ctrl),
       .dfr_mg_valid     (dfr_mg_valid),
-      .dfr_mg_msg       (dfr_mg_msg)
+      .dfr_mg_msg       (dfr_mg_msg),
+      .dfr_proto_err    (dfr_rg_proto_err)
   );
 
   lbn_cpl_tracker u_cpl_tracker (
@@ -873,6 +875,7 @@ module lbn_d2d
       .trk_rg_event       (trk_rg_event),
       .trk_rg_log_hdr     (trk_rg_log_hdr),
       .lrx_rg_event       (lrx_rg_event),
+      .dfr_rg_proto_err   (dfr_rg_proto_err),
       .ltx_rg_replay      (ltx_rg_replay),
       .rg_mg_req_valid    (rg_mg_req_valid),
       .mg_rg_req_ready    (mg_rg_req_ready),

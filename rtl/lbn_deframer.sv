@@ -44,7 +44,10 @@ module lbn_deframer
     output logic      dfr_hs_ctrl_valid,
     output ctrl_msg_t dfr_hs_ctrl,
     output logic      dfr_mg_valid,
-    output mgmt_msg_t dfr_mg_msg
+    output mgmt_msg_t dfr_mg_msg,
+
+    // segments that break the open tlp rules
+    output logic dfr_proto_err
 );
 
   localparam int PosW = 3;
@@ -119,16 +122,16 @@ module lbn_deframer
     parse.new_ctrl = prefix_ok && (parse.prefix.kind == PFX_CTRL);
     parse.new_mgmt = prefix_ok && (parse.prefix.kind == PFX_MGMT);
 
-    new_hdr3 = parse.prefix.hdr_4dw && (free_pos == PosW'(BeatSlots - 1));
-    parse.dw3_here = parse.prefix.hdr_4dw && !new_hdr3;
+    new_hdr3 = !parse.prefix.cont && parse.prefix.hdr_4dw && (free_pos == PosW'(BeatSlots - 1));
+    parse.dw3_here = !parse.prefix.cont && parse.prefix.hdr_4dw && !new_hdr3;
     parse.data_pos = free_pos + PosW'(1) + PosW'(parse.dw3_here);
-    new_slots = data_slots_of(parse.prefix.length_dw);
+    new_slots = LeftW'(parse.prefix.seg_slots);
     parse.new_n = (parse.data_pos >= PosW'(BeatSlots)) ? '0 :
         min_pos(new_slots, PosW'(BeatSlots) - parse.data_pos);
     new_left = new_slots - LeftW'(parse.new_n);
     parse.new_end = !new_hdr3 && (new_left == '0);
     parse.host_down = !hs_ctrl[parse.prefix.host].up;
-    parse.lookup = lrx_dfr_valid && parse.new_tlp && !parse.host_down
+    parse.lookup = lrx_dfr_valid && parse.new_tlp && !parse.prefix.cont && !parse.host_down
         && (parse.prefix.tlp_class == CLASS_CPL);
 
     // first slot that must be padding
@@ -233,48 +236,101 @@ module lbn_deframer
     end
   end
 
-  // stage 2, store writes
+  // stage 2, segments against the open tlp of each host
+  localparam int RelHdrW = 4;
+  localparam int RelSlotW = DataSlotsW + RelHdrW - 1;
+  localparam int NumRel = NumHosts * NumClasses;
+  localparam int RelIdxW = $clog2(NumRel);
+
   logic seg_active_q;
-  logic seg_drop_q;
+  logic seg_ok_q;
+  logic seg_write_q;
+  logic seg_tlp_end_q;
   logic [HostW-1:0] seg_host_q;
-  hdr_entry_t seg_entry_q;
+  logic [ClassW-1:0] seg_class_q;
+
+  logic [NumHosts-1:0] open_q;
+  logic [NumHosts-1:0] open_drop_q;
+  logic [NumHosts-1:0][ClassW-1:0] open_class_q;
+  logic [NumHosts-1:0][LeftW-1:0] open_left_q;
+  hdr_entry_t [NumHosts-1:0] open_entry_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
 
   parse_t w;
 
   /* verilator lint_on UNUSEDSIGNAL */
+  logic kill_ok;
+  logic [NumHosts-1:0] kill;
+  logic [NumHosts-1:0] mid_open;
+  logic [NumHosts-1:0] mid_drop;
   hdr_entry_t new_entry;
-  logic new_drop;
+  hdr_entry_t cont_entry;
+  logic [DwW-1:0] cont_dw3_word;
   logic cont_valid;
+  logic cont_write;
+  logic cont_tlp_end;
   logic cont_commit;
-  logic cont_release;
+  logic new_valid;
+  logic [HostW-1:0] new_host;
+  logic [ClassW-1:0] new_class;
+  logic is_first;
+  logic is_cont;
+  logic is_null;
+  logic first_ok;
+  logic first_drop;
+  logic cont_ok;
+  logic null_ok;
+  logic proto_err;
+  logic new_write;
+  logic new_tlp_end;
   logic new_commit;
-  logic new_release;
+  hdr_entry_t new_commit_entry;
   logic [BeatW-1:0] cont_data;
   logic [BeatW-1:0] new_data;
   logic [BeatW-1:0] cont_mask;
-  hdr_entry_t cont_entry;
-  logic [DwW-1:0] cont_dw3_word;
 
   function automatic logic [IdoHashW-1:0] id_hash(input logic [15:0] id);
     return id[15:12] ^ id[11:8] ^ id[7:4] ^ id[3:0];
   endfunction
+
+  // a killed tlp frees its space at once; the reset cycles are left to the link reset itself
+  assign kill_ok = !old_link && !d2_reset_q;
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_kill
+    assign kill[h] = kill_ok && open_q[h] && !open_drop_q[h]
+        && (!hs_ctrl[h].up || hs_ctrl[h].far_lost);
+  end
 
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t dw0;
     /* verilator lint_on UNUSEDSIGNAL */
     w = d2_parse_q;
-    cont_valid = d2_valid_q && seg_active_q;
 
+    // continuing segment
+    cont_valid = d2_valid_q && seg_active_q;
     cont_dw3_word = DwW'(slot_of(d2_beat_q, w.cont_pos - PosW'(1)));
-    cont_entry = seg_entry_q;
+    cont_entry = open_entry_q[seg_host_q];
     if (w.cont_dw3) begin
       cont_entry.hdr[127:96] = cont_dw3_word;
     end
-    cont_commit = cont_valid && w.cont_end && !seg_drop_q;
-    cont_release = cont_valid && w.cont_end && seg_drop_q;
+    cont_write = cont_valid && seg_write_q && !kill[seg_host_q];
+    cont_tlp_end = cont_valid && seg_ok_q && w.cont_end && seg_tlp_end_q;
+    cont_commit = cont_tlp_end && cont_write;
+
+    for (int h = 0; h < NumHosts; h++) begin
+      mid_open[h] = open_q[h] && !(cont_tlp_end && (seg_host_q == HostW'(h)));
+      mid_drop[h] = open_drop_q[h] || kill[h];
+    end
+
+    // segment starting in this beat
+    new_valid = d2_valid_q && w.new_tlp;
+    new_host = w.prefix.host;
+    new_class = w.prefix.tlp_class;
+    is_first = !w.prefix.cont;
+    is_null = w.prefix.cont && w.prefix.nullify;
+    is_cont = w.prefix.cont && !w.prefix.nullify;
 
     new_entry = '0;
     new_entry.hdr = d2_hdr_q;
@@ -282,16 +338,27 @@ module lbn_deframer
       new_entry.hdr[95:0] = trk_dfr_rsp_hdr[95:0];
     end
     dw0 = new_entry.hdr[31:0];
-    new_entry.tlp_class = w.prefix.tlp_class;
+    new_entry.tlp_class = new_class;
     new_entry.hdr_4dw = w.prefix.hdr_4dw;
     new_entry.length_dw = w.prefix.length_dw;
     new_entry.data_slots = data_slots_of(w.prefix.length_dw);
-    new_entry.ro = (w.prefix.tlp_class == CLASS_CPL) && dw0.attr_ro;
-    new_entry.ido = (w.prefix.tlp_class != CLASS_P) && dw0.attr_ido;
+    new_entry.ro = (new_class == CLASS_CPL) && dw0.attr_ro;
+    new_entry.ido = (new_class != CLASS_P) && dw0.attr_ido;
     new_entry.ido_hash = id_hash(new_entry.hdr[63:48]);
-    new_drop = w.host_down || (w.lookup && !trk_dfr_rsp_match);
-    new_commit = d2_valid_q && w.new_tlp && w.new_end && !new_drop;
-    new_release = d2_valid_q && w.new_tlp && w.new_end && new_drop;
+
+    first_ok = new_valid && is_first && !mid_open[new_host]
+        && (LeftW'(w.prefix.seg_slots) <= new_entry.data_slots);
+    first_drop = w.host_down || (w.lookup && !trk_dfr_rsp_match) || kill[new_host];
+    cont_ok = new_valid && is_cont && mid_open[new_host] && (open_class_q[new_host] == new_class)
+        && (LeftW'(w.prefix.seg_slots) <= open_left_q[new_host]);
+    null_ok = new_valid && is_null && mid_open[new_host] && (open_class_q[new_host] == new_class);
+    proto_err = new_valid && !first_ok && !cont_ok && !null_ok
+        && !(is_null && !mid_open[new_host]);
+
+    new_write = (first_ok && !first_drop) || (cont_ok && !mid_drop[new_host]);
+    new_tlp_end = (first_ok || cont_ok) && w.new_end && w.prefix.seg_end;
+    new_commit = new_tlp_end && new_write;
+    new_commit_entry = is_first ? new_entry : open_entry_q[new_host];
 
     cont_data = d2_beat_q >> (SlotW * w.cont_pos[BeatIdxW-1:0]);
     new_data = d2_beat_q >> (SlotW * w.data_pos[BeatIdxW-1:0]);
@@ -306,29 +373,70 @@ module lbn_deframer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_active_q <= 1'b0;
-      seg_drop_q   <= 1'b0;
-      seg_host_q   <= '0;
+      seg_ok_q <= 1'b0;
+      seg_write_q <= 1'b0;
+      seg_tlp_end_q <= 1'b0;
+      seg_host_q <= '0;
+      seg_class_q <= '0;
     end else if (d2_reset_q) begin
       seg_active_q <= 1'b0;
+      seg_write_q <= 1'b0;
     end else if (d2_valid_q) begin
       if (seg_active_q && !w.cont_end) begin
+        seg_write_q <= cont_write;
+      end else if (new_valid && !w.new_end) begin
         seg_active_q <= 1'b1;
-      end else if (w.new_tlp && !w.new_end) begin
-        seg_active_q <= 1'b1;
-        seg_drop_q   <= new_drop;
-        seg_host_q   <= w.prefix.host;
+        seg_ok_q <= first_ok || cont_ok;
+        seg_write_q <= new_write;
+        seg_tlp_end_q <= w.prefix.seg_end;
+        seg_host_q <= new_host;
+        seg_class_q <= new_class;
       end else begin
         seg_active_q <= 1'b0;
+        seg_write_q <= 1'b0;
       end
+    end else if (seg_active_q && kill[seg_host_q]) begin
+      seg_write_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (d2_valid_q) begin
-      if (seg_active_q && !w.cont_end) begin
-        seg_entry_q <= cont_entry;
-      end else if (w.new_tlp && !w.new_end) begin
-        seg_entry_q <= new_entry;
+  // open tlp per host
+  for (genvar h = 0; h < NumHosts; h++) begin : g_open
+    logic here;
+    assign here = new_valid && (new_host == HostW'(h));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q[h] <= 1'b0;
+        open_drop_q[h] <= 1'b0;
+        open_class_q[h] <= '0;
+        open_left_q[h] <= '0;
+      end else if (d2_reset_q) begin
+        open_q[h] <= 1'b0;
+        open_drop_q[h] <= 1'b0;
+      end else if (here && first_ok) begin
+        open_q[h] <= !new_tlp_end;
+        open_drop_q[h] <= first_drop;
+        open_class_q[h] <= new_class;
+        open_left_q[h] <= new_entry.data_slots - LeftW'(w.prefix.seg_slots);
+      end else if (here && cont_ok) begin
+        open_q[h] <= !new_tlp_end;
+        open_drop_q[h] <= mid_drop[h];
+        open_left_q[h] <= open_left_q[h] - LeftW'(w.prefix.seg_slots);
+      end else if (here && null_ok) begin
+        open_q[h] <= 1'b0;
+        open_drop_q[h] <= 1'b0;
+      end else begin
+        open_q[h] <= mid_open[h];
+        open_drop_q[h] <= mid_drop[h];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (here && first_ok) begin
+        open_entry_q[h] <= new_entry;
+      end else if (cont_valid && w.cont_dw3 && (seg_host_q == HostW'(h))) begin
+        open_entry_q[h] <= cont_entry;
       end
     end
   end
@@ -343,9 +451,8 @@ module lbn_deframer
     logic emit_valid;
     hdr_entry_t emit_entry;
 
-    assign cont_here = cont_valid && !seg_drop_q && (seg_host_q == HostW'(h)) && (w.cont_n != '0);
-    assign new_here = d2_valid_q && w.new_tlp && !new_drop && (w.prefix.host == HostW'(h))
-        && (w.new_n != '0);
+    assign cont_here = cont_write && (seg_host_q == HostW'(h)) && (w.cont_n != '0);
+    assign new_here = new_write && (new_host == HostW'(h)) && (w.new_n != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -357,7 +464,7 @@ module lbn_deframer
 
     always_ff @(posedge clk) begin
       if (cont_here || new_here) begin
-        dfr_eg_data_class[h] <= cont_here ? seg_entry_q.tlp_class : w.prefix.tlp_class;
+        dfr_eg_data_class[h] <= cont_here ? seg_class_q : new_class;
         dfr_eg_data_count[h] <= 3'((cont_here ? w.cont_n : '0) + (new_here ? w.new_n : '0));
         if (cont_here) begin
           dfr_eg_data[h] <= (cont_data & cont_mask)
@@ -368,9 +475,9 @@ module lbn_deframer
       end
     end
 
-    // a beat can end one tlp and carry a whole header-only one, the second waits a cycle
+    // a beat can end one tlp and carry a whole short one, the second waits a cycle
     assign commits = {
-      new_commit && (w.prefix.host == HostW'(h)), cont_commit && (seg_host_q == HostW'(h))
+      new_commit && (new_host == HostW'(h)), cont_commit && (seg_host_q == HostW'(h))
     };
 
     always_comb begin
@@ -380,7 +487,7 @@ module lbn_deframer
       end else if (commits[0]) begin
         emit_entry = cont_entry;
       end else begin
-        emit_entry = new_entry;
+        emit_entry = new_commit_entry;
       end
     end
 
@@ -398,62 +505,122 @@ module lbn_deframer
       if (hold_valid_q && commits[0]) begin
         hold_q <= cont_entry;
       end else if ((hold_valid_q && commits[1]) || (commits == 2'b11)) begin
-        hold_q <= new_entry;
+        hold_q <= new_commit_entry;
       end
       if (emit_valid) begin
         dfr_eg_hdr[h] <= emit_entry;
       end
     end
 
-    // the segment cut by a link reset loses the data it has written
+    // data written for a tlp that ends early or is cut by a link reset is taken back
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         dfr_eg_abort[h] <= 1'b0;
       end else begin
-        dfr_eg_abort[h] <= d2_reset_q && seg_active_q && !seg_drop_q && (seg_host_q == HostW'(h));
+        dfr_eg_abort[h] <= (d2_reset_q && open_q[h] && !open_drop_q[h]) || kill[h]
+            || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]);
       end
     end
   end
 
-  // credit return for dropped tlps
-  logic rel_hold_valid_q;
-  logic [HostW-1:0] rel_hold_host_q;
-  logic [ClassW-1:0] rel_hold_class_q;
-  logic [DataSlotsW-1:0] rel_hold_slots_q;
+  // credit return, counted per host and class and sent one tlp a cycle
+  logic [NumRel-1:0] rel_add;
+  logic [NumRel-1:0][DataSlotsW-1:0] rel_add_slots;
+  logic [NumRel-1:0] rel_add2;
+  logic [NumRel-1:0][DataSlotsW-1:0] rel_add2_slots;
+  logic [NumRel-1:0][RelHdrW-1:0] rel_hdrs_q;
+  logic [NumRel-1:0][RelSlotW-1:0] rel_slots_q;
+  logic [RelIdxW-1:0] rel_turn_q;
+  logic rel_pick;
+  logic [RelIdxW-1:0] rel_idx;
+  logic [DataSlotsW-1:0] rel_take;
+  logic [HostW-1:0] rel_host;
+  logic [ClassW-1:0] rel_class;
+
+  always_comb begin
+    rel_add = '0;
+    rel_add_slots = '0;
+    rel_add2 = '0;
+    rel_add2_slots = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if ((kill[h] || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]))
+            && (open_class_q[h] == ClassW'(c))) begin
+          rel_add[h*NumClasses+c] = 1'b1;
+          rel_add_slots[h*NumClasses+c] = open_entry_q[h].data_slots;
+        end
+        if (first_ok && first_drop && (new_host == HostW'(h)) && (new_class == ClassW'(c))) begin
+          rel_add2[h*NumClasses+c] = 1'b1;
+          rel_add2_slots[h*NumClasses+c] = new_entry.data_slots;
+        end
+      end
+    end
+
+    rel_pick = 1'b0;
+    rel_idx = '0;
+    rel_host = '0;
+    rel_class = '0;
+    for (int i = NumRel - 1; i >= 0; i--) begin
+      if (rel_hdrs_q[i] != '0) begin
+        rel_pick = 1'b1;
+        rel_idx = RelIdxW'(i);
+        rel_host = HostW'(i / NumClasses);
+        rel_class = ClassW'(i % NumClasses);
+      end
+    end
+    for (int i = NumRel - 1; i >= 0; i--) begin
+      if ((rel_hdrs_q[i] != '0) && (RelIdxW'(i) >= rel_turn_q)) begin
+        rel_idx = RelIdxW'(i);
+        rel_host = HostW'(i / NumClasses);
+        rel_class = ClassW'(i % NumClasses);
+      end
+    end
+    rel_take = (rel_slots_q[rel_idx] > RelSlotW'(MaxPayloadDw / 4)) ? DataSlotsW'(MaxPayloadDw / 4)
+        : DataSlotsW'(rel_slots_q[rel_idx]);
+    if (rel_hdrs_q[rel_idx] == RelHdrW'(1)) begin
+      rel_take = DataSlotsW'(rel_slots_q[rel_idx]);
+    end
+  end
+
+  for (genvar i = 0; i < NumRel; i++) begin : g_rel
+    logic taken;
+    assign taken = rel_pick && (rel_idx == RelIdxW'(i));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rel_hdrs_q[i]  <= '0;
+        rel_slots_q[i] <= '0;
+      end else if (old_link) begin
+        rel_hdrs_q[i]  <= '0;
+        rel_slots_q[i] <= '0;
+      end else begin
+        rel_hdrs_q[i] <= rel_hdrs_q[i] + RelHdrW'(rel_add[i]) + RelHdrW'(rel_add2[i])
+            - RelHdrW'(taken);
+        rel_slots_q[i] <= rel_slots_q[i] + RelSlotW'(rel_add_slots[i])
+            + RelSlotW'(rel_add2_slots[i]) - (taken ? RelSlotW'(rel_take) : '0);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_hold_valid_q <= 1'b0;
+      rel_turn_q <= '0;
       dfr_cm_rel_valid <= 1'b0;
+      dfr_proto_err <= 1'b0;
     end else begin
-      rel_hold_valid_q <= !old_link && (rel_hold_valid_q ? (cont_release || new_release)
-          : (cont_release && new_release));
-      dfr_cm_rel_valid <= !old_link && (rel_hold_valid_q || cont_release || new_release);
+      if (rel_pick) begin
+        rel_turn_q <= (rel_idx == RelIdxW'(NumRel - 1)) ? '0 : rel_idx + 1'b1;
+      end
+      dfr_cm_rel_valid <= rel_pick && !old_link;
+      dfr_proto_err <= proto_err && !old_link;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rel_hold_valid_q) begin
-      dfr_cm_rel_host  <= rel_hold_host_q;
-      dfr_cm_rel_class <= rel_hold_class_q;
-      dfr_cm_rel_slots <= rel_hold_slots_q;
-    end else if (cont_release) begin
-      dfr_cm_rel_host  <= seg_host_q;
-      dfr_cm_rel_class <= seg_entry_q.tlp_class;
-      dfr_cm_rel_slots <= seg_entry_q.data_slots;
-    end else begin
-      dfr_cm_rel_host  <= w.prefix.host;
-      dfr_cm_rel_class <= w.prefix.tlp_class;
-      dfr_cm_rel_slots <= new_entry.data_slots;
-    end
-    if (rel_hold_valid_q ? cont_release : (cont_release && new_release)) begin
-      rel_hold_host_q  <= rel_hold_valid_q ? seg_host_q : w.prefix.host;
-      rel_hold_class_q <= rel_hold_valid_q ? seg_entry_q.tlp_class : w.prefix.tlp_class;
-      rel_hold_slots_q <= rel_hold_valid_q ? seg_entry_q.data_slots : new_entry.data_slots;
-    end else if (rel_hold_valid_q && new_release) begin
-      rel_hold_host_q  <= w.prefix.host;
-      rel_hold_class_q <= w.prefix.tlp_class;
-      rel_hold_slots_q <= new_entry.data_slots;
+    if (rel_pick) begin
+      dfr_cm_rel_host  <= rel_host;
+      dfr_cm_rel_class <= rel_class;
+      dfr_cm_rel_slots <= rel_take;
     end
   end
 

@@ -30,7 +30,18 @@ module lbn_deframer_chk
     input ctrl_msg_t                               dfr_hs_ctrl,
     input logic                                    dfr_mg_valid,
     input mgmt_msg_t                               dfr_mg_msg,
-    input logic       [           2:0]             pad_from
+    input logic       [           2:0]             pad_from,
+    input logic                                    dfr_proto_err,
+    input logic       [  NumHosts-1:0]             open_q,
+    input logic       [  NumHosts-1:0][DataSlotsW-1:0] open_left_q,
+    input logic                                    new_valid,
+    input logic       [     HostW-1:0]             new_host,
+    input logic                                    first_ok,
+    input logic                                    cont_ok,
+    input logic                                    null_ok,
+    input logic                                    new_tlp_end,
+    input logic                                    cont_tlp_end,
+    input logic       [     HostW-1:0]             seg_host_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -84,6 +95,11 @@ module lbn_deframer_chk
       dfr_trk_req_valid, 2
   ));
 
+  // a protocol error is counted once and never from a beat that was taken
+  a_proto_err_alone :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      new_valid && (first_ok || cont_ok || null_ok) |=> !dfr_proto_err);
+
   a_cpl_lookup_class :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       dfr_trk_req_valid |-> hs_ctrl[dfr_trk_req_host].up);
@@ -97,14 +113,47 @@ module lbn_deframer_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_data_valid[h] |-> (dfr_eg_data_count[h] != 3'd0) && (dfr_eg_data_count[h] <= 3'd4));
 
-    a_abort_after_reset :
-    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) dfr_eg_abort[h] |-> $past(
-        link_reset, 3
-    ));
-
+    // an abort takes back only uncommitted data, so no write of the host may share its cycle
     a_quiet_after_abort :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-        dfr_eg_abort[h] |-> !dfr_eg_hdr_valid[h] && !dfr_eg_data_valid[h]);
+        dfr_eg_abort[h] |-> !dfr_eg_data_valid[h]);
+
+    // one open tlp per host, a first segment never lands on an open one
+    a_one_open :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        first_ok && (new_host == HostW'(h)) |-> !open_q[h]
+        || (cont_tlp_end && (seg_host_q == HostW'(h))));
+
+    // a tlp ends with exactly its length in data slots
+    a_end_left :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        cont_ok && new_tlp_end && (new_host == HostW'(h))
+        |=> !open_q[h] && (open_left_q[h] == '0));
+
+    // data written per class between aborts matches what is committed
+    logic [NumClasses-1:0][15:0] written_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_q <= '0;
+      end else if (dfr_eg_abort[h]) begin
+        written_q <= '0;
+      end else begin
+        for (int c = 0; c < NumClasses; c++) begin
+          written_q[c] <= written_q[c]
+              + ((dfr_eg_data_valid[h] && (dfr_eg_data_class[h] == ClassW'(c))) ?
+                 16'(dfr_eg_data_count[h]) : 16'd0)
+              - ((dfr_eg_hdr_valid[h] && (dfr_eg_hdr[h].tlp_class == ClassW'(c))) ?
+                 16'(dfr_eg_hdr[h].data_slots) : 16'd0);
+        end
+      end
+    end
+
+    a_commit_data_written :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        dfr_eg_hdr_valid[h] |-> written_q[dfr_eg_hdr[h].tlp_class]
+        + (dfr_eg_data_valid[h] && (dfr_eg_data_class[h] == dfr_eg_hdr[h].tlp_class) ?
+           16'(dfr_eg_data_count[h]) : 16'd0) >= 16'(dfr_eg_hdr[h].data_slots));
 
     a_commit_fields :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

@@ -40,6 +40,7 @@ module lbn_regs
     input tlp_hdr_t                   trk_rg_log_hdr,
     input link_event_t                lrx_rg_event,
     input logic                       ltx_rg_replay,
+    input logic                       dfr_rg_proto_err,
 
     output logic                rg_mg_req_valid,
     input  logic                mg_rg_req_ready,
@@ -88,7 +89,7 @@ module lbn_regs
   localparam logic [7:0] OffIngLogInfo = 8'h2c;
   localparam logic [7:0] OffIngLogHdr = 8'h30;
 
-  localparam int LinkCounters = 6;
+  localparam int LinkCounters = 7;
   localparam int HostCounters = 7;
   localparam int LinkCountW = 32;
   localparam int HostCountW = 16;
@@ -629,6 +630,7 @@ module lbn_regs
       .trk_rg_log_hdr(trk_rg_log_hdr),
       .lrx_rg_event  (lrx_rg_event),
       .ltx_rg_replay (ltx_rg_replay),
+      .dfr_rg_proto_err(dfr_rg_proto_err),
       .wr_link_count (wr_link_count),
       .wr_host_count (wr_host_count),
       .wr_irq_status (wr_irq_status),

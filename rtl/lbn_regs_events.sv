@@ -1,7 +1,7 @@
 module lbn_regs_events
   import lbn_pkg::*;
 #(
-    parameter int LINK_COUNTERS = 6,
+    parameter int LINK_COUNTERS = 7,
     parameter int HOST_COUNTERS = 7,
     parameter int LINK_COUNT_W = 32,
     parameter int HOST_COUNT_W = 16,
@@ -17,6 +17,7 @@ module lbn_regs_events
     input tlp_hdr_t                   trk_rg_log_hdr,
     input link_event_t                lrx_rg_event,
     input logic                       ltx_rg_replay,
+    input logic                       dfr_rg_proto_err,
 
     input logic [LINK_COUNTERS-1:0]                    wr_link_count,
     input logic [     NumHosts-1:0][HOST_COUNTERS-1:0] wr_host_count,
@@ -62,6 +63,7 @@ module lbn_regs_events
 
   // counter order follows the register map
   assign link_event = {
+    dfr_rg_proto_err,
     lrx_rg_event.duplicate,
     lrx_rg_event.replay,
     ltx_rg_replay,

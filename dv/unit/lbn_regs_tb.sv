@@ -66,6 +66,7 @@ module lbn_regs_tb;
   tlp_hdr_t                        trk_log_hdr  [Dies];
   link_event_t                     lrx_event    [Dies];
   logic                            ltx_replay   [Dies];
+  logic                            proto_err    [Dies];
   logic                            link_up      [Dies];
   logic                            link_reset   [Dies];
 
@@ -127,6 +128,7 @@ module lbn_regs_tb;
         .trk_rg_log_hdr     (trk_log_hdr[d]),
         .lrx_rg_event       (lrx_event[d]),
         .ltx_rg_replay      (ltx_replay[d]),
+        .dfr_rg_proto_err   (proto_err[d]),
         .rg_mg_req_valid    (req_valid[d]),
         .mg_rg_req_ready    (req_ready[d]),
         .rg_mg_req_write    (req_write[d]),
@@ -534,6 +536,7 @@ module lbn_regs_tb;
       trk_log_hdr[d]   <= '0;
       lrx_event[d]     <= '0;
       ltx_replay[d]    <= 1'b0;
+      proto_err[d]     <= 1'b0;
       link_reset[d]    <= 1'b0;
     end
   endtask
@@ -791,7 +794,7 @@ module lbn_regs_tb;
 
   task automatic test_counters();
     int counts[NumHosts][7];
-    int link_counts[6];
+    int link_counts[7];
     // host counters follow the event order of the register map
     for (int h = 0; h < NumHosts; h++) begin
       for (int n = 0; n < 7; n++) begin
@@ -804,7 +807,7 @@ module lbn_regs_tb;
         expect_read(host_base(h) + 16'h10 + 4 * n, counts[h][n], "host counter");
       end
     end
-    for (int n = 0; n < 6; n++) begin
+    for (int n = 0; n < 7; n++) begin
       link_counts[n] = $urandom_range(1, 9);
       repeat (link_counts[n]) begin
         case (n)
@@ -813,15 +816,17 @@ module lbn_regs_tb;
           2: lrx_event[0].nak_sent <= 1'b1;
           3: ltx_replay[0] <= 1'b1;
           4: lrx_event[0].replay <= 1'b1;
-          default: lrx_event[0].duplicate <= 1'b1;
+          5: lrx_event[0].duplicate <= 1'b1;
+          default: proto_err[0] <= 1'b1;
         endcase
         @(posedge clk);
         lrx_event[0]  <= '0;
         ltx_replay[0] <= 1'b0;
+        proto_err[0]  <= 1'b0;
         @(posedge clk);
       end
     end
-    for (int n = 0; n < 6; n++) expect_read(16'h0a0 + 4 * n, link_counts[n], "link counter");
+    for (int n = 0; n < 7; n++) expect_read(16'h0a0 + 4 * n, link_counts[n], "link counter");
 
     // saturation at 16 bits
     ing_event[0][2].poisoned <= 1'b1;

@@ -38,6 +38,8 @@ module lbn_rx_tb;
   ctrl_msg_t dfr_hs_ctrl;
   logic dfr_mg_valid;
   mgmt_msg_t dfr_mg_msg;
+  logic dfr_proto_err;
+  int proto_errs = 0;
 
   logic [NumHosts-1:0] ing_eg_ur_valid;
   logic [NumHosts-1:0] eg_ing_ur_ready;
@@ -254,6 +256,8 @@ module lbn_rx_tb;
       p.tlp_class = ClassW'(it.cls);
       p.hdr_4dw = it.hdr_4dw;
       p.length_dw = LenW'(it.len_dw);
+      p.seg_end = 1'b1;
+      p.seg_slots = SegSlotsW'(slots_of(it.len_dw));
       start_segment(it.host, it.cls);
       put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
       prefix_beat = (slots.size() - 1) / BeatSlots;
@@ -544,6 +548,7 @@ module lbn_rx_tb;
       if (quiet_after_reset && cycle > reset_cycle + 1 && (dfr_hs_ctrl_valid || dfr_mg_valid))
         fail("message of the old link after the link reset");
       for (int h = 0; h < NumHosts; h++) begin
+        if (dfr_proto_err && h == 0) proto_errs++;
         if (dfr_eg_abort[h]) begin
           if (reset_cycle < 0 || cycle != reset_cycle + 3) fail("abort away from a link reset");
           aborts++;
@@ -724,6 +729,7 @@ module lbn_rx_tb;
                ));
       end
     end
+    if (proto_errs != 0) fail($sformatf("%s: %0d protocol errors", name, proto_errs));
     $display("%s: delivered %0d %0d %0d %0d", name, delivered[0], delivered[1], delivered[2],
              delivered[3]);
   endtask
