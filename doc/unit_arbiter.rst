@@ -256,3 +256,7 @@ every earlier grant, still cover it.
      - 263 grants, 121 of them back to back, no credit overrun
    * - longest interval between updates of one channel, header taken every 4 cycles
      - 52 cycles (bound 64)
+   * - incomplete heads among slow mixed traffic with expiries
+     - 288 open grants, no grant of a ring behind its open TLP and no second open TLP of a host
+   * - DRR with host 0 charged one slot every 4 cycles, equal quanta
+     - host 0 granted 16344 and charged 4999 slots, the other hosts 21318 each

@@ -915,7 +915,7 @@ module lbn_flit_packer_tb;
     @(negedge clk);
     link_reset = 1'b0;
     clear_models();
-    quiet_until = cycle + 40;
+    quiet_until = cycle + 14;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (16) @(negedge clk);
