@@ -209,10 +209,10 @@ Cut-through forwarding
 
 The data path above is store and forward per TLP, so a 512-byte write waits
 for its last port beat at the ingress and misses the 48-cycle latency target.
-This section specifies the cut-through data path that replaces it. It is not
-yet in the RTL. The interface specification changes as stated here when the
-RTL lands, and until then the store-and-forward rules of the interface
-specification hold.
+This section specifies the cut-through data path that replaces it. The
+receiving side (deframer and egress) is in the RTL. The sending side and the
+completion tracker rules below are not yet, and until they land the
+store-and-forward rules of the interface specification hold for them.
 
 Host ports
 ~~~~~~~~~~

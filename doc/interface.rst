@@ -122,7 +122,7 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
      - out
      - 1
      - the adapter ends the TLP early and the controller discards it; valid
-       on a last beat only. Held at zero by the store-and-forward data path
+       on a last beat only
    * - ``host_egr_cred_hdr_inc[c]``, ``host_egr_cred_data_inc[c]``
      - in
      - 1, 6 per class
@@ -170,6 +170,19 @@ payload beats on the data channel, in the same order. It may offer a TLP's
 first data beat before its header has been taken, so the controller must pair
 data beats with headers by order and must not wait for a data beat before
 taking a header.
+
+The egress forwards cut-through. A header is offered once its first data beat
+is in the egress store, and the rest of the data follows as it crosses the
+link, so ``host_egr_data_valid`` may drop between two beats of one TLP. A
+local completion without data may be offered while an earlier TLP is still
+sending its data. A TLP that ends early after its header was offered ends with
+one more beat that has ``host_egr_data_last`` and
+``host_egr_data_discontinue`` set and zero data. This happens when its sender
+discontinued it, when the link resets, when the far host is lost, and when the
+local host goes down. The controller then discards the TLP whole and returns
+every credit it took for it, header and data for the whole Length. A TLP that
+ends early before its header is offered is never offered. A beat that is
+offered stays offered until it is taken.
 
 Header and payload layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~

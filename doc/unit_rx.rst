@@ -45,19 +45,70 @@ register and the second commit goes to the store one cycle later. CTRL and
 MGMT messages leave from stage 2, so they keep their place relative to the
 TLPs around them.
 
+Each host has one open TLP register: its class, the data slots not yet
+carried, its header entry, whether its header is in the store and whether it
+is being discarded. A first segment opens it, continuation segments carry
+more of its data, and the segment with ``end`` set or a nullify marker closes
+it. The header goes to the store as soon as it is whole, in the beat of the
+prefix or, for a 4 DW header whose last word falls in the next beat, one beat
+later. The data follows at the store's write pointer for the class, which is
+right behind the header's allocation because no later TLP of the same ring is
+sent while one is open.
+
+.. list-table:: Segments against the open TLP of their host
+   :header-rows: 1
+
+   * - Segment
+     - Host state
+     - Action
+   * - first
+     - nothing open
+     - open, header to the store, data written
+   * - first
+     - open
+     - protocol error, dropped
+   * - continuation
+     - open, same class, no more slots than left
+     - data written, closes on ``end``
+   * - continuation
+     - nothing open, other class, or too many slots
+     - protocol error, dropped
+   * - nullify
+     - open, same class
+     - closes the TLP, ``dfr_eg_abort`` for the host
+   * - nullify
+     - nothing open
+     - dropped, not counted
+   * - nullify
+     - open, other class
+     - protocol error, dropped
+
+Protocol errors pulse ``dfr_proto_err``, which counts in SEGMENT_ERR_COUNT.
+A nullify marker is handled in every host state, including while the host is
+down, so the open TLP always closes.
+
 A TLP is dropped without writing any of its data when its host is not up at
 the prefix (``hs_ctrl.up`` low) or when it is a completion that the tracker
 does not match. Its header credit and data slots are returned on
-``dfr_cm_rel_*`` when its last slot has passed. The drop decision is known
-before the first data slot is written, so a dropped TLP never needs an abort.
+``dfr_cm_rel_*`` at once, and the host's open TLP is put in discard mode, so
+its later segments are passed over without writing and without returning
+credits. An open TLP that is being written is cut when its host goes down or
+its far host is lost. ``dfr_eg_abort`` then pulses for the host and the TLP
+enters discard mode. An abort makes the store count the missing slots of the
+TLP as written, so the egress frees the whole allocation when it ends the TLP.
+Credits of a cut TLP whose header had not yet reached the store are returned
+by the deframer instead. Credit returns are counted per host and class and
+sent one TLP per cycle.
+
+The packer never puts data of another segment of the host in the beat of a
+nullify marker, and an abort never meets a store write of its host.
 
 On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
 for it. Stage 0 expects a prefix again, starting with the next beat. The two
 beats already in stages 1 and 2 have had their lookups answered by the
 tracker, so they are finished normally and their commits reach the egress up
-to 3 cycles after ``link_reset``. A segment still open after them is cut, and
-``dfr_eg_abort`` pulses for its host 3 cycles after ``link_reset`` to drop the
-data it has written. No credit is returned for the TLPs of the old link,
+to 3 cycles after ``link_reset``. Every TLP still open after them is cut, and
+``dfr_eg_abort`` pulses for its host 3 cycles after ``link_reset``. No credit is returned for the TLPs of the old link,
 because the credit manager restarts its counters. For the same reason CTRL and
 MGMT messages that leave stage 2 in the cycle of ``link_reset`` or the next
 one are dropped.
@@ -76,23 +127,37 @@ starts from a flop. This adds one cycle to every TLP from the link.
 The dispatcher picks one head per cycle, round robin over the classes whose
 head is valid, eligible by the store's ordering rule and covered by the
 controller's credits (one header, and data credits equal to the data slots).
-A class that lacks credits does not block the others. Credits are loaded from
-``host_egr_cred_*_init`` in the first cycle of ``host_link_up``, a zero value
-meaning infinite, and are cleared while the link is down. The header goes to
-a registered output, and the data is read four slots at a time into a
-four-entry beat FIFO that feeds the 256-bit data channel. The header and the
-data of the next TLP are not started before every data read of the current one
-has been issued.
+A head is offered once its first port beat (two slots, or all of a shorter
+TLP) is in the store. A class that lacks credits does not block the others.
+Credits are loaded from ``host_egr_cred_*_init`` in the first cycle of
+``host_link_up``, a zero value meaning infinite, and are cleared while the link
+is down. The header goes to a registered output, and the data is read into a
+four-entry beat FIFO that feeds the 256-bit data channel as it arrives, four
+slots at a time, or two when fewer are in the store, so every port beat is
+whole. The next TLP is not started before every data read of the current one
+has been issued, except a local completion without data.
 
-A TLP is released in the store two cycles after its last data read, or after
-its pop if it has no data. The release reported by the store becomes
+``lbn_egress_track`` follows the store writes. Per class it counts slots
+committed, written and popped since the last partition load, and it keeps one
+dead flag per header entry. An abort marks the last committed TLP of a class
+dead when some of its slots are missing. A dead head is popped and released
+without going to the port. A TLP whose reads have started and that dies stops
+reading, and once its reads are back a beat with ``host_egr_data_last`` and
+``host_egr_data_discontinue`` set and zero data goes into the beat FIFO.
+
+A TLP is released in the store two cycles after its last data read or its
+discontinue beat, or after its pop if it has no data or is dropped. The whole
+allocation is released in every case. The release reported by the store becomes
 ``eg_cm_rel_*``, except for local completions, which did not cross the link.
 ``eg_cm_cpl_free_*`` is the free space of the Cpl ring.
 
 ``hs_ctrl.egr_flush`` drains the store instead of clearing it. Every head is
 popped and released without going to the port, ignoring ordering and credits,
 until the store is empty, so TLPs that crossed the link still return their
-credits. A TLP already handed to the port is finished.
+credits. A head whose data is still arriving is dropped only once all of it is
+in the store or the TLP is dead, so its credits are never returned while its
+sender still owes data. A TLP already handed to the port is finished, or ends
+with a discontinue beat if it dies.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits

@@ -74,7 +74,6 @@ module lbn_d2d
   logic [NumHosts-1:0] ing_discontinue_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign ing_discontinue_unused    = host_ing_data_discontinue;
-  assign host_egr_data_discontinue = '0;
 
   // resets
   logic core_rst_n;
@@ -471,6 +470,7 @@ module lbn_d2d
         .host_egr_data_ready    (host_egr_data_ready[h]),
         .host_egr_data          (host_egr_data[h]),
         .host_egr_data_last     (host_egr_data_last[h]),
+        .host_egr_data_discontinue(host_egr_data_discontinue[h]),
         .host_egr_cred_hdr_inc  (host_egr_cred_hdr_inc[h]),
         .host_egr_cred_data_inc (host_egr_cred_data_inc[h]),
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),

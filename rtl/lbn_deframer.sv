@@ -242,18 +242,21 @@ module lbn_deframer
   localparam int NumRel = NumHosts * NumClasses;
   localparam int RelIdxW = $clog2(NumRel);
 
+  // segment crossing into the next beat
   logic seg_active_q;
-  logic seg_ok_q;
+  logic seg_open_q;
   logic seg_write_q;
   logic seg_tlp_end_q;
+  logic seg_split_q;
   logic [HostW-1:0] seg_host_q;
   logic [ClassW-1:0] seg_class_q;
+  hdr_entry_t seg_entry_q;
 
+  // tlp sent in more than one segment, at most one per host
   logic [NumHosts-1:0] open_q;
   logic [NumHosts-1:0] open_drop_q;
   logic [NumHosts-1:0][ClassW-1:0] open_class_q;
   logic [NumHosts-1:0][LeftW-1:0] open_left_q;
-  hdr_entry_t [NumHosts-1:0] open_entry_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -278,12 +281,14 @@ module lbn_deframer
   logic is_cont;
   logic is_null;
   logic first_ok;
+  logic first_opens;
   logic first_drop;
   logic cont_ok;
   logic null_ok;
   logic proto_err;
   logic new_write;
   logic new_tlp_end;
+  logic new_split;
   logic new_commit;
   hdr_entry_t new_commit_entry;
   logic [BeatW-1:0] cont_data;
@@ -298,8 +303,9 @@ module lbn_deframer
   assign kill_ok = !old_link && !d2_reset_q;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_kill
-    assign kill[h] = kill_ok && open_q[h] && !open_drop_q[h]
-        && (!hs_ctrl[h].up || hs_ctrl[h].far_lost);
+    assign kill[h] = kill_ok && (!hs_ctrl[h].up || hs_ctrl[h].far_lost)
+        && ((open_q[h] && !open_drop_q[h])
+        || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))));
   end
 
   always_comb begin
@@ -311,13 +317,15 @@ module lbn_deframer
     // continuing segment
     cont_valid = d2_valid_q && seg_active_q;
     cont_dw3_word = DwW'(slot_of(d2_beat_q, w.cont_pos - PosW'(1)));
-    cont_entry = open_entry_q[seg_host_q];
+    cont_entry = seg_entry_q;
     if (w.cont_dw3) begin
       cont_entry.hdr[127:96] = cont_dw3_word;
     end
     cont_write = cont_valid && seg_write_q && !kill[seg_host_q];
-    cont_tlp_end = cont_valid && seg_ok_q && w.cont_end && seg_tlp_end_q;
-    cont_commit = cont_tlp_end && cont_write;
+    cont_tlp_end = cont_valid && seg_open_q && w.cont_end && seg_tlp_end_q;
+
+    // the header goes to the store as soon as it is whole, a 4 DW header may end a beat later
+    cont_commit = cont_write && w.cont_dw3;
 
     for (int h = 0; h < NumHosts; h++) begin
       mid_open[h] = open_q[h] && !(cont_tlp_end && (seg_host_q == HostW'(h)));
@@ -346,8 +354,11 @@ module lbn_deframer
     new_entry.ido = (new_class != CLASS_P) && dw0.attr_ido;
     new_entry.ido_hash = id_hash(new_entry.hdr[63:48]);
 
-    first_ok = new_valid && is_first && !mid_open[new_host]
-        && (LeftW'(w.prefix.seg_slots) <= new_entry.data_slots);
+    // a whole tlp may pass the open one of its host, unless it is of the same ring
+    first_ok = new_valid && is_first && (LeftW'(w.prefix.seg_slots) <= new_entry.data_slots)
+        && (w.prefix.seg_end ? !(mid_open[new_host] && (open_class_q[new_host] == new_class))
+        : !mid_open[new_host]);
+    first_opens = first_ok && !w.prefix.seg_end;
     first_drop = w.host_down || (w.lookup && !trk_dfr_rsp_match) || kill[new_host];
     cont_ok = new_valid && is_cont && mid_open[new_host] && (open_class_q[new_host] == new_class)
         && (LeftW'(w.prefix.seg_slots) <= open_left_q[new_host]);
@@ -356,9 +367,10 @@ module lbn_deframer
         && !(is_null && !mid_open[new_host]);
 
     new_write = (first_ok && !first_drop) || (cont_ok && !mid_drop[new_host]);
-    new_tlp_end = (first_ok || cont_ok) && w.new_end && w.prefix.seg_end;
-    new_commit = new_tlp_end && new_write;
-    new_commit_entry = is_first ? new_entry : open_entry_q[new_host];
+    new_tlp_end = (first_opens || cont_ok) && w.new_end && w.prefix.seg_end;
+    new_split = w.prefix.hdr_4dw && !w.dw3_here;
+    new_commit = first_ok && !first_drop && !new_split;
+    new_commit_entry = new_entry;
 
     cont_data = d2_beat_q >> (SlotW * w.cont_pos[BeatIdxW-1:0]);
     new_data = d2_beat_q >> (SlotW * w.data_pos[BeatIdxW-1:0]);
@@ -373,30 +385,42 @@ module lbn_deframer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_active_q <= 1'b0;
-      seg_ok_q <= 1'b0;
+      seg_open_q <= 1'b0;
       seg_write_q <= 1'b0;
       seg_tlp_end_q <= 1'b0;
+      seg_split_q <= 1'b0;
       seg_host_q <= '0;
       seg_class_q <= '0;
     end else if (d2_reset_q) begin
       seg_active_q <= 1'b0;
       seg_write_q <= 1'b0;
+      seg_split_q <= 1'b0;
     end else if (d2_valid_q) begin
       if (seg_active_q && !w.cont_end) begin
         seg_write_q <= cont_write;
+        seg_split_q <= 1'b0;
       end else if (new_valid && !w.new_end) begin
         seg_active_q <= 1'b1;
-        seg_ok_q <= first_ok || cont_ok;
+        seg_open_q <= first_opens || cont_ok;
         seg_write_q <= new_write;
         seg_tlp_end_q <= w.prefix.seg_end;
+        seg_split_q <= new_write && is_first && new_split;
         seg_host_q <= new_host;
         seg_class_q <= new_class;
       end else begin
         seg_active_q <= 1'b0;
         seg_write_q <= 1'b0;
+        seg_split_q <= 1'b0;
       end
     end else if (seg_active_q && kill[seg_host_q]) begin
       seg_write_q <= 1'b0;
+      seg_split_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_valid_q && new_valid && !w.new_end && !(seg_active_q && !w.cont_end)) begin
+      seg_entry_q <= new_entry;
     end
   end
 
@@ -414,7 +438,7 @@ module lbn_deframer
       end else if (d2_reset_q) begin
         open_q[h] <= 1'b0;
         open_drop_q[h] <= 1'b0;
-      end else if (here && first_ok) begin
+      end else if (here && first_opens) begin
         open_q[h] <= !new_tlp_end;
         open_drop_q[h] <= first_drop;
         open_class_q[h] <= new_class;
@@ -432,13 +456,6 @@ module lbn_deframer
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (here && first_ok) begin
-        open_entry_q[h] <= new_entry;
-      end else if (cont_valid && w.cont_dw3 && (seg_host_q == HostW'(h))) begin
-        open_entry_q[h] <= cont_entry;
-      end
-    end
   end
 
   // data, the packer keeps one host's segments in a beat in one class
@@ -517,7 +534,8 @@ module lbn_deframer
       if (!rst_n) begin
         dfr_eg_abort[h] <= 1'b0;
       end else begin
-        dfr_eg_abort[h] <= (d2_reset_q && open_q[h] && !open_drop_q[h]) || kill[h]
+        dfr_eg_abort[h] <= (d2_reset_q && ((open_q[h] && !open_drop_q[h])
+            || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))))) || kill[h]
             || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]);
       end
     end
@@ -544,10 +562,10 @@ module lbn_deframer
     rel_add2_slots = '0;
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
-        if ((kill[h] || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]))
-            && (open_class_q[h] == ClassW'(c))) begin
+        if (kill[h] && seg_split_q && (seg_host_q == HostW'(h)) && (seg_class_q == ClassW'(c)))
+        begin
           rel_add[h*NumClasses+c] = 1'b1;
-          rel_add_slots[h*NumClasses+c] = open_entry_q[h].data_slots;
+          rel_add_slots[h*NumClasses+c] = seg_entry_q.data_slots;
         end
         if (first_ok && first_drop && (new_host == HostW'(h)) && (new_class == ClassW'(c))) begin
           rel_add2[h*NumClasses+c] = 1'b1;

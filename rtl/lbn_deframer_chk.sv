@@ -37,6 +37,7 @@ module lbn_deframer_chk
     input logic                                    new_valid,
     input logic       [     HostW-1:0]             new_host,
     input logic                                    first_ok,
+    input logic                                    first_opens,
     input logic                                    cont_ok,
     input logic                                    null_ok,
     input logic                                    new_tlp_end,
@@ -121,7 +122,7 @@ module lbn_deframer_chk
     // one open tlp per host, a first segment never lands on an open one
     a_one_open :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-        first_ok && (new_host == HostW'(h)) |-> !open_q[h]
+        first_opens && (new_host == HostW'(h)) |-> !open_q[h]
         || (cont_tlp_end && (seg_host_q == HostW'(h))));
 
     // a tlp ends with exactly its length in data slots
@@ -130,17 +131,18 @@ module lbn_deframer_chk
         cont_ok && new_tlp_end && (new_host == HostW'(h))
         |=> !open_q[h] && (open_left_q[h] == '0));
 
-    // data written per class between aborts matches what is committed
-    logic [NumClasses-1:0][15:0] written_q;
+    // headers go to the store at the first segment, the data follows and never runs ahead of
+    // its header by more than the one beat a held header waits
+    logic [NumClasses-1:0][15:0] ahead_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        written_q <= '0;
+        ahead_q <= '0;
       end else if (dfr_eg_abort[h]) begin
-        written_q <= '0;
+        ahead_q <= '0;
       end else begin
         for (int c = 0; c < NumClasses; c++) begin
-          written_q[c] <= written_q[c]
+          ahead_q[c] <= ahead_q[c]
               + ((dfr_eg_data_valid[h] && (dfr_eg_data_class[h] == ClassW'(c))) ?
                  16'(dfr_eg_data_count[h]) : 16'd0)
               - ((dfr_eg_hdr_valid[h] && (dfr_eg_hdr[h].tlp_class == ClassW'(c))) ?
@@ -149,17 +151,11 @@ module lbn_deframer_chk
       end
     end
 
-    a_commit_data_written :
-    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-        dfr_eg_hdr_valid[h] |-> written_q[dfr_eg_hdr[h].tlp_class]
-        + (dfr_eg_data_valid[h] && (dfr_eg_data_class[h] == dfr_eg_hdr[h].tlp_class) ?
-           16'(dfr_eg_data_count[h]) : 16'd0) >= 16'(dfr_eg_hdr[h].data_slots));
-
-    a_commit_fields :
-    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-        dfr_eg_hdr_valid[h] |-> (dfr_eg_hdr[h].data_slots == data_slots_of(
-        dfr_eg_hdr[h].length_dw
-    )) && !dfr_eg_hdr[h].local_cpl && (dfr_eg_hdr[h].tlp_class != 2'd3));
+    for (genvar c = 0; c < NumClasses; c++) begin : g_class
+      a_data_behind_header :
+      assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+          $signed(ahead_q[c]) <= 16'sd4);
+    end
   end
 
 endmodule

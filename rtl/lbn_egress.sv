@@ -42,6 +42,7 @@ module lbn_egress
     input  logic                                         host_egr_data_ready,
     output logic     [ PortDataW-1:0]                    host_egr_data,
     output logic                                         host_egr_data_last,
+    output logic                                         host_egr_data_discontinue,
     input  logic     [NumClasses-1:0]                    host_egr_cred_hdr_inc,
     input  logic     [NumClasses-1:0][ PortCredIncW-1:0] host_egr_cred_data_inc,
     input  logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
@@ -61,11 +62,13 @@ module lbn_egress
   localparam int DataCredW = PortCredDataW + 1;
   localparam int BeatFifoDepth = 4;
   localparam int BeatFifoCountW = $clog2(BeatFifoDepth + 1);
+  localparam int CumW = RingSlotW + 3;
 
   typedef struct packed {
     logic [BeatW-1:0] data;
     logic             two_beats;
     logic             last;
+    logic             discontinue;
   } read_beat_t;
 
   function automatic logic [IdoHashW-1:0] id_hash(input logic [15:0] id);
@@ -232,6 +235,47 @@ module lbn_egress
       .empty           (st_empty)
   );
 
+  // data arrival per class, for cut-through
+  logic [NumClasses-1:0] head_first;
+  logic [NumClasses-1:0] head_done;
+  logic [NumClasses-1:0] head_dead;
+  logic [NumClasses-1:0][CumW-1:0] head_start;
+  logic [NumClasses-1:0][CumW-1:0] written;
+  logic [NumClasses-1:0] dying;
+  logic [NumClasses-1:0][DataSlotsW-1:0] head_slots;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      head_slots[c] = head[c].data_slots;
+    end
+  end
+
+  lbn_egress_track #(
+      .HDR_DEPTH(EgrHdrDepth),
+      .CUM_W    (CumW)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_hdr_size (cfg_ring.hdr_size),
+      .cfg_apply    (hs_ctrl.reinit),
+      .wr_data_valid(wr_data_valid_q),
+      .wr_data_class(wr_data_class_q),
+      .wr_data_count(wr_data_count_q),
+      .wr_hdr_valid (wr_hdr_valid_q),
+      .wr_hdr_class (wr_hdr_q.tlp_class),
+      .wr_hdr_slots (wr_hdr_q.data_slots),
+      .wr_hdr_local (wr_hdr_q.local_cpl),
+      .wr_abort     (wr_abort_q),
+      .pop          (pop),
+      .head_slots   (head_slots),
+      .head_first   (head_first),
+      .head_done    (head_done),
+      .head_dead    (head_dead),
+      .head_start   (head_start),
+      .written      (written),
+      .dying        (dying)
+  );
+
   assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];
   assign eg_cm_cpl_free_data = st_free_data[CLASS_CPL];
 
@@ -339,13 +383,21 @@ module lbn_egress
   logic [DataSlotsW-1:0] tlp_slots_q;
   logic [NumClasses-1:0] candidate;
   logic [ClassW-1:0] rr_q;
-  logic can_start;
+  logic hdr_free;
+  logic reader_busy;
+  logic reader_ending;
+  logic [NumClasses-1:0] local_head;
 
-  assign can_start = (!hdr_valid_q || host_egr_hdr_ready) && (reads_left_q == '0);
+  // a local completion has no data, so it may go while an earlier tlp still waits for data
+  assign hdr_free = !hdr_valid_q || host_egr_hdr_ready;
+  assign reader_busy = (reads_left_q != '0);
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      candidate[c] = head_valid[c] && head_eligible[c] && (drop_class[c] || credit_ok[c]);
+      local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
+      candidate[c] = head_valid[c] && head_eligible[c] && hdr_free
+          && (!reader_busy || (local_head[c] && !reader_ending))
+          && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
     pick = 1'b0;
     pick_class = '0;
@@ -357,8 +409,7 @@ module lbn_egress
         pick_class = c;
       end
     end
-    pick = pick && can_start;
-    send = pick && !drop_class[pick_class];
+    send = pick && !drop_class[pick_class] && !head_dead[pick_class];
     pop = '0;
     pop[pick_class] = pick;
   end
@@ -404,34 +455,77 @@ module lbn_egress
   logic rel_local_q;
   logic [1:0] read_last_q;
   logic [1:0] read_two_q;
+  logic start_reads;
+  logic [CumW-1:0] next_pos_q;
+  logic [CumW-1:0] end_pos_q;
+  logic [CumW-1:0] avail;
+  logic [2:0] want;
+  logic cur_dead_q;
+  logic cur_short;
+  logic pick_short;
+  logic disc_now;
 
+  // reads follow the data as it arrives, in even slot counts so port beats stay whole
+  assign start_reads = send && (head[pick_class].data_slots != '0);
   assign beat_room = (32'(beat_count) + 32'(reads_inflight_q)) < BeatFifoDepth;
-  assign rd_req = (reads_left_q != '0) && beat_room;
-  assign rd_count = (reads_left_q > DataSlotsW'(BeatSlots)) ? 3'(BeatSlots) : 3'(reads_left_q);
-  assign last_read = rd_req && (reads_left_q <= DataSlotsW'(BeatSlots));
+  assign avail = written[rd_class_q] - next_pos_q;
+  assign want = (reads_left_q > DataSlotsW'(BeatSlots)) ? 3'(BeatSlots) : 3'(reads_left_q);
+
+  always_comb begin
+    if ($signed(avail) >= $signed(CumW'(want))) begin
+      rd_count = want;
+    end else if ($signed(avail) >= $signed(CumW'(PortSlots))) begin
+      rd_count = 3'(PortSlots);
+    end else begin
+      rd_count = '0;
+    end
+  end
+
+  assign rd_req = reader_busy && beat_room && (rd_count != '0) && !cur_dead_q;
+  assign last_read = rd_req && (DataSlotsW'(rd_count) == reads_left_q);
+
+  // a tlp cut short after its header went out ends with a discontinue beat behind its data
+  assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
+  assign reader_ending = last_read || disc_now;
+  assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
+  assign pick_short = $signed(head_start[pick_class] + CumW'(head[pick_class].data_slots)
+      - written[pick_class]) > 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_left_q <= '0;
       reads_inflight_q <= '0;
+      cur_dead_q <= 1'b0;
     end else begin
-      if (send) begin
+      if (start_reads) begin
         reads_left_q <= head[pick_class].data_slots;
+      end else if (disc_now) begin
+        reads_left_q <= '0;
       end else if (rd_req) begin
         reads_left_q <= reads_left_q - DataSlotsW'(rd_count);
       end
       reads_inflight_q <= reads_inflight_q + 2'(rd_req) - 2'(rd_valid);
+      if (start_reads) begin
+        cur_dead_q <= dying[pick_class] && pick_short;
+      end else if (!reader_busy || disc_now) begin
+        cur_dead_q <= 1'b0;
+      end else if (dying[rd_class_q] && cur_short) begin
+        cur_dead_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick) begin
+    if (start_reads) begin
       rd_class_q <= pick_class;
       rd_ptr_q <= head[pick_class].data_ptr;
       tlp_local_q <= head[pick_class].local_cpl;
       tlp_slots_q <= head[pick_class].data_slots;
+      next_pos_q <= head_start[pick_class];
+      end_pos_q <= head_start[pick_class] + CumW'(head[pick_class].data_slots);
     end else if (rd_req) begin
       rd_ptr_q <= rd_ptr_q + RingSlotW'(rd_count);
+      next_pos_q <= next_pos_q + CumW'(rd_count);
     end
     read_last_q <= {read_last_q[0], last_read};
     read_two_q  <= {read_two_q[0], rd_count > 3'd2};
@@ -439,8 +533,9 @@ module lbn_egress
 
   // release two cycles after the last read, or after the pop of a tlp without data
   logic pick_release;
-  assign pick_release = pick && (drop_class[pick_class] || (head[pick_class].data_slots == '0));
-  assign release_now  = pick_release || last_read;
+  assign pick_release = pick && (drop_class[pick_class] || head_dead[pick_class]
+      || (head[pick_class].data_slots == '0));
+  assign release_now  = pick_release || reader_ending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,7 +552,7 @@ module lbn_egress
       release_class_q[0] <= pick_class;
       release_slots_q[0] <= head[pick_class].data_slots;
       release_local_q[0] <= head[pick_class].local_cpl;
-    end else if (last_read) begin
+    end else if (reader_ending) begin
       release_class_q[0] <= rd_class_q;
       release_slots_q[0] <= tlp_slots_q;
       release_local_q[0] <= tlp_local_q;
@@ -487,9 +582,10 @@ module lbn_egress
   /* verilator lint_on UNUSEDSIGNAL */
   logic second_q;
 
-  assign beat_wr.data = rd_data;
-  assign beat_wr.two_beats = read_two_q[1];
-  assign beat_wr.last = read_last_q[1];
+  assign beat_wr.data = disc_now ? '0 : rd_data;
+  assign beat_wr.two_beats = !disc_now && read_two_q[1];
+  assign beat_wr.last = disc_now || read_last_q[1];
+  assign beat_wr.discontinue = disc_now;
 
   lbn_sync_fifo #(
       .WIDTH($bits(read_beat_t)),
@@ -497,7 +593,7 @@ module lbn_egress
   ) u_beat_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(rd_valid),
+      .wr_valid(rd_valid || disc_now),
       .wr_ready(beat_wr_ready),
       .wr_data (beat_wr),
       .rd_valid(beat_head_valid),
@@ -510,6 +606,7 @@ module lbn_egress
   assign host_egr_data = second_q ? beat_head.data[BeatW-1:PortDataW]
       : beat_head.data[PortDataW-1:0];
   assign host_egr_data_last = beat_head.last && (second_q || !beat_head.two_beats);
+  assign host_egr_data_discontinue = beat_head.discontinue;
   assign beat_pop = beat_head_valid && host_egr_data_ready && (second_q || !beat_head.two_beats);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,6 +31,7 @@ module lbn_egress_chk
     input logic                                           host_egr_data_ready,
     input logic       [ PortDataW-1:0]                    host_egr_data,
     input logic                                           host_egr_data_last,
+    input logic                                           host_egr_data_discontinue,
     input logic       [NumClasses-1:0]                    host_egr_cred_hdr_inc,
     input logic       [NumClasses-1:0][ PortCredIncW-1:0] host_egr_cred_data_inc,
     input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_egr_cred_hdr_init,
@@ -48,7 +49,12 @@ module lbn_egress_chk
     input logic                                           rd_valid,
     input logic                                           beat_wr_ready,
     input logic                                           stale_q,
-    input logic       [           2:0]                    settle_q
+    input logic       [           2:0]                    settle_q,
+    input logic       [DataSlotsW-1:0]                    reads_left_q,
+    input logic                                           cur_dead_q,
+    input logic                                           rd_req,
+    input logic       [NumClasses-1:0]                    head_first,
+    input logic       [NumClasses-1:0]                    head_dead
 );
 
   // first edge skipped, flops still hold their random start values
@@ -112,6 +118,31 @@ module lbn_egress_chk
   ) && $stable(
       host_egr_data_last
   ));
+
+  a_disc_on_last :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      host_egr_data_valid && host_egr_data_discontinue
+      |-> host_egr_data_last && (host_egr_data == '0));
+
+  a_disc_stable :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      host_egr_data_valid && !host_egr_data_ready |=> $stable(host_egr_data_discontinue));
+
+  // headers go out in data order: only a local completion without data passes a tlp whose data
+  // is still coming, and every header has its first port beat in the store
+  a_offer_order :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send |-> (reads_left_q == '0)
+      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)));
+
+  a_offer_first_beat :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send |-> head_first[pick_class] && !head_dead[pick_class]);
+
+  // a dead tlp stops reading at once
+  a_dead_no_read :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      cur_dead_q |-> !rd_req);
 
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);

@@ -40,6 +40,8 @@ module lbn_rx_tb;
   mgmt_msg_t dfr_mg_msg;
   logic dfr_proto_err;
   int proto_errs = 0;
+  int discontinued = 0;
+  logic [NumHosts-1:0] host_egr_data_discontinue;
 
   logic [NumHosts-1:0] ing_eg_ur_valid;
   logic [NumHosts-1:0] eg_ing_ur_ready;
@@ -101,6 +103,7 @@ module lbn_rx_tb;
         .host_egr_data_ready    (host_egr_data_ready[h]),
         .host_egr_data          (host_egr_data[h]),
         .host_egr_data_last     (host_egr_data_last[h]),
+        .host_egr_data_discontinue(host_egr_data_discontinue[h]),
         .host_egr_cred_hdr_inc  (host_egr_cred_hdr_inc[h]),
         .host_egr_cred_data_inc (host_egr_cred_data_inc[h]),
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),
@@ -135,6 +138,7 @@ module lbn_rx_tb;
     tlp_hdr_t    out_hdr;
     bit          drop;
     bit          local_cpl;
+    bit          nullified;
     int          seq;
     logic [95:0] payload;
     int          beat;
@@ -247,8 +251,97 @@ module lbn_rx_tb;
 
   int prefix_beat;
 
+  // cut-through segments: the open tlp of each host and the rates of the phase
+  int seg_pct = 0;
+  int null_pct = 0;
+  int err_pct = 0;
+  int open_idx[NumHosts] = '{default: -1};
+  int open_sent[NumHosts];
+  int exp_proto_errs = 0;
+  int null_count[NumHosts][NumClasses];
+  int null_slots[NumHosts][NumClasses];
+  int segments = 0;
+  int nullifies = 0;
+
+  function automatic logic [SlotW-1:0] data_slot(input item_t it, input int j);
+    logic [SlotW-1:0] s;
+    s = '0;
+    for (int k = 0; k < 4; k++) if (4 * j + k < it.len_dw) s[32*k+:32] = it.data[4*j+k];
+    return s;
+  endfunction
+
+  // next segment of the host's open tlp: some of its data, the rest of it, or a nullify
+  function automatic void emit_cont(input int h, input bit final_seg);
+    prefix_t p;
+    int idx;
+    int left;
+    int k;
+    idx = open_idx[h];
+    left = slots_of(gen_items[idx].len_dw) - open_sent[h];
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = HostW'(h);
+    p.tlp_class = ClassW'(gen_items[idx].cls);
+    p.cont = 1'b1;
+    start_segment(h, gen_items[idx].cls);
+    if ($urandom_range(0, 99) < null_pct) begin
+      p.nullify = 1'b1;
+      put_slot({96'd0, p}, h, gen_items[idx].cls, 1'b1);
+      gen_items[idx].nullified = 1'b1;
+      gen_items[idx].last_beat = (slots.size() - 1) / BeatSlots;
+      open_idx[h] = -1;
+      nullifies++;
+      return;
+    end
+    k = final_seg ? left : $urandom_range(0, left);
+    p.seg_end = (k == left);
+    p.seg_slots = SegSlotsW'(k);
+    put_slot({96'd0, p}, h, gen_items[idx].cls, 1'b1);
+    for (int j = 0; j < k; j++) put_slot(data_slot(gen_items[idx], open_sent[h] + j), h,
+                                         gen_items[idx].cls, 1'b0);
+    open_sent[h] += k;
+    segments++;
+    if (p.seg_end) begin
+      gen_items[idx].last_beat = (slots.size() - 1) / BeatSlots;
+      open_idx[h] = -1;
+    end else begin
+      pad_beat();
+    end
+  endfunction
+
+  // a segment the receiver must count and drop: a continuation for a host with nothing open,
+  // or one naming another class than the open tlp; a stray nullify is dropped without a count
+  function automatic void emit_bad_segment();
+    prefix_t p;
+    int h;
+    int k;
+    h = $urandom_range(0, NumHosts - 1);
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = HostW'(h);
+    p.cont = 1'b1;
+    if (open_idx[h] < 0 && $urandom_range(0, 2) == 0) begin
+      p.nullify = 1'b1;
+      p.tlp_class = ClassW'($urandom_range(0, NumClasses - 1));
+      start_segment(h, p.tlp_class);
+      put_slot({96'd0, p}, h, p.tlp_class, 1'b1);
+      return;
+    end
+    if (open_idx[h] < 0) p.tlp_class = ClassW'($urandom_range(0, NumClasses - 1));
+    else p.tlp_class = ClassW'((gen_items[open_idx[h]].cls + $urandom_range(1, 2)) % NumClasses);
+    k = $urandom_range(0, 3);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(k);
+    start_segment(h, p.tlp_class);
+    put_slot({96'd0, p}, h, p.tlp_class, 1'b1);
+    for (int j = 0; j < k; j++) put_slot({$urandom, $urandom, $urandom, $urandom}, h, p.tlp_class,
+                                         1'b0);
+    exp_proto_errs++;
+  endfunction
+
   function automatic void emit_item(inout item_t it);
     prefix_t p;
+    int first;
     p = '0;
     p.host = HostW'(it.host);
     if (it.kind == IT_TLP) begin
@@ -258,16 +351,22 @@ module lbn_rx_tb;
       p.length_dw = LenW'(it.len_dw);
       p.seg_end = 1'b1;
       p.seg_slots = SegSlotsW'(slots_of(it.len_dw));
+      first = slots_of(it.len_dw);
+      // posted and completion tlps may open, one per host, the rest of the tlp follows later
+      if (it.cls != CLASS_NP && it.len_dw != 0 && open_idx[it.host] < 0
+          && $urandom_range(0, 99) < seg_pct) begin
+        first = $urandom_range(0, slots_of(it.len_dw) - 1);
+        p.seg_end = 1'b0;
+        p.seg_slots = SegSlotsW'(first);
+        open_idx[it.host] = gen_items.size();
+        open_sent[it.host] = first;
+      end
       start_segment(it.host, it.cls);
       put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
       prefix_beat = (slots.size() - 1) / BeatSlots;
       if (it.hdr_4dw) put_slot({96'd0, it.hdr[127:96]}, it.host, it.cls, 1'b0);
-      for (int j = 0; j < slots_of(it.len_dw); j++) begin
-        logic [SlotW-1:0] s;
-        s = '0;
-        for (int k = 0; k < 4; k++) if (4 * j + k < it.len_dw) s[32*k+:32] = it.data[4*j+k];
-        put_slot(s, it.host, it.cls, 1'b0);
-      end
+      for (int j = 0; j < first; j++) put_slot(data_slot(it, j), it.host, it.cls, 1'b0);
+      if (!p.seg_end) pad_beat();
     end else begin
       p.kind = (it.kind == IT_CTRL) ? PFX_CTRL : PFX_MGMT;
       p.tlp_class = (it.kind == IT_MGMT) ? ClassW'(it.cls) : '0;
@@ -283,10 +382,14 @@ module lbn_rx_tb;
     for (int n = 0; n < count; n++) begin
       item_t it;
       int r;
+      for (int h = 0; h < NumHosts; h++)
+        if (open_idx[h] >= 0 && $urandom_range(0, 99) < 30) emit_cont(h, 1'b0);
+      if ($urandom_range(0, 99) < err_pct) emit_bad_segment();
       r = $urandom_range(0, 99);
       it.data.delete();
       it.drop = 1'b0;
       it.local_cpl = 1'b0;
+      it.nullified = 1'b0;
       if (r < 4) begin
         it.kind = IT_CTRL;
         it.host = $urandom_range(0, NumHosts - 1);
@@ -325,6 +428,9 @@ module lbn_rx_tb;
           end
         end
         if (it.host == down_host) it.drop = 1'b1;
+        // a later tlp of the open one's ring waits for its end
+        if (open_idx[it.host] >= 0 && gen_items[open_idx[it.host]].cls == it.cls)
+          emit_cont(it.host, 1'b1);
       end
       emit_item(it);
       it.beat = prefix_beat;
@@ -332,6 +438,7 @@ module lbn_rx_tb;
       gen_items.push_back(it);
       if ($urandom_range(0, 19) == 0) pad_flit();
     end
+    for (int h = 0; h < NumHosts; h++) if (open_idx[h] >= 0) emit_cont(h, 1'b1);
     pad_flit();
   endtask
 
@@ -395,6 +502,12 @@ module lbn_rx_tb;
         if (it.drop) begin
           dropped_count[it.host][it.cls]++;
           dropped_slots[it.host][it.cls] += slots_of(it.len_dw);
+        end else if (it.nullified) begin
+          // delivered up to a discontinue beat or dropped whole, credits come back once
+          it.seq = host_seq[it.host]++;
+          expected[it.host].push_back(it);
+          null_count[it.host][it.cls]++;
+          null_slots[it.host][it.cls] += slots_of(it.len_dw);
         end else begin
           it.seq = host_seq[it.host]++;
           if (it.cls == CLASS_P) p_order[it.host].push_back(it.seq);
@@ -479,21 +592,46 @@ module lbn_rx_tb;
         end
       end
     end
-    // only the oldest outstanding tlp of each class may appear
+    // only the oldest outstanding tlp of each class may appear, nullified ones may be skipped
     found = -1;
-    for (int c = 0; c < NumClasses; c++) begin
-      int first;
-      first = -1;
-      foreach (expected[h][k]) if (first < 0 && expected[h][k].cls == c) first = k;
-      if (first >= 0 && expected[h][first].out_hdr === hdr) found = first;
+    for (int c = 0; c < NumClasses && found < 0; c++) begin
+      bit stop;
+      stop = 1'b0;
+      foreach (expected[h][k]) begin
+        if (!stop && found < 0 && expected[h][k].cls == c) begin
+          if (expected[h][k].out_hdr === hdr) found = k;
+          else if (!expected[h][k].nullified) stop = 1'b1;
+        end
+      end
     end
     if (found < 0) begin
+      foreach (expected[h][k])
+        if (k < 12) $display("  expected %0d: class %0d seq %0d nullified %0d len %0d hdr %h", k,
+                             expected[h][k].cls, expected[h][k].seq, expected[h][k].nullified,
+                             expected[h][k].len_dw, expected[h][k].out_hdr);
+      foreach (expected[h][k])
+        if (expected[h][k].out_hdr === hdr) $display("  matches expected %0d", k);
+      foreach (cpl_local[h][k])
+        $display("  local %0d: %h", k, cpl_local[h][k].out_hdr);
+      foreach (gen_items[k])
+        if (gen_items[k].hdr === hdr || gen_items[k].out_hdr === hdr)
+          $display("  generated %0d: drop %0d nullified %0d cls %0d len %0d beat %0d", k,
+                   gen_items[k].drop, gen_items[k].nullified, gen_items[k].cls,
+                   gen_items[k].len_dw, gen_items[k].beat);
       fail($sformatf("host %0d header %h is not the next of its class", h, hdr));
+    end
+    for (int k = found - 1; k >= 0; k--) begin
+      if (expected[h][k].cls == expected[h][found].cls) begin
+        expected[h].delete(k);
+        found--;
+      end
     end
     begin
       item_t it;
       it = expected[h][found];
-      if (it.cls != CLASS_P) begin
+      if (it.nullified) begin
+        if (it.cls == CLASS_P) p_order[h].delete(0);
+      end else if (it.cls != CLASS_P) begin
         foreach (p_order[h][k])
         if (p_order[h][k] < it.seq)
           fail($sformatf("host %0d class %0d passed a posted write", h, it.cls));
@@ -519,12 +657,20 @@ module lbn_rx_tb;
   endfunction
 
   function automatic void check_beat(input int h, input logic [PortDataW-1:0] data,
-                                     input logic last);
+                                     input logic last, input logic discontinue);
     item_t it;
     int beats;
     if (in_flight[h].size() == 0) fail($sformatf("host %0d data beat without a header", h));
     it = in_flight[h][0];
     beats = (it.len_dw + 7) / 8;
+    if (discontinue) begin
+      if (!last || data !== '0) fail($sformatf("host %0d discontinue beat not last or not zero", h));
+      if (!it.nullified) fail($sformatf("host %0d tlp %h discontinued", h, it.out_hdr));
+      beat_pos[h] = 0;
+      void'(in_flight[h].pop_front());
+      discontinued++;
+      return;
+    end
     for (int k = 0; k < 8; k++) begin
       int j;
       j = 8 * beat_pos[h] + k;
@@ -533,6 +679,7 @@ module lbn_rx_tb;
              ));
     end
     beat_pos[h]++;
+    if (last && it.nullified) fail($sformatf("host %0d nullified tlp ended good", h));
     if (last != (beat_pos[h] == beats))
       fail($sformatf("host %0d last marker on beat %0d of %0d", h, beat_pos[h], beats));
     if (last) begin
@@ -550,15 +697,16 @@ module lbn_rx_tb;
       for (int h = 0; h < NumHosts; h++) begin
         if (dfr_proto_err && h == 0) proto_errs++;
         if (dfr_eg_abort[h]) begin
-          if (reset_cycle < 0 || cycle != reset_cycle + 3) fail("abort away from a link reset");
-          aborts++;
+          // outside a link reset only a nullify takes data back
+          if (reset_cycle >= 0 && cycle == reset_cycle + 3) aborts++;
+          else if (null_pct == 0) fail("abort away from a link reset or a nullify");
         end
         if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) begin
           if (port_log_on) port_log[h].push_back(host_egr_hdr[h]);
           check_header(h, host_egr_hdr[h]);
         end
         if (host_egr_data_valid[h] && host_egr_data_ready[h])
-          check_beat(h, host_egr_data[h], host_egr_data_last[h]);
+          check_beat(h, host_egr_data[h], host_egr_data_last[h], host_egr_data_discontinue[h]);
         if (eg_cm_rel_valid[h]) begin
           link_hdr_used[h][eg_cm_rel_class[h]]--;
           link_data_used[h][eg_cm_rel_class[h]] -= eg_cm_rel_slots[h];
@@ -667,12 +815,18 @@ module lbn_rx_tb;
     end
   endtask
 
+  // tlps still owed to the ports, a nullified one may never come
+  function automatic int outstanding();
+    int n = 0;
+    for (int h = 0; h < NumHosts; h++) foreach (expected[h][k]) if (!expected[h][k].nullified) n++;
+    return n;
+  endfunction
+
   task automatic wait_idle();
     int quiet = 0;
     while (quiet < 50) begin
       @(posedge clk);
-      if (&eg_hs_empty && expected[0].size() + expected[1].size() + expected[2].size()
-          + expected[3].size() == 0 && cpl_local[0].size() + cpl_local[1].size()
+      if (&eg_hs_empty && outstanding() == 0 && cpl_local[0].size() + cpl_local[1].size()
           + cpl_local[2].size() + cpl_local[3].size() == 0)
         quiet++;
       else quiet = 0;
@@ -702,9 +856,28 @@ module lbn_rx_tb;
     if (messages.size() != 0) fail($sformatf("%s: %0d messages lost", name, messages.size()));
     for (int h = 0; h < NumHosts; h++) begin
       if (in_flight[h].size() != 0) fail($sformatf("%s: host %0d data missing", name, h));
+      foreach (expected[h][k]) if (!expected[h][k].nullified) fail("tlp not delivered");
+      expected[h].delete();
       for (int c = 0; c < NumClasses; c++) begin
-        if (got_rel_count[h][c] != exp_rel_count[h][c]
-            || got_rel_slots[h][c] != exp_rel_slots[h][c])
+        // a nullified tlp returns its credits from the deframer or from the egress, once
+        if (got_rel_count[h][c] + got_drop_count[h][c] != exp_rel_count[h][c]
+            + dropped_count[h][c] + null_count[h][c] || got_rel_slots[h][c] + got_drop_slots[h][c]
+            != exp_rel_slots[h][c] + dropped_slots[h][c] + null_slots[h][c])
+          fail($sformatf("%s: host %0d class %0d credits returned %0d/%0d expected %0d/%0d",
+                         name, h, c, got_rel_count[h][c] + got_drop_count[h][c],
+                         got_rel_slots[h][c] + got_drop_slots[h][c], exp_rel_count[h][c]
+                         + dropped_count[h][c] + null_count[h][c], exp_rel_slots[h][c]
+                         + dropped_slots[h][c] + null_slots[h][c]));
+        if (got_rel_count[h][c] < exp_rel_count[h][c]
+            || got_drop_count[h][c] < dropped_count[h][c])
+          fail($sformatf("%s: host %0d class %0d releases below the delivered or dropped count",
+                         name, h, c));
+      end
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (null_count[h][c] == 0 && (got_rel_count[h][c] != exp_rel_count[h][c]
+            || got_rel_slots[h][c] != exp_rel_slots[h][c]))
           fail($sformatf(
                "%s: host %0d class %0d egress releases %0d/%0d expected %0d/%0d",
                name,
@@ -715,8 +888,8 @@ module lbn_rx_tb;
                exp_rel_count[h][c],
                exp_rel_slots[h][c]
                ));
-        if (got_drop_count[h][c] != dropped_count[h][c]
-            || got_drop_slots[h][c] != dropped_slots[h][c])
+        if (null_count[h][c] == 0 && (got_drop_count[h][c] != dropped_count[h][c]
+            || got_drop_slots[h][c] != dropped_slots[h][c]))
           fail($sformatf(
                "%s: host %0d class %0d dropped %0d/%0d expected %0d/%0d",
                name,
@@ -729,7 +902,15 @@ module lbn_rx_tb;
                ));
       end
     end
-    if (proto_errs != 0) fail($sformatf("%s: %0d protocol errors", name, proto_errs));
+    if (proto_errs != exp_proto_errs)
+      fail($sformatf("%s: %0d protocol errors counted, %0d sent", name, proto_errs, exp_proto_errs));
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (free_hdr_peek[h][c] != cfg_ring.hdr_size[c]
+            || free_data_peek[h][c] != cfg_ring.data_size[c])
+          fail($sformatf("%s: host %0d class %0d store space not restored", name, h, c));
+      end
+    end
     $display("%s: delivered %0d %0d %0d %0d", name, delivered[0], delivered[1], delivered[2],
              delivered[3]);
   endtask
@@ -764,6 +945,13 @@ module lbn_rx_tb;
         it.seq = host_seq[it.host]++;
         if (it.cls == CLASS_CPL) expected[it.host].push_back(it);
         else stale_pnp[it.host].push_back(it);
+      end else if (it.beat < reset_beat) begin
+        // cut by the reset after its header went to the store, it may start at the port and
+        // then ends with a discontinue beat
+        it.seq = host_seq[it.host]++;
+        it.nullified = 1'b1;
+        if (it.cls == CLASS_CPL) expected[it.host].push_back(it);
+        else stale_pnp[it.host].push_back(it);
       end
     end
     for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b1;
@@ -787,6 +975,7 @@ module lbn_rx_tb;
              delivered[1], delivered[2], delivered[3]);
     reset_beat  = -1;
     reset_cycle = -1;
+    for (int h = 0; h < NumHosts; h++) expected[h].delete();
     if (cpl_lookups.size() != 0)
       fail($sformatf("link reset: %0d completions never looked up", cpl_lookups.size()));
     if (messages.size() != 0) fail("link reset: messages lost");
@@ -814,6 +1003,8 @@ module lbn_rx_tb;
         got_drop_slots[h][c] = 0;
         dropped_count[h][c]  = 0;
         dropped_slots[h][c]  = 0;
+        null_count[h][c]     = 0;
+        null_slots[h][c]     = 0;
       end
       stale_pnp[h].delete();
     end
@@ -978,6 +1169,16 @@ module lbn_rx_tb;
     run_phase("all hosts up", NumItems, 0, -1);
     run_phase("stray completions", NumItems, 30, -1);
     run_phase("host 1 down", NumItems, 10, 1);
+    seg_pct  = 40;
+    null_pct = 15;
+    err_pct  = 3;
+    run_phase("segments", NumItems, 10, -1);
+    run_phase("segments, host 2 down", NumItems, 10, 2);
+    seg_pct  = 0;
+    null_pct = 0;
+    err_pct  = 0;
+    $display("segments: %0d continuations, %0d nullified, %0d discontinued at the port", segments,
+             nullifies, discontinued);
     ido_local_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);

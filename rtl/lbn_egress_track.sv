@@ -1,0 +1,153 @@
+module lbn_egress_track
+  import lbn_pkg::*;
+#(
+    parameter int HDR_DEPTH = EgrHdrDepth,
+    parameter int CUM_W = RingSlotW + 3
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic [NumClasses-1:0][RingHdrW-1:0] cfg_hdr_size,
+    input logic      cfg_apply,
+
+    // store writes, as the store sees them
+    input logic                  wr_data_valid,
+    input logic [    ClassW-1:0] wr_data_class,
+    input logic [           2:0] wr_data_count,
+    input logic                  wr_hdr_valid,
+    input logic [    ClassW-1:0] wr_hdr_class,
+    input logic [DataSlotsW-1:0] wr_hdr_slots,
+    input logic                  wr_hdr_local,
+    input logic                  wr_abort,
+
+    // heads
+    input logic [NumClasses-1:0]                 pop,
+    input logic [NumClasses-1:0][DataSlotsW-1:0] head_slots,
+
+    output logic [NumClasses-1:0]            head_first,
+    output logic [NumClasses-1:0]            head_done,
+    output logic [NumClasses-1:0]            head_dead,
+    output logic [NumClasses-1:0][CUM_W-1:0] head_start,
+    output logic [NumClasses-1:0][CUM_W-1:0] written,
+    output logic [NumClasses-1:0]            dying
+);
+
+  localparam int HdrAddrW = $clog2(HDR_DEPTH);
+
+  // positions count slots since the last partition load, modulo 2**CUM_W
+  logic load_pending_q;
+  logic apply;
+  logic [NumClasses-1:0][RingHdrW-1:0] hdr_size_q;
+  logic [NumClasses-1:0][HdrAddrW-1:0] hdr_base_q;
+  logic [NumClasses-1:0][RingHdrW-1:0] commit_ptr_q;
+  logic [NumClasses-1:0][RingHdrW-1:0] pop_ptr_q;
+  logic [NumClasses-1:0][CUM_W-1:0] committed_q;
+  logic [NumClasses-1:0][CUM_W-1:0] written_q;
+  logic [NumClasses-1:0][CUM_W-1:0] popped_q;
+  logic [HDR_DEPTH-1:0] dead_q;
+
+  logic [NumClasses-1:0] commit;
+  logic [NumClasses-1:0][CUM_W-1:0] committed_next;
+  logic [NumClasses-1:0][CUM_W-1:0] written_next;
+  logic [NumClasses-1:0][RingHdrW-1:0] commit_ptr_next;
+  logic [NumClasses-1:0][RingHdrW-1:0] last_ptr;
+  logic [NumClasses-1:0][RingHdrW-1:0] remote_ptr_q;
+
+  function automatic logic [RingHdrW-1:0] ptr_next(input logic [RingHdrW-1:0] ptr,
+                                                   input logic [RingHdrW-1:0] size);
+    return (ptr + 1'b1 == size) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // the store takes its partition on the same two events
+  assign apply = load_pending_q || cfg_apply;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b1;
+      hdr_size_q <= '0;
+      hdr_base_q <= '0;
+    end else if (apply) begin
+      load_pending_q <= 1'b0;
+      hdr_size_q <= cfg_hdr_size;
+      hdr_base_q[0] <= '0;
+      hdr_base_q[1] <= HdrAddrW'(cfg_hdr_size[0]);
+      hdr_base_q[2] <= HdrAddrW'(cfg_hdr_size[0] + cfg_hdr_size[1]);
+    end
+  end
+
+  // an abort counts the missing slots of the last tlp from the link as written, as the store
+  // does, and that tlp is dead if any were missing; local completions may sit behind it
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      commit[c] = wr_hdr_valid && (wr_hdr_class == ClassW'(c));
+      committed_next[c] = committed_q[c] + (commit[c] ? CUM_W'(wr_hdr_slots) : '0);
+      written_next[c] = written_q[c]
+          + ((wr_data_valid && (wr_data_class == ClassW'(c))) ? CUM_W'(wr_data_count) : '0);
+      dying[c] = wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
+      if (wr_abort) begin
+        written_next[c] = committed_next[c];
+      end
+      commit_ptr_next[c] = commit[c] ? ptr_next(commit_ptr_q[c], hdr_size_q[c]) : commit_ptr_q[c];
+      last_ptr[c] = (commit[c] && !wr_hdr_local) ? commit_ptr_q[c] : remote_ptr_q[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_ptr_q <= '0;
+      remote_ptr_q <= '0;
+      pop_ptr_q <= '0;
+      committed_q <= '0;
+      written_q <= '0;
+      popped_q <= '0;
+    end else if (apply) begin
+      commit_ptr_q <= '0;
+      remote_ptr_q <= '0;
+      pop_ptr_q <= '0;
+      committed_q <= '0;
+      written_q <= '0;
+      popped_q <= '0;
+    end else begin
+      commit_ptr_q <= commit_ptr_next;
+      remote_ptr_q <= last_ptr;
+      committed_q <= committed_next;
+      written_q <= written_next;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (pop[c]) begin
+          pop_ptr_q[c] <= ptr_next(pop_ptr_q[c], hdr_size_q[c]);
+          popped_q[c] <= popped_q[c] + CUM_W'(head_slots[c]);
+        end
+      end
+    end
+  end
+
+  // one flag per header entry, cleared when the entry is written and so never read stale
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (commit[c]) begin
+        dead_q[hdr_base_q[c]+HdrAddrW'(commit_ptr_q[c])] <= 1'b0;
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (dying[c]) begin
+        dead_q[hdr_base_q[c]+HdrAddrW'(last_ptr[c])] <= 1'b1;
+      end
+    end
+  end
+
+  // a head goes to the port once its first port beat is in the store
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [CUM_W-1:0] avail;
+      logic [CUM_W-1:0] need;
+      avail = written_q[c] - popped_q[c];
+      need = (head_slots[c] < DataSlotsW'(PortSlots)) ? CUM_W'(head_slots[c]) : CUM_W'(PortSlots);
+      head_first[c] = $signed(avail) >= $signed(need);
+      head_done[c] = $signed(avail) >= $signed(CUM_W'(head_slots[c]));
+      head_dead[c] = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
+    end
+  end
+
+  assign head_start = popped_q;
+  assign written = written_q;
+
+endmodule
