@@ -68,8 +68,6 @@ module lbn_d2d
     output logic                irq
 );
 
-  assign host_egr_data_discontinue = '0;
-
   // resets
   logic core_rst_n;
   logic tx_rst_n;
@@ -500,6 +498,7 @@ module lbn_d2d
         .host_egr_data_ready    (host_egr_data_ready[h]),
         .host_egr_data          (host_egr_data[h]),
         .host_egr_data_last     (host_egr_data_last[h]),
+        .host_egr_data_discontinue(host_egr_data_discontinue[h]),
         .host_egr_cred_hdr_inc  (host_egr_cred_hdr_inc[h]),
         .host_egr_cred_data_inc (host_egr_cred_data_inc[h]),
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),
