@@ -148,27 +148,37 @@ module lbn_egress
     end
   end
 
-  // A reinit empties the store, so the data and abort of a link TLP that was open at the
-  // reinit are not written. Its header went in before the reinit, and the next link header
-  // starts a new TLP.
-  logic link_commit;
-  logic write_void_q;
+  // A reinit empties the store, so the rest of a link TLP still waiting for data at the reinit
+  // is not written. Its class drops data up to its next link header, which may come in the
+  // same cycle as its own first data. The next abort of the host is dropped too, because it
+  // can only end that TLP.
+  logic [NumClasses-1:0] link_hdr;
+  logic [NumClasses-1:0] write_void_q;
+  logic [NumClasses-1:0] unwritten;
   logic store_data_valid;
   logic store_hdr_valid;
   logic store_abort;
 
-  assign link_commit = wr_hdr_valid_q && !wr_hdr_q.local_cpl;
-  assign store_data_valid = wr_data_valid_q && !write_void_q;
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      link_hdr[c] = wr_hdr_valid_q && !wr_hdr_q.local_cpl && (wr_hdr_q.tlp_class == ClassW'(c));
+    end
+  end
+
+  assign store_data_valid = wr_data_valid_q
+      && !(write_void_q[wr_data_class_q] && !link_hdr[wr_data_class_q]);
   assign store_hdr_valid = wr_hdr_valid_q;
-  assign store_abort = wr_abort_q && !write_void_q;
+  assign store_abort = wr_abort_q && (write_void_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_void_q <= 1'b0;
+      write_void_q <= '0;
     end else if (hs_ctrl.reinit) begin
-      write_void_q <= 1'b1;
-    end else if (link_commit || wr_abort_q) begin
-      write_void_q <= 1'b0;
+      write_void_q <= unwritten;
+    end else if (wr_abort_q) begin
+      write_void_q <= '0;
+    end else begin
+      write_void_q <= write_void_q & ~link_hdr;
     end
   end
 
@@ -298,7 +308,8 @@ module lbn_egress
       .head_dead    (head_dead),
       .head_start   (head_start),
       .written      (written),
-      .dying        (dying)
+      .dying        (dying),
+      .unwritten    (unwritten)
   );
 
   assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];

@@ -28,7 +28,8 @@ module lbn_egress_track
     output logic [NumClasses-1:0]            head_dead,
     output logic [NumClasses-1:0][CUM_W-1:0] head_start,
     output logic [NumClasses-1:0][CUM_W-1:0] written,
-    output logic [NumClasses-1:0]            dying
+    output logic [NumClasses-1:0]            dying,
+    output logic [NumClasses-1:0]            unwritten
 );
 
   localparam int HdrAddrW = $clog2(HDR_DEPTH);
@@ -83,6 +84,7 @@ module lbn_egress_track
       written_next[c] = written_q[c]
           + ((wr_data_valid && (wr_data_class == ClassW'(c))) ? CUM_W'(wr_data_count) : '0);
       dying[c] = wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
+      unwritten[c] = !wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
       if (wr_abort) begin
         written_next[c] = committed_next[c];
       end
