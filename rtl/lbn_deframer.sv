@@ -382,6 +382,15 @@ module lbn_deframer
     end
   end
 
+  // slot counts of the beat, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PosW-1:0] cont_count;
+  logic [PosW-1:0] new_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cont_count = w.cont_n;
+  assign new_count = w.new_n;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_active_q <= 1'b0;

@@ -42,7 +42,15 @@ module lbn_deframer_chk
     input logic                                    null_ok,
     input logic                                    new_tlp_end,
     input logic                                    cont_tlp_end,
-    input logic       [     HostW-1:0]             seg_host_q
+    input logic       [     HostW-1:0]             seg_host_q,
+    input logic       [    ClassW-1:0]             seg_class_q,
+    input logic                                    cont_write,
+    input logic                                    new_write,
+    input logic                                    is_first,
+    input logic       [    ClassW-1:0]             new_class,
+    input hdr_entry_t                              new_entry,
+    input logic       [           2:0]             cont_count,
+    input logic       [           2:0]             new_count
 );
 
   // first edge skipped, flops still hold their random start values
@@ -150,6 +158,53 @@ module lbn_deframer_chk
         end
       end
     end
+
+    // Ring positions per class: the end of the space allocated at first segments, and the
+    // next slot of the TLP of that ring still being written. An abort ends that TLP, and the
+    // store counts its missing slots as written.
+    logic [NumClasses-1:0][15:0] alloc_q;
+    logic [NumClasses-1:0][15:0] next_q;
+    logic [NumClasses-1:0][15:0] next_mid;
+    logic cont_part;
+    logic new_part;
+    logic [15:0] cont_at;
+    logic [15:0] new_at;
+
+    assign cont_part = cont_write && (seg_host_q == HostW'(h)) && (cont_count != '0);
+    assign new_part = new_write && (new_host == HostW'(h)) && (new_count != '0);
+    assign cont_at = next_q[seg_class_q];
+
+    always_comb begin
+      next_mid = next_q;
+      if (cont_part) begin
+        next_mid[seg_class_q] = next_q[seg_class_q] + 16'(cont_count);
+      end
+      new_at = is_first ? alloc_q[new_class] : next_mid[new_class];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        alloc_q <= '0;
+        next_q  <= '0;
+      end else begin
+        next_q <= dfr_eg_abort[h] ? alloc_q : next_mid;
+        if (new_write && (new_host == HostW'(h))) begin
+          if (is_first) begin
+            alloc_q[new_class] <= alloc_q[new_class] + 16'(new_entry.data_slots);
+            next_q[new_class] <= alloc_q[new_class] + 16'(new_count);
+          end else begin
+            next_q[new_class] <= next_mid[new_class] + 16'(new_count);
+          end
+        end
+      end
+    end
+
+    // the slots a host writes in one beat sit at consecutive positions of one ring, so each
+    // lands in its own bank of the egress data store
+    a_one_bank_per_beat :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        cont_part && new_part |-> (new_class == seg_class_q)
+        && (cont_at + 16'(cont_count) == new_at));
 
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
       a_data_behind_header :
