@@ -269,9 +269,10 @@ any of its RTL was written.
      - high
      - No later TLP of a ring is granted while the ring has an open TLP, so
        segments of one ring arrive in allocation order.
-     - arbiter unit test (no grant of a ring behind its open TLP) and packer
-       bound assertion ``a_ring_in_order`` on the segment stream; the
-       one-bank-per-beat assertion at the deframer is not yet written
+     - arbiter unit test (no grant of a ring behind its open TLP), packer
+       bound assertion ``a_ring_in_order`` on the segment stream and deframer
+       bound assertion ``a_one_bank_per_beat`` (the slots a host writes in one
+       beat sit at consecutive positions of one ring)
    * - X3
      - A completion is offered on the far port after a paused write whose
        data is still missing. Its entry expires, but its discontinue beat

@@ -169,9 +169,13 @@ from before its reset.
 ``hs_ctrl.reinit`` takes the partition into the store, which empties it. No
 head is picked in that cycle. A release still in the two-cycle pipeline is
 dropped, and the TLP still being read ends with a discontinue beat and without
-a release, because the store no longer holds it. The data and abort of a link
-TLP that was open at the reinit are not written, until the next link header,
-so the new rings start with aligned data and header tails.
+a release, because the store no longer holds it. A class whose last link TLP
+was still waiting for data at the reinit writes no further data until the next
+link header of that class, whose data written in the same cycle is kept, so
+the new rings start with aligned data and header tails. The next abort of the
+host is dropped while such a class is pending, because it can only end that
+TLP. Other classes write as usual, since a whole TLP of another class may pass
+the open one.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits
