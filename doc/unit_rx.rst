@@ -172,10 +172,10 @@ dropped, and the TLP still being read ends with a discontinue beat and without
 a release, because the store no longer holds it. A class whose last link TLP
 was still waiting for data at the reinit writes no further data until the next
 link header of that class, whose data written in the same cycle is kept, so
-the new rings start with aligned data and header tails. The next abort of the
-host is dropped while such a class is pending, because it can only end that
-TLP. Other classes write as usual, since a whole TLP of another class may pass
-the open one.
+the new rings start with aligned data and header tails. An abort of the host
+also ends the wait, and it still reaches the store, where that class has no
+slot missing. Other classes write as usual, since a whole TLP of another class
+may pass the open one.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits

@@ -150,14 +150,13 @@ module lbn_egress
 
   // A reinit empties the store, so the rest of a link TLP still waiting for data at the reinit
   // is not written. Its class drops data up to its next link header, which may come in the
-  // same cycle as its own first data. The next abort of the host is dropped too, because it
-  // can only end that TLP.
+  // same cycle as its own first data, or up to an abort. The abort still goes to the store,
+  // where that class has no slot missing, because it may also end a TLP of another class.
   logic [NumClasses-1:0] link_hdr;
   logic [NumClasses-1:0] write_void_q;
   logic [NumClasses-1:0] unwritten;
   logic store_data_valid;
   logic store_hdr_valid;
-  logic store_abort;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -168,7 +167,6 @@ module lbn_egress
   assign store_data_valid = wr_data_valid_q
       && !(write_void_q[wr_data_class_q] && !link_hdr[wr_data_class_q]);
   assign store_hdr_valid = wr_hdr_valid_q;
-  assign store_abort = wr_abort_q && (write_void_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +246,7 @@ module lbn_egress
       .wr_data         (wr_data_q),
       .wr_hdr_valid    (store_hdr_valid),
       .wr_hdr          (wr_hdr_q),
-      .wr_abort        (store_abort),
+      .wr_abort        (wr_abort_q),
       .free_hdr        (st_free_hdr),
       .free_data       (st_free_data),
       .rd_head_valid   (head_valid),
@@ -300,7 +298,7 @@ module lbn_egress
       .wr_hdr_class (wr_hdr_q.tlp_class),
       .wr_hdr_slots (wr_hdr_q.data_slots),
       .wr_hdr_local (wr_hdr_q.local_cpl),
-      .wr_abort     (store_abort),
+      .wr_abort     (wr_abort_q),
       .pop          (pop),
       .head_slots   (head_slots),
       .head_first   (head_first),
