@@ -1011,6 +1011,146 @@ module lbn_rx_tb;
     end
   endtask
 
+  // A reinit of host 1 while one of its TLPs is open on the link. The open TLP never ends good
+  // at the port, its last segment is not written into the emptied store, and the TLPs that
+  // follow, one of another class sent before that segment, arrive whole.
+  function automatic item_t directed_item(input int cls, input int len_dw);
+    item_t it;
+    it.kind = IT_TLP;
+    it.host = 1;
+    it.cls = cls;
+    it.hdr_4dw = 1'b0;
+    it.len_dw = len_dw;
+    it.hdr = random_hdr(cls, 1'b0, len_dw);
+    it.out_hdr = it.hdr;
+    it.drop = 1'b0;
+    it.local_cpl = 1'b0;
+    it.nullified = 1'b0;
+    it.data.delete();
+    for (int j = 0; j < len_dw; j++) it.data.push_back($urandom);
+    it.seq = host_seq[1]++;
+    return it;
+  endfunction
+
+  function automatic void emit_whole(input item_t it);
+    prefix_t p;
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = HostW'(it.host);
+    p.tlp_class = ClassW'(it.cls);
+    p.length_dw = LenW'(it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(it.len_dw));
+    start_segment(it.host, it.cls);
+    put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
+    for (int j = 0; j < slots_of(it.len_dw); j++) put_slot(data_slot(it, j), it.host, it.cls, 1'b0);
+    pad_flit();
+  endfunction
+
+  task automatic reinit_phase(input int open_cls, input bit taken);
+    item_t open_it;
+    item_t other_it;
+    item_t next_it;
+    prefix_t p;
+    int first;
+    int rel_count[NumClasses];
+    int rel_slots[NumClasses];
+    int seen;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      rel_count[c] = got_rel_count[1][c];
+      rel_slots[c] = got_rel_slots[1][c];
+    end
+
+    // first segment of the open tlp, the header and four data slots
+    open_it = directed_item(open_cls, 64);
+    open_it.nullified = 1'b1;
+    other_it = directed_item(CLASS_NP, 1);
+    next_it = directed_item(open_cls, 8);
+    first = 4;
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = ClassW'(open_cls);
+    p.length_dw = LenW'(open_it.len_dw);
+    p.seg_slots = SegSlotsW'(first);
+    start_segment(1, open_cls);
+    put_slot({open_it.hdr[95:0], p}, 1, open_cls, 1'b1);
+    for (int j = 0; j < first; j++) put_slot(data_slot(open_it, j), 1, open_cls, 1'b0);
+    pad_flit();
+    expected[1].push_back(open_it);
+    expected[1].push_back(other_it);
+    expected[1].push_back(next_it);
+    if (open_cls == CLASS_P) begin
+      p_order[1].push_back(open_it.seq);
+      p_order[1].push_back(next_it.seq);
+    end
+    if (open_cls == CLASS_CPL) begin
+      cpl_lookups.push_back(open_it);
+      cpl_lookups.push_back(next_it);
+    end
+    port_hold = !taken;
+    seen = delivered[1];
+    send_stream();
+    if (taken) begin
+      while (delivered[1] == seen) @(posedge clk);
+      repeat (10) @(posedge clk);
+    end else begin
+      repeat (40) @(posedge clk);
+    end
+    #0.5 hs_ctrl[1].reinit = 1'b1;
+    @(posedge clk);
+    #0.5 hs_ctrl[1].reinit = 1'b0;
+    port_hold = 1'b0;
+
+    // a whole tlp of another class, the rest of the open one, then the next of its ring
+    emit_whole(other_it);
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = ClassW'(open_cls);
+    p.cont = 1'b1;
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(open_it.len_dw) - first);
+    start_segment(1, open_cls);
+    put_slot({96'd0, p}, 1, open_cls, 1'b1);
+    for (int j = first; j < slots_of(open_it.len_dw); j++)
+      put_slot(data_slot(open_it, j), 1, open_cls, 1'b0);
+    pad_flit();
+    emit_whole(next_it);
+    for (int c = 0; c < NumClasses; c++) begin
+      link_hdr_used[1][c] += (c == CLASS_NP || c == open_cls) ? 1 : 0;
+    end
+    link_data_used[1][CLASS_NP] += 1;
+    link_data_used[1][open_cls] += slots_of(next_it.len_dw);
+    exp_rel_count[1][CLASS_NP] += 1;
+    exp_rel_slots[1][CLASS_NP] += 1;
+    exp_rel_count[1][open_cls] += 1;
+    exp_rel_slots[1][open_cls] += slots_of(next_it.len_dw);
+    send_stream();
+    wait_idle();
+    p_order[1].delete();
+    if (in_flight[1].size() != 0) fail("reinit: host 1 data missing");
+    foreach (expected[1][k]) if (!expected[1][k].nullified) fail("reinit: tlp not delivered");
+    expected[1].delete();
+    if (cpl_lookups.size() != 0) fail("reinit: completions never looked up");
+    for (int c = 0; c < NumClasses; c++) begin
+      int want;
+      want = (c == CLASS_NP || c == open_cls) ? 1 : 0;
+      if (got_rel_count[1][c] - rel_count[c] != want)
+        fail($sformatf("reinit: class %0d released %0d tlps, expected %0d", c,
+                       got_rel_count[1][c] - rel_count[c], want));
+      if (free_hdr_peek[1][c] != cfg_ring.hdr_size[c]
+          || free_data_peek[1][c] != cfg_ring.data_size[c])
+        fail($sformatf("reinit: class %0d store space not restored", c));
+    end
+    if (taken) $display("reinit, open tlp taken: delivered %0d, %0d discontinued", delivered[1],
+                        discontinued);
+    else $display("reinit, open tlp held: delivered %0d, %0d discontinued", delivered[1],
+                  discontinued);
+  endtask
+
   // a local completion with IDO set must wait for a posted write whose requester ID is its
   // completer ID; the non-posted request in front leaves the round robin pointing at Cpl
   task automatic ido_local_phase();
@@ -1180,6 +1320,8 @@ module lbn_rx_tb;
     err_pct  = 0;
     $display("segments: %0d continuations, %0d nullified, %0d discontinued at the port", segments,
              nullifies, discontinued);
+    reinit_phase(CLASS_P, 1'b0);
+    reinit_phase(CLASS_CPL, 1'b1);
     ido_local_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
