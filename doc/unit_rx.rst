@@ -466,7 +466,12 @@ FAIL line.
        checks that one abort is issued, that only completions and at most one
        TLP per port already handed over reach the ports, that no credit is
        returned after the reset and that every ring is back to its full size.
-       Traffic then resumes with fresh link credits.
+       Traffic then resumes with fresh link credits. Two reinit phases pulse
+       ``reinit`` for host 1 while a 256-byte write, then a completion, is
+       open on the link, once with its header held at the port and once
+       taken. The open TLP must not end good, its last segment must not be
+       written, and an NP sent before that segment and the next TLP of the
+       ring must arrive whole with one credit release each.
 
 Known limits
 ------------
