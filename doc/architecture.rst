@@ -267,8 +267,9 @@ been sent. It ends with a nullify marker only in these cases:
 A TLP that has not been granted yet when it ends this way is discarded from
 its ring and never sent. Its credits return to the controller, and its place
 in the host's posted order retires at the discard. A link reset closes every
-open TLP without a nullify. A host's nullify always precedes its own
-HOST_DOWN, DRAINED and STOPPED messages in the flit stream.
+open TLP without a nullify. A nullify marker that is due when the packer holds
+a HOST_DOWN, DRAINED or STOPPED message of the same host precedes that message
+in the flit stream. An open TLP that is only paused holds back no message.
 
 Arbiter
 ~~~~~~~

@@ -168,8 +168,9 @@ whose end segment or nullify marker has not. Segments of one class of one host
 follow the order of their TLPs: no first segment of a class is sent while the
 host has an open TLP of that class. A link reset closes every open TLP without
 a nullify marker, and a nullify marker for a host with no open TLP is dropped.
-A host's nullify marker always precedes its own HOST_DOWN, DRAINED and
-STOPPED messages.
+A nullify marker that is due when the sender takes a HOST_DOWN, DRAINED or
+STOPPED message of the same host is sent ahead of that message. A paused open
+TLP delays no message.
 
 The packer keeps three rules that the receiver relies on. A beat holds at most
 one prefix of any kind, continuation and nullify prefixes included. Segments

@@ -196,8 +196,10 @@ that carries the last slot has ``end`` set. When the store reports the TLP
 nullified (``st_pk_open_nullified``), a one-slot nullify marker ends it. A
 waiting TLP never shares a beat with another segment of its host. A CTRL
 message HOST_DOWN, DRAINED or STOPPED of a host waits while the host's
-``arb_open`` is set, so a nullify marker always precedes it. A grant that is
-complete is sent as one segment with ``end`` set.
+``arb_open`` and ``st_pk_open_nullified`` are both set, so a nullify marker
+that is due goes out first. The message register serves every host, so a
+message never waits for a TLP that is only paused. A grant that is complete is
+sent as one segment with ``end`` set.
 
 Each segment is released to its store (``pk_st_release``) one cycle after the
 read data of its last slot returned, with a header count of one when it ends

@@ -263,9 +263,12 @@ module lbn_flit_packer
     end
   end
 
-  // a host's nullify goes out ahead of its own down, drained and stopped messages
-  assign ctrl_blocked = arb_open[ctrl_q.host] && ((ctrl_q.payload.msg_type == CTRL_HOST_DOWN)
-      || (ctrl_q.payload.msg_type == CTRL_DRAINED) || (ctrl_q.payload.msg_type == CTRL_STOPPED));
+  // A down, drained or stopped message waits only for a nullify marker of its host that is
+  // already due. A paused open TLP holds back no message, because the one message register
+  // serves every host.
+  assign ctrl_blocked = arb_open[ctrl_q.host] && st_pk_open_nullified[ctrl_q.host]
+      && ((ctrl_q.payload.msg_type == CTRL_HOST_DOWN) || (ctrl_q.payload.msg_type == CTRL_DRAINED)
+          || (ctrl_q.payload.msg_type == CTRL_STOPPED));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

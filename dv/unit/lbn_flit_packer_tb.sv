@@ -33,6 +33,7 @@ module lbn_flit_packer_tb;
     int           pause_len;
     int           nullify_at;
     bit           nullified;
+    bit           null_sent;
     int           released;
     int           dec_idx;
   endclass
@@ -186,6 +187,8 @@ module lbn_flit_packer_tb;
   tlp_c                                grant_q              [       $];
   tlp_c                                tlp_expect           [       $];
   ctrl_msg_t                           ctrl_expect          [       $];
+  tlp_c                                ctrl_after           [       $];
+  ctrl_msg_t                           ctrl_directed        [       $];
   mgmt_msg_t                           mgmt_expect          [       $];
   tlp_c                                seg_tlp;
   int                                  seg_left;
@@ -247,6 +250,8 @@ module lbn_flit_packer_tb;
     pad_rest    = 1'b0;
     tlp_expect.delete();
     ctrl_expect.delete();
+    ctrl_after.delete();
+    ctrl_directed.delete();
     mgmt_expect.delete();
     seg_tlp      = null;
     seg_left     = 0;
@@ -276,6 +281,7 @@ module lbn_flit_packer_tb;
     t.pause_len  = 0;
     t.nullify_at = -1;
     t.nullified  = 1'b0;
+    t.null_sent  = 1'b0;
     t.released   = 0;
     t.dec_idx    = 0;
     if (tlp_class != CLASS_NP && t.slots >= 3 && $urandom_range(99) < incomplete_pct) begin
@@ -547,7 +553,16 @@ module lbn_flit_packer_tb;
         end
       end
       if (hs_pk_ctrl_valid && pk_hs_ctrl_ready) begin
+        int h;
+        h = int'(hs_pk_ctrl.host);
         ctrl_expect.push_back(hs_pk_ctrl);
+        // a nullify marker already due when the message is taken must go out first
+        if ((hs_pk_ctrl.payload.msg_type inside {CTRL_HOST_DOWN, CTRL_DRAINED, CTRL_STOPPED}) &&
+            arb_open[h] && st_pk_open_nullified[h] && wr_tlp[h] != null) begin
+          ctrl_after.push_back(wr_tlp[h]);
+        end else begin
+          ctrl_after.push_back(null);
+        end
       end
       if (mg_pk_valid && pk_mg_ready) begin
         mgmt_expect.push_back(mg_pk_msg);
@@ -564,10 +579,19 @@ module lbn_flit_packer_tb;
         open_ring[ring_of(h, wr_tlp[h].tlp_class)] = 1'b0;
       end
     end
-    if (!rst_n || link_reset || gen_mode == GEN_IDLE && grant_q.size() == 0) begin
+    if (!rst_n || link_reset) begin
       arb_pk_valid     <= 1'b0;
       hs_pk_ctrl_valid <= 1'b0;
       mg_pk_valid      <= 1'b0;
+    end else if (gen_mode == GEN_IDLE && grant_q.size() == 0) begin
+      arb_pk_valid <= 1'b0;
+      mg_pk_valid  <= 1'b0;
+      if (ctrl_directed.size() != 0 && (!hs_pk_ctrl_valid || ctrl_ready_sampled)) begin
+        hs_pk_ctrl_valid <= 1'b1;
+        hs_pk_ctrl       <= ctrl_directed.pop_front();
+      end else if (!hs_pk_ctrl_valid || ctrl_ready_sampled) begin
+        hs_pk_ctrl_valid <= 1'b0;
+      end
     end else begin
       generate_tlp();
       if (!arb_pk_valid || pk_arb_ready_sampled) begin
@@ -600,7 +624,10 @@ module lbn_flit_packer_tb;
         end
       end
       if (!hs_pk_ctrl_valid || ctrl_ready_sampled) begin
-        if (ctrl_budget > 0 && $urandom_range(999) < ctrl_pct) begin
+        if (ctrl_directed.size() != 0) begin
+          hs_pk_ctrl_valid <= 1'b1;
+          hs_pk_ctrl       <= ctrl_directed.pop_front();
+        end else if (ctrl_budget > 0 && $urandom_range(999) < ctrl_pct) begin
           ctrl_msg_t m;
           m                  = '0;
           m.host             = HostW'($urandom());
@@ -798,6 +825,7 @@ module lbn_flit_packer_tb;
                   if (!t.nullified || prefix.seg_slots != '0) begin
                     fail($sformatf("tlp %0d nullified by the packer alone", t.id));
                   end
+                  t.null_sent = 1'b1;
                   nullified_seen++;
                 end else if (prefix.seg_slots == '0 || int'(prefix.seg_slots) > t.slots - t.dec_idx
                              || prefix.seg_end != (int'(prefix.seg_slots) == t.slots - t.dec_idx)) begin
@@ -825,18 +853,19 @@ module lbn_flit_packer_tb;
             end
             PFX_CTRL: begin
               ctrl_msg_t m;
+              tlp_c      after;
               if (ctrl_expect.size() == 0) begin
                 fail("ctrl slot never requested");
               end
               m = ctrl_expect.pop_front();
+              after = ctrl_after.pop_front();
               if (prefix != prefix_t'({15'b0, 10'b0, 1'b0, 2'b0, m.host, PFX_CTRL}) ||
                   slot[127:32] != m.payload) begin
                 fail("ctrl slot wrong");
               end
-              if (dec_open[m.host] != null && (m.payload.msg_type inside
-                  {CTRL_HOST_DOWN, CTRL_DRAINED, CTRL_STOPPED})) begin
-                fail($sformatf("host %0d message %0d ahead of its open tlp's end", m.host,
-                               m.payload.msg_type));
+              if (after != null && !after.null_sent) begin
+                fail($sformatf("host %0d message %0d ahead of the nullify marker of tlp %0d",
+                               m.host, m.payload.msg_type, after.id));
               end
               msgs_done++;
             end
@@ -864,6 +893,7 @@ module lbn_flit_packer_tb;
     start = cycle;
     while (tlps_made < tlp_budget || grant_q.size() != 0 || tlp_expect.size() != 0 ||
            ctrl_budget > 0 || mgmt_budget > 0 || ctrl_expect.size() != 0 ||
+           ctrl_directed.size() != 0 ||
            mgmt_expect.size() != 0 || hs_pk_ctrl_valid || mg_pk_valid || arb_pk_valid ||
            arb_open != '0) begin
       @(posedge clk);
@@ -1004,6 +1034,104 @@ module lbn_flit_packer_tb;
     run_until_drained("paused host");
     if (t.dec_idx != t.slots) begin
       fail("paused write not completed after its pause");
+    end
+    pause_pct = 0;
+  endtask
+
+  // one host pauses inside a write while messages of every host pass, its own down, drained
+  // and stopped messages included
+  task automatic paused_messages_case();
+    tlp_c t;
+    int   msgs_before;
+    start_phase(GEN_IDLE, 0);
+    incomplete_pct = 100;
+    pause_pct      = 100;
+    nullify_pct    = 0;
+    pause_max      = 1;
+    write_pct      = 60;
+    t = make_tlp(0, CLASS_P, 1'b1, MaxPayloadDw, 1'b1, 1'b0);
+    t.written   = 2;
+    t.pause_at  = 4;
+    t.pause_len = 2000;
+    grant_q.push_back(t);
+    incomplete_pct = 0;
+    repeat (100) @(posedge clk);
+    if (dec_open[0] != t) begin
+      fail("paused write did not start on the link");
+    end
+    msgs_before = msgs_done;
+    for (int k = 0; k < 24; k++) begin
+      ctrl_msg_t m;
+      m      = '0;
+      m.host = HostW'(k % NumHosts);
+      case (k % 3)
+        0: m.payload.msg_type = CTRL_HOST_DOWN;
+        1: m.payload.msg_type = CTRL_DRAINED;
+        default: m.payload.msg_type = CTRL_STOPPED;
+      endcase
+      ctrl_directed.push_back(m);
+    end
+    repeat (400) @(posedge clk);
+    if (msgs_done - msgs_before != 24) begin
+      fail($sformatf("%0d of 24 messages passed a paused host", msgs_done - msgs_before));
+    end
+    if (dec_open[0] != t) begin
+      fail("paused write ended during its pause");
+    end
+    run_until_drained("messages past a paused host");
+    pause_pct = 0;
+  endtask
+
+  // A nullify marker that is due goes out ahead of its host's down, drained or stopped
+  // message. The link refuses new flits until both wait in the packer.
+  task automatic nullify_message_case();
+    for (int k = 0; k < 6; k++) begin
+      tlp_c t;
+      int   h;
+      h = k % NumHosts;
+      start_phase(GEN_IDLE, 0);
+      incomplete_pct = 100;
+      pause_pct      = 100;
+      nullify_pct    = 0;
+      pause_max      = 1;
+      write_pct      = 60;
+      t = make_tlp(h, CLASS_P, 1'b0, MaxPayloadDw, 1'b1, 1'b0);
+      t.written   = 2;
+      t.pause_at  = 4;
+      t.pause_len = 100000;
+      grant_q.push_back(t);
+      incomplete_pct = 0;
+      repeat (100) @(posedge clk);
+      if (dec_open[h] != t) begin
+        fail("paused write did not start on the link");
+      end
+      ready_low_pct = 100;
+      repeat (3) begin
+        tlp_c w;
+        w = make_tlp((h + 1) % NumHosts, CLASS_P, 1'b0, 64, 1'b1, 1'b0);
+        if (w != null) grant_q.push_back(w);
+      end
+      repeat (60) @(posedge clk);
+      t.pause_len  = 0;
+      t.nullify_at = t.written;
+      repeat (5) @(posedge clk);
+      begin
+        ctrl_msg_t m;
+        m      = '0;
+        m.host = HostW'(h);
+        case (k % 3)
+          0: m.payload.msg_type = CTRL_HOST_DOWN;
+          1: m.payload.msg_type = CTRL_DRAINED;
+          default: m.payload.msg_type = CTRL_STOPPED;
+        endcase
+        ctrl_directed.push_back(m);
+      end
+      repeat (20) @(posedge clk);
+      if (ctrl_after.size() == 0 || ctrl_after[$] != t) begin
+        fail("message not taken while the nullify marker was due");
+      end
+      ready_low_pct = 0;
+      run_until_drained("nullify ahead of a message");
     end
     pause_pct = 0;
   endtask
@@ -1184,6 +1312,8 @@ module lbn_flit_packer_tb;
     run_until_drained("slow writers");
 
     paused_host_case();
+    paused_messages_case();
+    nullify_message_case();
     nullify_first_case();
 
     // link resets with TLPs open
