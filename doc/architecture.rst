@@ -362,8 +362,12 @@ further credits.
 
 A host's drain, before DRAINED or HOST_DOWN_ACK, also waits until the host has
 no open TLP in the packer and none in progress on its egress port. The drain
-timer bounds this wait: an open TLP left when it ends is nullified on the
-sending side and abandoned on the receiving side.
+timer bounds only the wait for the egress port, where a TLP in progress is
+abandoned when it expires. The timer never nullifies a TLP. Every drain that
+ends with DOWN_ACK starts with a far host loss, which nullifies the host's open
+TLP at once, or with a link reset, which closes it. Its nullify marker leaves
+within a few beats, so the drain waits for the open TLP to end even after the
+timer has expired.
 
 Completion tracker
 ~~~~~~~~~~~~~~~~~~

@@ -91,7 +91,10 @@ ingress of the host and enters DRAIN. It waits for its ingress, egress and sent
 tracker entries to be empty, so the Completer Aborts of its own requests reach
 its port. The empty flags are sampled from 8 cycles after ``far_lost``, which
 gives the tracker time to start. If they are not empty after DRAIN_TIME cycles,
-the egress is flushed instead. The die then raises ``host_far_hot_reset``,
+the egress is flushed instead. The drain also waits until the host has no open
+TLP in the packer (``open_tlp``), and DRAIN_TIME does not end that wait, because
+the ingress flush has already nullified the TLP and its marker needs only a
+few beats. The die then raises ``host_far_hot_reset``,
 sends DOWN_ACK, pulses ``reinit`` and returns to DOWN, where it sends HOST_UP
 because its own host is still up. DOWN_ACK carries the inverse of the die's
 epoch at the time the message is built, and the die takes that value when the
@@ -231,7 +234,9 @@ FAIL line.
    * - ``lbn_host_state_tb``
      - Two host state managers joined by a message channel with random
        latency, each with a model of its stores and tracker. Bring-up, hot
-       reset with outstanding reads, drain timeout, quiesce with a TLP behind
+       reset with outstanding reads, drain timeout, a drain whose open TLP
+       outlasts the drain timer (egress flushed at the timer, far hot reset
+       and DOWN_ACK only after the TLP ended), quiesce with a TLP behind
        DRAINED, random quiesces under traffic, expired limit, crossed host
        down and link reset. A quiesce that finishes on die 1 while its
        STOPPED is held back and die 0 then enters hot reset, checked for equal

@@ -163,7 +163,12 @@ module lbn_host_state
     assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty
         && !hs_stat[h].open_tlp;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
-    assign far_done = (state_q == HS_FAR_DRAIN) && ((far_settled && far_empty) || drain_timeout);
+
+    // The timer ends the wait for the egress only. An open TLP was nullified by the far host
+    // loss that started the drain, or closed by its link reset, and its marker is already on
+    // the way, so the drain waits for it.
+    assign far_done = (state_q == HS_FAR_DRAIN) && !hs_stat[h].open_tlp
+        && ((far_settled && far_empty) || drain_timeout);
 
     // late completions may never come, so a quiesce left with only quarantined
     // entries declares the far host lost instead of waiting for them

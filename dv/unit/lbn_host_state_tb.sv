@@ -76,6 +76,7 @@ module lbn_host_state_tb;
   bit    drain_on            [Dies][NumHosts];
   bit    expired_over        [Dies][NumHosts];
   bit    quarantine          [Dies][NumHosts];
+  bit    open_tlp            [Dies][NumHosts];
   bit    hold_rx             [Dies];
   bit    down_open           [Dies][NumHosts];
   bit    ack_seen            [Dies][NumHosts];
@@ -127,7 +128,7 @@ module lbn_host_state_tb;
   always_comb begin
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) begin
-        hs_stat[d][h].open_tlp         = 1'b0;
+        hs_stat[d][h].open_tlp         = open_tlp[d][h];
         hs_stat[d][h].ing_empty        = (ing_q[d][h] == 0);
         hs_stat[d][h].egr_empty        = (egr_tlp[d][h] == 0) && (egr_ca[d][h] == 0);
         hs_stat[d][h].trk_sent_empty   = (trk_out[d][h] == 0) && (ca_pending[d][h] == 0);
@@ -368,6 +369,7 @@ module lbn_host_state_tb;
         drain_on[d][h] = 1'b1;
         expired_over[d][h] = 1'b0;
         quarantine[d][h] = 1'b0;
+        open_tlp[d][h] = 1'b0;
         down_open[d][h] = 1'b0;
         ack_seen[d][h] = 1'b0;
         lost_open[d][h] = 1'b0;
@@ -571,6 +573,38 @@ module lbn_host_state_tb;
     settle();
     check_epochs("drain timeout");
     $display("drain timeout: egress flushed after %0d cycles", DRAIN_TIME);
+  endtask
+
+  // The host still has an open TLP in the packer when the drain timer expires. The egress is
+  // flushed at the timer, but the far hot reset and DOWN_ACK wait for the TLP to end.
+  task automatic test_drain_open_tlp();
+    int host = 1;
+    int acks;
+    int n;
+    clear_model();
+    egr_tlp[1][host]  = 5;
+    drain_on[1][host] = 1'b0;
+    open_tlp[1][host] = 1'b1;
+    acks = sent_count[1][host][CTRL_DOWN_ACK];
+    host_link_up[0][host] <= 1'b0;
+    while (far_losts[1][host] == 0) @(posedge clk);
+    wait_cycles(DRAIN_TIME + 100);
+    if (egr_tlp[1][host] != 0) fail("drain with an open TLP: egress not flushed at the timer");
+    if (far_hot_reset[1][host] || sent_count[1][host][CTRL_DOWN_ACK] != acks) begin
+      fail("drain with an open TLP: ended before the TLP did");
+    end
+    open_tlp[1][host] = 1'b0;
+    n = 0;
+    while (!far_hot_reset[1][host]) begin
+      @(posedge clk);
+      if (++n > 20) fail("drain with an open TLP: no far hot reset after the TLP ended");
+    end
+    drain_on[1][host] = 1'b1;
+    host_link_up[0][host] <= 1'b1;
+    wait_all_up(host, "drain with an open TLP rejoin");
+    settle();
+    check_epochs("drain with an open TLP");
+    $display("drain with an open TLP: far hot reset %0d cycles after the TLP ended", n);
   endtask
 
   task automatic quiesce_once(input int die, input int host, input string what);
@@ -1035,6 +1069,7 @@ module lbn_host_state_tb;
     test_bring_up();
     test_hot_reset();
     test_drain_timeout();
+    test_drain_open_tlp();
     test_quiesce_crossing();
     test_quiesce_random();
     test_expired_over();
