@@ -197,9 +197,9 @@ nullified (``st_pk_open_nullified``), a one-slot nullify marker ends it. A
 waiting TLP never shares a beat with another segment of its host. A CTRL
 message HOST_DOWN, DRAINED or STOPPED of a host waits while the host's
 ``arb_open`` and ``st_pk_open_nullified`` are both set, so a nullify marker
-that is due goes out first. The message register serves every host, so a
-message never waits for a TLP that is only paused. A grant that is complete is
-sent as one segment with ``end`` set.
+that is due goes out first. A TLP that is only paused holds back no message,
+because the one message register serves every host. A grant that is complete
+is sent as one segment with ``end`` set.
 
 Each segment is released to its store (``pk_st_release``) one cycle after the
 read data of its last slot returned, with a header count of one when it ends
@@ -244,7 +244,11 @@ a grant, which include every earlier grant, still cover it.
 of its decision cycle, which must cover the grant together with the grant then
 in flight. The completion space is not checked in the grant cycle, because a
 completion written into the egress ring before its reservation is released
-lowers it between the two cycles without any grant.
+lowers it between the two cycles without any grant. The packer testbench sends
+24 down, drained and stopped messages of all four hosts while one host's write
+is paused for 2,000 cycles, and every message must leave during the pause. It
+also holds the link so that a due nullify marker and a message of its host wait
+in the packer together, and the marker must leave first.
 
 .. list-table::
    :header-rows: 1
@@ -258,13 +262,13 @@ lowers it between the two cycles without any grant.
    * - packing efficiency, same with 3 DW headers
      - 99.853 % (6800 slots in 454 flits, the loss is the last flit)
    * - DRR shares, quanta 18, 36, 54 and 72 slots
-     - 10.1 %, 20.0 %, 30.0 % and 39.9 % of granted slots
+     - 10.1 %, 20.1 %, 30.0 % and 39.8 % of granted slots
    * - longest wait against a quantum of 4095, bound 40 cycles
      - 44 cycles
    * - one ring of posted writes of 1 to 8 DW, ample credits, entry behind the head always shown
      - 2006 grants in 2000 cycles, every grant on the cycle after the previous one
    * - the same ring on 5 header and 20 data credits, released 5 to 60 cycles after use
-     - 263 grants, 121 of them back to back, no credit overrun
+     - 273 grants, 121 of them back to back, no credit overrun
    * - longest interval between updates of one channel, header taken every 4 cycles
      - 52 cycles (bound 64)
    * - incomplete heads among slow mixed traffic with expiries
