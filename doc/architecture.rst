@@ -267,7 +267,9 @@ been sent. It ends with a nullify marker only in these cases:
 A TLP that has not been granted yet when it ends this way is discarded from
 its ring and never sent. Its credits return to the controller, and its place
 in the host's posted order retires at the discard. A link reset closes every
-open TLP without a nullify. A nullify marker that is due when the packer holds
+open TLP without a nullify. The packer drops every TLP it holds, so the link
+reset also frees the whole allocation of every TLP in the ingress store, open
+and popped ones included, and the ingress returns their credits. A nullify marker that is due when the packer holds
 a HOST_DOWN, DRAINED or STOPPED message of the same host precedes that message
 in the flit stream. An open TLP that is only paused holds back no message.
 

@@ -339,8 +339,12 @@ after the controller's last data beat so that a TLP may still be in the decode
 or write stage, and every header and data credit must then come back to the
 controller, with the NP header credits equal to the promise count. Against a
 copy of the RTL that returns nothing at a flush this check fails at the first
-such flush.
-be shown again. Every TLP with data may end with discontinue, some with fewer
+such flush. A link reset comes in mid-traffic with the link up, preferably
+while a TLP that entered its ring at its first beat is still being written at
+the port and sometimes while it is popped. As in the die, ``flush_all`` comes
+one cycle before the flush of the drain, and the arbiter model releases
+nothing it popped before it. The store must then be empty and every credit
+must come back. Every TLP with data may end with discontinue, some with fewer
 beats than its Length, and none of them may produce an event, a UR completion
 or a tracker allocation. In every other phase the arbiter model also pops
 incomplete heads, reads only the slots the store reports written, releases

@@ -73,6 +73,7 @@ module lbn_ingress_harness
 
   // dut and store
   logic                                           rst_n;
+  logic                                           link_reset;
   logic                                           host_ing_hdr_valid;
   logic                                           host_ing_hdr_ready;
   tlp_hdr_t                                       host_ing_hdr;
@@ -212,6 +213,7 @@ module lbn_ingress_harness
       .cfg_ring        (cfg_ring),
       .cfg_apply       (ing_st_apply),
       .flush           (hs_ctrl.ing_flush),
+      .flush_all       (link_reset),
       .wr_data_valid   (ing_st_data_valid),
       .wr_data_class   (ing_st_data_class),
       .wr_data_count   (ing_st_data_count),
@@ -321,6 +323,9 @@ module lbn_ingress_harness
   int           flushes_with_popped = 0;
   int           up_flushes = 0;
   int           up_flush_lost = 0;
+  int           link_resets = 0;
+  int           link_resets_writing = 0;
+  int           link_resets_popped_open = 0;
   bit           hold_headers = 0;
   int           data_checks;
   int           ready_low_checks;
@@ -708,6 +713,7 @@ module lbn_ingress_harness
     hs_ctrl.ing_flush   <= 1'b0;
     hs_ctrl.reinit      <= 1'b0;
     host_link_up        <= 1'b1;
+    link_reset          <= 1'b0;
   endtask
 
   task automatic port_idle();
@@ -971,6 +977,99 @@ module lbn_ingress_harness
     end
     hold_headers = 0;
     up_flushes++;
+    last_progress = cycle;
+  endtask
+
+  // one cycle of traffic with new headers and pops
+  task automatic traffic_step(input int pop_percent);
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    drive_tracker();
+    tracker_step();
+    event_step();
+    credit_step(0);
+    controller_step(1);
+    arbiter_step(pop_percent);
+  endtask
+
+  // Link reset with the host link up, preferably while an open TLP is still written at the port.
+  // The packer releases nothing popped before it, and the flush of the drain that follows one
+  // cycle later must leave the store empty and return every credit.
+  task automatic link_reset_flush(input int pop_percent);
+    int guard;
+    int lost_tlps;
+    int allocated;
+    bit writing;
+    writing = 0;
+    for (int attempt = 0; attempt < 40 && !writing; attempt++) begin
+      hold_headers = 0;
+      repeat (pick(1, 40)) traffic_step(pop_percent);
+      hold_headers = 1;
+      guard = 0;
+      while (hdr_pending.size() != 0 || data_pending.size() > 1 ||
+             (data_pending.size() == 1 && data_beat == 0)) begin
+        traffic_step(pop_percent);
+        if (++guard == 2000) fail("port never settled before the link reset");
+      end
+      writing = (data_pending.size() == 1) && data_pending[0].opens;
+    end
+    if (writing) link_resets_writing++;
+
+    traffic_step(pop_percent);
+    if (rd_open_writing) link_resets_popped_open++;
+    link_reset <= 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      popped[c].delete();
+      read_next[c] = 0;
+    end
+    reads.delete();
+    repeat (10) begin
+      quiet_step();
+      hs_ctrl.ing_accept <= 1'b0;
+      hs_ctrl.ing_flush  <= 1'b1;
+    end
+    repeat (4) quiet_step();
+
+    allocated = expect_class[CLASS_NP].size() - expect_np.size();
+    for (int i = 0; i < allocated; i++) begin
+      trk_return.push_back(cycle + pick(5, 50));
+      trk_return_idx.push_back(expect_class[CLASS_NP][i].trk_idx);
+    end
+    lost_tlps = expect_drop.size();
+    for (int c = 0; c < NumClasses; c++) begin
+      lost_tlps += expect_class[c].size();
+      expect_class[c].delete();
+    end
+    expect_np.delete();
+    expect_drop.delete();
+    expect_ur.delete();
+    expect_poisoned = seen_poisoned;
+    if (!st_ing_empty) begin
+      fail($sformatf("store not empty after a link reset, free %p %p", st_ing_free_hdr,
+                     st_ing_free_data));
+    end
+
+    hs_ctrl.ing_accept <= 1'b1;
+    guard = 0;
+    forever begin
+      bit back;
+      quiet_step();
+      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (c != CLASS_NP && cred_hdr[c] != init_hdr[c]) back = 0;
+        if (cred_data[c] != init_data[c]) back = 0;
+      end
+      if (back) break;
+      if (++guard == 3000) begin
+        fail($sformatf(
+             "credits not back after a link reset: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d",
+             cred_hdr[0], cred_data[0], init_hdr[0], init_data[0], cred_hdr[1], cred_data[1],
+             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2]));
+      end
+    end
+    hold_headers = 0;
+    link_resets++;
     last_progress = cycle;
   endtask
 
@@ -1407,6 +1506,10 @@ module lbn_ingress_harness
           flushed = 1;
           stop_prev = 0;
         end
+        if ((phase % 4 == 2) && n == PHASE_CYCLES / 2 + 200) begin
+          link_reset_flush(pop_percent);
+          stop_prev = 0;
+        end
         if ((phase % 4 == 0) && !up_flushed && n >= PHASE_CYCLES / 2 &&
             ((rd_head_valid == '1) || n == PHASE_CYCLES / 2 + 1000)) begin
           far_flush_link_up();
@@ -1470,6 +1573,8 @@ module lbn_ingress_harness
     if (up_flushes == 0 || up_flush_lost == 0) fail("no flush with the link up dropped a tlp");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
+    if (link_resets == 0 || link_resets_writing == 0)
+      fail("no link reset met an open TLP still written at the port");
     if (discontinued < 20 || open_pops < 50 || open_nullified < 5)
       fail("too few discontinued TLPs or TLPs popped before their end");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
@@ -1484,6 +1589,8 @@ module lbn_ingress_harness
              up_flushes, up_flush_lost);
     $display("%s: %0d discontinued, %0d popped before their end, %0d of them nullified", NAME,
              discontinued, open_pops, open_nullified);
+    $display("%s: %0d link resets, %0d with an open TLP at the port, %0d with it popped", NAME,
+             link_resets, link_resets_writing, link_resets_popped_open);
     done = 1'b1;
   end
 
