@@ -178,7 +178,12 @@ that the tracker and the egress Cpl ring have at least that many free entries
 when the host comes up.
 
 ``hs_ctrl.ing_flush`` clears the decode and write stages and the pending UR
-completions, and the store drops every queued TLP, completions included. TLPs
+completions, and the store drops every queued TLP, completions included. The
+beats of every TLP with data that the flush cuts off are still taken from the
+port and dropped up to their last marker. The first flush cycle can cut off
+two such TLPs: the one in the write stage, and one whose header is in the
+decode register or is taken in that cycle. No header is taken while beats of
+a cut-off TLP are still owed, and a link-down of the host forgets them. TLPs
 that the arbiter popped before the flush are still sent and released. The host
 state manager raises it while the local host is down and while the die drains
 after a HOST_DOWN from the far die, so no TLP queued for a lost far host is sent
@@ -351,6 +356,16 @@ incomplete heads, reads only the slots the store reports written, releases
 them segment by segment, and releases the rest with the header once the TLP
 closes or is nullified (discontinue, a wrong beat count or a flush).
 
+The ingress flush testbench (``dv/unit/lbn_ingress_flush_tb.sv``) drives one
+port without a store. A write of two beats is cut off by a flush of 8 cycles in
+the cycle its header is taken, while the header is in the decode register, and
+before and after its first beat. Two more cases cut off a write in the write
+stage together with the next write, whose header is in the decode register or
+is taken in the flush cycle. The controller model keeps offering every beat of
+a header it has handed over, and the one-beat write sent after the flush must
+reach the store alone, with its own beat and no malformed event. On the RTL
+without the owed-tail count the first case fails.
+
 .. list-table::
    :header-rows: 1
 
@@ -362,6 +377,9 @@ closes or is nullified (discontinue, a wrong beat count or a flush).
      - PASS
    * - ingress
      - ``build/lbn_ingress_tb/sim`` (built as for ``make test``)
+     - PASS
+   * - ingress flush
+     - ``build/lbn_ingress_flush_tb/sim`` (built as for ``make test``)
      - PASS
 
 The bound checkers ``lbn_tlp_store_chk`` and ``lbn_ingress_chk`` assert the

@@ -264,7 +264,10 @@ module lbn_ingress
   logic                                              committed_q;
   logic                                              nulled_q;
   logic                                              disc_q;
-  logic                                              tail_drop_q;
+  logic         [            1:0]                    tails_q;
+  logic         [            1:0]                    tails_next;
+  logic                                              tail_drop;
+  logic                                              tail_end;
   logic                                              discontinued;
   logic                                              storable;
   logic                                              length_end;
@@ -368,7 +371,7 @@ module lbn_ingress
   assign host_ing_data_ready = data_ready_q;
 
   // decode stage
-  assign decode_advance = decode_valid_q && !tail_drop_q
+  assign decode_advance = decode_valid_q && !tail_drop
       && ((state_q == W_IDLE) || finish || open_done);
   assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
 
@@ -470,17 +473,34 @@ module lbn_ingress
     end
   end
 
-  // The rest of a TLP cut off by a flush is taken and dropped up to its last marker, so that
-  // its beats are never read as the data of the next header.
+  // tails owed at the port
+  // The beats of every TLP with data that a flush cuts off are taken and dropped up to its last
+  // marker, so that they are never read as the data of a later header. The first flush cycle can
+  // cut off a TLP in the write stage and one more whose header is in the decode register or is
+  // taken in that cycle. No header is taken while a tail is owed, which keeps the count at two.
+  assign tail_drop = (tails_q != '0);
+  assign tail_end = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
+
+  always_comb begin
+    // only the format of the header taken in this cycle is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    tlp_dw0_t fire_dw0;
+    /* verilator lint_on UNUSEDSIGNAL */
+    fire_dw0 = tlp_dw0_t'(host_ing_hdr[31:0]);
+    tails_next = tails_q - 2'(tail_end);
+    if (flush) begin
+      tails_next = tails_next + 2'((state_q == W_RECV) && !last_beat)
+          + 2'((decode_valid_q && decode_q.with_data) || (hdr_fire && fire_dw0.fmt[1]));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_drop_q <= 1'b0;
+      tails_q <= '0;
     end else if (!host_link_up) begin
-      tail_drop_q <= 1'b0;
-    end else if (flush && (state_q == W_RECV) && !last_beat) begin
-      tail_drop_q <= 1'b1;
-    end else if (tail_drop_q && host_ing_data_valid && data_ready_q && host_ing_data_last) begin
-      tail_drop_q <= 1'b0;
+      tails_q <= '0;
+    end else begin
+      tails_q <= tails_next;
     end
   end
 
@@ -536,10 +556,9 @@ module lbn_ingress
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next;
+      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next && (tails_next == '0);
       data_ready_q <= (hs_ctrl.ing_accept && !flush && (state_next == W_RECV))
-          || (host_link_up && (tail_drop_q || (flush && (state_q == W_RECV) && !last_beat))
-              && !(tail_drop_q && host_ing_data_valid && data_ready_q && host_ing_data_last));
+          || (host_link_up && (tails_next != '0));
     end
   end
 

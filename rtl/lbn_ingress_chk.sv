@@ -57,7 +57,7 @@ module lbn_ingress_chk
     input logic       [           7:0]                    np_live_q,
 
     // write stage
-    input logic                                           tail_drop_q,
+    input logic                                           tail_drop,
     input logic                                           np_disc_q
 );
 
@@ -82,7 +82,7 @@ module lbn_ingress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
       hs_ctrl.ing_accept
   ) |-> !host_ing_hdr_ready && (!host_ing_data_ready || $past(
-      tail_drop_q || hs_ctrl.ing_flush
+      tail_drop || hs_ctrl.ing_flush
   )));
 
   // store writes
