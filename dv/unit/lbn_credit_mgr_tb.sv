@@ -343,6 +343,13 @@ module lbn_credit_mgr_tb;
     link_reset <= 1'b1;
     @(posedge clk);
     link_reset <= 1'b0;
+    // no credit is left in the cycle after the reset, before the far die advertises again
+    @(negedge clk);
+    for (int d = 0; d < Dies; d++) begin
+      if (hdr_avail[d] != '0 || data_avail[d] != '0 || mg_credit_ok[d]) begin
+        fail($sformatf("link reset: die %0d kept credits", d));
+      end
+    end
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) begin
         wait_avail(d, h, RingHdr[CLASS_P], RingData[CLASS_P], "link reset");
