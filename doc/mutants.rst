@@ -222,10 +222,20 @@ landing, in a clean clone with the flags of ``dv/run_tests.sh``: every
 baseline passed, 30 rows were killed, none survived and row 27 was not run
 (retired). The step took 968 s of wall time on eight cores.
 
-The five rows that survived the first run, and the cases that now kill them,
-are kept below.
+After the cut-through data path was merged, no line of ``lbn_ingress.sv``
+holds the text of row 10 and none of ``lbn_flit_packer.sv`` that of row 16,
+and the neighbours of row 3 no longer pick one reset branch of
+``lbn_arbiter.sv``. The three rows are retired, and rows 32 and 33 (control)
+and 34 (data) were drawn in their place with ``draw.sh --add``. On the merged
+sources ``dv/mutants/run.sh`` killed rows 14, 24, 28, 29, 33 and 34 with every
+baseline passing. Row 32 survived ``lbn_credit_mgr_tb`` and is killed by the
+case in the table below. Rows 5, 23, 25 and 31, which run ``lbn_ingress_tb``,
+have not been run on the merged sources.
 
-.. list-table:: Survivors of the first run
+The five rows that survived the first run and row 32, with the cases that
+now kill them, are kept below.
+
+.. list-table:: Survivors
    :header-rows: 1
 
    * - Id
@@ -250,6 +260,13 @@ are kept below.
      - ``lbn_regs_tb``: check that ``rsvd_hi``, ``rsvd_mid`` and ``rsvd_lo``
        are zero in every message taken from ``mg_pk_msg``, with a remote
        read in the stimulus.
+   * - 32
+     - ``lbn_credit_mgr.sv`` 208
+     - a link reset sets every header credit count shown to the arbiter to
+       all ones for one cycle, so a grant can spend credit the far die never
+       gave
+     - ``lbn_credit_mgr_tb``: in the cycle after ``link_reset``, every header
+       and data count and ``cm_mg_credit_ok`` must be zero on both dies.
    * - 20
      - ``lbn_link_tx.sv`` 386
      - the count of flits not yet acknowledged becomes the sum of the two
