@@ -267,11 +267,12 @@ been sent. It ends with a nullify marker only in these cases:
 A TLP that has not been granted yet when it ends this way is discarded from
 its ring and never sent. Its credits return to the controller, and its place
 in the host's posted order retires at the discard. A link reset closes every
-open TLP without a nullify. The packer drops every TLP it holds, so the link
-reset also frees the whole allocation of every TLP in the ingress store, open
-and popped ones included, and the ingress returns their credits. A nullify marker that is due when the packer holds
-a HOST_DOWN, DRAINED or STOPPED message of the same host precedes that message
-in the flit stream. An open TLP that is only paused holds back no message.
+open TLP without a nullify. The packer drops every TLP it holds, and the link
+reset frees the whole allocation of every TLP in the ingress store, open and
+popped ones included. The ingress returns their credits. A nullify marker
+that is due when the packer holds a HOST_DOWN, DRAINED or STOPPED message of
+the same host precedes that message in the flit stream. An open TLP that is
+only paused holds back no message.
 
 Arbiter
 ~~~~~~~
@@ -365,11 +366,11 @@ further credits.
 A host's drain, before DRAINED or HOST_DOWN_ACK, also waits until the host has
 no open TLP in the packer and none in progress on its egress port. The drain
 timer bounds only the wait for the egress port, where a TLP in progress is
-abandoned when it expires. The timer never nullifies a TLP. Every drain that
-ends with DOWN_ACK starts with a far host loss, which nullifies the host's open
-TLP at once, or with a link reset, which closes it. Its nullify marker leaves
-within a few beats, so the drain waits for the open TLP to end even after the
-timer has expired.
+abandoned when it expires. The timer never nullifies a TLP. A drain with a
+timer starts with a far host loss, which nullifies the host's open TLP at
+once, or with a link reset, which closes it. The nullify marker leaves within
+a few beats, so the drain waits for the open TLP to end even after the timer
+has expired.
 
 Completion tracker
 ~~~~~~~~~~~~~~~~~~
