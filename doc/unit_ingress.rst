@@ -346,7 +346,8 @@ controller, with the NP header credits equal to the promise count. Against a
 copy of the RTL that returns nothing at a flush this check fails at the first
 such flush. A link reset comes in mid-traffic with the link up, preferably
 while a TLP that entered its ring at its first beat is still being written at
-the port and sometimes while it is popped. As in the die, ``flush_all`` comes
+the port (in all six link resets of the two seeds, none with that TLP already
+popped). As in the die, ``flush_all`` comes
 one cycle before the flush of the drain, and the arbiter model releases
 nothing it popped before it. The store must then be empty and every credit
 must come back. Every TLP with data may end with discontinue, some with fewer
