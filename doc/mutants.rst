@@ -229,8 +229,10 @@ and the neighbours of row 3 no longer pick one reset branch of
 and 34 (data) were drawn in their place with ``draw.sh --add``. On the merged
 sources ``dv/mutants/run.sh`` killed rows 14, 24, 28, 29, 33 and 34 with every
 baseline passing. Row 32 survived ``lbn_credit_mgr_tb`` and is killed by the
-case in the table below. Rows 5, 23, 25 and 31, which run ``lbn_ingress_tb``,
-have not been run on the merged sources.
+case in the table below. Rows 5, 23, 25 and 31 run ``lbn_ingress_tb``. They
+were placed with ``mutate.py`` and run outside ``run.sh``, with the Verilator
+flags of ``dv/run_tests.sh`` but the C++ compiled at ``-O0``, and all four
+were killed (rows 23 and 25 by ``lbn_ingress_chk``).
 
 The five rows that survived the first run and row 32, with the cases that
 now kill them, are kept below.
