@@ -211,10 +211,8 @@ Cut-through forwarding
 A data path that stores and forwards each TLP makes a 512-byte write wait for
 its last port beat at the ingress and misses the 48-cycle latency target. This
 section specifies the cut-through data path that replaces it. The sending side
-(host ingress, ingress store, arbiter and packer) and the receiving side
-(deframer and egress) are in the RTL. The completion tracker rules below are
-not yet, and until they land a completion is matched and counted as the
-interface specification states for the tracker.
+(host ingress, ingress store, arbiter and packer), the receiving side
+(deframer and egress) and the completion tracker rules below are in the RTL.
 
 Host ports
 ~~~~~~~~~~

@@ -429,6 +429,21 @@ remaining bytes and the original tag. Completions that arrive later are
 dropped and counted as late. Completions that match no entry are dropped and
 counted as stray. A dropped completion never reaches a host port.
 
+A completion with more data than its first beat is forwarded cut-through. It
+is matched, and its tag restored, when its header arrives, and its bytes count
+once its last beat has arrived good. If the completer discontinues it, the
+requester receives one Completer Abort at once, with the byte count the
+request still waited for including the bytes of the discontinued completion.
+Those bytes are no longer expected, so the later completions of the request
+are dropped and counted as late until the request has received all its bytes.
+If the request times out while one of its completions is partly delivered at
+the requester's port, that completion ends with a discontinue beat and the
+Completer Abort follows it, with the same byte count. The rest of the cut
+completion is dropped without being counted. A completion that is delivered
+whole before the cut takes effect counts as usual, and when it was the last
+one it ends the request and no abort follows. In every case the request
+receives exactly one completion that ends it, within the bound below.
+
 The completion that ends a request, real or a Completer Abort, is offered at
 the requester's port (``host_egr_hdr_valid`` rising) within its timeout plus
 one scan period, that is 512 x (T + 1) cycles after the request's header was

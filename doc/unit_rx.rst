@@ -103,6 +103,13 @@ sent one TLP per cycle.
 The packer never puts data of another segment of the host in the beat of a
 nullify marker, and an abort never meets a store write of its host.
 
+``trk_dfr_cut`` asks the deframer to end the open completion of a host. The
+open TLP goes into discard mode at once, so none of its later data is
+written. Its ``dfr_eg_abort`` waits for a cycle in which the host has no store
+write or commit and no TLP of another class crossing into the next beat,
+because the abort also ends every other TLP of the host that still misses
+data. A cut that finds no completion being written for the host is ignored.
+
 On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
 for it. Stage 0 expects a prefix again, starting with the next beat. The two
 beats already in stages 1 and 2 have had their lookups answered by the
@@ -217,11 +224,11 @@ list, four RAMs with one writer each and a flop array of entry states.
    * - Dynamic RAM, 512 x 34
      - Lookup pipeline
      - Remaining byte count and remaining reservation, valid in states
-       PARTIAL and QUARANTINE
+       PARTIAL, CLOSING and QUARANTINE
    * - Scan RAMs, 2 x 256 x 19
      - Allocation
      - Timestamp, read only by the scanner, one RAM per scan lane
-   * - Flops, 512 x 7
+   * - Flops, 512 x 8
      - All
      - State, timed out, sweep mark, link-reset mark, scan operation queued
 
@@ -248,6 +255,14 @@ list, four RAMs with one writer each and a flop array of entry states.
        Completer Abort was queued. The reservation is already released, and
        the dynamic word holds the abort's byte count beside the bytes still
        to come
+   * - CLOSING
+     - Its last completion is matched and still open on the link. The
+       dynamic word holds the bytes the request waited for before it
+   * - ENDING
+     - Its open completion was cut at a timeout and its Completer Abort is
+       queued. Waits for the end or nullify segment of that completion
+   * - ENDED
+     - Ended, waits for its next scan visit to return to the free list
 
 The free list hands out indices 0 to 511 from a counter after reset, so it
 needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
@@ -264,11 +279,119 @@ An entry holds one Cpl header entry from its allocation and adds
 ``arb_trk_grant_hdr`` and ``arb_trk_grant_slots`` at grant. The grant values
 are taken as the reservation made at grant, the same amounts as
 ``arb_cm_resv_*``, without the header taken at ingress. Each matching
-completion that is not the last unreserves its own header and data slots,
-limited to what the entry still holds. The last completion, the Completer
-Abort of an expiry or far-lost, and a local-down release the whole remainder.
-Releases of the four hosts are summed per host and leave on
-``trk_cm_unreserve_*`` in turn, one host per cycle.
+completion that is not the last unreserves its own header and data slots
+(its share), limited to what the entry still holds. The last completion, the
+Completer Abort of an expiry, nullify or far-lost, and a local-down release
+the whole remainder. Releases of the four hosts are summed per host and leave
+on ``trk_cm_unreserve_*`` in turn, one host per cycle.
+
+The egress store counts a completion's header when it is committed and its
+slots as they are written, so a share must not return to the credit manager
+before then, or the space could be granted twice. Every release made in stage 1
+of the pipeline passes a three-cycle delay, so it reaches
+``trk_cm_unreserve_*`` no earlier than 6 cycles after the lookup request or
+end signal that caused it. The store counts the data of that beat from 5
+cycles after it, and a header held for a cycle from 6. The share of a
+completion open on the link is held until its last beat.
+
+Completions open on the link
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion whose data goes past the beat of its first segment is open on
+the link until its last data slot or its nullify marker arrives. It is
+matched, and its tag restored, at its lookup. Its bytes are taken off the
+remaining count at once, so a later completion of the request meets the right
+count, and they are given back if the completion dies. The deframer reports
+each beat in stage 0, in beat order with the lookups.
+
+.. list-table:: Deframer and tracker signals for open completions
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``dfr_trk_req_open``
+     - in
+     - With a lookup, the completion's data goes past this beat
+   * - ``dfr_trk_req_split``
+     - in
+     - With a lookup, the completion is sent in more than one segment
+   * - ``dfr_trk_end[h]``
+     - in
+     - The completion of host ``h`` that went past its first beat receives its
+       last data slot in this beat
+   * - ``dfr_trk_null_valid``, ``dfr_trk_null_host``
+     - in
+     - A nullify marker of the completion class for the host
+   * - ``trk_dfr_cut[h]``
+     - out
+     - End the open completion of host ``h``, registered
+
+Each host keeps one open completion register: the entry, whether it is split,
+its share and its byte count. Only a completion that the lookup matches sets
+it. Signals for a host with no open completion register are ignored, because
+the deframer reports unmatched and discarded completions as well.
+
+.. list-table:: Open completion outcomes
+   :header-rows: 1
+
+   * - Event
+     - Entry before
+     - Entry after
+     - Completion
+   * - Lookup, open, not last
+     - SENT or PARTIAL
+     - PARTIAL, bytes taken off, share held
+     - None
+   * - Lookup, open, last
+     - SENT or PARTIAL
+     - CLOSING, rest of the reservation released, share held
+     - None
+   * - End
+     - PARTIAL or CLOSING
+     - Unchanged or ENDED, share released
+     - The completion, delivered whole
+   * - Nullify
+     - PARTIAL or CLOSING
+     - QUARANTINE with the bytes still to come, or FREE if none
+     - Completer Abort with the bytes before the completion
+   * - Expire, split completion
+     - PARTIAL or CLOSING
+     - QUARANTINE with the bytes still to come, or ENDING if none. Cut
+       requested
+     - Completer Abort with the bytes before the completion
+   * - End or nullify
+     - ENDING
+     - ENDED or FREE
+     - None
+   * - End or nullify
+     - QUARANTINE
+     - Unchanged, the register is freed
+     - None
+
+The end of an open completion is applied in stage 1 ahead of the operation of
+that cycle, so a completion of the same request in the same beat sees the
+entry after it. A nullify marker is an operation of its own with the priority
+of a lookup, since one beat carries one prefix. Its entry is that of the
+register, or that of an open lookup in stage 1. Scan operations are issued only
+while the abort queue has two free places, so the abort of a nullify always
+finds room.
+
+A request can time out only while the deframer may still write its open
+completion, and the cut ends it before more data is written: the cut is seen
+by the deframer one cycle after the expire operation, and the next beat of
+the completion reaches deframer stage 2 one cycle after that at the earliest.
+If the end arrives first, the end is applied and the expire operation treats
+the completion as delivered. A completion sent in one segment is never cut,
+because its abort could end another TLP of the host that is still being
+written. Its remaining data is already on the link, so its expire operation
+waits for the next scan visit, by which time the end has been applied. The
+abort of such a request can therefore leave up to one scan period after its
+timeout.
+
+ENDED entries, and entries that a cut left in ENDING until their end or
+nullify segment, are not timed out. A lookup that meets CLOSING, ENDING or
+ENDED is stray.
 
 Lookup and the read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -293,6 +416,9 @@ entry is queued again at its next visit.
    * - Lookup
      - Deframer, never delayed
      - Match, late or stray (table below)
+   * - Nullify
+     - Deframer, never delayed, never with a lookup
+     - Table of open completion outcomes
    * - Discard
      - Arbiter, eight-entry queue
      - EXPIRED to FREE, otherwise nothing
@@ -300,11 +426,12 @@ entry is queued again at its next visit.
      - Scanner, one 256-entry queue per lane, issued only with room for its
        abort
      - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
-       QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort
+       QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort.
+       ENDED to FREE
    * - Far lost
      - Scanner during a sweep, same queues
-     - Completer Abort for QUEUED, SENT, PARTIAL and LATE_OWED, then FREE for
-       every state
+     - Completer Abort for QUEUED, SENT, PARTIAL, CLOSING and LATE_OWED, then
+       FREE for every state
 
 A tag matches an entry when Tag[9] and Tag[8] differ (tags 256 to 767), the
 entry index is Tag[9] followed by Tag[7:0], and the completion's requester ID
@@ -324,13 +451,17 @@ data, or when it carries at least the remaining byte count.
      - LATE_OWED, remaining bytes reduced (to zero if last), reservation
        released
      - ``late_cpl``, header logged
-   * - SENT or PARTIAL, ID matches, last
+   * - SENT or PARTIAL, ID matches, last, not open
      - Match, original tag restored
      - FREE, whole reservation released
      - None
-   * - SENT or PARTIAL, ID matches, not last
+   * - SENT or PARTIAL, ID matches, not last, not open
      - Match, original tag restored
-     - PARTIAL, remaining bytes reduced, own header and slots released
+     - PARTIAL, remaining bytes reduced, share released
+     - None
+   * - SENT or PARTIAL, ID matches, open
+     - Match, original tag restored
+     - Table of open completion outcomes
      - None
    * - QUARANTINE, ID matches, last
      - No match, TLP dropped
@@ -362,7 +493,8 @@ QUEUED, SENT or PARTIAL times out at the first visit where ``now - timestamp
 19 bits, so the largest programmable timeout still compares correctly.
 
 The timeout is decided at the visit itself, in the entry's flags, so neither
-lookups nor a port that holds aborts back can delay it. From that cycle a
+lookups nor a port that holds aborts back can delay it. CLOSING entries time
+out like PARTIAL ones. From that cycle a
 lookup of the entry is late. A lookup in stage 1 in the same cycle as the
 visit also counts as late, so exactly one of the two wins. The visit queues an
 expire operation in its lane's queue. A flag per entry allows at most one
@@ -394,16 +526,19 @@ Host and link events
    * - ``hs_ctrl.far_lost`` rising
      - Every entry that is not FREE is marked. The scanner sweeps the marked
        entries within one pass, sending one Completer Abort for each QUEUED,
-       SENT or PARTIAL entry, and frees them all. Entries allocated after the
-       edge are not touched.
+       SENT, PARTIAL or CLOSING entry, and frees them all. Entries allocated
+       after the edge are not touched. End and nullify signals are ignored
+       from the edge, since the deframer ends the open completion itself, and
+       the abort of its entry counts its bytes.
    * - ``hs_ctrl.local_down`` rising
      - Every entry of the host is freed at once with no completion, queued
        aborts are dropped, and the host's whole outstanding reservation is
        released.
    * - ``link_reset``
      - Every entry of every host that is not FREE, and an entry allocated in
-       the same cycle, is marked and swept as for ``far_lost``. QUEUED, SENT
-       and PARTIAL entries get exactly one Completer Abort each. EXPIRED and
+       the same cycle, is marked and swept as for ``far_lost``. QUEUED, SENT,
+       PARTIAL and CLOSING entries get exactly one Completer Abort each, which
+       counts the bytes of a completion that was open on the link. EXPIRED and
        QUARANTINE entries are freed without one, since their late
        completions and discards can no longer arrive. The marked entries
        release no reservation, because the credit manager clears its own
@@ -411,7 +546,7 @@ Host and link events
        ``trk_cm_unreserve_*`` are dropped.
 
 ``trk_hs_sent_empty`` is registered. It is high when the host has no entry in
-SENT or PARTIAL, no entry waiting for a far-lost or link-reset sweep, no
+SENT, PARTIAL or CLOSING, no entry waiting for a far-lost or link-reset sweep, no
 timed-out entry whose abort is still owed, and no Completer Abort waiting for
 the egress. The host state manager therefore sees
 the host busy until every abort of a sweep has been handed to the egress,
@@ -450,8 +585,18 @@ FAIL line.
        quarantined entries on every host and an allocation in the reset
        cycle, checked for exactly one Completer Abort per live entry, freed
        quarantine, no reservation release and ``trk_hs_sent_empty`` low
-       while an abort is owed. Free counts, events, expired bits and
-       reservation totals are compared with the model at quiet points.
+       while an abort is owed. Completions open on the link: a share released
+       no earlier than 6 cycles after the lookup of a whole completion or the
+       end of an open one, and never before that end; an end and the next
+       completion of the request in one beat; a stray lookup of a closing
+       entry; a nullify in the middle of a split read and of a last
+       completion, each with one abort counting the nullified bytes and the
+       rest of the read late; a timeout cutting a split completion, not last
+       and last, closed by its end or by a nullify; a timeout of completions
+       sent in one segment, never cut and aborted only after their end; local
+       down and link reset with a completion open. Free counts, events,
+       expired bits and reservation totals are compared with the model at
+       quiet points.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and
@@ -462,16 +607,27 @@ FAIL line.
        checks that one abort is issued, that only completions and at most one
        TLP per port already handed over reach the ports, that no credit is
        returned after the reset and that every ring is back to its full size.
-       Traffic then resumes with fresh link credits.
+       Traffic then resumes with fresh link credits. The lookup's open and
+       split flags and the end and nullify signals for the tracker are
+       checked against the stream in every phase. A phase cuts completions
+       the tracker model times out right after their first segment, and
+       checks that they end with a discontinue beat or never reach the port,
+       that their credits return once and that no other TLP is harmed.
 
 Known limits
 ------------
 
-A completion is matched, and its tracker entry updated, when its prefix is
-decoded. If a link reset cuts such a completion before its last data slot,
-its data is lost and the request receives no completion for those bytes. When
-the cut completion was the last one of its request, the request receives no
-completion at all.
+A completion that ends in the beat of its first segment is settled at its
+lookup. If the deframer then drops it in stage 2, because its host goes down
+or loses its far host in the same cycles, the request may receive no
+completion. The same holds for an open completion whose end reaches the
+tracker in the two cycles before a far-host loss, since the deframer cuts it
+while the tracker has already counted it.
+
+The abort of a cut completion waits for a cycle in which its host writes
+nothing. If the host writes in every cycle until the end segment of the cut
+completion arrives and a new completion of the host follows at once, the
+late abort can also end that completion.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight
