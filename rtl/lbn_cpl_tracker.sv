@@ -34,9 +34,17 @@ module lbn_cpl_tracker
     input  logic                 dfr_trk_req_valid,
     input  logic     [HostW-1:0] dfr_trk_req_host,
     input  tlp_hdr_t             dfr_trk_req_hdr,
+    input  logic                 dfr_trk_req_open,
+    input  logic                 dfr_trk_req_split,
     output logic                 trk_dfr_rsp_valid,
     output logic                 trk_dfr_rsp_match,
     output tlp_hdr_t             trk_dfr_rsp_hdr,
+
+    // completions open on the link
+    input  logic [NumHosts-1:0] dfr_trk_end,
+    input  logic                dfr_trk_null_valid,
+    input  logic [   HostW-1:0] dfr_trk_null_host,
+    output logic [NumHosts-1:0] trk_dfr_cut,
 
     // completer abort to the egress
     output logic     [NumHosts-1:0] trk_eg_ca_valid,
@@ -117,9 +125,14 @@ module lbn_cpl_tracker
         .expired          (trk_arb_expired[h]),
         .lookup_valid     (dfr_trk_req_valid && (dfr_trk_req_host == HostW'(h))),
         .lookup_hdr       (dfr_trk_req_hdr),
+        .lookup_open      (dfr_trk_req_open),
+        .lookup_split     (dfr_trk_req_split),
         .rsp_valid        (rsp_valid[h]),
         .rsp_match        (rsp_match[h]),
         .rsp_hdr          (rsp_hdr[h]),
+        .end_valid        (dfr_trk_end[h]),
+        .null_valid       (dfr_trk_null_valid && (dfr_trk_null_host == HostW'(h))),
+        .cut              (trk_dfr_cut[h]),
         .ca_valid         (trk_eg_ca_valid[h]),
         .ca_ready         (eg_trk_ca_ready[h]),
         .ca_hdr           (trk_eg_ca_hdr[h]),

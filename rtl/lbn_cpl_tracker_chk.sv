@@ -23,6 +23,9 @@ module lbn_cpl_tracker_chk
     input logic                                      dfr_trk_req_valid,
     input logic       [   HostW-1:0]                 dfr_trk_req_host,
     input tlp_hdr_t                                  dfr_trk_req_hdr,
+    input logic                                      dfr_trk_req_open,
+    input logic                                      dfr_trk_req_split,
+    input logic                                      dfr_trk_null_valid,
     input logic                                      trk_dfr_rsp_valid,
     input logic                                      trk_dfr_rsp_match,
     input tlp_hdr_t                                  trk_dfr_rsp_hdr,
@@ -49,6 +52,15 @@ module lbn_cpl_tracker_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) trk_dfr_rsp_valid == $past(
       dfr_trk_req_valid, 2
   ));
+
+  // one prefix per beat, so a nullify marker never meets a lookup
+  a_null_alone :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !(dfr_trk_req_valid && dfr_trk_null_valid));
+
+  a_split_is_open :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      dfr_trk_req_valid && dfr_trk_req_split |-> dfr_trk_req_open);
 
   a_match_tag_range :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(

@@ -38,9 +38,15 @@ module lbn_trk_host
 
     input  logic     lookup_valid,
     input  tlp_hdr_t lookup_hdr,
+    input  logic     lookup_open,
+    input  logic     lookup_split,
     output logic     rsp_valid,
     output logic     rsp_match,
     output tlp_hdr_t rsp_hdr,
+
+    input  logic end_valid,
+    input  logic null_valid,
+    output logic cut,
 
     output logic     ca_valid,
     input  logic     ca_ready,
@@ -65,6 +71,7 @@ module lbn_trk_host
   localparam int GrantW = $bits(trk_grant_t);
   localparam int DynW = $bits(trk_dyn_t);
   localparam int CountW = IdxW + 1;
+  localparam int ReleaseDelay = 3;
 
   // entry state in flops, shared by lookup and scan
   trk_state_e [ENTRIES-1:0] state_q;
@@ -86,6 +93,8 @@ module lbn_trk_host
   logic [RingSlotW:0] resv_total_slots_q;
   logic [RingHdrW-1:0] unres_hdr_q;
   logic [RingSlotW:0] unres_slots_q;
+  logic [ReleaseDelay-1:0][RingHdrW-1:0] delay_hdr_q;
+  logic [ReleaseDelay-1:0][RingSlotW:0] delay_slots_q;
 
   // queue status read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,6 +130,9 @@ module lbn_trk_host
   trk_op_e p0_op;
   logic [IdxW-1:0] p0_idx;
   logic p1_valid_q;
+  logic p1_end_q;
+  logic p1_open_q;
+  logic p1_split_q;
   trk_op_e p1_op_q;
   logic [IdxW-1:0] p1_idx_q;
   tlp_hdr_t p1_hdr_q;
@@ -132,6 +144,7 @@ module lbn_trk_host
   logic discard_ok;
   logic scan_op_ok;
   logic ca_room;
+  logic select_null;
   logic select_discard;
   logic select_scan_op;
   logic [ScanLanes-1:0] scan_set_pending;
@@ -278,6 +291,16 @@ module lbn_trk_host
       .count   (ca_count)
   );
 
+  // completion open on the link, at most one per host
+  logic rec_valid_q;
+  logic rec_live_q;
+  logic rec_split_q;
+  logic [IdxW-1:0] rec_idx_q;
+  logic [RingHdrW-1:0] rec_hdr_q;
+  logic [RingSlotW:0] rec_slots_q;
+  logic [ByteCountW-1:0] rec_bytes_q;
+  logic [IdxW-1:0] null_idx;
+
   // pipeline stage 0, operation select
 
   logic [ScanLanes-1:0] scan_lane_ok;
@@ -287,8 +310,10 @@ module lbn_trk_host
   logic [TrkIdxW-1:0] scan_sel_idx;
 
   assign discard_ok = discard_head_valid && (discard_head.gen == gen_q);
-  assign p1_may_ca = p1_valid_q && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST));
-  assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < CaDepth;
+  // a nullify never waits, so scan operations leave one abort slot free for it
+  assign p1_may_ca = p1_valid_q
+      && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST) || (p1_op_q == OP_NULL));
+  assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < (CaDepth - 1);
 
   // the lanes take turns when both hold an operation
   always_comb begin
@@ -301,9 +326,10 @@ module lbn_trk_host
     scan_sel_idx = scan_op_head[scan_lane].idx;
   end
 
-  // completions never wait, discards come next, scan operations last
-  assign select_discard = !lookup_valid && discard_ok;
-  assign select_scan_op = !lookup_valid && !discard_ok && scan_op_ok && ca_room;
+  // completions and nullify markers never wait, discards come next, scan operations last
+  assign select_null = !lookup_valid && null_valid;
+  assign select_discard = !lookup_valid && !null_valid && discard_ok;
+  assign select_scan_op = !lookup_valid && !null_valid && !discard_ok && scan_op_ok && ca_room;
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
 
   always_comb begin
@@ -329,11 +355,17 @@ module lbn_trk_host
   assign lookup_tag_idx  = {lookup_hdr[23], lookup_hdr[79:72]};
   assign lookup_tag_fits = (32'(lookup_tag_idx) < ENTRIES);
 
+  // a completion opened by the lookup in stage 1 is the one a nullify marker ends
+  assign null_idx = (p1_valid_q && (p1_op_q == OP_LOOKUP) && p1_open_q) ? p1_idx_q : rec_idx_q;
+
   always_comb begin
-    p0_valid = lookup_valid || select_discard || select_scan_op;
+    p0_valid = lookup_valid || select_null || select_discard || select_scan_op;
     if (lookup_valid) begin
       p0_op  = OP_LOOKUP;
       p0_idx = IdxW'(lookup_tag_idx);
+    end else if (select_null) begin
+      p0_op  = OP_NULL;
+      p0_idx = null_idx;
     end else if (select_discard) begin
       p0_op  = OP_DISCARD;
       p0_idx = IdxW'(discard_head.idx);
@@ -347,10 +379,12 @@ module lbn_trk_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
+      p1_end_q <= 1'b0;
     end else begin
       // a leftover scan operation that meets a new allocation of its entry is dropped
       p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP))
-          && ((p0_op == OP_LOOKUP) || !(alloc_valid && (alloc_idx == p0_idx)));
+          && ((p0_op == OP_LOOKUP) || (p0_op == OP_NULL) || !(alloc_valid && (alloc_idx == p0_idx)));
+      p1_end_q <= end_valid && !clear;
     end
   end
 
@@ -359,6 +393,8 @@ module lbn_trk_host
       p1_op_q <= p0_op;
       p1_idx_q <= p0_idx;
       p1_hdr_q <= lookup_hdr;
+      p1_open_q <= lookup_open;
+      p1_split_q <= lookup_split;
       p1_tag_fits_q <= lookup_tag_fits;
       p1_dyn_fwd_q <= dyn_write && (p1_idx_q == p0_idx);
       p1_dyn_fwd_data_q <= dyn_wdata;
@@ -370,6 +406,11 @@ module lbn_trk_host
   // pipeline stage 1, read-modify-write of one entry
   trk_state_e cur_state;
   trk_state_e eff_state;
+  trk_state_e end_state;
+  logic end_apply;
+  logic end_same;
+  logic end_commit;
+  logic rec_hit;
   logic cur_pending;
   logic cur_doomed;
   logic cur_stale;
@@ -392,23 +433,52 @@ module lbn_trk_host
   logic cpl_last;
   logic cpl_id_ok;
   logic was_sent;
+  logic was_open;
   trk_dyn_owed_t dyn_owed;
   logic [ByteCountW-1:0] abort_bytes;
+  logic [ByteCountW-1:0] open_before;
+  logic [ByteCountW-1:0] open_after;
+  logic [RingHdrW-1:0] own_hdr;
+  logic [RingSlotW:0] own_slots;
+  logic [ByteCountW-1:0] ca_bytes;
   logic commit_state;
   trk_state_e next_state;
   logic clear_flags;
   logic clear_pending;
   logic [RingHdrW-1:0] unres_add_hdr;
   logic [RingSlotW:0] unres_add_slots;
+  logic [RingHdrW-1:0] unres_end_hdr;
+  logic [RingSlotW:0] unres_end_slots;
   logic rsp_match_d;
   tlp_hdr_t rsp_hdr_d;
   trk_event_t event_d;
   logic sent_dec;
+  logic sent_end_dec;
   logic quarantine_inc;
   logic quarantine_dec;
+  logic open_take;
+  logic rec_set;
+  logic rec_drop;
+  logic rec_keep_share;
+  logic cut_d;
+
+  // the open completion that ends good in this cycle, seen before the operation of stage 1
+  always_comb begin
+    end_apply  = p1_end_q && rec_valid_q && rec_live_q;
+    end_state  = state_q[rec_idx_q];
+    end_same   = end_apply && (rec_idx_q == p1_idx_q);
+    end_commit = end_apply && ((end_state == TRK_CLOSING) || (end_state == TRK_ENDING));
+    rec_hit    = rec_valid_q && !end_apply && (rec_idx_q == p1_idx_q);
+    // a register left by a link reset or far-host loss waits for its sweep, so a completion
+    // opened meanwhile is settled at its lookup
+    open_take  = p1_open_q && !(rec_valid_q && !rec_live_q);
+  end
 
   always_comb begin
     cur_state   = state_q[p1_idx_q];
+    if (end_same && ((cur_state == TRK_CLOSING) || (cur_state == TRK_ENDING))) begin
+      cur_state = TRK_ENDED;
+    end
     // a timeout decided by the scan in this cycle already counts
     cur_pending = pending_q[p1_idx_q] || (scan_set_pending[p1_idx_q[IdxW-1]]
         && (s1_ptr_q == p1_idx_q[OffsetW-1:0]));
@@ -426,8 +496,10 @@ module lbn_trk_host
     dyn_eff  = p1_dyn_fwd_q ? p1_dyn_fwd_data_q : dyn_rd;
     dyn_owed = trk_dyn_owed_t'(dyn_eff);
     was_sent = (eff_state == TRK_SENT) || (eff_state == TRK_PARTIAL);
+    was_open = (eff_state == TRK_PARTIAL) || (eff_state == TRK_CLOSING);
 
-    if ((eff_state == TRK_PARTIAL) || (eff_state == TRK_QUARANTINE)) begin
+    if ((eff_state == TRK_PARTIAL) || (eff_state == TRK_QUARANTINE)
+        || (eff_state == TRK_CLOSING)) begin
       remaining = dyn_eff.remaining;
     end else if (eff_state == TRK_LATE_OWED) begin
       remaining = dyn_owed.remaining;
@@ -444,7 +516,7 @@ module lbn_trk_host
         resv_hdr   = grant_eff.resv_hdr + 1'b1;
         resv_slots = grant_eff.resv_slots;
       end
-      TRK_PARTIAL: begin
+      TRK_PARTIAL, TRK_CLOSING: begin
         resv_hdr   = dyn_eff.resv_hdr;
         resv_slots = dyn_eff.resv_slots;
       end
@@ -453,6 +525,16 @@ module lbn_trk_host
         resv_slots = '0;
       end
     endcase
+
+    // A partial entry with its completion open holds the bytes left after that completion, and
+    // a closing one the bytes left before it, so a dead completion gives both counts.
+    if (eff_state == TRK_CLOSING) begin
+      open_before = remaining;
+      open_after  = '0;
+    end else begin
+      open_before = remaining + rec_bytes_q;
+      open_after  = remaining;
+    end
 
     // completion fields
     cpl_dw0 = p1_hdr_q[31:0];
@@ -465,6 +547,8 @@ module lbn_trk_host
     cpl_slots = cpl_has_data ? (RingSlotW + 1)'((cpl_len_dw + (LenW + 1)'(3)) >> 2) : '0;
     cpl_last = (cpl_dw1.status != CplStatusSc) || !cpl_has_data || (cpl_room >= remaining);
     cpl_id_ok = cpl_in_range && (cpl_dw2.requester_id == static_rd.requester_id);
+    own_hdr = (resv_hdr != '0) ? RingHdrW'(1) : '0;
+    own_slots = (cpl_slots < resv_slots) ? cpl_slots : resv_slots;
   end
 
   always_comb begin
@@ -474,6 +558,7 @@ module lbn_trk_host
     clear_pending = 1'b0;
     free_push = 1'b0;
     ca_push = 1'b0;
+    ca_bytes = abort_bytes;
     dyn_write = 1'b0;
     dyn_wdata = '0;
     unres_add_hdr = '0;
@@ -484,6 +569,10 @@ module lbn_trk_host
     sent_dec = 1'b0;
     quarantine_inc = 1'b0;
     quarantine_dec = 1'b0;
+    rec_set = 1'b0;
+    rec_drop = 1'b0;
+    rec_keep_share = 1'b0;
+    cut_d = 1'b0;
 
     if (p1_valid_q) begin
       case (p1_op_q)
@@ -507,15 +596,31 @@ module lbn_trk_host
             rsp_hdr_d[19] = static_rd.orig_tag[8];
             rsp_hdr_d[79:72] = static_rd.orig_tag[7:0];
             commit_state = 1'b1;
-            if (cpl_last) begin
+            if (open_take) begin
+              // bytes are counted now and taken back if the completion dies, its own share of
+              // the reservation waits for its last beat
+              rec_set = 1'b1;
+              dyn_write = 1'b1;
+              if (cpl_last) begin
+                next_state = TRK_CLOSING;
+                unres_add_hdr = resv_hdr - own_hdr;
+                unres_add_slots = resv_slots - own_slots;
+                dyn_wdata.remaining = remaining;
+              end else begin
+                next_state = TRK_PARTIAL;
+                dyn_wdata.remaining = remaining - cpl_room;
+                dyn_wdata.resv_hdr = resv_hdr - own_hdr;
+                dyn_wdata.resv_slots = resv_slots - own_slots;
+              end
+            end else if (cpl_last) begin
               next_state = TRK_FREE;
               unres_add_hdr = resv_hdr;
               unres_add_slots = resv_slots;
               sent_dec = 1'b1;
             end else begin
               next_state = TRK_PARTIAL;
-              unres_add_hdr = (resv_hdr != '0) ? RingHdrW'(1) : '0;
-              unres_add_slots = (cpl_slots < resv_slots) ? cpl_slots : resv_slots;
+              unres_add_hdr = own_hdr;
+              unres_add_slots = own_slots;
               dyn_write = 1'b1;
               dyn_wdata.remaining = remaining - cpl_room;
               dyn_wdata.resv_hdr = resv_hdr - unres_add_hdr;
@@ -537,6 +642,32 @@ module lbn_trk_host
           end
         end
 
+        // the open completion died on the far die: abort at once, its bytes never come
+        OP_NULL: begin
+          if (rec_hit && rec_live_q) begin
+            rec_drop = 1'b1;
+            if (was_open) begin
+              commit_state = 1'b1;
+              ca_push = 1'b1;
+              ca_bytes = open_before;
+              sent_dec = 1'b1;
+              unres_add_hdr = resv_hdr;
+              unres_add_slots = resv_slots;
+              if (open_after == '0) begin
+                next_state = TRK_FREE;
+              end else begin
+                next_state = TRK_QUARANTINE;
+                quarantine_inc = 1'b1;
+                dyn_write = 1'b1;
+                dyn_wdata.remaining = open_after;
+              end
+            end else if (eff_state == TRK_ENDING) begin
+              commit_state = 1'b1;
+              next_state = TRK_FREE;
+            end
+          end
+        end
+
         OP_DISCARD: begin
           if (eff_state == TRK_EXPIRED) begin
             commit_state = 1'b1;
@@ -546,7 +677,32 @@ module lbn_trk_host
 
         OP_EXPIRE: begin
           clear_pending = 1'b1;
-          if (cur_pending && (eff_state == TRK_LATE_OWED)) begin
+          if (eff_state == TRK_ENDED) begin
+            commit_state = 1'b1;
+            next_state = TRK_FREE;
+          end else if (cur_pending && was_open && rec_hit && rec_live_q && !rec_split_q) begin
+            // a completion sent in one segment is ending on its own, decide at the next visit
+            clear_pending = 1'b0;
+          end else if (cur_pending && was_open && rec_hit && rec_live_q) begin
+            // cut the completion at the port, then abort for every byte it carried
+            cut_d = 1'b1;
+            rec_keep_share = 1'b1;
+            commit_state = 1'b1;
+            ca_push = 1'b1;
+            ca_bytes = open_before;
+            event_d.timeout = 1'b1;
+            sent_dec = 1'b1;
+            unres_add_hdr = resv_hdr;
+            unres_add_slots = resv_slots;
+            if (open_after == '0) begin
+              next_state = TRK_ENDING;
+            end else begin
+              next_state = TRK_QUARANTINE;
+              quarantine_inc = 1'b1;
+              dyn_write = 1'b1;
+              dyn_wdata.remaining = open_after;
+            end
+          end else if (cur_pending && (eff_state == TRK_LATE_OWED)) begin
             commit_state = 1'b1;
             ca_push = 1'b1;
             event_d.timeout = 1'b1;
@@ -574,14 +730,29 @@ module lbn_trk_host
           if (cur_doomed && (eff_state != TRK_FREE)) begin
             commit_state = 1'b1;
             next_state = TRK_FREE;
-            ca_push = was_sent || (eff_state == TRK_QUEUED) || (eff_state == TRK_LATE_OWED);
+            ca_push = was_sent || (eff_state == TRK_QUEUED) || (eff_state == TRK_LATE_OWED)
+                || (eff_state == TRK_CLOSING);
             unres_add_hdr = resv_hdr;
             unres_add_slots = resv_slots;
-            sent_dec = was_sent;
+            sent_dec = was_sent || (eff_state == TRK_CLOSING);
             quarantine_dec = (eff_state == TRK_QUARANTINE) || (eff_state == TRK_LATE_OWED);
+            // the completion still open died with the link or the far host
+            if (rec_hit) begin
+              rec_drop = 1'b1;
+              ca_bytes = was_open ? open_before : abort_bytes;
+            end
           end
         end
       endcase
+    end
+
+    // the share of a completion that ends or dies leaves with it
+    unres_end_hdr = '0;
+    unres_end_slots = '0;
+    sent_end_dec = end_apply && (end_state == TRK_CLOSING);
+    if (end_apply || rec_drop || rec_keep_share || (rec_set && rec_valid_q)) begin
+      unres_end_hdr = rec_hdr_q;
+      unres_end_slots = rec_slots_q;
     end
 
     if (commit_state && (next_state == TRK_FREE)) begin
@@ -593,6 +764,10 @@ module lbn_trk_host
       unres_add_hdr   = '0;
       unres_add_slots = '0;
     end
+    if (rec_valid_q && stale_q[rec_idx_q]) begin
+      unres_end_hdr   = '0;
+      unres_end_slots = '0;
+    end
     if (clear) begin
       commit_state = 1'b0;
       clear_flags = 1'b0;
@@ -602,14 +777,62 @@ module lbn_trk_host
       dyn_write = 1'b0;
       unres_add_hdr = '0;
       unres_add_slots = '0;
+      unres_end_hdr = '0;
+      unres_end_slots = '0;
       sent_dec = 1'b0;
+      sent_end_dec = 1'b0;
       quarantine_inc = 1'b0;
       quarantine_dec = 1'b0;
+      rec_set = 1'b0;
+      cut_d = 1'b0;
+    end
+  end
+
+  // open completion register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+      rec_live_q  <= 1'b0;
+    end else if (clear) begin
+      rec_valid_q <= 1'b0;
+      rec_live_q  <= 1'b0;
+    end else begin
+      if (rec_set) begin
+        rec_valid_q <= 1'b1;
+        rec_live_q  <= 1'b1;
+      end else if (end_apply || rec_drop) begin
+        rec_valid_q <= 1'b0;
+        rec_live_q  <= 1'b0;
+      end else if (link_reset || lost_edge) begin
+        // the deframer cuts the completion itself, the sweep aborts its entry
+        rec_live_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_set) begin
+      rec_idx_q   <= p1_idx_q;
+      rec_split_q <= p1_split_q;
+      rec_hdr_q   <= own_hdr;
+      rec_slots_q <= own_slots;
+      rec_bytes_q <= cpl_room;
+    end else if (rec_keep_share) begin
+      rec_hdr_q   <= '0;
+      rec_slots_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut <= 1'b0;
+    end else begin
+      cut <= cut_d && !link_reset;
     end
   end
 
   assign ca_wr.gen = gen_q;
-  assign ca_wr.hdr = ca_header(static_rd, abort_bytes);
+  assign ca_wr.hdr = ca_header(static_rd, ca_bytes);
 
   // freed entries return to the free list
   lbn_trk_free_list #(
@@ -655,6 +878,8 @@ module lbn_trk_host
       end else begin
         if (commit_hit && commit_state) begin
           state_q[i] <= next_state;
+        end else if (end_commit && (rec_idx_q == IdxW'(i))) begin
+          state_q[i] <= TRK_ENDED;
         end else if (grant_apply && (grant_idx == IdxW'(i))) begin
           state_q[i] <= TRK_SENT;
         end else if (alloc_valid && (alloc_idx == IdxW'(i))) begin
@@ -691,6 +916,41 @@ module lbn_trk_host
     assign expired[i] = (state_q[i] == TRK_EXPIRED);
   end
 
+  // A completion's share of the reservation reaches the credit manager no earlier than its data
+  // and header are counted as used by the egress store, which is five cycles after the lookup
+  // or the end in stage 1 of this pipeline (deframer stage 2 and output, egress input register,
+  // store counters). Releasing earlier would let the space be granted twice.
+  logic [RingHdrW-1:0] release_hdr;
+  logic [RingSlotW:0] release_slots;
+
+  logic [RingHdrW-1:0] delay_sum_hdr;
+  logic [RingSlotW:0] delay_sum_slots;
+
+  assign release_hdr = unres_add_hdr + unres_end_hdr;
+  assign release_slots = unres_add_slots + unres_end_slots;
+
+  always_comb begin
+    delay_sum_hdr = '0;
+    delay_sum_slots = '0;
+    for (int k = 0; k < ReleaseDelay; k++) begin
+      delay_sum_hdr = delay_sum_hdr + delay_hdr_q[k];
+      delay_sum_slots = delay_sum_slots + delay_slots_q[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_hdr_q <= '0;
+      delay_slots_q <= '0;
+    end else if (link_reset || down_edge) begin
+      delay_hdr_q <= '0;
+      delay_slots_q <= '0;
+    end else begin
+      delay_hdr_q <= {delay_hdr_q[ReleaseDelay-2:0], release_hdr};
+      delay_slots_q <= {delay_slots_q[ReleaseDelay-2:0], release_slots};
+    end
+  end
+
   // counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -706,10 +966,13 @@ module lbn_trk_host
       quarantine_count_q <= '0;
       resv_total_hdr_q <= '0;
       resv_total_slots_q <= '0;
-      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + resv_total_hdr_q;
-      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + resv_total_slots_q;
+      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + resv_total_hdr_q
+          + delay_sum_hdr;
+      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + resv_total_slots_q
+          + delay_sum_slots;
     end else begin
-      sent_count_q <= sent_count_q + CountW'(grant_apply) - CountW'(sent_dec);
+      sent_count_q <= sent_count_q + CountW'(grant_apply) - CountW'(sent_dec)
+          - CountW'(sent_end_dec);
       quarantine_count_q <= quarantine_count_q + CountW'(quarantine_inc) - CountW'(quarantine_dec);
       if (link_reset) begin
         resv_total_hdr_q <= '0;
@@ -718,11 +981,11 @@ module lbn_trk_host
         unres_slots_q <= '0;
       end else begin
         resv_total_hdr_q <= resv_total_hdr_q + RingHdrW'(alloc_valid)
-            + (grant_apply ? grant_hdr : '0) - unres_add_hdr;
+            + (grant_apply ? grant_hdr : '0) - release_hdr;
         resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0)
-            - unres_add_slots;
-        unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + unres_add_hdr;
-        unres_slots_q <= (unres_take ? '0 : unres_slots_q) + unres_add_slots;
+            - release_slots;
+        unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + delay_hdr_q[ReleaseDelay-1];
+        unres_slots_q <= (unres_take ? '0 : unres_slots_q) + delay_slots_q[ReleaseDelay-1];
       end
     end
   end
@@ -790,6 +1053,7 @@ module lbn_trk_host
     logic scan_live;
     logic scan_expire;
     logic scan_owed;
+    logic scan_ended;
     logic scan_lost;
     logic [ScanTsW-1:0] scan_age;
 
@@ -820,7 +1084,8 @@ module lbn_trk_host
       s1_idx = {1'(l), s1_ptr_q};
       scan_state = state_q[s1_idx];
       scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
-          || (scan_state == TRK_PARTIAL)) && !s1_alloc_hit_q;
+          || (scan_state == TRK_PARTIAL) || (scan_state == TRK_CLOSING)) && !s1_alloc_hit_q;
+      scan_ended = (scan_state == TRK_ENDED);
       scan_age = s1_now_q - ts_rd;
       scan_lost = doomed_q[s1_idx];
       scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && (scan_age >= timeout_half);
@@ -829,7 +1094,8 @@ module lbn_trk_host
 
     // the timeout is decided at the visit, and its operation always finds room in the queue
     assign scan_set_pending[l] = scan_expire && !clear;
-    assign scan_op_want[l] = (scan_expire || scan_owed || scan_lost) && !queued_q[s1_idx] && !clear;
+    assign scan_op_want[l] = (scan_expire || scan_owed || scan_ended || scan_lost)
+        && !queued_q[s1_idx] && !clear;
     assign scan_op_push[l] = scan_op_want[l] && scan_op_wr_ready[l];
     assign scan_op_wr[l].gen = gen_q;
     assign scan_op_wr[l].lost = scan_lost;

@@ -18,6 +18,13 @@ module lbn_trk_host_chk
     input logic       [   IdxW-1:0] p1_idx_q,
     input logic                     rsp_match_d,
     input logic                     cpl_last,
+    input logic                     open_take,
+    input logic                     end_apply,
+    input trk_state_e               end_state,
+    input logic                     rec_valid_q,
+    input logic       [   IdxW-1:0] rec_idx_q,
+    input logic                     cut_d,
+    input logic                     rec_split_q,
     input logic                     cur_pending,
     input logic                     ca_push,
     input logic                     ca_wr_ready,
@@ -38,9 +45,13 @@ module lbn_trk_host_chk
   logic [ENTRIES-1:0] ca_sent_q;
   logic [ENTRIES-1:0] ended_q;
   logic ends;
+  logic ends_open;
 
-  // a request ends with its abort or with the completion that carries its last bytes
-  assign ends = p1_valid_q && (ca_push || ((p1_op_q == OP_LOOKUP) && rsp_match_d && cpl_last));
+  // a request ends with its abort, with a last completion whole in its first beat, or with the
+  // last beat of a last completion that was open on the link
+  assign ends = p1_valid_q && (ca_push
+      || ((p1_op_q == OP_LOOKUP) && rsp_match_d && cpl_last && !open_take));
+  assign ends_open = end_apply && (end_state == TRK_CLOSING);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,6 +65,9 @@ module lbn_trk_host_chk
     end else begin
       if (ends) begin
         ended_q[p1_idx_q] <= 1'b1;
+      end
+      if (ends_open) begin
+        ended_q[rec_idx_q] <= 1'b1;
       end
       if (alloc_valid) begin
         in_free_q[alloc_idx] <= 1'b0;
@@ -91,6 +105,28 @@ module lbn_trk_host_chk
   // timeout
   a_end_once :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ends |-> !ended_q[p1_idx_q]);
+
+  a_end_once_open :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      ends_open |-> !ended_q[rec_idx_q] && !(ends && (p1_idx_q == rec_idx_q)));
+
+  // an entry whose completion is open on the link is the host's open completion, and the open
+  // completion always names an entry that is taken
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_open
+    a_open_is_record :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+        (state_q[i] == TRK_CLOSING) || (state_q[i] == TRK_ENDING)
+        |-> rec_valid_q && (rec_idx_q == IdxW'(i)));
+  end
+
+  a_record_taken :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      rec_valid_q |-> state_q[rec_idx_q] != TRK_FREE);
+
+  // only a completion sent in several segments is cut, the rest end on their own
+  a_cut_split :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      cut_d |-> rec_valid_q && rec_split_q);
 
   a_no_late_delivery :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)

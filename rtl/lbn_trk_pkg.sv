@@ -5,21 +5,25 @@ package lbn_trk_pkg;
   localparam int ScanLanes = 2;
   localparam int ScanTsW = TsW + 1;
 
-  typedef enum logic [2:0] {
-    TRK_FREE       = 3'd0,
-    TRK_QUEUED     = 3'd1,
-    TRK_SENT       = 3'd2,
-    TRK_PARTIAL    = 3'd3,
-    TRK_EXPIRED    = 3'd4,
-    TRK_QUARANTINE = 3'd5,
-    TRK_LATE_OWED  = 3'd6
+  typedef enum logic [3:0] {
+    TRK_FREE       = 4'd0,
+    TRK_QUEUED     = 4'd1,
+    TRK_SENT       = 4'd2,
+    TRK_PARTIAL    = 4'd3,
+    TRK_EXPIRED    = 4'd4,
+    TRK_QUARANTINE = 4'd5,
+    TRK_LATE_OWED  = 4'd6,
+    TRK_CLOSING    = 4'd7,
+    TRK_ENDING     = 4'd8,
+    TRK_ENDED      = 4'd9
   } trk_state_e;
 
-  typedef enum logic [1:0] {
-    OP_LOOKUP  = 2'd0,
-    OP_DISCARD = 2'd1,
-    OP_EXPIRE  = 2'd2,
-    OP_LOST    = 2'd3
+  typedef enum logic [2:0] {
+    OP_LOOKUP  = 3'd0,
+    OP_DISCARD = 3'd1,
+    OP_EXPIRE  = 3'd2,
+    OP_LOST    = 3'd3,
+    OP_NULL    = 3'd4
   } trk_op_e;
 
   // written once at allocation

@@ -12,12 +12,20 @@ module lbn_cpl_tracker_tb;
   // timeout to abort at the tracker output, port open and pipeline idle
   localparam int AbortDelayMax = 4;
 
+  // a completion's share of the reservation may reach the credit manager only once the egress
+  // store counts its data: deframer stage 2 and output register, egress input register and
+  // store counters after the lookup or end in cycle t, and one more cycle for a held header
+  localparam int ReleaseAfter = 6;
+
   typedef enum int {
     M_FREE,
     M_QUEUED,
     M_SENT,
     M_EXPIRED,
-    M_QUARANTINE
+    M_QUARANTINE,
+    M_CLOSING,
+    M_ENDING,
+    M_ENDED
   } m_state_e;
 
   logic clk = 1'b0;
@@ -46,6 +54,12 @@ module lbn_cpl_tracker_tb;
   logic                                      dfr_trk_req_valid;
   logic       [   HostW-1:0]                 dfr_trk_req_host;
   tlp_hdr_t                                  dfr_trk_req_hdr;
+  logic                                      dfr_trk_req_open;
+  logic                                      dfr_trk_req_split;
+  logic       [NumHosts-1:0]                 dfr_trk_end;
+  logic                                      dfr_trk_null_valid;
+  logic       [   HostW-1:0]                 dfr_trk_null_host;
+  logic       [NumHosts-1:0]                 trk_dfr_cut;
   logic                                      trk_dfr_rsp_valid;
   logic                                      trk_dfr_rsp_match;
   tlp_hdr_t                                  trk_dfr_rsp_hdr;
@@ -101,6 +115,24 @@ module lbn_cpl_tracker_tb;
   bit m_race[NumHosts][TrkEntries];
   bit m_doomed[NumHosts][TrkEntries];
   bit m_tag_used[NumHosts][1024];
+  // abort owed for a nullified completion
+  bit m_null[NumHosts][TrkEntries];
+  // the completion open on the link per host, as the tracker keeps it
+  int o_idx[NumHosts] = '{default: -1};
+  int o_bytes[NumHosts];
+  int o_hdr[NumHosts];
+  int o_slots[NumHosts];
+  bit o_last[NumHosts];
+  bit o_split[NumHosts];
+  bit o_cut[NumHosts];
+  int cuts[NumHosts];
+  // every reservation release with its cycle
+  typedef struct {
+    longint cycle;
+    int     hdr;
+    int     slots;
+  } release_t;
+  release_t releases[NumHosts][$];
 
   longint reserved_hdr[NumHosts];
   longint reserved_slots[NumHosts];
@@ -126,6 +158,8 @@ module lbn_cpl_tracker_tb;
     bit       race;
     bit       match;
     tlp_hdr_t hdr;
+    int       host;
+    int       idx;
   } rsp_exp_t;
   rsp_exp_t rsp_queue[$];
   bit last_race_match;
@@ -192,6 +226,10 @@ module lbn_cpl_tracker_tb;
     arb_trk_grant_valid = 1'b0;
     arb_trk_discard_valid = 1'b0;
     dfr_trk_req_valid = 1'b0;
+    dfr_trk_req_open = 1'b0;
+    dfr_trk_req_split = 1'b0;
+    dfr_trk_end = '0;
+    dfr_trk_null_valid = 1'b0;
   endtask
 
   task automatic step();
@@ -300,8 +338,63 @@ module lbn_cpl_tracker_tb;
     m_tag_used[h][m_tag[h][i]] = 1'b0;
   endfunction
 
-  // model of one completion lookup
-  task automatic lookup(input int h, input tlp_hdr_t hdr, input bit race);
+  // a timeout of the entry may be decided in this cycle or the next
+  function automatic bit may_decide(input int h, input int i, input int timeout, input longint t);
+    longint first;
+    first = m_alloc_cycle[h][i] + longint'(timeout) * Period + 1;
+    return (t + 1 >= first) && (t <= first + Visit - 1);
+  endfunction
+
+  // the open completion of a host ends good: its share goes, a last one ends its request
+  function automatic void end_model(input int h);
+    int i;
+    if (o_idx[h] < 0) return;
+    i = o_idx[h];
+    exp_unres_hdr[h] += o_hdr[h];
+    exp_unres_slots[h] += o_slots[h];
+    m_resv_hdr[h][i] -= o_hdr[h];
+    m_resv_slots[h][i] -= o_slots[h];
+    if (m_state[h][i] == M_CLOSING || m_state[h][i] == M_ENDING) begin
+      m_state[h][i] = M_ENDED;
+      m_bc[h][i] = 0;
+    end
+    o_idx[h] = -1;
+  endfunction
+
+  // a nullify marker for the open completion of a host
+  function automatic void null_model(input int h);
+    int i;
+    if (o_idx[h] < 0) return;
+    i = o_idx[h];
+    case (m_state[h][i])
+      M_SENT: begin
+        m_null[h][i]  = 1'b1;
+        m_ca_bc[h][i] = m_bc[h][i] + o_bytes[h];
+      end
+      M_CLOSING: m_null[h][i] = 1'b1;
+      M_ENDING: free_entry(h, i);
+      default: ;
+    endcase
+    o_idx[h] = -1;
+  endfunction
+
+  task automatic end_cpl(input int h);
+    end_model(h);
+    dfr_trk_end[h] = 1'b1;
+    step();
+  endtask
+
+  task automatic null_cpl(input int h);
+    null_model(h);
+    dfr_trk_null_valid = 1'b1;
+    dfr_trk_null_host  = HostW'(h);
+    step();
+  endtask
+
+  // model of one completion lookup; an open one has data after its first beat, and a split one
+  // is sent in several segments
+  task automatic lookup(input int h, input tlp_hdr_t hdr, input bit race, input bit open = 1'b0,
+                        input bit split = 1'b0, input bit with_end = 1'b0);
     rsp_exp_t e;
     tlp_dw0_t dw0;
     tlp_cpl_dw1_t dw1;
@@ -320,6 +413,13 @@ module lbn_cpl_tracker_tb;
     tag = {dw0.tag9, dw0.tag8, dw2.tag};
     in_range = (tag >= TagBase) && (tag < TagBase + TrkEntries);
     i = in_range ? tag - TagBase : 0;
+    // the model cannot order a lookup against a timeout decided in this or the next cycle, so a
+    // lookup that is not a race probe waits until the decision is known or cannot fall there
+    if (!race && in_range && m_state[h][i] == M_SENT) begin
+      while (m_decided[h][i] < 0 && (may_decide(h, i, m_timeout[h][i], cycle)
+             || may_decide(h, i, int'(cfg_timeout[h]), cycle)))
+        step();
+    end
     has_data = dw0.fmt[1];
     len = (dw0.length == 0) ? 1024 : int'(dw0.length);
     room = has_data ? len * 4 - int'(dw2.lower_addr[1:0]) : 0;
@@ -328,6 +428,10 @@ module lbn_cpl_tracker_tb;
     e.race = race;
     e.match = 1'b0;
     e.hdr = hdr;
+    e.host = h;
+    e.idx = in_range ? i : -1;
+    // the end of the open completion in the same beat goes first
+    if (with_end) end_model(h);
     if (!race) begin
       last = (dw1.status != CplStatusSc) || !has_data || (room >= m_bc[h][i]);
       if (in_range && (int'(dw2.requester_id) == m_rid[h][i]) && (m_state[h][i] == M_SENT)
@@ -344,7 +448,27 @@ module lbn_cpl_tracker_tb;
                    && (m_state[h][i] == M_SENT)) begin
         e.match = 1'b1;
         e.hdr   = with_tag(hdr, m_tag[h][i]);
-        if (last) begin
+        if (open) begin
+          if (o_idx[h] >= 0) fail("test opens a second completion on one host");
+          o_idx[h] = i;
+          o_bytes[h] = room;
+          o_hdr[h] = (m_resv_hdr[h][i] > 0) ? 1 : 0;
+          o_slots[h] = (own < m_resv_slots[h][i]) ? own : m_resv_slots[h][i];
+          o_last[h] = last;
+          o_split[h] = split;
+          o_cut[h] = 1'b0;
+          if (last) begin
+            // the rest of the reservation goes at once, the completion's own share at its end
+            exp_unres_hdr[h] += m_resv_hdr[h][i] - o_hdr[h];
+            exp_unres_slots[h] += m_resv_slots[h][i] - o_slots[h];
+            m_resv_hdr[h][i] = o_hdr[h];
+            m_resv_slots[h][i] = o_slots[h];
+            m_ca_bc[h][i] = m_bc[h][i];
+            m_state[h][i] = M_CLOSING;
+          end else begin
+            m_bc[h][i] -= room;
+          end
+        end else if (last) begin
           exp_unres_hdr[h] += m_resv_hdr[h][i];
           exp_unres_slots[h] += m_resv_slots[h][i];
           free_entry(h, i);
@@ -372,6 +496,9 @@ module lbn_cpl_tracker_tb;
     dfr_trk_req_valid = 1'b1;
     dfr_trk_req_host  = HostW'(h);
     dfr_trk_req_hdr   = hdr;
+    dfr_trk_req_open  = open;
+    dfr_trk_req_split = split;
+    if (with_end) dfr_trk_end[h] = 1'b1;
     step();
   endtask
 
@@ -428,7 +555,9 @@ module lbn_cpl_tracker_tb;
           race_responses++;
         end else begin
           if (trk_dfr_rsp_match !== e.match)
-            fail($sformatf("match %0d expected %0d", trk_dfr_rsp_match, e.match));
+            fail($sformatf("match %0d expected %0d for host %0d entry %0d, decided in cycle %0d",
+                           trk_dfr_rsp_match, e.match, e.host, e.idx,
+                           (e.idx >= 0) ? m_decided[e.host][e.idx] : -1));
           if (trk_dfr_rsp_hdr !== e.hdr) fail("response header differs");
         end
         checks++;
@@ -437,15 +566,30 @@ module lbn_cpl_tracker_tb;
       end
 
       if (trk_cm_unreserve_valid) begin
+        release_t r;
         got_unres_hdr[trk_cm_unreserve_host] += trk_cm_unreserve_hdr;
         got_unres_slots[trk_cm_unreserve_host] += trk_cm_unreserve_slots;
+        r.cycle = cycle;
+        r.hdr = int'(trk_cm_unreserve_hdr);
+        r.slots = int'(trk_cm_unreserve_slots);
+        releases[trk_cm_unreserve_host].push_back(r);
+      end
+
+      // only a completion open in several segments is cut, and only after its timeout
+      for (int h = 0; h < NumHosts; h++) begin
+        if (trk_dfr_cut[h]) begin
+          cuts[h]++;
+          if (o_idx[h] < 0 || !o_split[h] || m_decided[h][o_idx[h]] < 0)
+            fail($sformatf("host %0d cut with no timed out completion open in segments", h));
+        end
       end
 
       // a sweep that still owes an abort keeps sent_empty low
       for (int h = 0; h < NumHosts; h++) begin
         if (lost_mode[h] && cycle >= lost_from && trk_hs_sent_empty[h]) begin
           for (int k = 0; k < TrkEntries; k++) begin
-            if (m_doomed[h][k] && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT))
+            if (m_doomed[h][k] && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT
+                || m_state[h][k] == M_CLOSING))
               fail($sformatf("host %0d sent_empty while entry %0d awaits its abort", h, k));
           end
         end
@@ -515,7 +659,9 @@ module lbn_cpl_tracker_tb;
     tag = {dw0.tag9, dw0.tag8, dw2.tag};
     i   = -1;
     for (int k = 0; k < TrkEntries; k++) begin
-      if (m_tag[h][k] == tag && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT)) i = k;
+      if (m_tag[h][k] == tag && (m_state[h][k] == M_QUEUED || m_state[h][k] == M_SENT
+          || m_state[h][k] == M_CLOSING))
+        i = k;
     end
     if (i < 0)
       fail($sformatf("completer abort on host %0d for tag %0d with no live entry", h, tag));
@@ -524,8 +670,13 @@ module lbn_cpl_tracker_tb;
       fail("completer abort is not a Cpl without data");
     if (dw1.status != CplStatusCa || dw1.completer_id != 0 || dw1.bcm != 0)
       fail("completer abort status or completer ID");
+    // a timeout cuts a completion open in segments, whose bytes then never arrive
+    if (!lost_mode[h] && !m_null[h][i] && o_idx[h] == i && o_split[h] && !o_cut[h]
+        && m_state[h][i] == M_SENT)
+      m_ca_bc[h][i] = m_bc[h][i] + o_bytes[h];
     if (int'(dw1.byte_count) != (((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096))
-      fail("completer abort byte count");
+      fail($sformatf("completer abort byte count %0d, expected %0d", dw1.byte_count,
+                     ((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096));
     if (int'(dw2.requester_id) != m_rid[h][i] || int'(dw2.lower_addr) != m_la[h][i])
       fail("completer abort requester ID or lower address");
     if (int'(dw0.tc) != m_tc[h][i] || {dw0.attr_ido, dw0.attr_ro, dw0.attr_ns} != 3'(m_attr[h][i]))
@@ -541,6 +692,14 @@ module lbn_cpl_tracker_tb;
     exp_unres_slots[h] += m_resv_slots[h][i];
     m_resv_hdr[h][i]   = 0;
     m_resv_slots[h][i] = 0;
+    if (m_null[h][i]) begin
+      // a nullified completion ends its request at once, later ones are late
+      m_null[h][i]  = 1'b0;
+      m_ca_bc[h][i] = -1;
+      if (m_state[h][i] == M_CLOSING || m_bc[h][i] == 0) free_entry(h, i);
+      else m_state[h][i] = M_QUARANTINE;
+      return;
+    end
     if (lost_mode[h]) begin
       if (!m_doomed[h][i]) fail("completer abort for an entry allocated after far_lost");
       free_entry(h, i);
@@ -567,7 +726,15 @@ module lbn_cpl_tracker_tb;
         ca_delay_max = int'(cycle - m_decided[h][i]);
       exp_timeout[h]++;
       if (m_race[h][i]) race_ca[h]++;
-      if (m_state[h][i] == M_QUEUED) m_state[h][i] = M_EXPIRED;
+      if (o_idx[h] == i && o_split[h] && !o_cut[h]) begin
+        // the cut completion stays open on the link until its end or nullify segment
+        o_cut[h] = 1'b1;
+        o_hdr[h] = 0;
+        o_slots[h] = 0;
+        m_ca_bc[h][i] = -1;
+        if (m_state[h][i] == M_CLOSING) m_state[h][i] = M_ENDING;
+        else m_state[h][i] = M_QUARANTINE;
+      end else if (m_state[h][i] == M_QUEUED) m_state[h][i] = M_EXPIRED;
       else if (m_ca_bc[h][i] >= 0 && m_bc[h][i] == 0) free_entry(h, i);
       else m_state[h][i] = M_QUARANTINE;
     end
@@ -576,6 +743,13 @@ module lbn_cpl_tracker_tb;
   // quiet-point comparison of everything the model predicts
   task automatic checkpoint(input string where);
     wait_cycles(24);
+    // ended entries go back to the free list at their next scan visit
+    for (int h = 0; h < NumHosts; h++) begin
+      if (count_state(h, M_ENDED) != 0) begin
+        wait_cycles(Visit + 8);
+        for (int k = 0; k < TrkEntries; k++) if (m_state[h][k] == M_ENDED) free_entry(h, k);
+      end
+    end
     for (int h = 0; h < NumHosts; h++) begin
       if (int'(trk_ing_free_count[h]) != free_entries(h))
         fail($sformatf(
@@ -587,7 +761,7 @@ module lbn_cpl_tracker_tb;
                  h
              )
              ));
-      if (trk_hs_sent_empty[h] != (count_state(h, M_SENT) == 0))
+      if (trk_hs_sent_empty[h] != (count_state(h, M_SENT) + count_state(h, M_CLOSING) == 0))
         fail($sformatf("%s: host %0d sent_empty wrong", where, h));
       if (got_unres_hdr[h] != exp_unres_hdr[h] || got_unres_slots[h] != exp_unres_slots[h])
         fail($sformatf(
@@ -795,6 +969,183 @@ module lbn_cpl_tracker_tb;
     checkpoint("all expired drained");
   endtask
 
+  // completion of some bytes of an entry at its current address
+  function automatic tlp_hdr_t part_hdr(input int h, input int i, input int bytes);
+    int a;
+    int len;
+    a = m_addr[h][i];
+    len = (bytes + (a % 4) + 3) / 4;
+    m_addr[h][i] = (a + bytes) % 128;
+    return make_cpl(m_rid[h][i], TagBase + i, CplStatusSc, m_bc[h][i], a, len, 1'b1);
+  endfunction
+
+  // every release of a host since the list was cleared must come late enough and add up
+  task automatic check_releases(input int h, input longint earliest, input int hdr,
+                                input int slots, input string what);
+    int got_hdr = 0;
+    int got_slots = 0;
+    foreach (releases[h][k]) begin
+      if (releases[h][k].cycle < earliest)
+        fail($sformatf("%s: host %0d released %0d/%0d in cycle %0d, before cycle %0d", what, h,
+                       releases[h][k].hdr, releases[h][k].slots, releases[h][k].cycle, earliest));
+      got_hdr += releases[h][k].hdr;
+      got_slots += releases[h][k].slots;
+    end
+    if (got_hdr != hdr || got_slots != slots)
+      fail($sformatf("%s: host %0d released %0d/%0d, expected %0d/%0d", what, h, got_hdr,
+                     got_slots, hdr, slots));
+  endtask
+
+  task automatic wait_decided(input int h, input int i);
+    while (m_decided[h][i] < 0) step();
+  endtask
+
+  // completions open on the link: release at the last beat, nullify, and timeout with a cut
+  task automatic open_tests();
+    int i;
+    int j;
+    int hdr0;
+    int slots0;
+    int ca_before;
+    int cut_before;
+    longint t;
+    checkpoint("before open completions");
+
+    // a whole completion gives its share back only once the store counts its data
+    alloc_one(0, 128, i);
+    grant(0, i, 2, 8);
+    wait_cycles(30);
+    releases[0].delete();
+    hdr0 = int'(exp_unres_hdr[0]);
+    slots0 = int'(exp_unres_slots[0]);
+    t = cycle;
+    lookup(0, part_hdr(0, i, 32), 1'b0);
+    wait_cycles(20);
+    check_releases(0, t + ReleaseAfter, int'(exp_unres_hdr[0]) - hdr0,
+                   int'(exp_unres_slots[0]) - slots0, "whole completion");
+    if (m_state[0][i] == M_SENT) complete_all(0, i);
+    checkpoint("whole completion release");
+
+    // an open completion holds its share until its last beat
+    alloc_one(0, 256, i);
+    grant(0, i, 3, 12);
+    wait_cycles(30);
+    releases[0].delete();
+    lookup(0, part_hdr(0, i, 64), 1'b0, 1'b1, 1'b1);
+    wait_cycles(25);
+    if (releases[0].size() != 0) fail("open completion released its share before its last beat");
+    hdr0 = int'(exp_unres_hdr[0]);
+    slots0 = int'(exp_unres_slots[0]);
+    t = cycle;
+    end_cpl(0);
+    wait_cycles(20);
+    check_releases(0, t + ReleaseAfter, int'(exp_unres_hdr[0]) - hdr0,
+                   int'(exp_unres_slots[0]) - slots0, "open completion");
+    // the next completion of the same request arrives in the beat the open one ends
+    lookup(0, part_hdr(0, i, 64), 1'b0, 1'b1, 1'b0);
+    wait_cycles(3);
+    lookup(0, part_hdr(0, i, 64), 1'b0, 1'b0, 1'b0, 1'b1);
+    if (m_state[0][i] == M_SENT) complete_all(0, i);
+    checkpoint("open completions good");
+
+    // a last completion open on the link keeps its entry, and a completion for it is stray
+    alloc_one(1, 256, i);
+    grant(1, i, 3, 12);
+    lookup(1, part_hdr(1, i, 256), 1'b0, 1'b1, 1'b1);
+    if (m_state[1][i] != M_CLOSING) fail("test setup, last completion not open");
+    lookup(1, make_cpl(m_rid[1][i], TagBase + i, CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+    wait_cycles(4);
+    if (trk_hs_sent_empty[1]) fail("sent_empty while a last completion is open");
+    if (int'(trk_ing_free_count[1]) != free_entries(1)) fail("open last completion freed its entry");
+    end_cpl(1);
+    checkpoint("open last completion");
+
+    // nullify in the middle of a split read: one abort, the rest of the read is late
+    alloc_one(2, 512, i);
+    grant(2, i, 8, 32);
+    lookup(2, part_hdr(2, i, 64 - (m_addr[2][i] % 64)), 1'b0);
+    lookup(2, part_hdr(2, i, 64), 1'b0);
+    lookup(2, part_hdr(2, i, 64), 1'b0);
+    ca_before = ca_seen[2];
+    lookup(2, part_hdr(2, i, 64), 1'b0, 1'b1, 1'b1);
+    wait_cycles(5);
+    null_cpl(2);
+    wait_cycles(12);
+    if (ca_seen[2] != ca_before + 1) fail("no completer abort for a nullified completion");
+    if (m_state[2][i] != M_QUARANTINE) fail("nullified read not quarantined");
+    j = exp_late[2];
+    late_drain(2, i);
+    if (exp_late[2] == j) fail("no late completion after the nullify");
+    checkpoint("nullify split read");
+
+    // nullify of a last completion ends the request and frees the entry
+    alloc_one(2, 200, i);
+    grant(2, i, 2, 13);
+    ca_before = ca_seen[2];
+    lookup(2, part_hdr(2, i, 200), 1'b0, 1'b1, 1'b1);
+    null_cpl(2);
+    wait_cycles(12);
+    if (ca_seen[2] != ca_before + 1 || m_state[2][i] != M_FREE)
+      fail("nullified last completion did not end its request");
+    checkpoint("nullify last completion");
+
+    // timeout while a completion is open in segments: the port cuts it and the abort counts
+    // its bytes, its end segment later changes nothing
+    cfg_timeout[3] = TsW'(2);
+    alloc_one(3, 512, i);
+    grant(3, i, 8, 32);
+    lookup(3, part_hdr(3, i, 64 - (m_addr[3][i] % 64)), 1'b0, 1'b1, 1'b1);
+    cut_before = cuts[3];
+    ca_before = ca_seen[3];
+    while (ca_seen[3] == ca_before) step();
+    if (cuts[3] != cut_before + 1) fail("timeout of an open completion without a cut");
+    if (m_state[3][i] != M_QUARANTINE) fail("cut read not quarantined");
+    wait_cycles(20);
+    end_cpl(3);
+    late_drain(3, i);
+    checkpoint("cut open completion");
+
+    // the same for a last completion, closed once by its end segment and once by a nullify
+    for (int n = 0; n < 2; n++) begin
+      alloc_one(3, 256, i);
+      grant(3, i, 3, 16);
+      lookup(3, part_hdr(3, i, 256), 1'b0, 1'b1, 1'b1);
+      cut_before = cuts[3];
+      ca_before = ca_seen[3];
+      while (ca_seen[3] == ca_before) step();
+      if (cuts[3] != cut_before + 1) fail("timeout of an open last completion without a cut");
+      if (m_state[3][i] != M_ENDING) fail("cut last completion not waiting for its end");
+      wait_cycles(Period);
+      if (int'(trk_ing_free_count[3]) != free_entries(3))
+        fail("cut entry freed before its end segment");
+      if (n == 0) end_cpl(3);
+      else null_cpl(3);
+      checkpoint("cut last completion");
+    end
+
+    // a completion sent in one segment is never cut, its timeout waits for its last beat
+    for (int n = 0; n < 2; n++) begin
+      alloc_one(3, 256, i);
+      grant(3, i, 3, 16);
+      lookup(3, part_hdr(3, i, (n == 0) ? 256 : 64 - (m_addr[3][i] % 64)), 1'b0, 1'b1, 1'b0);
+      cut_before = cuts[3];
+      ca_before = ca_seen[3];
+      wait_decided(3, i);
+      wait_cycles(Period + 20);
+      if (ca_seen[3] != ca_before || cuts[3] != cut_before)
+        fail("completion in one segment cut or aborted before its last beat");
+      end_cpl(3);
+      // the abort of the rest follows at the next visit
+      m_busy[3][i] += int'(cycle - m_decided[3][i]);
+      m_blocked[3][i]++;
+      wait_cycles(Period + 20);
+      if (ca_seen[3] != ca_before + n) fail("completion in one segment: wrong abort count");
+      if (n == 1) late_drain(3, i);
+      checkpoint("timeout of a completion in one segment");
+    end
+    cfg_timeout[3] = TsW'(100000);
+  endtask
+
   task automatic run_tests();
     int ca_count_before;
     int idx[NumHosts];
@@ -854,6 +1205,8 @@ module lbn_cpl_tracker_tb;
 
     all_expire(1'b1, 1'b1);
     all_expire(1'b0, 1'b0);
+
+    open_tests();
 
     // timeout of sent and unsent entries, quarantine and reuse
     for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(2 + h);
@@ -1030,8 +1383,12 @@ module lbn_cpl_tracker_tb;
       if (n % 3 != 0) grant(3, i, 8, 32);
       if (n % 3 == 2) complete_part(3, i, 1'b1, last);
     end
+    alloc_one(3, 256, i);
+    grant(3, i, 2, 8);
+    lookup(3, part_hdr(3, i, 64), 1'b0, 1'b1, 1'b1);
     checkpoint("before local_down");
     ca_count_before = ca_seen[3];
+    o_idx[3] = -1;
     for (int k = 0; k < TrkEntries; k++) begin
       if (m_state[3][k] != M_FREE) begin
         exp_unres_hdr[3] += m_resv_hdr[3][k];
@@ -1062,7 +1419,13 @@ module lbn_cpl_tracker_tb;
       if (n % 3 != 0) grant(h, i, 5, 12);
       if (n % 3 == 2) complete_part(h, i, 1'b1, last);
     end
+    // a completion open on the link is cut by the reset and its abort counts its bytes
+    alloc_one(3, 256, i);
+    grant(3, i, 5, 12);
+    lookup(3, part_hdr(3, i, 64), 1'b0, 1'b1, 1'b1);
     checkpoint("before link_reset");
+    m_ca_bc[3][i] = m_bc[3][i] + o_bytes[3];
+    o_idx[3] = -1;
     if (count_state(0, M_QUARANTINE) == 0 || count_state(0, M_EXPIRED) == 0)
       fail("link reset setup has no quarantined or expired entry");
     for (int h = 0; h < NumHosts; h++) begin
