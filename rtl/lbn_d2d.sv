@@ -249,6 +249,12 @@ module lbn_d2d
   logic                                      dfr_trk_req_valid;
   logic       [HostW-1:0]                    dfr_trk_req_host;
   tlp_hdr_t                                  dfr_trk_req_hdr;
+  logic                                      dfr_trk_req_open;
+  logic                                      dfr_trk_req_split;
+  logic       [NumHosts-1:0]                 dfr_trk_end;
+  logic                                      dfr_trk_null_valid;
+  logic       [HostW-1:0]                    dfr_trk_null_host;
+  logic       [NumHosts-1:0]                 trk_dfr_cut;
   logic                                      trk_dfr_rsp_valid;
   logic                                      trk_dfr_rsp_match;
   tlp_hdr_t                                  trk_dfr_rsp_hdr;
@@ -822,9 +828,15 @@ module lbn_d2d
       .dfr_trk_req_valid(dfr_trk_req_valid),
       .dfr_trk_req_host (dfr_trk_req_host),
       .dfr_trk_req_hdr  (dfr_trk_req_hdr),
+      .dfr_trk_req_open (dfr_trk_req_open),
+      .dfr_trk_req_split(dfr_trk_req_split),
       .trk_dfr_rsp_valid(trk_dfr_rsp_valid),
       .trk_dfr_rsp_match(trk_dfr_rsp_match),
       .trk_dfr_rsp_hdr  (trk_dfr_rsp_hdr),
+      .dfr_trk_end      (dfr_trk_end),
+      .dfr_trk_null_valid(dfr_trk_null_valid),
+      .dfr_trk_null_host(dfr_trk_null_host),
+      .trk_dfr_cut      (trk_dfr_cut),
       .dfr_cm_rel_valid (dfr_cm_rel_valid),
       .dfr_cm_rel_host  (dfr_cm_rel_host),
       .dfr_cm_rel_class (dfr_cm_rel_class),
@@ -860,9 +872,15 @@ module lbn_d2d
       .dfr_trk_req_valid     (dfr_trk_req_valid),
       .dfr_trk_req_host      (dfr_trk_req_host),
       .dfr_trk_req_hdr       (dfr_trk_req_hdr),
+      .dfr_trk_req_open      (dfr_trk_req_open),
+      .dfr_trk_req_split     (dfr_trk_req_split),
       .trk_dfr_rsp_valid     (trk_dfr_rsp_valid),
       .trk_dfr_rsp_match     (trk_dfr_rsp_match),
       .trk_dfr_rsp_hdr       (trk_dfr_rsp_hdr),
+      .dfr_trk_end           (dfr_trk_end),
+      .dfr_trk_null_valid    (dfr_trk_null_valid),
+      .dfr_trk_null_host     (dfr_trk_null_host),
+      .trk_dfr_cut           (trk_dfr_cut),
       .trk_eg_ca_valid       (trk_eg_ca_valid),
       .eg_trk_ca_ready       (eg_trk_ca_ready),
       .trk_eg_ca_hdr         (trk_eg_ca_hdr),

@@ -28,11 +28,19 @@ module lbn_deframer
     output logic                 dfr_trk_req_valid,
     output logic     [HostW-1:0] dfr_trk_req_host,
     output tlp_hdr_t             dfr_trk_req_hdr,
+    output logic                 dfr_trk_req_open,
+    output logic                 dfr_trk_req_split,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 trk_dfr_rsp_valid,
     input  logic                 trk_dfr_rsp_match,
     input  tlp_hdr_t             trk_dfr_rsp_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // completions open on the link
+    output logic [NumHosts-1:0] dfr_trk_end,
+    output logic                dfr_trk_null_valid,
+    output logic [   HostW-1:0] dfr_trk_null_host,
+    input  logic [NumHosts-1:0] trk_dfr_cut,
 
     // credits of dropped tlps
     output logic                  dfr_cm_rel_valid,
@@ -191,6 +199,44 @@ module lbn_deframer
   assign dfr_trk_req_valid = parse.lookup && !link_reset;
   assign dfr_trk_req_host = parse.prefix.host;
   assign dfr_trk_req_hdr = new_hdr;
+  assign dfr_trk_req_open = !(parse.new_end && parse.prefix.seg_end);
+  assign dfr_trk_req_split = !parse.prefix.seg_end;
+
+  // The tracker sees a completion's last data and its nullify marker in beat order with the
+  // lookups, so a later completion of the same request meets the settled entry.
+  logic act_cpl_q;
+  logic act_tlp_end_q;
+  logic [HostW-1:0] act_host_q;
+  logic beat_ok;
+
+  assign beat_ok = lrx_dfr_valid && !link_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_cpl_q <= 1'b0;
+      act_tlp_end_q <= 1'b0;
+      act_host_q <= '0;
+    end else if (link_reset) begin
+      act_cpl_q <= 1'b0;
+    end else if (lrx_dfr_valid && !(active_q && !parse.cont_end)) begin
+      act_cpl_q <= parse.new_tlp && !parse.new_end && (parse.prefix.tlp_class == CLASS_CPL);
+      act_tlp_end_q <= parse.prefix.seg_end;
+      act_host_q <= parse.prefix.host;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      dfr_trk_end[h] = beat_ok && ((parse.cont_end && act_cpl_q && act_tlp_end_q
+          && (act_host_q == HostW'(h))) || (parse.new_tlp && parse.prefix.cont
+          && !parse.prefix.nullify && parse.prefix.seg_end && parse.new_end
+          && (parse.prefix.tlp_class == CLASS_CPL) && (parse.prefix.host == HostW'(h))));
+    end
+  end
+
+  assign dfr_trk_null_valid = beat_ok && parse.new_tlp && parse.prefix.cont
+      && parse.prefix.nullify && (parse.prefix.tlp_class == CLASS_CPL);
+  assign dfr_trk_null_host = parse.prefix.host;
 
   // stages 1 and 2
   logic d1_valid_q;
@@ -308,6 +354,32 @@ module lbn_deframer
         || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))));
   end
 
+  // A completion cut by the tracker stops writing at once. Its abort waits for a cycle in which
+  // the host writes and commits nothing and has no other tlp crossing into the next beat,
+  // because an abort also ends every other tlp of the host that still misses data.
+  logic [NumHosts-1:0] cut_hit;
+  logic [NumHosts-1:0] cut_busy;
+  logic [NumHosts-1:0] cut_abort;
+  logic [NumHosts-1:0] cut_owed_q;
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_cut
+    logic cpl_writing;
+    assign cpl_writing = (open_q[h] && !open_drop_q[h] && (open_class_q[h] == CLASS_CPL))
+        || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h)) && (seg_class_q == CLASS_CPL));
+    assign cut_hit[h] = trk_dfr_cut[h] && kill_ok && cpl_writing;
+    assign cut_abort[h] = (cut_owed_q[h] || cut_hit[h]) && !cut_busy[h] && kill_ok;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cut_owed_q[h] <= 1'b0;
+      end else if (d2_reset_q || kill[h]) begin
+        cut_owed_q[h] <= 1'b0;
+      end else begin
+        cut_owed_q[h] <= (cut_owed_q[h] || cut_hit[h]) && !cut_abort[h];
+      end
+    end
+  end
+
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t dw0;
@@ -321,7 +393,8 @@ module lbn_deframer
     if (w.cont_dw3) begin
       cont_entry.hdr[127:96] = cont_dw3_word;
     end
-    cont_write = cont_valid && seg_write_q && !kill[seg_host_q];
+    cont_write = cont_valid && seg_write_q && !kill[seg_host_q]
+        && !(cut_hit[seg_host_q] && (seg_class_q == CLASS_CPL));
     cont_tlp_end = cont_valid && seg_open_q && w.cont_end && seg_tlp_end_q;
 
     // the header goes to the store as soon as it is whole, a 4 DW header may end a beat later
@@ -329,7 +402,7 @@ module lbn_deframer
 
     for (int h = 0; h < NumHosts; h++) begin
       mid_open[h] = open_q[h] && !(cont_tlp_end && (seg_host_q == HostW'(h)));
-      mid_drop[h] = open_drop_q[h] || kill[h];
+      mid_drop[h] = open_drop_q[h] || kill[h] || (cut_hit[h] && (open_class_q[h] == CLASS_CPL));
     end
 
     // segment starting in this beat
@@ -412,7 +485,8 @@ module lbn_deframer
         seg_write_q <= 1'b0;
         seg_split_q <= 1'b0;
       end
-    end else if (seg_active_q && kill[seg_host_q]) begin
+    end else if (seg_active_q && (kill[seg_host_q]
+        || (cut_hit[seg_host_q] && (seg_class_q == CLASS_CPL)))) begin
       seg_write_q <= 1'b0;
       seg_split_q <= 1'b0;
     end
@@ -470,6 +544,9 @@ module lbn_deframer
 
     assign cont_here = cont_write && (seg_host_q == HostW'(h)) && (w.cont_n != '0);
     assign new_here = new_write && (new_host == HostW'(h)) && (w.new_n != '0);
+    assign cut_busy[h] = cont_here || new_here || hold_valid_q || (commits != '0)
+        || (seg_active_q && (seg_host_q == HostW'(h)) && (seg_class_q != CLASS_CPL))
+        || (new_valid && (new_host == HostW'(h)) && (new_class != CLASS_CPL) && !w.new_end);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -536,7 +613,7 @@ module lbn_deframer
       end else begin
         dfr_eg_abort[h] <= (d2_reset_q && ((open_q[h] && !open_drop_q[h])
             || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))))) || kill[h]
-            || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]);
+            || (null_ok && (new_host == HostW'(h)) && !mid_drop[h]) || cut_abort[h];
       end
     end
   end

@@ -30,6 +30,12 @@ module lbn_rx_tb;
   logic trk_dfr_rsp_valid;
   logic trk_dfr_rsp_match;
   tlp_hdr_t trk_dfr_rsp_hdr;
+  logic dfr_trk_req_open;
+  logic dfr_trk_req_split;
+  logic [NumHosts-1:0] dfr_trk_end;
+  logic dfr_trk_null_valid;
+  logic [HostW-1:0] dfr_trk_null_host;
+  logic [NumHosts-1:0] trk_dfr_cut;
   logic dfr_cm_rel_valid;
   logic [HostW-1:0] dfr_cm_rel_host;
   logic [ClassW-1:0] dfr_cm_rel_class;
@@ -140,6 +146,9 @@ module lbn_rx_tb;
     bit          drop;
     bit          local_cpl;
     bit          nullified;
+    bit          split;
+    bit          cut;
+    bit          marker;
     int          seq;
     logic [95:0] payload;
     int          beat;
@@ -263,6 +272,14 @@ module lbn_rx_tb;
   int null_slots[NumHosts][NumClasses];
   int segments = 0;
   int nullifies = 0;
+  // completions the tracker cuts after their first segment, and what the tracker is told
+  int cut_pct = 0;
+  int cuts_sent = 0;
+  bit bad_cpl_beat[int];
+  logic [NumHosts-1:0] end_seen[int];
+  int null_seen[int];
+  longint cut_due[NumHosts][$];
+  bit cut_gap[NumHosts];
 
   function automatic logic [SlotW-1:0] data_slot(input item_t it, input int j);
     logic [SlotW-1:0] s;
@@ -284,11 +301,19 @@ module lbn_rx_tb;
     p.host = HostW'(h);
     p.tlp_class = ClassW'(gen_items[idx].cls);
     p.cont = 1'b1;
+    // a cut lands before the next segment, two beats after the tracker saw the first
+    if (cut_gap[h]) begin
+      cut_gap[h] = 1'b0;
+      pad_beat();
+      repeat (2 * BeatSlots) put_slot('0, -1, 0, 1'b0);
+      pad_beat();
+    end
     start_segment(h, gen_items[idx].cls);
     if ($urandom_range(0, 99) < null_pct) begin
       p.nullify = 1'b1;
       put_slot({96'd0, p}, h, gen_items[idx].cls, 1'b1);
       gen_items[idx].nullified = 1'b1;
+      gen_items[idx].marker = 1'b1;
       gen_items[idx].last_beat = (slots.size() - 1) / BeatSlots;
       open_idx[h] = -1;
       nullifies++;
@@ -326,6 +351,7 @@ module lbn_rx_tb;
       p.tlp_class = ClassW'($urandom_range(0, NumClasses - 1));
       start_segment(h, p.tlp_class);
       put_slot({96'd0, p}, h, p.tlp_class, 1'b1);
+      if (p.tlp_class == CLASS_CPL) bad_cpl_beat[(slots.size() - 1) / BeatSlots] = 1'b1;
       return;
     end
     if (open_idx[h] < 0) p.tlp_class = ClassW'($urandom_range(0, NumClasses - 1));
@@ -335,6 +361,10 @@ module lbn_rx_tb;
     p.seg_slots = SegSlotsW'(k);
     start_segment(h, p.tlp_class);
     put_slot({96'd0, p}, h, p.tlp_class, 1'b1);
+    if (p.tlp_class == CLASS_CPL) begin
+      bad_cpl_beat[(slots.size() - 1) / BeatSlots] = 1'b1;
+      bad_cpl_beat[(slots.size() - 1) / BeatSlots + 1] = 1'b1;
+    end
     for (int j = 0; j < k; j++) put_slot({$urandom, $urandom, $urandom, $urandom}, h, p.tlp_class,
                                          1'b0);
     exp_proto_errs++;
@@ -361,7 +391,13 @@ module lbn_rx_tb;
         p.seg_slots = SegSlotsW'(first);
         open_idx[it.host] = gen_items.size();
         open_sent[it.host] = first;
+        if (it.cls == CLASS_CPL && !it.drop && $urandom_range(0, 99) < cut_pct) begin
+          it.cut = 1'b1;
+          it.nullified = 1'b1;
+          cut_gap[it.host] = 1'b1;
+        end
       end
+      it.split = !p.seg_end;
       start_segment(it.host, it.cls);
       put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
       prefix_beat = (slots.size() - 1) / BeatSlots;
@@ -391,6 +427,9 @@ module lbn_rx_tb;
       it.drop = 1'b0;
       it.local_cpl = 1'b0;
       it.nullified = 1'b0;
+      it.split = 1'b0;
+      it.cut = 1'b0;
+      it.marker = 1'b0;
       if (r < 4) begin
         it.kind = IT_CTRL;
         it.host = $urandom_range(0, NumHosts - 1);
@@ -472,6 +511,9 @@ module lbn_rx_tb;
       lrx_dfr_valid = 1'b1;
       lrx_dfr_beat = b;
       lrx_dfr_beat_idx = BeatIdxW'(beat % FlitBeats);
+      #0.1;
+      if (dfr_trk_end != '0) end_seen[beat] = dfr_trk_end;
+      if (dfr_trk_null_valid) null_seen[beat] = int'(dfr_trk_null_host);
       // the link restarts with this beat, which is never decoded
       if (beat == reset_beat) begin
         link_reset = 1'b1;
@@ -546,9 +588,25 @@ module lbn_rx_tb;
       it = cpl_lookups.pop_front();
       if (dfr_trk_req_hdr[95:0] !== it.hdr[95:0] || int'(dfr_trk_req_host) != it.host)
         fail("completion lookup header or host");
+      if (dfr_trk_req_open !== (it.split || (it.last_beat != it.beat))
+          || dfr_trk_req_split !== it.split)
+        fail($sformatf("completion lookup open %0d split %0d for a tlp in beats %0d to %0d",
+                       dfr_trk_req_open, dfr_trk_req_split, it.beat, it.last_beat));
+      // the tracker cuts at the earliest: stage 1, then a timeout in the next cycle
+      if (it.cut) cut_due[it.host].push_back(cycle + 2);
       rsp_pipe[0] <= 1'b1;
       rsp_hdr_pipe[0] <= it.drop ? it.hdr : it.out_hdr;
       rsp_match_pipe[0] <= !it.drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      trk_dfr_cut[h] <= (cut_due[h].size() != 0) && (cut_due[h][0] == cycle);
+      if ((cut_due[h].size() != 0) && (cut_due[h][0] == cycle)) begin
+        void'(cut_due[h].pop_front());
+        cuts_sent++;
+      end
     end
   end
 
@@ -835,6 +893,44 @@ module lbn_rx_tb;
     #0.5;
   endtask
 
+  // the tracker hears of every completion whose data goes past its first beat at its last data
+  // beat, and of every nullify marker of the completion class; protocol errors may add some
+  task automatic check_tracker_events(input string name);
+    logic [NumHosts-1:0] want_end[int];
+    int want_null[int];
+    foreach (gen_items[n]) begin
+      item_t it;
+      it = gen_items[n];
+      if (it.kind != IT_TLP || it.cls != CLASS_CPL) continue;
+      if (it.marker) begin
+        if (want_null.exists(it.last_beat)) fail("two nullify markers in one beat");
+        want_null[it.last_beat] = it.host;
+      end else if (it.last_beat != it.beat) begin
+        if (!want_end.exists(it.last_beat)) want_end[it.last_beat] = '0;
+        want_end[it.last_beat][it.host] = 1'b1;
+      end
+    end
+    foreach (want_end[b]) begin
+      if (!end_seen.exists(b) || (end_seen[b] & want_end[b]) != want_end[b])
+        fail($sformatf("%s: completion end in beat %0d not seen by the tracker", name, b));
+    end
+    foreach (end_seen[b]) begin
+      logic [NumHosts-1:0] want;
+      want = want_end.exists(b) ? want_end[b] : '0;
+      if (end_seen[b] != want && !bad_cpl_beat.exists(b))
+        fail($sformatf("%s: completion end %b in beat %0d, expected %b", name, end_seen[b], b,
+                       want));
+    end
+    foreach (want_null[b]) begin
+      if (!null_seen.exists(b) || null_seen[b] != want_null[b])
+        fail($sformatf("%s: nullify marker in beat %0d not seen by the tracker", name, b));
+    end
+    foreach (null_seen[b]) begin
+      if (!want_null.exists(b) && !bad_cpl_beat.exists(b))
+        fail($sformatf("%s: nullify in beat %0d for the tracker, none sent", name, b));
+    end
+  endtask
+
   task automatic run_phase(input string name, input int count, input int stray_pct,
                            input int down_host);
     gen_items.delete();
@@ -847,11 +943,15 @@ module lbn_rx_tb;
     end
     register_items();
     for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = (h != down_host);
+    end_seen.delete();
+    null_seen.delete();
     fork
       send_stream();
       inject_local(count / 40);
     join
     wait_idle();
+    check_tracker_events(name);
+    bad_cpl_beat.delete();
     if (cpl_lookups.size() != 0)
       fail($sformatf("%s: %0d completions never looked up", name, cpl_lookups.size()));
     if (messages.size() != 0) fail($sformatf("%s: %0d messages lost", name, messages.size()));
@@ -1132,6 +1232,7 @@ module lbn_rx_tb;
     trk_eg_ca_valid = '0;
     ing_eg_ur_hdr = '0;
     trk_eg_ca_hdr = '0;
+    trk_dfr_cut = '0;
     host_link_up = '0;
     rsp_pipe = '0;
     cfg_ring.hdr_size[CLASS_P] = 64;
@@ -1175,11 +1276,15 @@ module lbn_rx_tb;
     err_pct  = 3;
     run_phase("segments", NumItems, 10, -1);
     run_phase("segments, host 2 down", NumItems, 10, 2);
+    cut_pct  = 30;
+    run_phase("segments, completions cut", NumItems, 10, -1);
     seg_pct  = 0;
     null_pct = 0;
     err_pct  = 0;
-    $display("segments: %0d continuations, %0d nullified, %0d discontinued at the port", segments,
-             nullifies, discontinued);
+    cut_pct  = 0;
+    $display("segments: %0d continuations, %0d nullified, %0d cut, %0d discontinued at the port",
+             segments, nullifies, cuts_sent, discontinued);
+    if (cuts_sent == 0) fail("no completion cut");
     ido_local_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
