@@ -263,8 +263,9 @@ list, four RAMs with one writer each and a flop array of entry states.
      - Its last completion is matched and still open on the link. The
        dynamic word holds the bytes the request waited for before it
    * - ENDING
-     - Its open completion was cut at a timeout and its Completer Abort is
-       queued. Waits for the end or nullify segment of that completion
+     - Timed out with its completion open on the link, which was cut and
+       aborted, or which is last and sent in one segment. Waits for the end
+       or nullify segment of that completion
    * - ENDED
      - Ended, waits for its next scan visit to return to the free list
 
@@ -388,14 +389,14 @@ the completion reaches deframer stage 2 one cycle after that at the earliest.
 If the end arrives first, the end is applied and the expire operation treats
 the completion as delivered. A completion sent in one segment is never cut,
 because its abort could end another TLP of the host that is still being
-written. Its remaining data is already on the link, so its expire operation
-waits for the next scan visit, by which time the end has been applied. The
-abort of such a request can therefore leave up to one scan period after its
-timeout.
+written, and its remaining data is already on the link. Its expire operation
+counts it as delivered: one that is not last is followed by the usual abort
+for the bytes after it, and a last one takes its entry to ENDING without an
+abort, since it ends the request. A sweep that meets such an ENDING entry
+sends the abort, because the deframer then ends the completion itself.
 
-ENDED entries, and entries that a cut left in ENDING until their end or
-nullify segment, are not timed out. A lookup that meets CLOSING, ENDING or
-ENDED is stray.
+ENDED and ENDING entries are not timed out. A lookup that meets CLOSING,
+ENDING or ENDED is stray.
 
 Lookup and the read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -597,8 +598,9 @@ FAIL line.
        completion, each with one abort counting the nullified bytes and the
        rest of the read late; a timeout cutting a split completion, not last
        and last, closed by its end or by a nullify; a timeout of completions
-       sent in one segment, never cut and aborted only after their end; local
-       down and link reset with a completion open. Free counts, events,
+       sent in one segment, never cut, aborted for the bytes after them or
+       ending their request at their last beat; local down and link reset
+       with a completion open. Free counts, events,
        expired bits and reservation totals are compared with the model at
        quiet points.
    * - ``lbn_rx_tb``

@@ -295,6 +295,7 @@ module lbn_trk_host
   logic rec_valid_q;
   logic rec_live_q;
   logic rec_split_q;
+  logic rec_cut_q;
   logic [IdxW-1:0] rec_idx_q;
   logic [RingHdrW-1:0] rec_hdr_q;
   logic [RingSlotW:0] rec_slots_q;
@@ -383,7 +384,8 @@ module lbn_trk_host
     end else begin
       // a leftover scan operation that meets a new allocation of its entry is dropped
       p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP))
-          && ((p0_op == OP_LOOKUP) || (p0_op == OP_NULL) || !(alloc_valid && (alloc_idx == p0_idx)));
+          && ((p0_op == OP_LOOKUP) || (p0_op == OP_NULL)
+          || !(alloc_valid && (alloc_idx == p0_idx)));
       p1_end_q <= end_valid && !clear;
     end
   end
@@ -454,6 +456,10 @@ module lbn_trk_host
   trk_event_t event_d;
   logic sent_dec;
   logic sent_end_dec;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic end_ends;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic quarantine_inc;
   logic quarantine_dec;
   logic open_take;
@@ -499,7 +505,7 @@ module lbn_trk_host
     was_open = (eff_state == TRK_PARTIAL) || (eff_state == TRK_CLOSING);
 
     if ((eff_state == TRK_PARTIAL) || (eff_state == TRK_QUARANTINE)
-        || (eff_state == TRK_CLOSING)) begin
+        || (eff_state == TRK_CLOSING) || (eff_state == TRK_ENDING)) begin
       remaining = dyn_eff.remaining;
     end else if (eff_state == TRK_LATE_OWED) begin
       remaining = dyn_owed.remaining;
@@ -528,7 +534,7 @@ module lbn_trk_host
 
     // A partial entry with its completion open holds the bytes left after that completion, and
     // a closing one the bytes left before it, so a dead completion gives both counts.
-    if (eff_state == TRK_CLOSING) begin
+    if ((eff_state == TRK_CLOSING) || (eff_state == TRK_ENDING)) begin
       open_before = remaining;
       open_after  = '0;
     end else begin
@@ -664,6 +670,8 @@ module lbn_trk_host
             end else if (eff_state == TRK_ENDING) begin
               commit_state = 1'b1;
               next_state = TRK_FREE;
+              ca_push = !rec_cut_q;
+              ca_bytes = open_before;
             end
           end
         end
@@ -680,10 +688,13 @@ module lbn_trk_host
           if (eff_state == TRK_ENDED) begin
             commit_state = 1'b1;
             next_state = TRK_FREE;
-          end else if (cur_pending && was_open && rec_hit && rec_live_q && !rec_split_q) begin
-            // a completion sent in one segment is ending on its own, decide at the next visit
-            clear_pending = 1'b0;
-          end else if (cur_pending && was_open && rec_hit && rec_live_q) begin
+          end else if (cur_pending && (eff_state == TRK_CLOSING) && rec_hit && rec_live_q
+                       && !rec_split_q) begin
+            // a last completion sent in one segment is all on the link, so it ends the request
+            commit_state = 1'b1;
+            next_state = TRK_ENDING;
+            sent_dec = 1'b1;
+          end else if (cur_pending && was_open && rec_hit && rec_live_q && rec_split_q) begin
             // cut the completion at the port, then abort for every byte it carried
             cut_d = 1'b1;
             rec_keep_share = 1'b1;
@@ -731,7 +742,8 @@ module lbn_trk_host
             commit_state = 1'b1;
             next_state = TRK_FREE;
             ca_push = was_sent || (eff_state == TRK_QUEUED) || (eff_state == TRK_LATE_OWED)
-                || (eff_state == TRK_CLOSING);
+                || (eff_state == TRK_CLOSING)
+                || ((eff_state == TRK_ENDING) && rec_hit && !rec_cut_q);
             unres_add_hdr = resv_hdr;
             unres_add_slots = resv_slots;
             sent_dec = was_sent || (eff_state == TRK_CLOSING);
@@ -739,7 +751,7 @@ module lbn_trk_host
             // the completion still open died with the link or the far host
             if (rec_hit) begin
               rec_drop = 1'b1;
-              ca_bytes = was_open ? open_before : abort_bytes;
+              ca_bytes = (was_open || (eff_state == TRK_ENDING)) ? open_before : abort_bytes;
             end
           end
         end
@@ -750,6 +762,8 @@ module lbn_trk_host
     unres_end_hdr = '0;
     unres_end_slots = '0;
     sent_end_dec = end_apply && (end_state == TRK_CLOSING);
+    end_ends = end_apply
+        && ((end_state == TRK_CLOSING) || ((end_state == TRK_ENDING) && !rec_cut_q));
     if (end_apply || rec_drop || rec_keep_share || (rec_set && rec_valid_q)) begin
       unres_end_hdr = rec_hdr_q;
       unres_end_slots = rec_slots_q;
@@ -814,10 +828,12 @@ module lbn_trk_host
     if (rec_set) begin
       rec_idx_q   <= p1_idx_q;
       rec_split_q <= p1_split_q;
+      rec_cut_q   <= 1'b0;
       rec_hdr_q   <= own_hdr;
       rec_slots_q <= own_slots;
       rec_bytes_q <= cpl_room;
     end else if (rec_keep_share) begin
+      rec_cut_q   <= 1'b1;
       rec_hdr_q   <= '0;
       rec_slots_q <= '0;
     end

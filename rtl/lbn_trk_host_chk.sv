@@ -19,8 +19,7 @@ module lbn_trk_host_chk
     input logic                     rsp_match_d,
     input logic                     cpl_last,
     input logic                     open_take,
-    input logic                     end_apply,
-    input trk_state_e               end_state,
+    input logic                     end_ends,
     input logic                     rec_valid_q,
     input logic       [   IdxW-1:0] rec_idx_q,
     input logic                     cut_d,
@@ -51,7 +50,7 @@ module lbn_trk_host_chk
   // last beat of a last completion that was open on the link
   assign ends = p1_valid_q && (ca_push
       || ((p1_op_q == OP_LOOKUP) && rsp_match_d && cpl_last && !open_take));
-  assign ends_open = end_apply && (end_state == TRK_CLOSING);
+  assign ends_open = end_ends;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

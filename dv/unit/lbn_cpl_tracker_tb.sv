@@ -688,10 +688,18 @@ module lbn_cpl_tracker_tb;
     if (k != i && m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) m_ahead[h][k]++;
     m_ca_count[h][i]++;
     ca_seen[h]++;
-    exp_unres_hdr[h] += m_resv_hdr[h][i];
-    exp_unres_slots[h] += m_resv_slots[h][i];
-    m_resv_hdr[h][i]   = 0;
-    m_resv_slots[h][i] = 0;
+    if (!lost_mode[h] && !m_null[h][i] && o_idx[h] == i && !o_split[h]) begin
+      // a completion open in one segment keeps its share until its last beat
+      exp_unres_hdr[h] += m_resv_hdr[h][i] - o_hdr[h];
+      exp_unres_slots[h] += m_resv_slots[h][i] - o_slots[h];
+      m_resv_hdr[h][i]   = o_hdr[h];
+      m_resv_slots[h][i] = o_slots[h];
+    end else begin
+      exp_unres_hdr[h] += m_resv_hdr[h][i];
+      exp_unres_slots[h] += m_resv_slots[h][i];
+      m_resv_hdr[h][i]   = 0;
+      m_resv_slots[h][i] = 0;
+    end
     if (m_null[h][i]) begin
       // a nullified completion ends its request at once, later ones are late
       m_null[h][i]  = 1'b0;
@@ -1123,7 +1131,8 @@ module lbn_cpl_tracker_tb;
       checkpoint("cut last completion");
     end
 
-    // a completion sent in one segment is never cut, its timeout waits for its last beat
+    // a completion sent in one segment is never cut: a last one ends its request when its last
+    // beat arrives, one that is not last is aborted at its timeout for the bytes after it
     for (int n = 0; n < 2; n++) begin
       alloc_one(3, 256, i);
       grant(3, i, 3, 16);
@@ -1132,14 +1141,10 @@ module lbn_cpl_tracker_tb;
       ca_before = ca_seen[3];
       wait_decided(3, i);
       wait_cycles(Period + 20);
-      if (ca_seen[3] != ca_before || cuts[3] != cut_before)
-        fail("completion in one segment cut or aborted before its last beat");
-      end_cpl(3);
-      // the abort of the rest follows at the next visit
-      m_busy[3][i] += int'(cycle - m_decided[3][i]);
-      m_blocked[3][i]++;
-      wait_cycles(Period + 20);
+      if (cuts[3] != cut_before) fail("completion in one segment cut");
       if (ca_seen[3] != ca_before + n) fail("completion in one segment: wrong abort count");
+      if (!trk_hs_sent_empty[3]) fail("sent_empty low after a timeout in one segment");
+      end_cpl(3);
       if (n == 1) late_drain(3, i);
       checkpoint("timeout of a completion in one segment");
     end
