@@ -582,10 +582,10 @@ FAIL line.
        test is checked against the window of 512 x T + 1 to 512 x T + 256
        cycles. Timeouts of sent and unsent
        entries, quarantine with entry reuse, discards, late completions. A
-       completion sent at every offset across its own timeout window, exactly
-       one outcome each, with the lookup in stage 1 in the cycle of the
-       timeout at least once and the outcome checked against the cycle order
-       at every offset. Far
+       completion sent at every offset across its own timeout window, each
+       request allocated at the same scan position, exactly one outcome each,
+       with the lookup in stage 1 in the cycle of the timeout at least once
+       and the outcome checked against the cycle order at every offset. Far
        lost and local down. Link reset with queued, sent, partial, expired and
        quarantined entries on every host and an allocation in the reset
        cycle, checked for exactly one Completer Abort per live entry, freed

@@ -1293,6 +1293,9 @@ module lbn_cpl_tracker_tb;
       int ca_before;
       longint start;
       longint p1;
+      // every request is allocated when the scan reads its own offset, so its timeout falls at
+      // the same age and one offset of the sweep meets it in the cycle of the timeout
+      while (dut.scan_ptr_q != trk_ing_alloc_idx[1][TrkIdxW-2:0]) step();
       alloc_one(1, 8, i);
       start = cycle - 1;
       grant(1, i, 0, 1);

@@ -147,6 +147,7 @@ module lbn_rx_tb;
     bit          local_cpl;
     bit          nullified;
     bit          split;
+    bit          directed;
     bit          cut;
     bit          marker;
     int          seq;
@@ -588,7 +589,8 @@ module lbn_rx_tb;
       it = cpl_lookups.pop_front();
       if (dfr_trk_req_hdr[95:0] !== it.hdr[95:0] || int'(dfr_trk_req_host) != it.host)
         fail("completion lookup header or host");
-      if (dfr_trk_req_open !== (it.split || (it.last_beat != it.beat))
+      // items built by hand carry no beat numbers, only their split flag is known
+      if ((!it.directed && dfr_trk_req_open !== (it.split || (it.last_beat != it.beat)))
           || dfr_trk_req_split !== it.split)
         fail($sformatf("completion lookup open %0d split %0d for a tlp in beats %0d to %0d",
                        dfr_trk_req_open, dfr_trk_req_split, it.beat, it.last_beat));
@@ -1126,6 +1128,8 @@ module lbn_rx_tb;
     it.drop = 1'b0;
     it.local_cpl = 1'b0;
     it.nullified = 1'b0;
+    it.split = 1'b0;
+    it.directed = 1'b1;
     it.data.delete();
     for (int j = 0; j < len_dw; j++) it.data.push_back($urandom);
     it.seq = host_seq[1]++;
@@ -1166,6 +1170,7 @@ module lbn_rx_tb;
     // first segment of the open tlp, the header and four data slots
     open_it = directed_item(open_cls, 64);
     open_it.nullified = 1'b1;
+    open_it.split = 1'b1;
     other_it = directed_item(CLASS_NP, 1);
     next_it = directed_item(open_cls, 8);
     first = 4;
