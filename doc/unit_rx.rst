@@ -382,12 +382,10 @@ register, or that of an open lookup in stage 1. Scan operations are issued only
 while the abort queue has two free places, so the abort of a nullify always
 finds room.
 
-A request can time out only while the deframer may still write its open
-completion, and the cut ends it before more data is written: the cut is seen
-by the deframer one cycle after the expire operation, and the next beat of
-the completion reaches deframer stage 2 one cycle after that at the earliest.
-If the end arrives first, the end is applied and the expire operation treats
-the completion as delivered. A completion sent in one segment is never cut,
+The deframer sees a cut one cycle after the expire operation, before any beat
+of the completion that the tracker has not seen in stage 0 reaches deframer
+stage 2, so none of its later data is written. If the end arrives first, it
+is applied and the expire operation treats the completion as delivered. A completion sent in one segment is never cut,
 because its abort could end another TLP of the host that is still being
 written, and its remaining data is already on the link. Its expire operation
 counts it as delivered: one that is not last is followed by the usual abort
