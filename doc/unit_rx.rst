@@ -611,8 +611,13 @@ FAIL line.
        checks that one abort is issued, that only completions and at most one
        TLP per port already handed over reach the ports, that no credit is
        returned after the reset and that every ring is back to its full size.
-       Traffic then resumes with fresh link credits. The lookup's open and
-       split flags and the end and nullify signals for the tracker are
+       Traffic then resumes with fresh link credits. Two reinit phases pulse
+       ``reinit`` for host 1 while a 256-byte write, then a completion, is
+       open on the link, once with its header held at the port and once
+       taken. The open TLP must not end good, its last segment must not be
+       written, and an NP sent before that segment and the next TLP of the
+       ring must arrive whole with one credit release each. The lookup's open
+       and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions
        the tracker model times out right after their first segment, and
        checks that they end with a discontinue beat or never reach the port,
