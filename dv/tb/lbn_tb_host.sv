@@ -342,6 +342,7 @@ module lbn_tb_host
           data_pending[0].data_beats(),
           data_pending[0].uid
       );
+    if (ctl.egr_open != 0) ctl.egr_reset_open++;
     hdr_pending.delete();
     data_pending.delete();
     data_beat = 0;
@@ -474,6 +475,9 @@ module lbn_tb_host
          egr_data_last != egr_beat_offered.last ||
          egr_data_discontinue != egr_beat_offered.discontinue))
       tb_error($sformatf("die %0d host %0d: egress data beat withdrawn or changed before taken",
+                         DIE, HOST));
+    if (rst_n && egr_data_valid && egr_data_discontinue && !egr_data_last)
+      tb_error($sformatf("die %0d host %0d: egress discontinue on a beat without data_last",
                          DIE, HOST));
     egr_beat_held = egr_data_valid && !egr_data_ready;
     egr_beat_offered = '{egr_data, egr_data_last, egr_data_discontinue};

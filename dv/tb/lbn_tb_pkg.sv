@@ -338,6 +338,7 @@ package lbn_tb_pkg;
     int egr_cut = 0;
     int egr_open = 0;
     int egr_open_max = 0;
+    int egr_reset_open = 0;
     bit measure = 0;
     longint measure_bytes = 0;
     time measure_first = 0;
