@@ -703,7 +703,8 @@ package lbn_tb_scoreboard;
     function string where_else(input int die, input int host, input lbn_tb_tlp obs);
       foreach (ordered[die][host][i]) begin
         lbn_tb_expect item = ordered[die][host][i];
-        if (item.kind != EXP_NP && item.hdr === obs.hdr) begin
+        if ((item.kind == EXP_NP) ? mask_req_tag(item.hdr) === mask_req_tag(obs.hdr) :
+            item.hdr === obs.hdr) begin
           int first_diff = -1;
           foreach (obs.payload[j])
           if (j < item.sent.payload.size() && obs.payload[j] !== item.sent.payload[j]) begin
