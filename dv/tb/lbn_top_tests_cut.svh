@@ -6,6 +6,12 @@
   localparam real CutLatencySlack = 1.10;
   localparam int CutLatencyExtra = 4;
   localparam logic [ApbAddrW-1:0] CutLateCplCount = 16'h0020;
+  localparam int CutIngRingPHdr = 48;
+  localparam int CutIngRingPSlots = 256;
+  localparam int CutEgrRingPHdr = 64;
+  localparam int CutEgrRingPSlots = 256;
+  localparam int CutEgrRingCplHdr = 544;
+  localparam int CutEgrRingCplSlots = 704;
 
   // a request whose data pauses after some beats, or that its controller discontinues
   function automatic lbn_tb_tlp cut_request(input int die, input int host, input gen_kind_e kind,
@@ -179,6 +185,8 @@
              sb.cut_count[1][1], sb.cut_lost[1][1]);
     if (!receiver && sb.cut_count[1][1] == 0)
       tb_error("the partly delivered write was not ended with discontinue at die B host 1");
+    if (receiver && get_host(1, 1).egr_reset_open == 0)
+      tb_error("die B host 1 entered hot reset with no write partly delivered at its port");
     cut_rejoin_traffic(150);
   endtask
 
@@ -220,6 +228,8 @@
     if (!open_at_reset) tb_error("no write was partly delivered at die B host 1 when the reset hit");
     if (die == 0 && sb.cut_count[1][1] == 0)
       tb_error("the partly delivered write was not ended with discontinue after die A's reset");
+    if (die == 1 && get_host(1, 1).egr_reset_open == 0)
+      tb_error("die B was reset with no write partly delivered at its host 1 port");
     cut_rejoin_traffic(100);
   endtask
 
@@ -460,6 +470,183 @@
     drain(200_000);
   endtask
 
+  // a completion from the link lands behind a write whose data is still paused at its sender, and
+  // its request times out at the requester; the abort may pass the write, the completion never
+  // reaches the port after it
+  task automatic test_cut_cpl_behind_paused();
+    lbn_tb_host_ctl requester = get_host(1, 2);
+    lbn_tb_host_ctl completer = get_host(0, 2);
+    gen_kind_e kinds[4] = '{GEN_CFGWR0, GEN_IOWR, GEN_MRD32, GEN_MRD32};
+    int sizes[4] = '{4, 4, 4, 64};
+    int rounds = 4;
+    int timeout_units = 11;
+    int pause_cycles = 9_000;
+    int reads = 0;
+    int timeouts;
+    int late;
+    bring_up();
+    apb_write(1, host_reg(2, RegCplTimeout), timeout_units);
+    apb_write(1, RegCommit, 1);
+    wait_core(1, 200);
+    sb.ca_min = time'(timeout_units * ScanPeriodCycles) * CorePeriodPs;
+
+    foreach (kinds[i]) begin
+      int paused = completer.ing_paused;
+      int taken;
+      int aborts = sb.timeout_aborts[1][2];
+      int cycles = 0;
+      longint pause_seen;
+      bit seen;
+      completer.send_queue.push_back(cut_request(0, 2, GEN_MWR32, 512, 2, pause_cycles));
+      while (completer.ing_paused == paused && cycles < CutOpenWait) begin
+        wait_core(0);
+        cycles++;
+      end
+      if (completer.ing_paused == paused) tb_error("the write at die A host 2 never paused");
+      taken = completer.ing_tlps;
+      requester.send_queue.push_back(make_request(requester, kinds[i], sizes[i]));
+      if (kinds[i] == GEN_MRD32) reads++;
+
+      // an answer without data goes into die A while the write still waits for its data
+      if (kinds[i] != GEN_MRD32) begin
+        cycles = 0;
+        while (completer.ing_tlps == taken && cycles < CutOpenWait) begin
+          wait_core(0);
+          cycles++;
+        end
+        pause_seen = completer.ing_pause_cycles;
+        wait_core(0, 20);
+        if (completer.ing_tlps == taken || completer.ing_pause_cycles == pause_seen)
+          tb_error($sformatf("round %0d: the %s answer was not taken at die A during the pause",
+                             i, kinds[i].name()));
+      end
+      cut_wait_open(1, 2, CutOpenWait, seen);
+      if (!seen) tb_error($sformatf("round %0d: the paused write never reached die B host 2 in part", i));
+
+      drain(pause_cycles + 20_000);
+      $display("round %0d: %s from die B host 2, %0d completer aborts so far", i, kinds[i].name(),
+               sb.timeout_aborts[1][2]);
+      if (sb.timeout_aborts[1][2] != aborts + 1)
+        tb_error($sformatf("round %0d: the %s request behind the paused write got %0d completer aborts",
+                           i, kinds[i].name(), sb.timeout_aborts[1][2] - aborts));
+    end
+    sb.ca_min = 0;
+
+    cut_host_count(1, 2, RegTimeoutCount, timeouts);
+    cut_host_count(1, 2, CutLateCplCount, late);
+    $display("die B host 2: %0d requests, %0d completer aborts, TIMEOUT_COUNT %0d, LATE_CPL_COUNT %0d, %0d answers in time",
+             rounds, sb.timeout_aborts[1][2], timeouts, late, sb.answered_in_time);
+    if (timeouts != rounds)
+      tb_error($sformatf("TIMEOUT_COUNT %0d, expected %0d", timeouts, rounds));
+    if (late < reads || late > rounds)
+      tb_error($sformatf("LATE_CPL_COUNT %0d, expected %0d to %0d", late, reads, rounds));
+    if (completer.ing_paused != rounds)
+      tb_error($sformatf("die A host 2 paused %0d writes, %0d planned", completer.ing_paused,
+                         rounds));
+
+    apb_write(1, host_reg(2, RegCplTimeout), CplTimeoutReset);
+    apb_write(1, RegCommit, 1);
+    wait_core(1, 200);
+    queue_random(0, 2, 60, 0);
+    queue_random(1, 2, 60, 0);
+    drain(200_000);
+  endtask
+
+  // tlps from a list, in order, that fit in a ring of the given header entries and data slots
+  function automatic int cut_fit(input lbn_tb_tlp list[$], input int first, input int hdr_entries,
+                                 input int slots);
+    int count = 0;
+    for (int i = first; i < list.size() && count < hdr_entries; i++) begin
+      int need = hdr_has_data(list[i].hdr) ? data_units(hdr_length_dw(list[i].hdr)) : 0;
+      if (need > slots) break;
+      slots -= need;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // writes taken at die A host 1 or reads delivered at die B host 3, whichever a step watches
+  function automatic int cut_progress(input bit reads);
+    if (reads) return sb.received_class[1][3][CLASS_NP];
+    return get_host(0, 1).ing_tlps;
+  endfunction
+
+  task automatic cut_settle(input bit reads, input int quiet);
+    int last = -1;
+    int settled = 0;
+    int cycles = 0;
+    while (settled < quiet && cycles < 100_000) begin
+      wait_core(0, 100);
+      cycles += 100;
+      settled = (cut_progress(reads) == last) ? settled + 100 : 0;
+      last = cut_progress(reads);
+    end
+    if (settled < quiet) tb_error($sformatf("%s never settled", reads ? "reads" : "writes"));
+  endtask
+
+  // one ring at its last credits, small tlps back to back, so grants in flight meet the checks
+  task automatic test_cut_last_credits();
+    lbn_tb_host_ctl writer = get_host(0, 1);
+    lbn_tb_host_ctl target = get_host(1, 1);
+    lbn_tb_host_ctl requester = get_host(0, 3);
+    lbn_tb_tlp writes[$];
+    int start;
+    int taken;
+    int far_fit;
+    int near_fit;
+    int seen;
+    int queued;
+    int limit;
+    int reads = 300;
+    bring_up();
+
+    // posted, far egress ring full
+    target.egr_ready_percent = 0;
+    repeat (400) writes.push_back(make_request(writer, GEN_MWR32, 4 * int'(urand_range(1, 16))));
+    start = writer.ing_tlps;
+    foreach (writes[i]) writer.send_queue.push_back(writes[i]);
+    cut_settle(0, 3000);
+    taken = writer.ing_tlps - start;
+    far_fit = cut_fit(writes, 0, CutEgrRingPHdr, CutEgrRingPSlots);
+    near_fit = cut_fit(writes, far_fit, CutIngRingPHdr, CutIngRingPSlots);
+    $display("die A host 1: %0d writes taken with die B host 1 stopped, %0d fit the far ring and %0d the ingress ring",
+             taken, far_fit, near_fit);
+    if (taken > far_fit + near_fit)
+      tb_error($sformatf("%0d writes taken while die B host 1 takes nothing, at most %0d fit",
+                         taken, far_fit + near_fit));
+    if (taken <= near_fit) tb_error("no write crossed the link before the far ring filled");
+
+    // posted, far ring drained a few entries at a time
+    target.egr_ready_percent = 4;
+    repeat (300)
+    writer.send_queue.push_back(make_request(writer, GEN_MWR32, 4 * int'(urand_range(1, 16))));
+    cut_settle(0, 3000);
+    target.egr_ready_percent = 100;
+    drain(200_000);
+
+    // completion space, requester egress stopped with completions arriving
+    requester.egr_ready_percent = 0;
+    repeat (reads) requester.send_queue.push_back(cut_read(0, 3, 64));
+    cut_settle(1, 5000);
+    seen = sb.received_class[1][3][CLASS_NP];
+    queued = sb.np_count[0][3] - seen;
+    limit = sb.ref_model.np_capacity(CutEgrRingCplHdr, CutEgrRingCplSlots, queued, 16, 0);
+    $display("die A host 3: %0d reads of 64 bytes sent with its egress stopped, %0d queued, limit %0d",
+             seen, queued, limit);
+    if (seen != limit)
+      tb_error($sformatf("%0d reads sent with %0d queued, the limit is %0d", seen, queued, limit));
+
+    // completion space, requester egress trickling
+    requester.egr_ready_percent = 4;
+    repeat (reads) requester.send_queue.push_back(cut_read(0, 3, chance(50) ? 4 : 64));
+    cut_settle(1, 5000);
+    requester.egr_ready_percent = 100;
+    drain(200_000);
+    if (sb.received_class[1][3][CLASS_NP] != 2 * reads || sb.ur_count[0][3] != 0)
+      tb_error($sformatf("die A host 3: %0d of %0d reads delivered, %0d refused",
+                         sb.received_class[1][3][CLASS_NP], 2 * reads, sb.ur_count[0][3]));
+  endtask
+
   // throughput with incomplete tlps present, then latency of every type and size
   task automatic test_perf_cut();
     real gbps;
@@ -469,6 +656,8 @@
     full_rate_hosts();
     bring_up();
     for (int header = 0; header < 2; header++) begin
+      int open_first = g_die[0].u_mon.open_first_segments;
+      int continuations = g_die[0].u_mon.cont_segments;
       for (int h = 0; h < NumHosts; h++) begin
         lbn_tb_host_ctl ctl = get_host(0, h);
         for (int i = 0; i < count; i++) begin
@@ -483,6 +672,9 @@
       measure_throughput(1, 4'hf, longint'(count) * 4 * 256, gbps);
       $display("THROUGHPUT %0.1f Gb/s %0d DW headers die A to B, hosts 0 and 1 pausing (target %0.0f, %s)",
                gbps, header ? 4 : 3, ThroughputTarget, verdict(gbps >= ThroughputTarget));
+      $display("%0d writes sent incomplete and %0d continuation segments during the run",
+               g_die[0].u_mon.open_first_segments - open_first,
+               g_die[0].u_mon.cont_segments - continuations);
       if (gbps < ThroughputTarget)
         tb_error($sformatf("throughput %0.1f Gb/s with %0d DW headers and paused hosts", gbps,
                            header ? 4 : 3));
@@ -559,6 +751,8 @@
       "cut_cpl_nullify_split": fork test_cut_cpl_nullify(1); join
       "cut_cpl_timeout_partial": fork test_cut_cpl_timeout_partial(); join
       "cut_malformed": fork test_cut_malformed(); join
+      "cut_cpl_behind_paused": fork test_cut_cpl_behind_paused(); join
+      "cut_last_credits": fork test_cut_last_credits(); join
       "perf_cut": fork test_perf_cut(); join
       default: found = 1'b0;
     endcase
