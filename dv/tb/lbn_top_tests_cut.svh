@@ -524,8 +524,9 @@
       if (!seen) tb_error($sformatf("round %0d: the paused write never reached die B host 2 in part", i));
 
       drain(pause_cycles + 20_000);
-      $display("round %0d: %s from die B host 2, %0d completer aborts so far", i, kinds[i].name(),
-               sb.timeout_aborts[1][2]);
+      cut_host_count(1, 2, CutLateCplCount, late);
+      $display("round %0d: %s from die B host 2, %0d completer aborts and LATE_CPL_COUNT %0d so far",
+               i, kinds[i].name(), sb.timeout_aborts[1][2], late);
       if (sb.timeout_aborts[1][2] != aborts + 1)
         tb_error($sformatf("round %0d: the %s request behind the paused write got %0d completer aborts",
                            i, kinds[i].name(), sb.timeout_aborts[1][2] - aborts));
@@ -589,7 +590,9 @@
     lbn_tb_host_ctl writer = get_host(0, 1);
     lbn_tb_host_ctl target = get_host(1, 1);
     lbn_tb_host_ctl requester = get_host(0, 3);
+    lbn_tb_host_ctl completer = get_host(1, 3);
     lbn_tb_tlp writes[$];
+    int held;
     int start;
     int taken;
     int far_fit;
@@ -607,7 +610,10 @@
     foreach (writes[i]) writer.send_queue.push_back(writes[i]);
     cut_settle(0, 3000);
     taken = writer.ing_tlps - start;
-    far_fit = cut_fit(writes, 0, CutEgrRingPHdr, CutEgrRingPSlots);
+
+    // the write offered at die B host 1 may have left its ring for the port
+    held = host_egr_hdr_valid[1][1] ? 1 : 0;
+    far_fit = held + cut_fit(writes, held, CutEgrRingPHdr, CutEgrRingPSlots);
     near_fit = cut_fit(writes, far_fit, CutIngRingPHdr, CutIngRingPSlots);
     $display("die A host 1: %0d writes taken with die B host 1 stopped, %0d fit the far ring and %0d the ingress ring",
              taken, far_fit, near_fit);
@@ -624,20 +630,21 @@
     target.egr_ready_percent = 100;
     drain(200_000);
 
-    // completion space, requester egress stopped with completions arriving
-    requester.egr_ready_percent = 0;
+    // completion space, completions held back so the ring holds only reservations
+    completer.hold_completions = 1;
     repeat (reads) requester.send_queue.push_back(cut_read(0, 3, 64));
     cut_settle(1, 5000);
     seen = sb.received_class[1][3][CLASS_NP];
     queued = sb.np_count[0][3] - seen;
     limit = sb.ref_model.np_capacity(CutEgrRingCplHdr, CutEgrRingCplSlots, queued, 16, 0);
-    $display("die A host 3: %0d reads of 64 bytes sent with its egress stopped, %0d queued, limit %0d",
+    $display("die A host 3: %0d reads of 64 bytes sent with their completions held, %0d queued, limit %0d",
              seen, queued, limit);
     if (seen != limit)
       tb_error($sformatf("%0d reads sent with %0d queued, the limit is %0d", seen, queued, limit));
 
-    // completion space, requester egress trickling
+    // completion space, completions filling the ring while the requester takes a few
     requester.egr_ready_percent = 4;
+    completer.hold_completions = 0;
     repeat (reads) requester.send_queue.push_back(cut_read(0, 3, chance(50) ? 4 : 64));
     cut_settle(1, 5000);
     requester.egr_ready_percent = 100;
