@@ -163,7 +163,8 @@ package lbn_tb_scoreboard;
             reason
         );
 
-      if (cls == CLASS_NP || outcome == OUT_DROP_UR) begin
+      // a discontinued np takes no tracker entry and is never answered
+      if ((cls == CLASS_NP || outcome == OUT_DROP_UR) && outcome != OUT_ABANDON) begin
         np = new();
         np.req = tlp;
         np.die = tlp.die;
