@@ -470,9 +470,8 @@
     drain(200_000);
   endtask
 
-  // a completion from the link lands behind a write whose data is still paused at its sender, and
-  // its request times out at the requester; the abort may pass the write, the completion never
-  // reaches the port after it
+  // a completion from the link waits behind a write whose data is paused at its sender, so its
+  // request times out, and the abort may pass the write while the completion never follows it
   task automatic test_cut_cpl_behind_paused();
     lbn_tb_host_ctl requester = get_host(1, 2);
     lbn_tb_host_ctl completer = get_host(0, 2);
