@@ -163,7 +163,8 @@ package lbn_tb_scoreboard;
             reason
         );
 
-      if (cls == CLASS_NP || outcome == OUT_DROP_UR) begin
+      // a discontinued np takes no tracker entry and is never answered
+      if ((cls == CLASS_NP || outcome == OUT_DROP_UR) && outcome != OUT_ABANDON) begin
         np = new();
         np.req = tlp;
         np.die = tlp.die;
@@ -703,7 +704,8 @@ package lbn_tb_scoreboard;
     function string where_else(input int die, input int host, input lbn_tb_tlp obs);
       foreach (ordered[die][host][i]) begin
         lbn_tb_expect item = ordered[die][host][i];
-        if (item.kind != EXP_NP && item.hdr === obs.hdr) begin
+        if ((item.kind == EXP_NP) ? mask_req_tag(item.hdr) === mask_req_tag(obs.hdr) :
+            item.hdr === obs.hdr) begin
           int first_diff = -1;
           foreach (obs.payload[j])
           if (j < item.sent.payload.size() && obs.payload[j] !== item.sent.payload[j]) begin
