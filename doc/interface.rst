@@ -350,21 +350,31 @@ with any completion whose status is not Successful Completion.
 
 The tracker holds 512 entries per host, but fewer requests may be on the link
 at once, because an NP is sent only when the requester's egress completion
-ring can hold its worst-case completions. An NP reserves one header entry when
-it is written into the ingress store and, when it is sent, n - 1 further
+ring can hold its worst-case completions. Every NP header credit given to the
+host takes one header entry of the ring, and the NP keeps that entry when it is
+written into the ingress store. When the NP is sent it takes n - 1 further
 header entries and S data slots, where n and S are the completion count and
 data slots of its worst-case completions (64-byte read completion boundary,
 16-byte slots). For a memory read of L DW at DW offset a = Addr[5:2] in its
 64-byte block, n = floor((a + L + 15) / 16), S = ceil(L / 4) when n = 1, and
 S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
-when n > 1. Two header entries of the ring are kept back. With the egress
-completion ring at H header entries and D data slots, and no completion
-waiting in it, a host with Q NPs queued but not yet sent can have at most N
-reads of one size sent and outstanding::
+when n > 1. An NP is sent only if at least two header entries of the ring stay
+free after it, and a credit is given only while at least one entry is free.
 
-   N = min(512 - Q, floor((H - 2 - Q) / n), floor(D / S))
+With the egress completion ring at H header entries and D data slots, no
+completion waiting in it, and R entries held at ingress (NPs queued but not
+sent, plus NP header credits the host has not used), a host never has more
+than N reads of one size sent and outstanding::
 
-With the reset ring sizes (H = 544, D = 704) and Q = 0:
+   N = min(512 - R, floor((H - R) / n), floor(D / S))
+
+While a read is queued, sending stops only when the next read does not fit,
+that is when fewer than n + 1 header entries or fewer than S data slots are
+free. A host that is limited by header entries therefore reaches N or N - 1,
+depending on whether its last credit was given before or after its last read
+was sent.
+
+With the reset ring sizes (H = 544, D = 704) and R = 0:
 
 .. list-table:: Outstanding reads per host, reset ring sizes
    :header-rows: 1

@@ -44,11 +44,14 @@ least every ``cfg_credit_refresh`` / 13 cycles.
 Completion space is tracked per host as a reservation of header entries and
 data slots against the local egress Cpl ring. It grows by one header for every
 NP written at ingress (``ing_cm_np_write``) and by the grant reservation
-(``arb_cm_resv_*``). It shrinks by ``trk_cm_unreserve_*``. The space shown to the
-arbiter is the egress free space less the reservation less two headers. The two
-headers are held back because the ingress can reserve a header in each of the
-two cycles before a grant reaches the counters. The ingress sees the free space
-less the reservation less ``ing_cm_np_promised``.
+(``arb_cm_resv_*``). It shrinks by ``trk_cm_unreserve_*``. The ingress sees the
+free space less the reservation less ``ing_cm_np_promised``, the NP header
+credits given to the host and not yet written. The arbiter sees that space less
+two further headers. Promised credits are left out of the arbiter's view
+because each one already owns a ring entry, and a grant that took it would
+leave an NP written later without room for its completion. The two headers are
+held back because the ingress can give a credit in each of the two cycles
+before its count reaches the arbiter's view.
 
 The far target has two MGMT request buffers. ``cm_mg_credit_ok`` is high while
 the far MGMT limit exceeds the requests sent. Every ``mg_cm_req_freed`` pulse
@@ -234,5 +237,7 @@ lowers it between the two cycles without any grant.
      - 2006 grants in 2000 cycles, every grant on the cycle after the previous one
    * - the same ring on 5 header and 20 data credits, released 5 to 60 cycles after use
      - 263 grants, 121 of them back to back, no credit overrun
+   * - completions held on rings of 96 headers, NP header credits given as the ingress gives them
+     - no ring booked beyond its size, 5834 of 6300 cycles within two headers of full with credits out
    * - longest interval between updates of one channel, header taken every 4 cycles
      - 52 cycles (bound 64)

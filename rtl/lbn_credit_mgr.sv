@@ -60,8 +60,9 @@ module lbn_credit_mgr
   localparam int ResvHdrW = RingHdrW + 1;
   localparam int ResvSlotW = RingSlotW + 2;
 
-  // the ingress can reserve a header in each of the two cycles before a grant reaches these
-  // counters, so the arbiter view keeps that many headers back
+  // Header credits given to the host already own a ring entry each, so the arbiter view leaves
+  // them out. The ingress can give a credit in each of the two cycles before its count reaches
+  // the arbiter view, so that view keeps two more headers back.
   localparam int CplHdrGuard = 2;
 
   typedef logic [NumCredChans-1:0] chan_vec_t;
@@ -96,6 +97,7 @@ module lbn_credit_mgr
   logic        [    NumHosts-1:0][ ResvSlotW-1:0]                resv_slots_next;
   logic        [    NumHosts-1:0][    ResvHdrW:0]                hdr_room;
   logic        [    NumHosts-1:0][   ResvSlotW:0]                slot_room;
+  logic        [    NumHosts-1:0][    ResvHdrW:0]                arb_hdr_held;
 
   // update rotation
   chan_vec_t                                                     dirty_q;
@@ -304,6 +306,7 @@ module lbn_credit_mgr
     for (int h = 0; h < NumHosts; h++) begin
       hdr_room[h] = (ResvHdrW + 1)'(eg_cm_cpl_free_hdr[h]) - (ResvHdrW + 1)'(resv_hdr_next[h]);
       slot_room[h] = (ResvSlotW + 1)'(eg_cm_cpl_free_data[h]) - (ResvSlotW + 1)'(resv_slots_next[h]);
+      arb_hdr_held[h] = (ResvHdrW + 1)'(ing_cm_np_promised[h]) + (ResvHdrW + 1)'(CplHdrGuard);
     end
   end
 
@@ -314,10 +317,10 @@ module lbn_credit_mgr
       cm_ing_cpl_hdr_free   <= '0;
     end else begin
       for (int h = 0; h < NumHosts; h++) begin
-        if (hdr_room[h][ResvHdrW] || (hdr_room[h] < (ResvHdrW + 1)'(CplHdrGuard))) begin
+        if (hdr_room[h][ResvHdrW] || (hdr_room[h] < arb_hdr_held[h])) begin
           cm_arb_cpl_hdr_avail[h] <= '0;
         end else begin
-          cm_arb_cpl_hdr_avail[h] <= RingHdrW'(hdr_room[h] - (ResvHdrW + 1)'(CplHdrGuard));
+          cm_arb_cpl_hdr_avail[h] <= RingHdrW'(hdr_room[h] - arb_hdr_held[h]);
         end
         if (hdr_room[h][ResvHdrW] || (hdr_room[h] < (ResvHdrW + 1)'(ing_cm_np_promised[h]))) begin
           cm_ing_cpl_hdr_free[h] <= '0;

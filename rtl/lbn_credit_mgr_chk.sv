@@ -100,6 +100,13 @@ module lbn_credit_mgr_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         (resv_hdr_q[h] <= CountW'(cfg_egr_ring[h].hdr_size[CLASS_CPL])) &&
         (resv_slots_q[h] <= CountW'(cfg_egr_ring[h].data_size[CLASS_CPL])));
+
+    // the ingress reloads its opening credits while the host is down, whatever is reserved
+    a_promise_within_ring :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        hs_ctrl[h].up |->
+        (resv_hdr_q[h] + CountW'(ing_cm_np_promised[h]) <=
+         CountW'(cfg_egr_ring[h].hdr_size[CLASS_CPL])));
     a_unreserve_covered :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         unreserve_here[h] |-> (CountW'(trk_cm_unreserve_hdr) <= resv_hdr_add[h]) &&

@@ -164,18 +164,13 @@ package lbn_tb_ref;
 
     // reads of L dw at dw offset a in their 64-byte block that one host can have sent and
     // outstanding, with Q requests queued and an egress Cpl ring of H headers and D slots
-    function int np_capacity(input int hdr_entries, input int data_slots, input int queued,
-                             input int length_dw, input int dw_offset);
-      int n = (dw_offset + length_dw + 15) / 16;
-      int slots;
-      int limit;
-      if (n == 1) slots = (length_dw + 3) / 4;
+    // worst-case completions of a memory read, 64-byte completion boundary
+    function void read_cpl_need(input int length_dw, input int dw_offset, output int count,
+                                output int slots);
+      count = (dw_offset + length_dw + 15) / 16;
+      if (count == 1) slots = (length_dw + 3) / 4;
       else
-        slots = (4 - dw_offset / 4) + ((dw_offset + length_dw - 1) % 16) / 4 + 1 + 4 * (n - 2);
-      limit = TrkEntries - queued;
-      if ((hdr_entries - 2 - queued) / n < limit) limit = (hdr_entries - 2 - queued) / n;
-      if (data_slots / slots < limit) limit = data_slots / slots;
-      return limit;
+        slots = (4 - dw_offset / 4) + ((dw_offset + length_dw - 1) % 16) / 4 + 1 + 4 * (count - 2);
     endfunction
 
     // ur completion for a request dropped at ingress, an atomic reports its operand size

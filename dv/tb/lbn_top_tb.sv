@@ -581,11 +581,12 @@ module lbn_top_tb;
     drain();
   endtask
 
-  // one read size per host with completions held, each host stops at the outstanding limit
-  // that the specification gives for its size and queue
+  // one read size per host with completions held, each host stops where the next read no
+  // longer fits and never books more than its completion ring and tracker hold
   task automatic test_np_capacity();
     int cpl_ring_hdr = 544;
     int cpl_ring_slots = 704;
+    int cpl_hdr_kept = 2;
     int length_dw[NumHosts] = '{1, 16, 16, 8};
     int dw_offset[NumHosts] = '{0, 0, 1, 12};
     int count[NumHosts] = '{TrkEntries + 8, 240, 200, 330};
@@ -616,15 +617,30 @@ module lbn_top_tb;
       last_seen = count_class(1, CLASS_NP);
     end
     for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
       int seen = sb.received_class[1][h][CLASS_NP];
       int queued = sb.np_count[0][h] - seen;
-      int limit = sb.ref_model.np_capacity(cpl_ring_hdr, cpl_ring_slots, queued, length_dw[h],
-                                           dw_offset[h]);
-      $display("host %0d: reads of %0d bytes at dw %0d, %0d outstanding, %0d queued, limit %0d", h,
-               4 * length_dw[h], dw_offset[h], seen, queued, limit);
-      if (seen != limit)
-        tb_error($sformatf("host %0d: %0d reads outstanding with %0d queued, the limit is %0d", h,
-                           seen, queued, limit));
+      int held = queued + ctl.ing_cred_hdr[CLASS_NP];
+      int cpl_count;
+      int cpl_slots;
+      int hdr_free;
+      int slots_free;
+      sb.ref_model.read_cpl_need(length_dw[h], dw_offset[h], cpl_count, cpl_slots);
+      hdr_free = cpl_ring_hdr - held - cpl_count * seen;
+      slots_free = cpl_ring_slots - cpl_slots * seen;
+      $display("host %0d: reads of %0d bytes at dw %0d, %0d outstanding, %0d held (%0d queued)",
+               h, 4 * length_dw[h], dw_offset[h], seen, held, queued);
+      $display("host %0d: %0d completion headers and %0d slots left free", h, hdr_free,
+               slots_free);
+      if (hdr_free < 0 || slots_free < 0 || seen + held > TrkEntries)
+        tb_error($sformatf("host %0d: %0d reads outstanding and %0d held overbook the ring or tracker",
+                           h, seen, held));
+      if (queued > 0 && hdr_free >= cpl_count - 1 + cpl_hdr_kept && slots_free >= cpl_slots)
+        tb_error($sformatf("host %0d: %0d reads queued while the next one fits (%0d headers free)",
+                           h, queued, hdr_free));
+      if (queued == 0 && seen + held != TrkEntries && sb.np_count[0][h] != count[h])
+        tb_error($sformatf("host %0d: %0d of %0d reads accepted with tracker entries left", h,
+                           sb.np_count[0][h], count[h]));
     end
     for (int h = 0; h < NumHosts; h++) begin
       lbn_tb_host_ctl target = get_host(1, h);

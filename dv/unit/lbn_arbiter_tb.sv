@@ -14,6 +14,7 @@ module lbn_arbiter_tb;
   localparam int ShareTolerancePct = 5;
   localparam int StarveSlack = 12;
   localparam int MgmtBuffers = 2;
+  localparam int PromiseCap = 8;
 
   class req_c;
     int         host;
@@ -189,6 +190,8 @@ module lbn_arbiter_tb;
   bit                                    random_expire;
   bit                                    far_release_on;
   int                                    np_made;
+  bit                                    promise_on;
+  bit                                    hold_cpl;
 
   // store heads
   req_c                                  queue           [  NumHosts] [  NumClasses] [$];
@@ -237,6 +240,9 @@ module lbn_arbiter_tb;
   int                                    occ_slots       [  NumHosts];
   int                                    cpl_ring_hdr;
   int                                    cpl_ring_slots;
+  int                                    promised        [  NumHosts];
+  bit                                    promise_last    [  NumHosts];
+  longint                                tight_promised;
   cpl_c                                  cpl_queue       [         $];
   longint                                cpl_due         [         $];
   int                                    drain_hdr       [         $];
@@ -562,10 +568,13 @@ module lbn_arbiter_tb;
     lrx_cm_upd_valid       <= 1'b0;
     mg_cm_req_sent         <= 1'b0;
     mg_cm_req_freed        <= 1'b0;
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_cm_np_promised[h] <= 8'(promised[h]);
+    end
     if (rst_n && !quiet) begin
 
       // completions arrive one per cycle and drain later
-      if (cpl_queue.size() != 0 && cpl_due[0] <= cycle) begin
+      if (!hold_cpl && cpl_queue.size() != 0 && cpl_due[0] <= cycle) begin
         cpl_c c;
         c = cpl_queue.pop_front();
         void'(cpl_due.pop_front());
@@ -595,6 +604,13 @@ module lbn_arbiter_tb;
         if (resv_hdr[h] + occ_hdr[h] > cpl_ring_hdr || resv_slots[h] + occ_slots[h] > cpl_ring_slots) begin
           fail($sformatf("host %0d completion ring overbooked", h));
         end
+        if (resv_hdr[h] + occ_hdr[h] + promised[h] > cpl_ring_hdr) begin
+          fail($sformatf("host %0d completion ring overbooked with %0d headers promised", h,
+                         promised[h]));
+        end
+        if (promised[h] != 0 && resv_hdr[h] + occ_hdr[h] + promised[h] + CplGuard >= cpl_ring_hdr) begin
+          tight_promised++;
+        end
         if (resv_hdr[h] < 0 || resv_slots[h] < 0) begin
           fail($sformatf("host %0d reservation model went negative", h));
         end
@@ -606,7 +622,7 @@ module lbn_arbiter_tb;
           int c;
           c = writes_only ? CLASS_P : $urandom_range(NumClasses - 1);
           if (queue[h][c].size() < 4 && (writes_only || $urandom_range(3) == 0)) begin
-            if (c != CLASS_NP || cm_ing_cpl_hdr_free[h] >= 1) begin
+            if (c != CLASS_NP || (promise_on ? promised[h] != 0 : cm_ing_cpl_hdr_free[h] >= 1)) begin
               req_c r;
               r = make_req(h, c, writes_only);
               r.enq_cycle = cycle;
@@ -614,6 +630,9 @@ module lbn_arbiter_tb;
               if (c == CLASS_NP) begin
                 ing_cm_np_write[h] <= 1'b1;
                 resv_hdr[h]++;
+                if (promise_on) begin
+                  promised[h]--;
+                end
                 np_made++;
                 if (random_expire && $urandom_range(19) == 0) begin
                   trk_arb_expired[h][r.entry.trk_idx] = 1'b1;
@@ -622,6 +641,17 @@ module lbn_arbiter_tb;
               end
             end
           end
+        end
+      end
+
+      // header credits as the ingress gives them, one every other cycle on a free ring header
+      for (int h = 0; h < NumHosts; h++) begin
+        if (promise_on && !promise_last[h] && cm_ing_cpl_hdr_free[h] != '0 &&
+            promised[h] + queue[h][CLASS_NP].size() < PromiseCap) begin
+          promised[h]++;
+          promise_last[h] = 1'b1;
+        end else begin
+          promise_last[h] = 1'b0;
         end
       end
 
@@ -829,6 +859,8 @@ module lbn_arbiter_tb;
       adv_epoch[h]     = 1'b0;
       resv_hdr[h]      = 0;
       resv_slots[h]    = 0;
+      promised[h]      = 0;
+      promise_last[h]  = 1'b0;
       occ_hdr[h]       = 0;
       occ_slots[h]     = 0;
       granted_slots[h] = 0;
@@ -916,6 +948,9 @@ module lbn_arbiter_tb;
     random_expire      = 1'b0;
     far_release_on     = 1'b1;
     np_made            = 0;
+    promise_on         = 1'b0;
+    hold_cpl           = 1'b0;
+    tight_promised     = 0;
     next_prompt        = 1'b0;
     discards_seen      = 0;
     discards_made      = 0;
@@ -1138,6 +1173,50 @@ module lbn_arbiter_tb;
       fail("one ring of small writes granted less than nine cycles in ten");
     end
     next_prompt = 1'b0;
+
+    // completions held until the rings fill, with header credits given the way the ingress
+    // gives them: what the host holds must keep its ring entries
+    far_ring_hdr  = '{2000, 2000, 2000};
+    far_ring_data = '{4000, 4000, 4000};
+    repeat (200) @(negedge clk);
+    cpl_ring_hdr = 96;
+    for (int h = 0; h < NumHosts; h++) begin
+      cfg_egr_ring[h].hdr_size[CLASS_CPL] = RingHdrW'(cpl_ring_hdr);
+    end
+    repeat (4) @(negedge clk);
+    np_made    = 0;
+    promise_on = 1'b1;
+    hold_cpl   = 1'b1;
+    traffic_on = 1'b1;
+    repeat (6000) @(negedge clk);
+    traffic_on = 1'b0;
+    repeat (300) @(negedge clk);
+    for (int h = 0; h < NumHosts; h++) begin
+      int hdr_free;
+      int slots_free;
+      hdr_free   = cpl_ring_hdr - occ_hdr[h] - resv_hdr[h] - promised[h];
+      slots_free = cpl_ring_slots - occ_slots[h] - resv_slots[h];
+      $display("promised headers: host %0d holds %0d credits, %0d headers and %0d slots free", h,
+               promised[h], hdr_free, slots_free);
+      if (queue[h][CLASS_NP].size() != 0 && queue[h][CLASS_NP][0].eligible &&
+          hdr_free >= queue[h][CLASS_NP][0].need_hdr - 1 + CplGuard &&
+          slots_free >= queue[h][CLASS_NP][0].need_slots) begin
+        fail($sformatf("host %0d holds an np that fits", h));
+      end
+    end
+    if (tight_promised == 0) begin
+      fail("no ring came within its kept-back headers while credits were out");
+    end
+    hold_cpl = 1'b0;
+    wait_idle("promised headers");
+    promise_on = 1'b0;
+    for (int h = 0; h < NumHosts; h++) begin
+      promised[h] = 0;
+    end
+    repeat (4) @(negedge clk);
+    $display("promised headers: %0d np requests, %0d cycles near full with credits out",
+             np_made, tight_promised);
+    check_space_returned("promised headers");
 
     $display("PASS lbn_arbiter_tb");
     $finish;
