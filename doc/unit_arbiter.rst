@@ -238,6 +238,6 @@ lowers it between the two cycles without any grant.
    * - the same ring on 5 header and 20 data credits, released 5 to 60 cycles after use
      - 263 grants, 121 of them back to back, no credit overrun
    * - completions held on rings of 96 headers, NP header credits given as the ingress gives them
-     - no ring booked beyond its size, 5834 of 6300 cycles within two headers of full with credits out
+     - no ring booked beyond its size, a ring within two headers of full with credits out for 5834 host cycles
    * - longest interval between updates of one channel, header taken every 4 cycles
      - 52 cycles (bound 64)
