@@ -136,4 +136,8 @@ transmit word reset is pulsed. No beat of the cut flit may be read, and six
 whole flits must pass afterwards. The core reset is then pulsed four times
 while whole flits stream, each time with the reader inside a flit. That flit
 must be read to its end without a gap, and six whole flits must pass
-afterwards.
+afterwards. Last, the reader is stalled inside a flit and the core reset is
+pulsed for less than a clock period, so the flush request ends long before
+the flit. Once the reader resumes it must read exactly that flit to its end
+and no older flit, and six whole flits must pass afterwards. The receive FIFO
+is flushed the same way on a receive reset.

@@ -316,11 +316,18 @@ last beat of its flit is read.
 Both resets must be asserted together whenever either domain is reset, each
 released through its own ``lbn_rst_sync``, so that the FIFO empties. The one
 exception is ``rd_flush``. When the write side is reset alone, the read side
-can be flushed instead of reset: while ``rd_flush`` is high the reader may finish
-the flit it has started, and at the next flit boundary the read pointers return
-to zero and ``rd_valid`` stays low. The receive FIFO of ``lbn_d2d`` uses this on
-a receive-domain reset, because the link layer has already accepted a flit once
-it reads beat 0. ``rd_valid`` is low in the first read cycle after reset ends.
+can be flushed instead of reset. The reader may finish the flit it has
+started, and at the next flit boundary the read pointers return to zero and
+``rd_valid`` stays low. A flush seen inside a flit is kept until that boundary
+even when ``rd_flush`` falls first, as it does after a reset shorter than the
+rest of the flit. The write side is held in reset until the flush is done, so
+it cannot refill a slot that the reader has not left. ``rd_flush`` drives that
+reset without a register and must come from an ``lbn_rst_sync``. The write side
+opens on the second write edge after both its reset and the flush have ended. Both FIFOs of
+``lbn_d2d`` use the flush, the transmit FIFO on a core reset and the receive
+FIFO on a receive-domain reset, because the reader has already accepted a flit
+once it reads beat 0. ``rd_valid`` is low in the first read cycle after reset
+ends.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,6 @@ module lbn_d2d
   logic rxfifo_rx_rst_n;
   logic rx_alive_core_n;
   logic core_alive_tx_n;
-  logic txfifo_draining_q;
 
   lbn_rst_sync u_core_rst_sync (
       .clk      (clk_core),
@@ -107,13 +106,13 @@ module lbn_d2d
   // the flit fifos empty on a reset of either side
   lbn_rst_sync u_txfifo_core_rst_sync (
       .clk      (clk_core),
-      .rst_n_in (rst_core_n & rst_tx_n & !txfifo_draining_q),
+      .rst_n_in (rst_core_n & rst_tx_n),
       .rst_n_out(txfifo_core_rst_n)
   );
 
   // A core reset alone flushes the transmit side of the tx fifo at a flit
-  // boundary, so the flit on the lanes is sent to its end. The core side is
-  // held in reset until that flit is out.
+  // boundary, so the flit on the lanes is sent to its end. The fifo holds its
+  // core side in reset until that flit is out.
   lbn_rst_sync u_core_alive_tx_sync (
       .clk      (clk_tx),
       .rst_n_in (rst_core_n),
@@ -634,16 +633,6 @@ module lbn_d2d
       .ltx_rg_replay      (ltx_rg_replay)
   );
 
-  // a flit being read when the core side resets, kept until its last beat
-  // because the reset can end first
-  always_ff @(posedge clk_tx or negedge tx_rst_n) begin
-    if (!tx_rst_n) begin
-      txfifo_draining_q <= 1'b0;
-    end else begin
-      txfifo_draining_q <= (!core_alive_tx_n || txfifo_draining_q) && (fifo_ptx_beat_idx != '0);
-    end
-  end
-
   lbn_flit_fifo #(
       .BEAT_W(BeatW),
       .SIDE_W(1),
@@ -658,7 +647,7 @@ module lbn_d2d
       .wr_side      (1'b0),
       .rd_clk       (clk_tx),
       .rd_rst_n     (tx_rst_n),
-      .rd_flush     (!core_alive_tx_n || txfifo_draining_q),
+      .rd_flush     (!core_alive_tx_n),
       .rd_valid     (fifo_ptx_valid),
       .rd_ready     (ptx_fifo_ready),
       .rd_beat      (fifo_ptx_beat),

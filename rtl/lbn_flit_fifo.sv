@@ -50,6 +50,7 @@ module lbn_flit_fifo #(
   logic [SIDE_W-1:0] side_mem     [FLITS];
 
   logic              wr_live_q;
+  logic              wr_side_rst_n;
   logic [    BW-1:0] wr_beat_q;
   logic [    SW-1:0] wr_slot_q;
   logic [    PW-1:0] wr_flit_q;
@@ -67,6 +68,17 @@ module lbn_flit_fifo #(
   logic              rd_take;
   logic              rd_last;
   logic              rd_flush_now;
+  logic              rd_flush_req;
+  logic              rd_flush_held_q;
+
+  // The write side stays in reset while the reader finishes a flit under a flush. Its reset can
+  // end before that flit does, and it would then refill slots the reader has not yet left. The
+  // flush input must come from a reset synchronizer, because it drives this reset unregistered.
+  lbn_rst_sync u_wr_hold_sync (
+      .clk      (wr_clk),
+      .rst_n_in (wr_rst_n && !rd_flush_req),
+      .rst_n_out(wr_side_rst_n)
+  );
 
   // write side occupancy
   assign wr_used = wr_flit_q - gray_to_bin(rd_wr_gray_s);
@@ -76,16 +88,16 @@ module lbn_flit_fifo #(
   assign wr_take = wr_valid && wr_ready;
   assign wr_last = (wr_beat_q == LastBeat);
 
-  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
       wr_live_q <= 1'b0;
     end else begin
       wr_live_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
       wr_beat_q <= '0;
       wr_slot_q <= '0;
       wr_flit_q <= '0;
@@ -129,16 +141,25 @@ module lbn_flit_fifo #(
       .WIDTH(PW)
   ) u_rd_gray_sync (
       .clk  (wr_clk),
-      .rst_n(wr_rst_n),
+      .rst_n(wr_side_rst_n),
       .d    (rd_gray_q),
       .q    (rd_wr_gray_s)
   );
 
   // read side
-  // a flush waits for the flit being read, because the reader has already
-  // accepted it at beat 0; the write side is held in reset meanwhile
-  assign rd_flush_now = rd_flush && (rd_beat_q == '0);
-  assign rd_valid = (rd_beat_q != '0) || (!rd_flush && (gray_to_bin(wr_rd_gray_s) != rd_flit_q));
+  // A flush waits for the flit being read, because the reader has already accepted it at
+  // beat 0. It is kept until then, as the flush input can fall first after a short reset.
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_flush_held_q <= 1'b0;
+    end else begin
+      rd_flush_held_q <= rd_flush_req && (rd_beat_q != '0);
+    end
+  end
+
+  assign rd_flush_req = rd_flush || rd_flush_held_q;
+  assign rd_flush_now = rd_flush_req && (rd_beat_q == '0);
+  assign rd_valid = (rd_beat_q != '0) || (!rd_flush_req && (gray_to_bin(wr_rd_gray_s) != rd_flit_q));
   assign rd_flit_avail = rd_valid;
   assign rd_beat = mem[rd_slot_q][rd_beat_q];
   assign rd_side = side_mem[rd_slot_q];

@@ -40,6 +40,8 @@ module lbn_flit_fifo_chk #(
   logic   [SIDE_W-1:0] rd_first_side_q;
   logic                wr_take;
   logic                rd_take;
+  logic                flush_held_q;
+  logic                flush_req;
 
   assign wr_take = wr_valid && wr_ready;
   assign rd_take = rd_valid && rd_ready;
@@ -61,11 +63,22 @@ module lbn_flit_fifo_chk #(
     end
   end
 
+  // a flush seen inside a flit is applied at its end
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      flush_held_q <= 1'b0;
+    end else begin
+      flush_held_q <= flush_req && (rd_beats_q != 0);
+    end
+  end
+
+  assign flush_req = rd_flush || flush_held_q;
+
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       rd_beats_q <= 0;
       rd_flits_q <= 0;
-    end else if (rd_flush && rd_beats_q == 0) begin
+    end else if (flush_req && rd_beats_q == 0) begin
       rd_beats_q <= 0;
       rd_flits_q <= 0;
     end else if (rd_take) begin
@@ -98,23 +111,23 @@ module lbn_flit_fifo_chk #(
 
   // read side
   a_rd_ready_known :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) !$isunknown(
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) !$isunknown(
       rd_ready
   ));
   a_rd_whole_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_valid |-> rd_flits_q < wr_flits_q);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) rd_valid |-> rd_flits_q < wr_flits_q);
   a_rd_avail :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_flit_avail == rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) rd_flit_avail == rd_valid);
   a_rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush) rd_beats_q != 0 |-> rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) rd_beats_q != 0 |-> rd_valid);
   a_rd_beat_idx :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req)
       rd_valid |-> int'(rd_beat_idx) == rd_beats_q);
   a_rd_side_per_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req)
       rd_valid && rd_beats_q != 0 |-> rd_side == rd_first_side_q);
   a_rd_hold :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || rd_flush)
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_beat
   ) && $stable(

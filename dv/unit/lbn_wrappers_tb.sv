@@ -874,9 +874,11 @@ module lbn_wrappers_tb;
     end
   end
 
-  // Tx flit fifo as the top wires it: both sides are reset by the core reset
+  // Flit fifo as the top wires it: both sides are reset by the core reset
   // and by the word clock reset, each through its own synchronizer. A flit
-  // left half written must never leave, and whole flits must follow.
+  // left half written must never leave, and whole flits must follow. A reset
+  // of the writer alone flushes the reader, which the rx fifo sees on a
+  // receive reset.
   localparam int CutBeatW = 64;
 
   logic                cut_core_rst_n;
@@ -892,7 +894,7 @@ module lbn_wrappers_tb;
   logic                cut_wr_flit_space;
   logic                cut_rd_flit_avail;
   logic                cut_core_alive_n;
-  logic                cut_draining_q;
+  logic                cut_rd_ready;
   int                  cut_wr_left;
   int                  cut_wr_index;
   int                  cut_wr_id;
@@ -902,7 +904,7 @@ module lbn_wrappers_tb;
 
   lbn_rst_sync u_cut_wr_rst (
       .clk      (clk_core),
-      .rst_n_in (cut_core_rst_n & cut_word_rst_n & !cut_draining_q),
+      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
       .rst_n_out(cut_wr_rst_n)
   );
 
@@ -918,14 +920,6 @@ module lbn_wrappers_tb;
       .rst_n_out(cut_core_alive_n)
   );
 
-  always_ff @(posedge clk_word or negedge cut_rd_rst_n) begin
-    if (!cut_rd_rst_n) begin
-      cut_draining_q <= 1'b0;
-    end else begin
-      cut_draining_q <= (!cut_core_alive_n || cut_draining_q) && (cut_rd_beat_idx != '0);
-    end
-  end
-
   lbn_flit_fifo #(
       .BEAT_W(CutBeatW),
       .SIDE_W(1),
@@ -940,9 +934,9 @@ module lbn_wrappers_tb;
       .wr_side      (1'b0),
       .rd_clk       (clk_word),
       .rd_rst_n     (cut_rd_rst_n),
-      .rd_flush     (!cut_core_alive_n || cut_draining_q),
+      .rd_flush     (!cut_core_alive_n),
       .rd_valid     (cut_rd_valid),
-      .rd_ready     (1'b1),
+      .rd_ready     (cut_rd_ready),
       .rd_beat      (cut_rd_beat),
       .rd_side      (),
       .rd_beat_idx  (cut_rd_beat_idx),
@@ -980,7 +974,7 @@ module lbn_wrappers_tb;
       cut_rd_index = 0;
     end else if (!cut_rd_valid && cut_rd_index != 0) begin
       fail($sformatf("cut flit fifo stopped after beat %0d of a flit", cut_rd_index - 1));
-    end else if (cut_rd_valid) begin
+    end else if (cut_rd_valid && cut_rd_ready) begin
       if (cut_queue.size() == 0) fail("cut flit fifo let a flit out that was never written whole");
       if (int'(cut_rd_beat_idx) != cut_rd_index) begin
         fail($sformatf("cut flit fifo beat index %0d, expected %0d", cut_rd_beat_idx, cut_rd_index
@@ -1034,6 +1028,7 @@ module lbn_wrappers_tb;
     cut_wr_id = 0;
     cut_rd_index = 0;
     cut_read = 0;
+    cut_rd_ready = 1'b1;
     flit_cut_done = 1'b0;
     #1.0;
     cut_core_rst_n = 1'b0;
@@ -1085,8 +1080,34 @@ module lbn_wrappers_tb;
       cut_queue.delete();
       cut_whole_flits("after a core reset while streaming", CutFlits);
     end
+
+    // a writer reset far shorter than the rest of a stalled read: the flush must wait for the
+    // flit's end although its request is gone, and no older flit may follow
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk_core);
+      cut_wr_left = 4 * CutFlits;
+      do @(negedge clk_word); while (cut_rd_index != 1 + k);
+      cut_rd_ready = 1'b0;
+      read_before = cut_read;
+      #($urandom_range(1500) + 0.3);
+      cut_core_rst_n = 1'b0;
+      #($urandom_range(300) + 20.0);
+      cut_core_rst_n = 1'b1;
+      wait (cut_wr_rst_n && cut_rd_rst_n && cut_core_alive_n);
+      repeat (8) @(posedge clk_word);
+      @(negedge clk_word);
+      cut_rd_ready = 1'b1;
+      repeat (40) @(posedge clk_word);
+      if (cut_rd_index != 0) fail("cut flit fifo left a stalled flit unfinished at a short reset");
+      if (cut_read != read_before + 1) begin
+        fail($sformatf("cut flit fifo read %0d flits after a short reset under a stalled read",
+                       cut_read - read_before));
+      end
+      cut_queue.delete();
+      cut_whole_flits("after a short core reset under a stalled read", CutFlits);
+    end
     $display(
-        "flit_fifo cut: partial flits of 1 and 3 beats dropped by a core and a word clock reset, flits being read at a core reset finished");
+        "flit_fifo cut: partial flits of 1 and 3 beats dropped by a core and a word clock reset, flits being read at a core reset finished, a flush outlived a short reset");
     flit_cut_done = 1'b1;
   end
 
