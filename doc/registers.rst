@@ -19,7 +19,9 @@ no strobe set changes no read-write field.
 
 * an address that is not word-aligned,
 * a local address that holds no register (every hole in the map below),
-* a write to a register of type RO.
+* a write to a register of type RO,
+* a write that sets HOST_CTRL.QUIESCE (bit 0 with its strobe) while
+  HOST_STATE.STATE of that host is not UP.
 
 A read of a WO register returns 0 without an error. Unused bits read as 0 and
 ignore writes.
@@ -212,7 +214,8 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - HOST_CTRL
      - WO
      - 0
-     - [0] QUIESCE: start a quiesce of the host
+     - [0] QUIESCE: start a quiesce of the host, refused with PSLVERR
+       outside UP
    * - 0x10
      - MALFORMED_COUNT
      - WC

@@ -158,7 +158,13 @@ Quiesce
 ~~~~~~~
 
 Writing HOST_CTRL.QUIESCE on either die starts a quiesce. That die sends
-QUIESCE, and the far die enters QUIESCE when it receives it. In QUIESCE both
+QUIESCE, and the far die enters QUIESCE when it receives it. The register file
+refuses the write with ``pslverr`` unless the host reads UP in the cycle of the
+write, so a request made in DOWN, QUIESCE or DRAIN is never lost without a
+status. An accepted request reaches the host state manager one cycle later. If
+a QUIESCE from the far die arrives in that cycle, the quiesce it starts serves
+the request, and a host-down event in that cycle ends it like any running
+quiesce. In QUIESCE both
 dies stop releasing P and NP credits to their controller. The exchange runs in
 rounds:
 

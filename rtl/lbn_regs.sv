@@ -84,6 +84,7 @@ module lbn_regs
   // per-host registers, block at 0x400 + 0x100 * host
   localparam logic [7:0] OffHostState = 8'h00;
   localparam logic [7:0] OffHostCtrl = 8'h04;
+  localparam logic [1:0] HostStateUp = 2'd1;
   localparam logic [7:0] OffHostCount = 8'h10;
   localparam logic [7:0] OffIngLogInfo = 8'h2c;
   localparam logic [7:0] OffIngLogHdr = 8'h30;
@@ -464,7 +465,12 @@ module lbn_regs
     end
   end
 
-  assign acc_err = !hit || (acc_write && read_only);
+  // a quiesce starts only from UP, and a request in any other state is refused
+  logic quiesce_refused;
+
+  assign quiesce_refused = acc_write && dec_host && (dec_off == OffHostCtrl) && acc_wdata[0] &&
+      acc_strb[0] && (hs_rg_state[dec_host_idx] != HostStateUp);
+  assign acc_err = !hit || (acc_write && read_only) || quiesce_refused;
 
   // write strobes per register group
   logic                                      wr_ok;

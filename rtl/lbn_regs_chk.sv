@@ -136,6 +136,9 @@ module lbn_regs_chk
     ) |-> hs_ctrl[h].reinit || $past(
         hs_ctrl[h].reinit
     ));
+    a_quiesce_from_up :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        rg_hs_quiesce_req[h] |-> $past(hs_rg_state[h]) == 2'd1);
   end
 
 endmodule

@@ -91,6 +91,7 @@
 #define LBN_HOST_STATE_HOLD_SHIFT   9
 #define LBN_HOST_STATE_HOLD_MASK    (0x7u << 9)
 
+/* setting QUIESCE is refused with PSLVERR unless HOST_STATE reads LBN_HOST_STATE_UP */
 #define LBN_HOST_CTRL(h)            (LBN_HOST_BASE(h) + 0x04u)
 #define LBN_HOST_CTRL_QUIESCE       (1u << 0)
 

@@ -13,6 +13,7 @@ module lbn_regs_tb;
   localparam int REMOTE_WRITES = 40;
   localparam int unsigned SEED = 32'h1ec5_0b2d;
   localparam int Dies = 2;
+  localparam logic [1:0] HostUp = 2'd1;
 
   typedef enum {
     ACC_RO,
@@ -527,7 +528,7 @@ module lbn_regs_tb;
       pstrb[d]         <= '0;
       flit_boundary[d] <= 1'b0;
       hs_ctrl[d]       <= '0;
-      hs_state[d]      <= '0;
+      hs_state[d]      <= {NumHosts{HostUp}};
       ing_event[d]     <= '0;
       ing_log_hdr[d]   <= '0;
       trk_event[d]     <= '0;
@@ -900,10 +901,24 @@ module lbn_regs_tb;
     expect_write(16'h014, 32'h1, 4'hf, 1'b0, "retrain");
     expect_write(16'h014, 32'h1, 4'h2, 1'b0, "retrain without strobe");
     for (int h = 0; h < NumHosts; h++) quiesce_pulses[0][h] = 0;
+    hs_state[0][2] <= HostUp;
     expect_write(host_base(2) + 16'h04, 32'h1, 4'hf, 1'b0, "quiesce");
     repeat (3) @(posedge clk);
     if (retrain_pulses[0] != 1) fail("retrain request pulses");
     if (quiesce_pulses[0][2] != 1 || quiesce_pulses[0][0] != 0) fail("quiesce request pulses");
+
+    // a quiesce asked for outside UP is refused, a write that asks for none is not
+    for (int state = 0; state < 4; state++) begin
+      if (state == HostUp) continue;
+      hs_state[0][2] <= 2'(state);
+      quiesce_pulses[0][2] = 0;
+      expect_write(host_base(2) + 16'h04, 32'h1, 4'hf, 1'b1, "quiesce outside UP");
+      expect_write(host_base(2) + 16'h04, 32'hffff_fffe, 4'hf, 1'b0, "no quiesce outside UP");
+      expect_write(host_base(2) + 16'h04, 32'h1, 4'he, 1'b0, "quiesce bit without strobe");
+      repeat (3) @(posedge clk);
+      if (quiesce_pulses[0][2] != 0) fail($sformatf("quiesce started from state %0d", state));
+    end
+    hs_state[0][2] <= HostUp;
     $display("interrupts, logs and control pulses");
   endtask
 
@@ -931,6 +946,11 @@ module lbn_regs_tb;
     if (!err) fail("remote unmapped address without PSLVERR");
     remote(1'b1, 16'h000, 32'h1, rdata, err);
     if (!err) fail("remote write to a read-only register without PSLVERR");
+    hs_state[1][3] <= 2'd0;
+    quiesce_pulses[1][3] = 0;
+    remote(1'b1, host_base(3) + 16'h04, 32'h1, rdata, err);
+    if (!err || quiesce_pulses[1][3] != 0) fail("remote quiesce of a DOWN host not refused");
+    hs_state[1][3] <= HostUp;
 
     // lossy channel, every write applied once
     for (int h = 0; h < NumHosts; h++) begin
