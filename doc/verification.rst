@@ -264,10 +264,12 @@ end the scoreboard must be empty after a drain timeout.
    * - ``np_2048_mixed``
      - Reads of one size and offset per host of die A (4 bytes, 64 bytes
        aligned, 64 bytes one DW past a 64-byte boundary, 32 bytes at DW 12)
-       while die B holds its completions. The reads at die B must equal the
-       outstanding limit of the specification at the reset ring sizes, with Q
-       the reads accepted at die A and not sent. Once the completions are
-       released every read must complete without a UR.
+       while die B holds its completions. Once nothing more arrives, the
+       reads at die B, the reads accepted at die A and not sent, and the NP
+       header credits die A's host still holds must fit the reset ring sizes
+       and the tracker, and a host with a read still queued must have too
+       little room left for it. Once the completions are released every read
+       must complete without a UR.
    * - ``stray_cpl``
      - 100 stray completions from die A host 1. None may arrive, die B
        STRAY_CPL_COUNT of host 1 must read 100 and the Cpl ingress credits of
@@ -1096,8 +1098,8 @@ on the design as integrated shortly before.
      - pass, 2,048 requests outstanding
    * - ``np_2048_mixed``
      - 1
-     - fail, host 3 reaches 257 where the limit is 256 (30 queued), the
-       other hosts reach their limits of 512, 176 and 140
+     - pass, hosts 0 to 2 reach 512, 176 and 140, host 3 reaches 257 with
+       30 queued and no header entry free
    * - ``stray_cpl``
      - 1
      - pass

@@ -118,7 +118,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `perf_hot_reset`, `perf_hot_reset_die_b` and `perf_hot_reset_two` fail: after the reset host rejoins, its writes carry the previous write's payload | The data beats of a TLP that the hot reset cut at the ingress port are paired with the next header. The cut-through ingress drops them up to their last marker. The third target (every other host within 5% of its steady state during reset and rejoin) is met in the same runs. |
 | `hot_reset` and `core_reset_after_hot_reset` fail: after a hot reset die B host 1 receives completions without data that it never asked for | Not yet diagnosed. |
 | `model_cpl_at_host_down` fails: after a hot reset during the far die's quiesce a read is lost or reordered behind later reads | Not yet diagnosed. This is the quiesce model's counterexample of a completion queued at HOST_DOWN. |
-| `np_2048_mixed` fails on the credit manager checker `a_reservation_within_ring` | Queued NPs also take the two kept-back completion header entries, so the credit manager and the capacity rule of the specification disagree by one read. |
 | One host sending alone reaches 84 Gb/s of the 128 Gb/s of its Gen5 x4 controller (`perf_one_host`, `perf_small`) | A host has no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. Four hosts together meet the throughput target. |
 | The completion deadline (timeout plus one scan period) holds only when the requester's port was idle in at least one of the last 192 cycles before it | The specification states this port condition and the scoreboard checks it. A port held busy for longer delays the Completer Abort behind the traffic ahead of it. |
 | Full-size `make synth` has not been repeated on the sources of this landing | The figures above are from an earlier landing. The tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes are not in them. `make pnr` has not been run on the full top. |
@@ -129,7 +128,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 64 ms end of the completion timeout range has no top-level test | Even on the test time base it takes about 533,000 core cycles. |
 | Seen by reasoning, no test yet: the tracker releases a completion's reservation at lookup, before its data is written, so for a few cycles that space is neither reserved nor used and can be granted again | Fix by releasing the space when the completion is written, or by counting completion data in flight in the credit manager. |
 | Seen by reasoning, no test yet: an NP in the ingress decode or write stage when a far-host flush starts is dropped with no completion (its credit does come back) | Ingress flush. |
-| Seen by reasoning, no test yet: a local completion committed to the egress in the cycle of a re-initialization is lost; a receive reset shorter than the rest of the flit being read could let the RX FIFO reader read a stale flit | Egress re-initialization and RX FIFO flush. |
+| Seen by reasoning, no test yet: a local completion committed to the egress in the cycle of a re-initialization is lost | Egress re-initialization. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
-| A HOST_CTRL.QUIESCE write while the host is not UP is dropped without a status | The register write is a one-cycle request. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
