@@ -25,6 +25,9 @@ it.
      - Asserted
    * - ``up``, ``ing_accept``, ``host_far_link_up``
      - in UP and QUIESCE
+   * - ``up_armed``
+     - in DOWN once HOST_UP has been sent, while the local host is up and no
+       DOWN_ACK is awaited, so that a received HOST_UP brings the host up
    * - ``ing_flush``
      - while the local host is down (``host_hot_reset`` or not
        ``host_link_up``), and while draining for a far host that went down

@@ -51,6 +51,15 @@ does not match. Its header credit and data slots are returned on
 ``dfr_cm_rel_*`` when its last slot has passed. The drop decision is known
 before the first data slot is written, so a dropped TLP never needs an abort.
 
+The host state manager takes a CTRL message 3 cycles after its prefix is
+decoded and raises ``hs_ctrl.up`` 2 cycles later, while the far die may place
+its first TLPs right behind its HOST_UP. The deframer therefore notes, per
+host, whether the last CTRL message decoded for it was HOST_UP. A posted or
+non-posted TLP that follows such a message is kept while ``hs_ctrl.up_armed``
+shows that the host will go up on it. A completion in that window can only
+belong to the host's previous session and is dropped. A link reset clears the
+notes.
+
 On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
 for it. Stage 0 expects a prefix again, starting with the next beat. The two
 beats already in stages 1 and 2 have had their lookups answered by the
@@ -398,7 +407,13 @@ FAIL line.
        checks that one abort is issued, that only completions and at most one
        TLP per port already handed over reach the ports, that no credit is
        returned after the reset and that every ring is back to its full size.
-       Traffic then resumes with fresh link credits.
+       Traffic then resumes with fresh link credits. A HOST_UP is followed
+       in the next beats by a request, a write, a completion and another
+       write for a host whose model goes up 2 cycles after it takes the
+       message, and by TLPs for a host that is not armed. The request and
+       writes must reach the port and the others must be dropped. Against a
+       copy of the RTL that judges every TLP on ``hs_ctrl.up`` alone, the
+       three TLPs are lost.
 
 Known limits
 ------------

@@ -86,6 +86,8 @@ module lbn_deframer
   logic active_q;
   logic hdr3_q;
   logic [LeftW-1:0] left_q;
+  logic [NumHosts-1:0] host_up_seen_q;
+  logic parse_host_up;
 
   parse_t parse;
   logic [PosW-1:0] start_pos;
@@ -127,7 +129,8 @@ module lbn_deframer
         min_pos(new_slots, PosW'(BeatSlots) - parse.data_pos);
     new_left = new_slots - LeftW'(parse.new_n);
     parse.new_end = !new_hdr3 && (new_left == '0);
-    parse.host_down = !hs_ctrl[parse.prefix.host].up;
+    parse.host_down = !hs_ctrl[parse.prefix.host].up && !(host_up_seen_q[parse.prefix.host]
+        && hs_ctrl[parse.prefix.host].up_armed && (parse.prefix.tlp_class != CLASS_CPL));
     parse.lookup = lrx_dfr_valid && parse.new_tlp && !parse.host_down
         && (parse.prefix.tlp_class == CLASS_CPL);
 
@@ -172,6 +175,21 @@ module lbn_deframer
         hdr3_q   <= 1'b0;
         left_q   <= '0;
       end
+    end
+  end
+
+  // The host state takes a HOST_UP about five cycles after it is parsed here, and the far die
+  // may send its first TLPs right behind it. A request or write that follows a HOST_UP of its
+  // host is therefore kept while the host state is ready to go up on that message.
+  assign parse_host_up = (prefix_slot[PrefixW+:$bits(ctrl_type_e)] == CTRL_HOST_UP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_up_seen_q <= '0;
+    end else if (link_reset) begin
+      host_up_seen_q <= '0;
+    end else if (lrx_dfr_valid && parse.new_ctrl) begin
+      host_up_seen_q[parse.prefix.host] <= parse_host_up;
     end
   end
 

@@ -609,6 +609,7 @@ module lbn_host_state
 
     // outputs
     assign hs_ctrl[h].up = is_up;
+    assign hs_ctrl[h].up_armed = (state_q == HS_DOWN) && up_sent_q && local_ok && !down_wait_q;
     assign hs_ctrl[h].ing_accept = is_up;
     assign hs_ctrl[h].ing_flush = !local_ok || in_far;
     assign hs_ctrl[h].egr_flush = !local_ok || drain_expired_q;

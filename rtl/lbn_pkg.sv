@@ -355,6 +355,7 @@ package lbn_pkg;
   // per-host control from the host state manager
   typedef struct packed {
     logic                  up;
+    logic                  up_armed;
     logic                  ing_accept;
     logic                  ing_flush;
     logic                  egr_flush;

@@ -693,6 +693,10 @@ module lbn_rx_tb;
       inject_local(count / 40);
     join
     wait_idle();
+    check_phase(name);
+  endtask
+
+  task automatic check_phase(input string name);
     if (cpl_lookups.size() != 0)
       fail($sformatf("%s: %0d completions never looked up", name, cpl_lookups.size()));
     if (messages.size() != 0) fail($sformatf("%s: %0d messages lost", name, messages.size()));
@@ -727,6 +731,92 @@ module lbn_rx_tb;
     end
     $display("%s: delivered %0d %0d %0d %0d", name, delivered[0], delivered[1], delivered[2],
              delivered[3]);
+  endtask
+
+  function automatic item_t host_up_item(input int host);
+    item_t it;
+    it.kind = IT_CTRL;
+    it.host = host;
+    it.cls = 0;
+    it.payload = 96'(CTRL_HOST_UP);
+    it.data.delete();
+    it.drop = 1'b0;
+    it.local_cpl = 1'b0;
+    return it;
+  endfunction
+
+  function automatic item_t small_tlp(input int host, input int cls, input int len_dw,
+                                      input bit drop);
+    item_t it;
+    it.kind = IT_TLP;
+    it.host = host;
+    it.cls = cls;
+    it.hdr_4dw = 1'b0;
+    it.len_dw = len_dw;
+    it.hdr = random_hdr(cls, 1'b0, len_dw);
+    it.out_hdr = it.hdr;
+    it.drop = drop;
+    it.local_cpl = 1'b0;
+    it.data.delete();
+    for (int j = 0; j < len_dw; j++) it.data.push_back($urandom);
+    return it;
+  endfunction
+
+  // The far die sends its first TLPs right behind its HOST_UP. Host 2 is ready to go up on
+  // that message and keeps them, host 3 is not and drops them, as it drops a completion that
+  // arrives before its host is up.
+  task automatic host_up_phase();
+    item_t items[$];
+    int cycles;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int h = 0; h < NumHosts; h++) begin
+      hs_ctrl[h].up = (h < 2);
+      hs_ctrl[h].up_armed = (h == 2);
+    end
+    items.push_back(host_up_item(2));
+    items.push_back(small_tlp(2, CLASS_NP, 0, 1'b0));
+    items.push_back(small_tlp(2, CLASS_P, 2, 1'b0));
+    items.push_back(small_tlp(2, CLASS_CPL, 0, 1'b1));
+    items.push_back(small_tlp(2, CLASS_P, 0, 1'b0));
+    items.push_back(host_up_item(3));
+    items.push_back(small_tlp(3, CLASS_P, 1, 1'b1));
+    items.push_back(small_tlp(3, CLASS_NP, 0, 1'b1));
+    foreach (items[n]) begin
+      emit_item(items[n]);
+      items[n].beat = prefix_beat;
+      items[n].last_beat = (slots.size() - 1) / BeatSlots;
+      gen_items.push_back(items[n]);
+    end
+    pad_flit();
+    register_items();
+    fork
+      send_stream();
+      // host state model, up two cycles after it takes the message
+      while (!hs_ctrl[2].up) begin
+        @(posedge clk);
+        if (dfr_hs_ctrl_valid && dfr_hs_ctrl.host == 2 && dfr_hs_ctrl.payload.msg_type == CTRL_HOST_UP)
+            begin
+          repeat (2) @(posedge clk);
+          #0.25;
+          hs_ctrl[2].up = 1'b1;
+          hs_ctrl[2].up_armed = 1'b0;
+        end
+      end
+    join
+    cycles = 0;
+    while (expected[2].size() != 0 && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (expected[2].size() != 0)
+      fail($sformatf("host up: %0d of 3 TLPs behind HOST_UP lost", expected[2].size()));
+    wait_idle();
+    check_phase("host up");
+    for (int h = 0; h < NumHosts; h++) begin
+      hs_ctrl[h].up = 1'b1;
+      hs_ctrl[h].up_armed = 1'b0;
+    end
   endtask
 
   // link reset with the port stopped, a segment cut in the middle and local completions queued
@@ -973,6 +1063,7 @@ module lbn_rx_tb;
     run_phase("all hosts up", NumItems, 0, -1);
     run_phase("stray completions", NumItems, 30, -1);
     run_phase("host 1 down", NumItems, 10, 1);
+    host_up_phase();
     ido_local_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
