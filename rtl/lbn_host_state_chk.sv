@@ -88,6 +88,9 @@ module lbn_host_state_chk
         (hs_rg_state[h] == 2'd2));
     a_up_without_far_reset :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].up |-> !host_far_hot_reset[h]);
+    a_armed_in_down :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl[h].up_armed |-> (hs_rg_state[h] == 2'd0));
     a_mute_while_down :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ctrl[h].credit_mute |-> !hs_ctrl[h].up);
