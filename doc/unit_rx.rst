@@ -110,6 +110,15 @@ write or commit and no TLP of another class crossing into the next beat,
 because the abort also ends every other TLP of the host that still misses
 data. A cut that finds no completion being written for the host is ignored.
 
+The host state manager takes a CTRL message 3 cycles after its prefix is
+decoded and raises ``hs_ctrl.up`` 2 cycles later, while the far die may place
+its first TLPs right behind its HOST_UP. The deframer therefore notes, per
+host, whether the last CTRL message decoded for it was HOST_UP. A posted or
+non-posted TLP that follows such a message is kept while ``hs_ctrl.up_armed``
+shows that the host will go up on it. A completion in that window can only
+belong to the host's previous session and is dropped. A link reset clears the
+notes.
+
 On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
 for it. Stage 0 expects a prefix again, starting with the next beat. The two
 beats already in stages 1 and 2 have had their lookups answered by the
@@ -621,7 +630,13 @@ FAIL line.
        checked against the stream in every phase. A phase cuts completions
        the tracker model times out right after their first segment, and
        checks that they end with a discontinue beat or never reach the port,
-       that their credits return once and that no other TLP is harmed.
+       that their credits return once and that no other TLP is harmed. A
+       HOST_UP is followed in the next beats by a request, a write, a
+       completion and another write for a host whose model goes up 2 cycles
+       after it takes the message, and by TLPs for a host that is not armed. The request and
+       writes must reach the port and the others must be dropped. Against a
+       copy of the RTL that judges every TLP on ``hs_ctrl.up`` alone, the
+       three TLPs are lost.
 
 Known limits
 ------------
