@@ -1090,11 +1090,12 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery, reconfiguration, option and cut-through areas
+  // tests of the recovery, reconfiguration, option, cut-through and corner areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
 `include "lbn_top_tests_cut.svh"
+`include "lbn_top_tests_corner.svh"
 
   initial begin
     sb = get_sb();
@@ -1132,6 +1133,7 @@ module lbn_top_tb;
       "hot_reset": fork test_hot_reset(); join
       default: begin
         fork run_recovery_test(test_name, test_found); join
+        if (!test_found) fork run_corner_test(test_name, test_found); join
         if (!test_found) fork run_cut_test(test_name, test_found); join
         if (!test_found) fork run_reconfig_test(test_name, test_found); join
         if (!test_found) fork run_options_test(test_name, test_found); join
