@@ -416,15 +416,14 @@ the registers.
        its port stayed occupied through the last 192 cycles of the deadline.
    * - ``cpl_timeout_min``
      - 30 NPs of every kind from die A host 3 to a silent host with a timeout
-       of 11 units (10 us). Each must end with a Completer Abort no earlier
-       than the timeout and by its deadline, and TIMEOUT_COUNT must read 30.
+       of 11 units (10 us), on the real time base (TEST_CTRL clear). Each
+       must end with a Completer Abort no earlier than the timeout and by its
+       deadline, and TIMEOUT_COUNT must read 30.
 
-The 64 ms end of the timeout range has no test. On the test time base
-(TEST_CTRL.TRK_TEST_TIME) 66,667 units take 1,042 scan periods, about 533,000
-core cycles, and the top-level testbench simulated about 0.36 us per second in
-these runs, so the test would take most of an hour. The scoreboard follows
-TEST_CTRL writes and commits, and the reference model gives the timeout window
-on both time bases.
+The 64 ms end of the timeout range is tested by ``cpl_timeout_max`` on the
+test time base (see the corner tests). The scoreboard follows TEST_CTRL writes
+and commits, and the reference model gives the timeout window on both time
+bases.
 
 The recovery tests were run once each with seed 1 (and ``perf_error_random``
 also with seeds 2 and 3) from a build of the
@@ -532,6 +531,64 @@ access changes were merged, and have not been repeated on the merged design.
 
 ``smoke``, ``cpl_timeout`` and ``error_rate`` (seed 1) pass with the
 completion deadline check and the extended flit monitor.
+
+Corner tests
+------------
+
+These tests are listed in ``dv/tests/cases/top_tests_corner.txt``. They cover
+the longest completion timeout and races between the tracker, the ingress and
+the host state manager that other tests reach only by chance. Where the ports
+cannot place an event on an exact cycle, the test sweeps its stimulus over a
+window of cycles and prints how often the window was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``cpl_timeout_max``
+     - Die B host 1 is silent. Die A sets TEST_CTRL.TRK_TEST_TIME and a host 1
+       timeout of 66,667 units (64 ms on the real time base), commits, and
+       sends one 64-byte read. On the test time base the reference model puts
+       the Completer Abort between 533,504 and 534,016 cycles after the
+       header transfer. Exactly one completion, a Completer Abort, must be
+       offered in that window, no other may follow within four scan periods,
+       and TIMEOUT_COUNT must read 1. The run takes about 536,000 core cycles,
+       so its list line raises the watchdog to 600,000.
+   * - ``cpl_overcommit``
+     - Die A host 0 sends 150 aligned 512-byte reads (32 slots each, at most
+       22 outstanding by the capacity rule) while its port takes completions
+       in 5% of cycles and die B answers in 64-byte completions. In every
+       cycle the testbench counts 32 slots for each read seen at die B, less
+       two slots for each data beat taken at die A's port. This is a lower
+       bound on the reserved and used slots of die A's egress completion ring
+       and must not exceed the ring's 704 slots by more than 16, the slack
+       for beats that have left the store but not the port. The test prints
+       how many completions die B sent while the ring had fewer than 32 free
+       slots, because each is a chance for a grant between a completion's
+       lookup and its write.
+   * - ``np_far_flush``
+     - Die A host 1 sends 4-byte reads to die B host 1 at the port's header
+       rate, and die B host 1 goes through 16 hot resets at start times that
+       step by 3 cycles and a fraction of a cycle. After each rejoin every
+       read taken before die A's ``host_far_link_up`` fell must have ended
+       with one completion. The gap between the last read taken and that fall
+       is printed.
+   * - ``ur_at_reinit``
+     - Die A host 2 quiesces 160 times with no other traffic, and every
+       second quiesce changes the host's egress P partition, which applies at
+       the re-initialization. In each quiesce one MRdLk is sent at a delay
+       that steps over 59 cycles around the time at which a first quiesce
+       read UP again in HOST_STATE. Every MRdLk must get its UR. The offsets
+       of the MRdLk from the first UP read are printed, with the count of
+       those 1 to 10 cycles before it.
+   * - ``quiesce_not_up``
+     - HOST_CTRL.QUIESCE is written on die A host 3 while the host is DOWN
+       (its controller in hot reset) and while it is in DRAIN (die B host 3 in
+       hot reset and die A's port stalled). The specification does not say
+       what such a write does, so the test accepts PSLVERR or a quiesce
+       started once the host is UP again (a QUIESCE message from die A within
+       20,000 cycles), and fails when neither is seen.
 
 Cut-through tests
 -----------------
