@@ -590,6 +590,37 @@ window of cycles and prints how often the window was hit.
        started once the host is UP again (a QUIESCE message from die A within
        20,000 cycles), and fails when neither is seen.
 
+The corner tests were run once each with seed 1 through ``dv/run_tests.sh``,
+except ``cpl_timeout_max``, whose binary was run directly because the runner's
+1,200-second limit ended it on a loaded machine.
+
+.. list-table:: Corner results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``cpl_timeout_max``
+     - pass. The Completer Abort was offered 533,762 cycles after the read,
+       one completion in all, TIMEOUT_COUNT 1. The run took 2,452 s of wall
+       time and 818 s of CPU time.
+   * - ``cpl_overcommit``
+     - pass. The bound peaked at 720 of 704 slots, inside the slack, with
+       1,178 completions sent while the ring had fewer than 32 free slots.
+       With 64-byte completions a grant between a lookup and the write of
+       its completion can over-commit by 4 slots at most, which the slack
+       hides, so the test does not tell whether that race exists.
+   * - ``np_far_flush``
+     - fail, see the known failures. 23 reads without a completion in 16
+       resets, each taken 1 or 2 cycles before ``host_far_link_up`` fell or
+       in that cycle. Every reset hit the window.
+   * - ``ur_at_reinit``
+     - fail, see the known failures. 3 of 160 URs lost, for MRdLk requests
+       taken 5 to 8 cycles before the first UP read, all in quiesces without
+       a partition change. 13 requests fell 1 to 10 cycles before that read.
+   * - ``quiesce_not_up``
+     - fail, see the known failures. Neither the write in DOWN (HOST_STATE
+       0x0C0) nor the one in DRAIN (0x043) gave PSLVERR or a quiesce.
+
 Cut-through tests
 -----------------
 
