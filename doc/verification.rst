@@ -591,8 +591,8 @@ window of cycles and prints how often the window was hit.
        20,000 cycles), and fails when neither is seen.
 
 The corner tests were run once each with seed 1 through ``dv/run_tests.sh``,
-except ``cpl_timeout_max``, whose binary was run directly because the runner's
-1,200-second limit ended it on a loaded machine.
+except ``cpl_timeout_max``, whose binary was run directly because on a loaded
+machine it could not finish within the runner's 1,200-second limit.
 
 .. list-table:: Corner results
    :header-rows: 1
