@@ -154,7 +154,13 @@
     completer.cpl_delay = 1;
     completer.cpl_split_bytes = 64;
     bring_up();
-    limit = sb.ref_model.np_capacity(CornerEgrCplHdr, CornerEgrCplSlots, 0, length_dw, 0);
+    begin
+      int cpl_count;
+      int cpl_slots;
+      sb.ref_model.read_cpl_need(length_dw, 0, cpl_count, cpl_slots);
+      limit = CornerEgrCplHdr / cpl_count;
+      if (CornerEgrCplSlots / cpl_slots < limit) limit = CornerEgrCplSlots / cpl_slots;
+    end
 
     repeat (count) begin
       lbn_tb_tlp tlp = make_request(requester, chance(50) ? GEN_MRD32 : GEN_MRD64, 4 * length_dw);
