@@ -327,6 +327,9 @@ module lbn_arbiter_tb;
     end
   endfunction
 
+  // reads of one dword in the promised-header phase, so every queued read fits a last entry
+  bit np_short = 1'b0;
+
   function automatic req_c make_req(input int host, input int tlp_class, input bit big_write);
     req_c             r;
     tlp_dw0_t         dw0;
@@ -352,6 +355,7 @@ module lbn_arbiter_tb;
       if (kind < 6) begin
         dw0.tlp_type = (kind == 0) ? TypeMemLk : TypeMem;
         dw0.length   = LenW'($urandom_range(kind < 3 ? 32 : 1023));
+        if (np_short) dw0.length = 1;
       end else if (kind == 6) begin
         dw0.tlp_type = $urandom_range(1) ? TypeIo : TypeCfg0;
         dw0.length   = 1;
@@ -1337,6 +1341,7 @@ module lbn_arbiter_tb;
     end
     repeat (4) @(negedge clk);
     np_made    = 0;
+    np_short   = 1'b1;
     promise_on = 1'b1;
     hold_cpl   = 1'b1;
     traffic_on = 1'b1;
@@ -1360,6 +1365,7 @@ module lbn_arbiter_tb;
       fail("no ring came within its kept-back headers while credits were out");
     end
     hold_cpl = 1'b0;
+    np_short = 1'b0;
     wait_idle("promised headers");
     promise_on = 1'b0;
     for (int h = 0; h < NumHosts; h++) begin

@@ -29,6 +29,11 @@ tracks 2,048 non-posted requests for completion timeout.
   dropped requests.
 - Per-host ingress and egress stores with P/NP/Cpl rings, PCIe ordering with
   relaxed ordering and ID-based ordering.
+- Cut-through forwarding: a TLP with data is granted once its header and first
+  beat are stored and is offered at the far port once its first beat arrives.
+  A paused TLP continues in later beats behind continuation prefixes, and a
+  TLP that cannot finish ends with a nullify marker on the link and a
+  discontinue flag at the port. Both data channels carry the discontinue flag.
 - Deficit round robin across hosts with programmable weights and a starvation
   bound, cumulative link credits with per-host epochs, completion space
   reserved at NP grant.
