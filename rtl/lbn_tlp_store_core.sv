@@ -106,7 +106,10 @@ module lbn_tlp_store_core
   logic       [NumClasses-1:0]                queue_close;
   logic       [NumClasses-1:0]                queue_nullify;
   logic       [    ClassW-1:0]                open_class_q;
+  // read only by the ido filter
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [  IdoHashW-1:0]                open_hash_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                       open_writing_q;
   logic                                       open_nullified_q;
   logic                                       posted_discard;
