@@ -137,9 +137,8 @@ covers it. A test named as not yet written does not exist in the repository.
      - high
      - A fresh link layer sets every host's epoch to 0 on both dies before any
        credit update is sent or accepted.
-     - credit manager unit test (link reset clears epochs); top-level test
-       ``reset_core`` (fails today, listed as a known issue); a core reset
-       after a hot reset is not yet written
+     - credit manager unit test (link reset clears epochs); top-level tests
+       ``reset_core`` and ``core_reset_after_hot_reset``
    * - S5
      - Requests that are never answered quarantine tracker entries until the
        host has none left, after which every NP is held at the port without a
@@ -282,8 +281,9 @@ any of its RTL was written.
      - A header is offered only when every earlier TLP of its port has all
        its data in the egress store or has ended. Local completions without
        data are exempt.
-     - directed top-level test with a paused write ahead of an expiring
-       completion, not yet written
+     - top-level test ``cut_cpl_behind_paused`` (four requests answered
+       behind a paused write, each ending with one Completer Abort by its
+       deadline)
    * - X4
      - A controller that forwards cut-through discontinues a completion after
        a link error of its own and sends it again. The requester gets a
@@ -305,8 +305,9 @@ any of its RTL was written.
        and their padding are charged to the host's DRR deficit.
      - packer unit test (a 512-byte write paused for 3,500 cycles while three
        hosts send at full rate, and continuation and padding charges checked
-       against the stream); arbiter unit test of the charged share; directed
-       top-level test not yet run
+       against the stream); arbiter unit test of the charged share;
+       top-level test ``cut_pause_long`` (a 512-byte write paused for 12,000
+       cycles while three hosts write at full rate)
    * - X6
      - An open completion is dropped at the far die after its header was
        taken. Freeing its space while its continuation data still arrives

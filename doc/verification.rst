@@ -628,9 +628,7 @@ Cut-through tests
 
 These tests cover the cut-through data path and are listed in
 ``dv/tests/cases/top_tests_cut.txt``. Each must see its event in a nonzero
-count. Until the cut-through RTL is merged the tests that need it fail, and
-they are listed in ``dv/tests/cases/known_failures.txt``. A long pause is
-12,000 cycles and a short one 300.
+count. A long pause is 12,000 cycles and a short one 300.
 
 .. list-table::
    :header-rows: 1
@@ -648,13 +646,15 @@ they are listed in ``dv/tests/cases/known_failures.txt``. A long pause is
        hosts write both ways. Once die B host 1 has taken its header and some
        data, die A host 1 (sender) or die B host 1 (receiver) goes through a
        hot reset. For the sender, die B host 1 must see the write ended with
-       discontinue. Host 1 then rejoins and carries random traffic without
-       loss.
+       discontinue. For the receiver, die B host 1 must have held a partly
+       delivered write at its port when the reset came. Host 1 then rejoins
+       and carries random traffic without loss.
    * - ``cut_core_reset_sender``, ``cut_core_reset_receiver``
      - As above with random traffic on the other hosts, and a core reset of
        die A or die B while the write is partly delivered at die B host 1.
        After a reset of die A, die B host 1 must see the write ended with
-       discontinue. Every tunnel returns and random traffic then passes
+       discontinue, and after a reset of die B it must have held a partly
+       delivered write at its port. Every tunnel returns and random traffic then passes
        without loss.
    * - ``cut_split_crc``
      - Die A host 0 sends 512-byte writes that pause after one to four beats
@@ -684,6 +684,25 @@ they are listed in ``dv/tests/cases/known_failures.txt``. A long pause is
        with discontinue at die A after the request's earliest timeout and be
        followed by one Completer Abort by the deadline. TIMEOUT_COUNT must
        read 3 and LATE_CPL_COUNT 0.
+   * - ``cut_cpl_behind_paused``
+     - Die B host 2 has a timeout of 11 units. In each of four rounds die A
+       host 2 pauses a 512-byte write after two beats for 9,000 cycles, and
+       die B host 2 sends one request (CfgWr0, IOWr, a 4-byte read, a 64-byte
+       read) whose answer lands behind the paused write at die B. The answers
+       without data must enter die A during the pause. Each request must end
+       with exactly one Completer Abort by its deadline and nothing after it,
+       the write must arrive whole, TIMEOUT_COUNT must read 4 and
+       LATE_CPL_COUNT 2 to 4.
+   * - ``cut_last_credits``
+     - Die B host 1 takes nothing while die A host 1 sends 400 writes of 4 to
+       64 bytes back to back. Die A host 1 may take at most the writes that
+       fit die B's egress P ring and its own ingress P ring, plus one write
+       offered at the stopped port. The ring is then drained at 4% while 300
+       more writes follow. Die A host 3 then sends 300 reads of 64 bytes while
+       die B host 3 holds its completions, and exactly the number of reads
+       given by the capacity rule may reach die B. The completions are then
+       released while die A host 3 takes 4% of them and 300 more reads
+       follow. Everything must arrive whole and in order.
    * - ``cut_malformed``
      - Three rounds from die A host 1 of a 256-byte write with three beats
        after a pause, a 64-byte write with three beats, a 512-byte write with
