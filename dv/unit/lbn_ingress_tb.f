@@ -12,3 +12,6 @@ rtl/lbn_ingress_chk.sv
 rtl/lbn_tlp_store_chk.sv
 dv/unit/lbn_ingress_harness.sv
 dv/unit/lbn_ingress_tb.sv
+// the harness compiles to one C++ function of several megabytes, which gcc takes
+// far longer to optimize than the testbench takes to run unoptimized
+-MAKEFLAGS OPT_FAST=-O0
