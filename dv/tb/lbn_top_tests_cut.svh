@@ -598,7 +598,6 @@
     int near_fit;
     int seen;
     int queued;
-    int limit;
     int reads = 300;
     bring_up();
 
@@ -635,11 +634,25 @@
     cut_settle(1, 5000);
     seen = sb.received_class[1][3][CLASS_NP];
     queued = sb.np_count[0][3] - seen;
-    limit = sb.ref_model.np_capacity(CutEgrRingCplHdr, CutEgrRingCplSlots, queued, 16, 0);
-    $display("die A host 3: %0d reads of 64 bytes sent with their completions held, %0d queued, limit %0d",
-             seen, queued, limit);
-    if (seen != limit)
-      tb_error($sformatf("%0d reads sent with %0d queued, the limit is %0d", seen, queued, limit));
+    // the capacity rule of the interface specification, as np_2048_mixed checks it
+    begin
+      int np_held = queued + requester.ing_cred_hdr[CLASS_NP];
+      int cpl_count;
+      int cpl_slots;
+      int hdr_free;
+      int slots_free;
+      sb.ref_model.read_cpl_need(16, 0, cpl_count, cpl_slots);
+      hdr_free = CutEgrRingCplHdr - np_held - cpl_count * seen;
+      slots_free = CutEgrRingCplSlots - cpl_slots * seen;
+      $display("die A host 3: %0d reads of 64 bytes sent with their completions held, %0d queued, %0d completion headers and %0d slots left free",
+               seen, queued, hdr_free, slots_free);
+      if (hdr_free < 0 || slots_free < 0 || seen + np_held > TrkEntries)
+        tb_error($sformatf("%0d reads sent and %0d held overbook the completion ring or tracker",
+                           seen, np_held));
+      if (queued > 0 && hdr_free >= cpl_count - 1 + 2 && slots_free >= cpl_slots)
+        tb_error($sformatf("%0d reads queued while the next one fits (%0d headers free)", queued,
+                           hdr_free));
+    end
 
     // completion space, completions filling the ring while the requester takes a few
     requester.egr_ready_percent = 4;
