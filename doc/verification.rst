@@ -718,9 +718,16 @@ count. A long pause is 12,000 cycles and a short one 300.
        4 to 64 bytes in DW steps and from 80 to 512 bytes in 16-byte steps.
        Every type and size must take at most 48 cycles.
 
-``perf`` is left as it was, so that it keeps passing on the store-and-forward
-RTL. ``perf_cut`` holds the latency check that the cut-through data path must
-meet, and ``make perf`` runs both.
+``perf_cut`` holds the latency check over every type and size, and ``make
+perf`` runs it with ``perf``.
+
+On the cut-through RTL, in the run of ``make test`` before landing (seed 1),
+every cut-through test passes except ``cut_cpl_behind_paused``, in which each
+request gets exactly one Completer Abort in time and nothing after it, but
+LATE_CPL_COUNT reads 5 for four completions (listed as a known failure).
+``perf_cut`` measures 224.7 Gb/s (3 DW) and 213.3 Gb/s (4 DW) with hosts 0
+and 1 pausing, and 48 cycles worst over 241 types and sizes, none above 48.
+The results below were taken earlier on the store-and-forward RTL.
 
 The cut-through tests were run once each with seed 1 on the store-and-forward
 RTL, from a build of the testbench before three later changes (the partly

@@ -79,22 +79,22 @@ it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.2 Gb/s | `make perf` |
-| same, with hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 213.3 Gb/s (4 DW), 225.3 Gb/s (3 DW) | `make perf` (`perf_cut`) |
-| same, 3 DW headers | at least 205 Gb/s | 224.0 Gb/s | `make perf` |
-| idle-link latency, reads of any size and other TLPs with up to 64 bytes | at most 48 cycles | 39 to 44 cycles | `make perf` |
-| idle-link latency, worst over every type and size | at most 48 cycles | 67 cycles (512-byte writes); 85 of 241 types and sizes above 48 | `make perf` (`perf`, `perf_cut`) |
-| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A and on die B (55.3 to 55.5 Gb/s steady, 62.0 to 70.6 Gb/s during) | `make perf` (`perf_hot_reset`, `perf_hot_reset_die_b`) |
+| TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make perf` (`perf`) |
+| same, 3 DW headers | at least 205 Gb/s | 226.2 Gb/s | `make perf` (`perf`) |
+| same, with every fourth write of hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 224.7 Gb/s (3 DW), 213.3 Gb/s (4 DW) | `make perf` (`perf_cut`) |
+| idle-link latency, header to header, every TLP type and size (241 types and sizes up to 512 bytes) | at most 48 cycles | 48 cycles worst (CplD of 316 bytes), none above | `make perf` (`perf_cut`) |
+| idle-link latency, the types and sizes of `perf` | at most 48 cycles | 43 cycles worst | `make perf` (`perf`) |
+| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A, on die B and twice (55.2 to 55.9 Gb/s steady, 63.0 to 75.7 Gb/s during) | `make perf` (`perf_hot_reset`, `perf_hot_reset_die_b`, `perf_hot_reset_two`, first reset) |
 | flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
 | link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
-| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.36% (seed 3) and 0.00% (seed 1), one error on each link | `make perf` (`top_perf_error_random_3`, `_1`) |
+| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.36% and 0.18% (seeds 1 and 3), one error on each link | `make perf` (`top_perf_error_random_3`, `_1`) |
 | same, 8-word bursts spread at 1e-4 | loss under 2% | loss 0.12% (one burst on each link, seed 1) | `make perf` (`top_perf_error_burst_1`) |
 | spare-lane swap stall | under 4,000 cycles | 578 cycles | `make test` (`lbn_phy_tb`) |
-| spare-lane swap stall, two dies under traffic | under 4,000 cycles | 607 cycles | `make test` (`top_lane_swap_1`) |
-| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 594 cycles | `make test` (`top_lane_spare_traffic_1`) |
-| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.6 Mreq/s, 84.6 Gb/s, 94.9 Gb/s | `make perf` (`perf_small`) |
-| same, four hosts | none (link target 205 Gb/s) | 345.2 Mreq/s, 191.9 Gb/s, 213.3 Gb/s | `make perf` (`perf_small`) |
-| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 84.4 and 84.5 Gb/s | `make perf` (`perf_one_host`) |
+| spare-lane swap stall, two dies under traffic | under 4,000 cycles | 594 cycles | `make test` (`top_lane_swap_1`) |
+| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 595 cycles | `make test` (`top_lane_spare_traffic_1`) |
+| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.4 Mreq/s, 84.9 Gb/s, 95.0 Gb/s | `make perf` (`perf_small`) |
+| same, four hosts | none (link target 205 Gb/s) | 373.7 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make perf` (`perf_small`) |
+| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.6 and 84.7 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path, +260.8 ps in the full top); register-to-register paths all positive | `make synth UNIT=<unit>` |
@@ -104,9 +104,23 @@ it.
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
-(throughput), in the run of `make test` and `make perf` on the landed sources.
-The perf_hot_reset figures are printed before those tests fail on a payload
-fault listed below. Synthesis ran unit by unit on ASAP7 with the RAM macros.
+(throughput), by `make perf` and `make test` on the sources of this landing.
+
+The small-TLP figures have these limits. The arbiter grants one ring on
+consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
+
+- One host is held by its credit round trip of about 350 to 400 ns with the
+  200 ns PHY round trip. Reads are bounded by the 32 NP header entries of the
+  far egress ring, writes of any size by the 4,096 bytes (256 slots) of the far
+  egress P ring, and the 128-byte completions by the reads from die B that
+  they answer, which meet the 32 NP entries of die A's egress ring. These are
+  the reset partitions, and a larger partition raises them.
+- Four hosts writing 64 bytes are bound by the flit format. A 64-byte write
+  with a 3 DW header takes five of the 15 payload slots of a flit (the prefix
+  and header slot and four data slots), which leaves 192 Gb/s of TLP data on
+  the 256 Gb/s of the lanes. A 128-byte completion takes nine slots, eight of
+  them data, which gives 213.3 Gb/s. Four hosts reading are bound by each
+  host's far NP ring as above. Synthesis ran unit by unit on ASAP7 with the RAM macros.
 The full-size top and the tracker were synthesized with ABC's area script on
 the sources of an earlier landing, before the two-lane timeout scan, the
 arbiter, egress and store changes of this one. No unit has been placed and
@@ -119,20 +133,21 @@ the reason seen in the last run, and runs in `make test` without failing it.
 
 | Issue | Reason |
 |---|---|
-| Idle-link latency is above 48 cycles for writes, MsgD and CplD with more than 64 bytes (67 cycles worst, 85 of 241 types and sizes in `perf_cut`) | Ingress and egress are store-and-forward per TLP. The cut-through data path is specified and reviewed (architecture, "Cut-through forwarding"); its sending and receiving sides have been written and pass their unit tests outside this landing, but have not run at the top level together and are not in the RTL here. The ten `cut_*` tests and `perf_cut` wait for it. |
-| `perf_hot_reset`, `perf_hot_reset_die_b` and `perf_hot_reset_two` fail: after the reset host rejoins, its writes carry the previous write's payload | The data beats of a TLP that the hot reset cut at the ingress port are paired with the next header. The cut-through ingress drops them up to their last marker. The third target (every other host within 5% of its steady state during reset and rejoin) is met in the same runs. |
-| `hot_reset` and `core_reset_after_hot_reset` fail: after a hot reset die B host 1 receives completions without data that it never asked for | Not yet diagnosed. |
-| `model_cpl_at_host_down` fails: after a hot reset during the far die's quiesce a read is lost or reordered behind later reads | Not yet diagnosed. This is the quiesce model's counterexample of a completion queued at HOST_DOWN. |
-| One host sending alone reaches 84 Gb/s of the 128 Gb/s of its Gen5 x4 controller (`perf_one_host`, `perf_small`) | A host has no more in flight than its far egress P ring, 4,096 bytes at the reset partition, against a credit round trip of about 500 ns. Four hosts together meet the throughput target. |
-| The completion deadline (timeout plus one scan period) holds only when the requester's port was idle in at least one of the last 192 cycles before it | The specification states this port condition and the scoreboard checks it. A port held busy for longer delays the Completer Abort behind the traffic ahead of it. |
-| Full-size `make synth` has not been repeated on the sources of this landing | The figures above are from an earlier landing. The tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes are not in them. `make pnr` has not been run on the full top. |
-| The full CI run is above the half-hour aim on 8 cores | Measured on the sources of this landing before its last test change: `make lint` 44 s, `make elab` 105 s, `make test` 1,892 s (six top-level testbench builds take about 25 minutes of it), `make mutants` 968 s, about 50 minutes in all. The burst goodput test now runs three times as many writes. |
-| Mutant rows in ingress, store, arbiter, packer, deframer and egress will need new draws when the cut-through RTL lands | `make mutants` on these sources: 30 killed, none survived, row 27 retired (its line was rewritten) and row 31 drawn in its place. Rows are placed by their text and neighbouring lines. |
-| The tracker's exactly-once formal job is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends | Unbounded runs did not finish within about 25 minutes on this machine. |
+| `cut_cpl_behind_paused` fails on LATE_CPL_COUNT, which reads 5 for four completions | Every request behind the paused write gets exactly one Completer Abort in time and nothing after it. Which round counts one late completion too many is not yet found. |
+| `np_far_flush` fails: a read taken one or two cycles before the far host is lost, or in that cycle, never gets a completion | The far-host flush clears the ingress decode and write stages with no UR and no tracker entry to abort, although the interface specification requires exactly one completion for every NP. |
+| `ur_at_reinit` fails: a UR completion that reaches the egress in the cycle of a quiesce re-initialization is lost (3 of 160) | Egress re-initialization. |
+| `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 508 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
+| `perf_hot_reset_die_b` and `perf_hot_reset_two` fail after the rejoin: a read of the reset host's peer gets a Completer Abort with a byte count the scoreboard rejects, and the read is never completed | Not yet diagnosed. It appeared with the completion tracker's cut-through rules, which take a completion's bytes off at its header. The third target is met in the same runs. |
+| The completion deadline (timeout plus one scan period) holds only when the requester's port was idle in at least one of the last 192 cycles before it | The specification states this port condition and the scoreboard checks it. By counting operations, all 512 entries of one host expiring in the same scan visit could also leave the last abort about 3 cycles past the deadline; this has not been reproduced. |
+| The tracker's exactly-once formal job is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends. `make formal` therefore proves the replay property only | A harness with strengthening invariants was tried on the tracker before its cut-through change. Its induction step did not close within 10 minutes, and it does not yet model the completion end and nullify inputs. |
 | No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
-| The 64 ms end of the completion timeout range has no top-level test | Even on the test time base it takes about 533,000 core cycles. |
-| Seen by reasoning, no test yet: the tracker releases a completion's reservation at lookup, before its data is written, so for a few cycles that space is neither reserved nor used and can be granted again | Fix by releasing the space when the completion is written, or by counting completion data in flight in the credit manager. |
-| Seen by reasoning, no test yet: an NP in the ingress decode or write stage when a far-host flush starts is dropped with no completion (its credit does come back) | Ingress flush. |
-| Seen by reasoning, no test yet: a local completion committed to the egress in the cycle of a re-initialization is lost | Egress re-initialization. |
+| The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
+| Seen by reasoning, no test yet: a completion whose last beat is settled within about 2 cycles of a far-host loss, or a whole completion that the deframer drops in its last stage, can leave its request without a completion | Tracker and deframer. |
+| Seen by reasoning, no test yet: the abort for a cut completion waits for a cycle in which its host writes nothing, and if a new completion of the host follows at once it can end that one too | Deframer cut abort. |
+| Seen by reasoning, no test yet: after a re-initialization, when the last segment of a TLP that was open shares a beat with a new TLP of the same ring, the tail is written with the new TLP's data | Egress re-initialization. Needs a TLP open on the link at a re-initialization. |
+| Seen by reasoning, no test yet: a TLP kept behind a HOST_UP whose host goes down again within 5 cycles goes into the egress and is flushed there instead of being dropped by the deframer | Credits come back either way. |
+| A tracker entry that ended goes back to the free list at its next scan visit, up to 256 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
+| Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
+| The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources before landing: `make lint` 30 s, `make elab` 76 s, `make test` 2,055 s (96 passed, 5 listed known failures, the six top-level testbench builds about 17 minutes of it). `make mutants` was still running when the sources were landed, and took 968 s on the sources of the previous landing. |
