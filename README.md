@@ -139,7 +139,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 508 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | `perf_hot_reset_die_b` and `perf_hot_reset_two` fail after the rejoin: a read of the reset host's peer gets a Completer Abort with a byte count the scoreboard rejects, and the read is never completed | Not yet diagnosed. It appeared with the completion tracker's cut-through rules, which take a completion's bytes off at its header. The third target is met in the same runs. |
 | The completion deadline (timeout plus one scan period) holds only when the requester's port was idle in at least one of the last 192 cycles before it | The specification states this port condition and the scoreboard checks it. By counting operations, all 512 entries of one host expiring in the same scan visit could also leave the last abort about 3 cycles past the deadline; this has not been reproduced. |
-| The tracker's exactly-once formal job is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends. `make formal` therefore proves the replay property only | A harness with strengthening invariants was tried on the tracker before its cut-through change. Its induction step did not close within 10 minutes, and it does not yet model the completion end and nullify inputs. |
+| The tracker's exactly-once formal job is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends. `make formal` therefore proves the replay property only, and it has not been run on these sources, whose tracker has inputs for completion ends and nullify markers that the harness leaves unconnected (free) | A harness with strengthening invariants was tried on the tracker before its cut-through change. Its induction step did not close within 10 minutes, and it does not yet model the completion end and nullify inputs. |
 | No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | Seen by reasoning, no test yet: a completion whose last beat is settled within about 2 cycles of a far-host loss, or a whole completion that the deframer drops in its last stage, can leave its request without a completion | Tracker and deframer. |
