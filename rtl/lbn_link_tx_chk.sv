@@ -50,13 +50,21 @@ module lbn_link_tx_chk
     input logic                    out_start,
     input logic [             3:0] beat_fifo_count,
     input logic [             1:0] crc_fifo_count,
-    input logic [             1:0] ahead_q
+    input logic [             1:0] ahead_q,
+    input logic                    launch_replay,
+    input logic [       SEQ_W-1:0] replay_seq_q
 );
 
   // first edge skipped, flops still hold their random start values
   bit clk_armed_q = 1'b0;
 
   always @(posedge clk) clk_armed_q <= 1'b1;
+
+  // go-back-n resends only flits that are not yet acknowledged
+  a_replay_unacked :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      launch_replay |-> (SEQ_W'(replay_seq_q - acked_seq_q - 1'b1)
+      < SEQ_W'(next_seq_q - acked_seq_q - 1'b1)));
 
   localparam logic [1:0] LastBeat = 2'd3;
 
