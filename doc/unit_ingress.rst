@@ -52,8 +52,7 @@ Malformed, unsupported and filtered TLPs
 
 A TLP whose last beat carries ``host_ing_data_discontinue`` is dropped
 silently: no event, no log, no UR completion, and its credits go back to the
-controller. A discontinued NP takes no tracker entry and returns its NP header
-promise at once.
+controller. A discontinued NP takes no tracker entry.
 
 A TLP that fails a check is dropped. Data already written is removed with
 ``ing_st_abort``, the event is counted, the header is placed in
@@ -64,7 +63,11 @@ tag, traffic class and attributes). Its byte count is that of the request for
 memory reads, the operand size for FetchAdd and Swap, half the operand size
 for CAS and 4 otherwise, and its lower address is taken from the request for
 memory reads and is 0 otherwise. When several checks fail, only the first of
-unsupported, malformed and firewall is counted.
+unsupported, malformed and firewall is counted. A TLP that fails a check is
+counted and logged in the cycle it is dropped, which for an NP is the cycle its
+UR is queued. A TLP that a flush cuts off before that cycle is neither counted
+nor logged, and an NP cut off this way gets a Completer Abort instead of its
+UR, as described under the flush.
 
 .. list-table::
    :header-rows: 1
@@ -169,36 +172,58 @@ the number of NP header credits released and not yet used. It starts at the NP
 initial credit. One more NP header credit is released only when promised + 1
 is no more than each of the free tracker entries, the free NP header entries of
 the store, and ``cm_ing_cpl_hdr_free`` + promised. A committed NP uses its
-promise at the tracker allocation edge. A dropped NP keeps it until its UR
-completion enters the egress, which then holds the egress Cpl header. At most
+promise at the tracker allocation edge. A dropped NP, and an NP that a flush
+cuts off, keeps it until its UR or Completer Abort enters the egress, which
+then holds the egress Cpl header, or until that completion is discarded. An NP
+that gets no completion gives its promise back at once. This is a discontinued
+NP, and a cut-off NP whose owed beat carries discontinue or ends after a
+discard. At most
 one NP header credit leaves every other cycle, so a free count that the tracker
 or credit manager registers one cycle late cannot be spent twice. No NP header
 credit leaves while ``hs_ctrl.ing_accept`` is low. The initial promise assumes
 that the tracker and the egress Cpl ring have at least that many free entries
 when the host comes up.
 
-``hs_ctrl.ing_flush`` clears the decode and write stages and the pending UR
-completions, and the store drops every queued TLP, completions included. The
-beats of every TLP with data that the flush cuts off are still taken from the
-port and dropped up to their last marker. The first flush cycle can cut off
-two such TLPs: the one in the write stage, and one whose header is in the
-decode register or is taken in that cycle. No header is taken while beats of
-a cut-off TLP are still owed, and a link-down of the host forgets them. TLPs
-that the arbiter popped before the flush are still sent and released. The host
-state manager raises it while the local host is down and while the die drains
-after a HOST_DOWN from the far die, so no TLP queued for a lost far host is sent
-later. A controller that goes through link-down gets fresh credits at its
-link-up. A controller whose link stays up (the far host was lost) keeps the
-credits it holds, so the credits of the dropped TLPs are returned to it. The
-ingress counts, per class, the header and data credits taken at the port and
-not yet released. In the two cycles after each flush cycle the store holds only
-popped TLPs and nothing new reaches it, and the credits taken that are neither
-in the store, in a release report nor pending are added to the pending
-releases. P and NP releases stay held while ``hs_ctrl.stop_req_credits`` is
-high. For NP headers the promise count drops by the NPs taken at the port and
-not yet written to the store or answered by a UR completion, so their promise
-is released again by the rule above. An NP dropped from the decode or write
-stage this way gets no completion.
+``hs_ctrl.ing_flush`` clears the decode and write stages, and the store drops
+every queued TLP, Cpl TLPs included. The beats of every TLP with data that
+the flush cuts off are still taken from the port and dropped up to their last
+marker. The first flush cycle can cut off two such TLPs: the one in the write
+stage, and one whose header is in the decode register or is taken in that
+cycle. No header is taken while beats of a cut-off TLP are still owed, and a
+link-down of the host forgets them. TLPs that the arbiter popped before the
+flush are still sent and released. The host state manager raises it while the
+local host is down and while the die drains after a HOST_DOWN from the far die,
+so no TLP queued for a lost far host is sent later. A controller that goes
+through link-down gets fresh credits at its link-up. A controller whose link
+stays up (the far host was lost) keeps the credits it holds, so the credits of
+the dropped TLPs are returned to it. The ingress counts the data credits of
+every class and the P and Cpl header credits taken at the port and not yet
+released. In the two cycles after each flush cycle the store holds only popped
+TLPs and nothing new reaches it, and the credits taken that are neither in the
+store, in a release report nor pending are added to the pending releases. NP
+header credits are left out of this recovery, because every NP taken keeps its
+promise until the rule above gives it back. P and NP releases stay held while
+``hs_ctrl.stop_req_credits`` is high.
+
+Every NP that a flush cuts off in the decode or write stage, or whose header is
+taken in the first flush cycle, is answered with a Completer Abort through
+``ing_eg_ur_*`` unless it was discontinued. The abort is built like the UR
+completion of the request but with status CA. A far host loss, a link reset
+included, raises ``hs_ctrl.ing_flush`` in the cycle of the
+``hs_ctrl.far_lost`` pulse. An NP whose tracker allocation comes in that cycle
+or earlier is aborted by the far-lost sweep of the tracker, which also marks an
+entry allocated in the cycle of the edge. Every later NP is in the write stage
+or the decode register in that cycle or is taken in it, so the ingress answers
+it. Without stalls this is a header-only NP taken in the first flush cycle or
+up to two cycles before it. The flush does not touch the local completions
+already queued for the egress. Every queued completion is discarded while
+``hs_ctrl.egr_flush`` is high or ``host_link_up`` is low, because the egress
+would drop it then, and the completions queued up to the last such cycle are
+discarded after it as well. An NP whose data beat is still owed is answered
+one cycle after its last beat is taken, unless that beat carries discontinue or
+a discard came in the meantime. The completion queue holds four entries. A UR
+is queued only while fewer than two wait and a header is taken only while at
+most two wait, so the two NPs that one flush can cut off never wait for room.
 
 TLP store
 ---------
@@ -356,6 +381,13 @@ or a tracker allocation. In every other phase the arbiter model also pops
 incomplete heads, reads only the slots the store reports written, releases
 them segment by segment, and releases the rest with the header once the TLP
 closes or is nullified (discontinue, a wrong beat count or a flush).
+Every NP taken at the port must end with exactly one tracker allocation or
+local completion, and the completions must come in request order. In the two
+flushes with the link up (the far host loss and the link reset), an NP that
+was cut off before its allocation or its drop event must get a Completer
+Abort, a UR is accepted only for an NP whose drop event was seen, and the
+credit check waits for every such completion. Against the RTL without the
+aborts the first flush with the link up fails.
 
 The ingress flush testbench (``dv/unit/lbn_ingress_flush_tb.sv``) drives one
 port without a store. A write of two beats is cut off by a flush of 8 cycles in
@@ -366,6 +398,22 @@ is taken in the flush cycle. The controller model keeps offering every beat of
 a header it has handed over, and the one-beat write sent after the flush must
 reach the store alone, with its own beat and no malformed event. On the RTL
 without the owed-tail count the first case fails.
+
+Further cases cut off requests. A 4-byte read is flushed 0 to 4 cycles after
+its header is taken and must get a Completer Abort up to 2 cycles and a
+tracker entry from 3 cycles on. A read or a FetchAdd is cut off in decode or as
+it is taken behind a write in the write stage. FetchAdds whose beat is still
+owed are cut off alone, in pairs and with a read behind them, with and without
+discontinue, and a FetchAdd is cut off as its beat is taken. A malformed
+request is held in the write stage by two queued URs while the egress takes
+none, with a read in decode behind it. Three cases flush with
+``hs_ctrl.egr_flush`` high, one of them with a beat that arrives after it
+falls, and nothing may be answered there. The expected completion is built by
+the testbench from the request. Every request must end with the listed
+tracker entry, Completer Abort, UR or nothing, exactly once, and the
+controller's NP header credits must then equal the promise count. On the RTL
+without the aborts 13 of these cases fail, and without the discard of a late
+tail the last one fails.
 
 .. list-table::
    :header-rows: 1
@@ -387,4 +435,5 @@ The bound checkers ``lbn_tlp_store_chk`` and ``lbn_ingress_chk`` assert the
 pop and order rules against a shadow of the posted count, write and commit
 space, read latency, port readiness in reset and while closed, tracker
 allocation and tag rewrite, the promise count and the backing of every NP
-header credit, and the credit hold.
+header credit, the credit hold, and a single source and free room for every
+local completion.

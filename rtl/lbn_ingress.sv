@@ -302,12 +302,38 @@ module lbn_ingress
   tlp_hdr_t                                          log_hdr_q;
   logic                                              ur_push;
   logic                                              ur_push_ready;
-  tlp_hdr_t                                          ur_hdr;
+  logic                                              ur_room;
+  tlp_hdr_t                                          cpl_hdr;
+  logic                                              cpl_push;
+  logic         [            2:0]                    cpl_fill;
   logic                                              ur_pop;
-  logic         [            1:0]                    ur_count;
+  logic         [            2:0]                    ur_count;
   logic                                              ur_fifo_valid;
   logic                                              ur_valid;
-  logic                                              ur_drain_q;
+  logic                                              ur_discard;
+  logic                                              ur_drop;
+  logic         [            2:0]                    stale_q;
+
+  // completer aborts for nps cut off by a flush
+  logic                                              cut_write_np;
+  logic                                              cut_write_disc;
+  logic                                              abort_write;
+  logic                                              cut_decode_q;
+  logic                                              cut_decode_np;
+  logic                                              abort_decode;
+  logic                                              tail_write_q;
+  logic                                              tail_write_np_q;
+  logic                                              tail_decode_np_q;
+  logic                                              tail_decode_np;
+  logic                                              tail_np_end;
+  logic                                              tail_stale;
+  logic                                              tail_stale_q;
+  logic                                              tail_disc;
+  logic                                              abort_tail_q;
+  logic                                              abort_tail_decode_q;
+  logic                                              abort_push;
+  logic                                              abort_from_decode;
+  logic         [            1:0]                    promise_back;
 
   // credits
   logic         [ NumClasses-1:0][     PendHdrW-1:0] pend_hdr_q;
@@ -334,7 +360,6 @@ module lbn_ingress
   logic         [ NumClasses-1:0][    PendDataW-1:0] held_data_q;
   logic         [ NumClasses-1:0][     PendHdrW-1:0] lost_hdr;
   logic         [ NumClasses-1:0][    PendDataW-1:0] lost_data;
-  logic         [            7:0]                    np_live_q;
   ring_cfg_t                                         applied_ring_q;
   logic         [       TagW-1:0]                    new_tag;
 
@@ -434,7 +459,7 @@ module lbn_ingress
   assign open_done = committed_q && last_beat;
 
   // an np needs the tracker index of the previous allocation to have moved on
-  assign finish_ready = (needs_ur ? ur_push_ready : 1'b1)
+  assign finish_ready = (needs_ur ? ur_room : 1'b1)
       && !(!drop && (tlp_q.tlp_class == CLASS_NP) && alloc_valid_q);
   assign finish = finish_ready && !committed_q
       && (((state_q == W_RECV) && last_beat) || (state_q == W_FINISH));
@@ -504,6 +529,54 @@ module lbn_ingress
     end
   end
 
+  // nps cut off by a flush
+  // The aborts are built from tlp_q and decode_q up to a cycle after the last tail ends. Both
+  // hold still until then, because no header is taken while a tail is owed. A tail that outlives
+  // a discard of the completions belongs to a controller that was reset, so it is not answered.
+  assign cut_write_np = flush && (state_q != W_IDLE) && (tlp_q.tlp_class == CLASS_NP)
+      && ((state_q == W_FINISH) || last_beat);
+  assign abort_write = cut_write_np && !discontinued;
+  assign cut_write_disc = cut_write_np && discontinued;
+  assign cut_decode_np = cut_decode_q && (decode_q.tlp_class == CLASS_NP);
+  assign abort_decode = cut_decode_np && !decode_q.with_data;
+  assign tail_decode_np = tail_decode_np_q || (cut_decode_np && decode_q.with_data);
+  assign tail_np_end = tail_end && (tail_write_q ? tail_write_np_q : tail_decode_np);
+  assign tail_stale = tail_stale_q || ur_discard;
+  assign tail_disc = tail_np_end && (host_ing_data_discontinue || tail_stale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_decode_q        <= 1'b0;
+      tail_write_q        <= 1'b0;
+      tail_write_np_q     <= 1'b0;
+      tail_decode_np_q    <= 1'b0;
+      abort_tail_q        <= 1'b0;
+      abort_tail_decode_q <= 1'b0;
+      tail_stale_q        <= 1'b0;
+    end else if (!host_link_up) begin
+      cut_decode_q        <= 1'b0;
+      tail_write_q        <= 1'b0;
+      tail_write_np_q     <= 1'b0;
+      tail_decode_np_q    <= 1'b0;
+      abort_tail_q        <= 1'b0;
+      abort_tail_decode_q <= 1'b0;
+      tail_stale_q        <= 1'b0;
+    end else begin
+      cut_decode_q <= flush && (decode_valid_q || hdr_fire);
+      if (flush && (state_q == W_RECV) && !last_beat) begin
+        tail_write_q    <= 1'b1;
+        tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
+      end else if (tail_end && tail_write_q) begin
+        tail_write_q    <= 1'b0;
+        tail_write_np_q <= 1'b0;
+      end
+      tail_decode_np_q    <= tail_decode_np && !(tail_end && !tail_write_q);
+      abort_tail_q        <= tail_np_end && !host_ing_data_discontinue && !tail_stale;
+      abort_tail_decode_q <= !tail_write_q;
+      tail_stale_q        <= tail_stale && (tails_next != '0);
+    end
+  end
+
   // the next TLP can open before the store reports the discard of this one
   always_ff @(posedge clk) begin
     if (open_commit) begin
@@ -556,7 +629,8 @@ module lbn_ingress
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next && (tails_next == '0);
+      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next && (tails_next == '0)
+          && (cpl_fill <= 3'd2);
       data_ready_q <= (hs_ctrl.ing_accept && !flush && (state_next == W_RECV))
           || (host_link_up && (tails_next != '0));
     end
@@ -658,57 +732,76 @@ module lbn_ingress
   assign ing_rg_event        = event_q;
   assign ing_rg_log_hdr      = log_hdr_q;
 
-  // unsupported request completion, status UR, completer id 0, no data
+  // local completion, status UR for a dropped np and CA for one cut off by a flush
+  assign abort_push = host_link_up && (abort_write || abort_decode || abort_tail_q);
+  assign abort_from_decode = abort_decode || (abort_tail_q && abort_tail_decode_q);
+
   always_comb begin
+    // only the request fields of the completion are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    tlp_info_t source;
+    /* verilator lint_on UNUSEDSIGNAL */
     tlp_dw0_t dw0;
     tlp_cpl_dw1_t dw1;
     tlp_cpl_dw2_t dw2;
+    source = abort_from_decode ? decode_q : tlp_q;
     dw0 = '0;
     dw0.fmt = FmtNoData3Dw;
     dw0.tlp_type = TypeCpl;
-    dw0.tag9 = tlp_q.hdr[23];
-    dw0.tc = tlp_q.hdr[22:20];
-    dw0.tag8 = tlp_q.hdr[19];
-    dw0.attr_ido = tlp_q.hdr[18];
-    dw0.attr_ro = tlp_q.hdr[13];
-    dw0.attr_ns = tlp_q.hdr[12];
+    dw0.tag9 = source.hdr[23];
+    dw0.tc = source.hdr[22:20];
+    dw0.tag8 = source.hdr[19];
+    dw0.attr_ido = source.hdr[18];
+    dw0.attr_ro = source.hdr[13];
+    dw0.attr_ns = source.hdr[12];
     dw1 = '0;
-    dw1.status = CplStatusUr;
-    dw1.byte_count = tlp_q.byte_count[11:0];
+    dw1.status = abort_push ? CplStatusCa : CplStatusUr;
+    dw1.byte_count = source.byte_count[11:0];
     dw2 = '0;
-    dw2.requester_id = tlp_q.hdr[63:48];
-    dw2.tag = tlp_q.hdr[47:40];
-    dw2.lower_addr = tlp_q.lower_addr;
-    ur_hdr = {32'h0, dw2, dw1, dw0};
+    dw2.requester_id = source.hdr[63:48];
+    dw2.tag = source.hdr[47:40];
+    dw2.lower_addr = source.lower_addr;
+    cpl_hdr = {32'h0, dw2, dw1, dw0};
   end
 
   assign ur_push = finish && needs_ur && !flush;
+  assign cpl_push = ur_push || abort_push;
 
-  // a flush also empties the completions still waiting for the egress
+  // A UR is queued only while fewer than two completions wait and a header is taken only while
+  // at most two wait, so the two aborts that one flush can add always find room.
+  assign ur_room = ur_push_ready && (ur_count < 3'd2);
+  assign cpl_fill = ur_count + 3'(cpl_push);
+
+  // Queued completions are dropped while the egress discards this host's TLPs or the link is
+  // down, since they would reach a controller that no longer waits for them. Entries queued
+  // before the end of that time are stale and dropped after it.
+  assign ur_discard = hs_ctrl.egr_flush || !host_link_up;
+  assign ur_drop = ur_fifo_valid && (ur_discard || (stale_q != '0));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ur_drain_q <= 1'b0;
-    end else if (flush) begin
-      ur_drain_q <= 1'b1;
-    end else if (ur_count == '0) begin
-      ur_drain_q <= 1'b0;
+      stale_q <= '0;
+    end else if (ur_discard) begin
+      stale_q <= ur_count + 3'(cpl_push && ur_push_ready) - 3'(ur_drop);
+    end else begin
+      stale_q <= stale_q - 3'(ur_drop);
     end
   end
 
-  assign ur_valid = ur_fifo_valid && !ur_drain_q && !flush;
+  assign ur_valid = ur_fifo_valid && !ur_discard && (stale_q == '0);
   assign ing_eg_ur_valid = ur_valid;
 
   lbn_sync_fifo #(
       .WIDTH(HdrW),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_ur_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(ur_push),
+      .wr_valid(cpl_push),
       .wr_ready(ur_push_ready),
-      .wr_data (ur_hdr),
+      .wr_data (cpl_hdr),
       .rd_valid(ur_fifo_valid),
-      .rd_ready(eg_ing_ur_ready || ur_drain_q || flush),
+      .rd_ready(eg_ing_ur_ready || ur_drop),
       .rd_data (ing_eg_ur_hdr),
       .count   (ur_count)
   );
@@ -843,18 +936,6 @@ module lbn_ingress
     end
   end
 
-  // nps taken at the port and not yet written or answered, whose promise a flush gives up
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      np_live_q <= '0;
-    end else if (credit_load) begin
-      np_live_q <= '0;
-    end else begin
-      np_live_q <= (recover ? '0 : np_live_q - 8'(alloc_valid_q) - 8'(ur_pop) - 8'(np_disc_q))
-          + 8'(hdr_fire_q && (decode_q.tlp_class == CLASS_NP));
-    end
-  end
-
   // np header credits
   // A credit goes out only with a tracker entry, an egress Cpl header and an NP ring entry
   // set aside for it. At most one leaves every other cycle, so that free counts registered
@@ -870,8 +951,10 @@ module lbn_ingress
         && (cm_ing_cpl_hdr_free != '0);
   end
 
-  // a dropped np keeps its promise until its UR completion enters the egress, a discontinued
-  // one gives it back at once
+  // a dropped or cut-off np keeps its promise until its completion enters the egress or is
+  // discarded, a discontinued one gives it back at once
+  assign promise_back = 2'(np_disc_q) + 2'(cut_write_disc) + 2'(tail_disc);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       promised_q   <= '0;
@@ -881,8 +964,8 @@ module lbn_ingress
           8'(cfg_ring.hdr_size[CLASS_NP]);
       np_release_q <= 1'b0;
     end else begin
-      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop)
-          - (recover ? np_live_q : 8'(np_disc_q));
+      promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop) - 8'(ur_drop)
+          - 8'(promise_back);
       np_release_q <= np_release;
     end
   end
@@ -890,6 +973,7 @@ module lbn_ingress
   assign ing_cm_np_promised = promised_q;
 
   assign ing_hs_empty = !decode_valid_q && (state_q == W_IDLE) && !st_data_valid_q
-      && !st_hdr_valid_q && !st_nullify_q && !discard_credit_q && (ur_count == '0) && st_ing_empty;
+      && !st_hdr_valid_q && !st_nullify_q && !discard_credit_q && (ur_count == '0) && st_ing_empty
+      && !cut_decode_q && !tail_write_np_q && !tail_decode_np_q && !abort_tail_q;
 
 endmodule

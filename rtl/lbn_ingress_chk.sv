@@ -53,12 +53,20 @@ module lbn_ingress_chk
     input logic                                           ing_hs_empty,
     input ing_event_t                                     ing_rg_event,
     input tlp_hdr_t                                       ing_rg_log_hdr,
-    input logic                                           recover,
-    input logic       [           7:0]                    np_live_q,
 
-    // write stage
+    // write stage and local completions
     input logic                                           tail_drop,
-    input logic                                           np_disc_q
+    input logic       [           1:0]                    tails_q,
+    input logic       [           1:0]                    tails_next,
+    input logic                                           ur_push,
+    input logic                                           ur_push_ready,
+    input logic                                           cpl_push,
+    input logic                                           abort_write,
+    input logic                                           abort_decode,
+    input logic                                           abort_tail_q,
+    input logic                                           ur_discard,
+    input logic                                           ur_drop,
+    input logic       [           1:0]                    promise_back
 );
 
   // first edge skipped, flops still hold their random start values
@@ -126,8 +134,8 @@ module lbn_ingress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_trk_alloc_valid |=> !ing_trk_alloc_valid);
 
-  // one NP header credit per promised tracker entry and egress Cpl header, less the nps a
-  // flush dropped before they were written
+  // one NP header credit per promised tracker entry and egress Cpl header, each used by an
+  // allocation, a completion that enters the egress or is discarded, or a discontinue
   a_promise_count :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ($past(
       rst_n
@@ -141,13 +149,11 @@ module lbn_ingress_chk
       ing_trk_alloc_valid
   )) + 8'($past(
       ur_pop
-  )) + ($past(
-      recover
-  ) ? $past(
-      np_live_q
-  ) : 8'($past(
-      np_disc_q
-  )))) == 8'(np_credit));
+  )) + 8'($past(
+      ur_drop
+  )) + 8'($past(
+      promise_back
+  ))) == 8'(np_credit));
   a_promise_backed :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) np_credit |-> $past(
       (TrkIdxW + 1)'(ing_cm_np_promised) < trk_ing_free_count
@@ -182,13 +188,27 @@ module lbn_ingress_chk
   ) |-> !host_ing_cred_hdr_inc[CLASS_P] && !np_credit && (host_ing_cred_data_inc[CLASS_P] == '0) &&
       (host_ing_cred_data_inc[CLASS_NP] == '0));
 
-  // unsupported request completions
+  // local completions
   a_ur_hold :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      ing_eg_ur_valid && !eg_ing_ur_ready |=> hs_ctrl.ing_flush
-                                             || (ing_eg_ur_valid && $stable(
+      ing_eg_ur_valid && !eg_ing_ur_ready |=> ur_discard || (ing_eg_ur_valid && $stable(
       ing_eg_ur_hdr
   )));
+  a_cpl_one_source :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(
+      {ur_push, abort_write, abort_decode, abort_tail_q}
+  ));
+  // a completion is never refused, since the aborts of a flush are not held back
+  a_cpl_room :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) cpl_push |-> ur_push_ready);
+  a_cpl_status :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_eg_ur_valid |-> (ing_eg_ur_hdr[47:45] == CplStatusUr)
+                          || (ing_eg_ur_hdr[47:45] == CplStatusCa));
+  // no tail is added while one is owed, which keeps the tails of one flush in port order
+  a_tail_fresh :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (tails_q != '0) |-> (tails_next <= tails_q));
   a_one_event :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(
       {ing_rg_event.malformed, ing_rg_event.unsupported, ing_rg_event.firewall}

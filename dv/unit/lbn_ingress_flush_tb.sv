@@ -10,8 +10,17 @@ module lbn_ingress_flush_tb;
   typedef enum int {
     AT_HANDSHAKE,
     AT_DECODE,
-    AT_BEAT
+    AT_BEAT,
+    AT_OFFSET
   } flush_point_e;
+
+  // what a non-posted request must end with
+  typedef enum int {
+    END_ENTRY,
+    END_ABORT,
+    END_UR,
+    END_NONE
+  } np_end_e;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -22,6 +31,7 @@ module lbn_ingress_flush_tb;
   logic                                           data_ready;
   logic       [ PortDataW-1:0]                    data;
   logic                                           data_last;
+  logic                                           data_disc;
   logic       [NumClasses-1:0]                    cred_hdr_inc;
   logic       [NumClasses-1:0][ PortCredIncW-1:0] cred_data_inc;
   logic       [NumClasses-1:0][ PortCredHdrW-1:0] cred_hdr_init;
@@ -46,6 +56,7 @@ module lbn_ingress_flush_tb;
   logic       [           7:0]                    promised;
   logic                                           np_write;
   logic                                           ur_valid;
+  logic                                           ur_ready;
   tlp_hdr_t                                       ur_hdr;
   logic                                           hs_empty;
   ing_event_t                                     event_pulse;
@@ -63,7 +74,7 @@ module lbn_ingress_flush_tb;
       .host_ing_data_ready      (data_ready),
       .host_ing_data            (data),
       .host_ing_data_last       (data_last),
-      .host_ing_data_discontinue(1'b0),
+      .host_ing_data_discontinue(data_disc),
       .host_ing_cred_hdr_inc    (cred_hdr_inc),
       .host_ing_cred_data_inc   (cred_data_inc),
       .host_ing_cred_hdr_init   (cred_hdr_init),
@@ -100,18 +111,30 @@ module lbn_ingress_flush_tb;
       .ing_cm_np_write          (np_write),
       .cm_ing_cpl_hdr_free      ('1),
       .ing_eg_ur_valid          (ur_valid),
-      .eg_ing_ur_ready          (1'b1),
+      .eg_ing_ur_ready          (ur_ready),
       .ing_eg_ur_hdr            (ur_hdr),
       .ing_hs_empty             (hs_empty),
       .ing_rg_event             (event_pulse),
       .ing_rg_log_hdr           (log_hdr)
   );
 
-  // controller model: headers in order, the beats of a TLP once its header is taken
+  // controller model: headers in order, the beats of a TLP once its header is taken, after a
+  // gap of that many cycles
   typedef struct {
     tlp_hdr_t hdr;
     int       beats;
+    bit       np;
+    bit       disc;
+    int       gap;
   } tlp_t;
+
+  // requests seen at the port, by tag, with how each ended
+  typedef struct {
+    tlp_t hdr_tlp;
+    int   entries;
+    int   aborts;
+    int   urs;
+  } np_seen_t;
 
   tlp_t   hdr_q     [$];
   tlp_t   beat_q    [$];
@@ -127,6 +150,12 @@ module lbn_ingress_flush_tb;
   int     malformed_seen;
   logic   [7:0] stored_tag [$];
   logic   [7:0] beat_tag   [$];
+  int     data_hold;
+  longint taken_at;
+  np_seen_t np_seen [logic [7:0]];
+  int     np_credits;
+  int     strange_cpl;
+  bit     down_flush;
 
   // a memory write whose tag also marks every data word
   function automatic tlp_t mwr(input int length_dw, input logic [7:0] tag);
@@ -141,7 +170,94 @@ module lbn_ingress_flush_tb;
     t.hdr[63:32] = {16'h0100, tag, 8'hff};
     t.hdr[95:64] = 32'h0002_0000;
     t.beats      = (length_dw + 7) / 8;
+    t.np         = 1'b0;
+    t.disc       = 1'b0;
+    t.gap        = 0;
     return t;
+  endfunction
+
+  // a 4-byte read with the first byte disabled, so its completion carries 3 bytes at 0x45
+  function automatic tlp_t mrd(input logic [7:0] tag);
+    tlp_t t;
+    t.hdr        = '0;
+    t.hdr[31:24] = 8'h00;
+    t.hdr[22:20] = 3'd2;
+    t.hdr[13]    = 1'b1;
+    t.hdr[9:0]   = 10'd1;
+    t.hdr[63:32] = {16'h0b17, tag, 8'h0e};
+    t.hdr[95:64] = 32'h0002_0044;
+    t.beats      = 0;
+    t.np         = 1'b1;
+    t.disc       = 1'b0;
+    t.gap        = 0;
+    return t;
+  endfunction
+
+  // an 8-byte FetchAdd in one beat
+  function automatic tlp_t fetch_add(input logic [7:0] tag, input int gap, input bit disc);
+    tlp_t t;
+    t.hdr        = '0;
+    t.hdr[31:24] = 8'h4c;
+    t.hdr[9:0]   = 10'd2;
+    t.hdr[63:32] = {16'h0b18, tag, 8'hff};
+    t.hdr[95:64] = 32'h0003_0008;
+    t.beats      = 1;
+    t.np         = 1'b1;
+    t.disc       = disc;
+    t.gap        = gap;
+    return t;
+  endfunction
+
+  // a configuration read of two DW, which is malformed and gets a UR
+  function automatic tlp_t bad_cfg_rd(input logic [7:0] tag);
+    tlp_t t;
+    t.hdr        = '0;
+    t.hdr[31:24] = 8'h04;
+    t.hdr[9:0]   = 10'd2;
+    t.hdr[63:32] = {16'h0b19, tag, 8'h0f};
+    t.hdr[95:64] = 32'h0100_0010;
+    t.beats      = 0;
+    t.np         = 1'b1;
+    t.disc       = 1'b0;
+    t.gap        = 0;
+    return t;
+  endfunction
+
+  // completion that the adapter itself returns for a request: no data, completer ID 0, the
+  // requester's ID, tag, traffic class and attributes, the bytes the request asked for, and the
+  // address of its first byte for a memory read
+  function automatic tlp_hdr_t local_cpl(input tlp_hdr_t req, input logic [2:0] status);
+    tlp_hdr_t c;
+    int bytes;
+    int lower;
+    logic [3:0] first_be;
+    bytes = 4;
+    lower = 0;
+    if (req[28:24] == 5'b00000 && !req[30]) begin
+      first_be = req[35:32];
+      bytes = 4;
+      for (int b = 0; b < 4 && !first_be[b]; b++) begin
+        bytes--;
+        lower++;
+      end
+      for (int b = 3; b >= 0 && !first_be[b]; b--) bytes--;
+      lower += int'(req[70:66]) * 4;
+    end else if (req[28:24] == 5'b01100) begin
+      bytes = int'(req[9:0]) * 4;
+    end
+    c = '0;
+    c[28:24] = 5'b01010;
+    c[23]    = req[23];
+    c[22:20] = req[22:20];
+    c[19]    = req[19];
+    c[18]    = req[18];
+    c[13:12] = req[13:12];
+    c[47:45] = status;
+    c[43:32] = 12'(bytes);
+    c[95:80] = req[63:48];
+    c[79:72] = req[47:40];
+    c[70:64] = 7'(lower);
+    return c;
   endfunction
 
   task automatic fail(input string reason);
@@ -158,8 +274,36 @@ module lbn_ingress_flush_tb;
     cycle <= cycle + 1;
     if (rst_n) begin
       if (hdr_valid && hdr_ready) begin
-        beat_q.push_back(hdr_q.pop_front());
+        tlp_t t;
+        t = hdr_q.pop_front();
+        if (t.np) begin
+          np_seen[t.hdr[47:40]] = '{hdr_tlp: t, entries: 0, aborts: 0, urs: 0};
+          np_credits--;
+        end
+        if (t.gap != 0) data_hold = t.gap;
+        if (t.beats != 0) beat_q.push_back(t);
         taken++;
+        taken_at = cycle;
+      end
+      if (cred_hdr_inc[CLASS_NP]) np_credits++;
+      if (alloc_valid) begin
+        if (np_seen.exists(alloc.orig_tag[7:0])) np_seen[alloc.orig_tag[7:0]].entries++;
+        else strange_cpl++;
+      end
+      if (ur_valid && ur_ready) begin
+        logic [7:0] tag;
+        tag = ur_hdr[79:72];
+        if (!np_seen.exists(tag)) begin
+          strange_cpl++;
+        end else if (ur_hdr === local_cpl(np_seen[tag].hdr_tlp.hdr, CplStatusCa)) begin
+          np_seen[tag].aborts++;
+        end else if (ur_hdr === local_cpl(np_seen[tag].hdr_tlp.hdr, CplStatusUr)) begin
+          np_seen[tag].urs++;
+        end else begin
+          $display("completion %h for tag %h, abort would be %h", ur_hdr, tag,
+                   local_cpl(np_seen[tag].hdr_tlp.hdr, CplStatusCa));
+          strange_cpl++;
+        end
       end
       if (data_valid && data_ready) begin
         beats_taken++;
@@ -176,18 +320,23 @@ module lbn_ingress_flush_tb;
   end
 
   always @(negedge clk) begin
+    bit beat_on;
+    if (data_hold > 0) data_hold--;
+    beat_on = (beat_q.size() != 0) && (data_hold == 0);
     hdr_valid  <= (hdr_q.size() != 0);
     hdr        <= (hdr_q.size() != 0) ? hdr_q[0].hdr : '0;
-    data_valid <= (beat_q.size() != 0);
-    data_last  <= (beat_q.size() != 0) && (beat_idx + 1 == beat_q[0].beats);
-    data       <= (beat_q.size() != 0) ? {8{beat_q[0].hdr[47:40], 8'(beat_idx), 16'h0}} : '0;
+    data_valid <= beat_on;
+    data_last  <= beat_on && (beat_idx + 1 == beat_q[0].beats);
+    data_disc  <= beat_on && (beat_idx + 1 == beat_q[0].beats) && beat_q[0].disc;
+    data       <= beat_on ? {8{beat_q[0].hdr[47:40], 8'(beat_idx), 16'h0}} : '0;
 
     // the flush starts in the cycle that the state of the port meets the armed point
     if (armed && rst_n) begin
       if ((arm_point == AT_HANDSHAKE && hdr_q.size() == 1 && taken == arm_hdrs - 1 && hdr_ready)
           || (arm_point == AT_DECODE && taken == arm_hdrs && u_dut.decode_valid_q)
           || (arm_point == AT_BEAT && taken == arm_hdrs && !u_dut.decode_valid_q
-              && beats_taken == arm_count)) begin
+              && beats_taken == arm_count)
+          || (arm_point == AT_OFFSET && taken == arm_hdrs && cycle == taken_at + arm_count)) begin
         armed = 1'b0;
         flush_left = FlushCycles;
       end
@@ -195,38 +344,46 @@ module lbn_ingress_flush_tb;
     if (flush_left > 0) begin
       flush_left--;
       hs_ctrl.ing_flush  <= 1'b1;
+      hs_ctrl.egr_flush  <= down_flush;
       hs_ctrl.ing_accept <= 1'b0;
     end else begin
       hs_ctrl.ing_flush  <= 1'b0;
+      hs_ctrl.egr_flush  <= 1'b0;
       hs_ctrl.ing_accept <= 1'b1;
     end
   end
 
-  task automatic start_flush();
-    flush_left = FlushCycles;
-  endtask
-
   // Headers cut off by the flush are sent before it, the header of tag 8'hb0 after it. That one
-  // must reach the store alone with its own beat.
+  // must reach the store alone with its own beat. Every request among the cut headers must end
+  // as listed: with a tracker entry, exactly one completer abort, its UR, or nothing.
   task automatic run_case(input string name, input tlp_t cut[$], input flush_point_e point,
-                          input int count);
+                          input int count, input np_end_e ends[$], input bit hold_cpl,
+                          input bit local_down);
     int guard;
     rst_n <= 1'b0;
     hdr_q.delete();
     beat_q.delete();
     stored_tag.delete();
     beat_tag.delete();
+    np_seen.delete();
     beat_idx       = 0;
     taken          = 0;
     beats_taken    = 0;
     flush_left     = 0;
     armed          = 1'b0;
     malformed_seen = 0;
+    data_hold      = 0;
+    strange_cpl    = 0;
+    down_flush     = local_down;
+    ur_ready       = !hold_cpl;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
-    // flush in the cycle that the last header is taken, while it is in the decode register, or
-    // after that many beats of the TLP in the write stage
+    np_credits = int'(cred_hdr_init[CLASS_NP]);
+
+    // flush in the cycle that the last header is taken, while it is in the decode register,
+    // after that many beats of the TLP in the write stage, or that many cycles after the last
+    // header was taken
     arm_point = point;
     arm_count = count;
     arm_hdrs  = cut.size();
@@ -238,6 +395,7 @@ module lbn_ingress_flush_tb;
       if (++guard == CaseCycles) fail($sformatf("%s: flush point never reached", name));
     end
     repeat (FlushCycles + 2) @(negedge clk);
+    ur_ready = 1'b1;
     stored_tag.delete();
     beat_tag.delete();
     malformed_seen = 0;
@@ -254,21 +412,52 @@ module lbn_ingress_flush_tb;
                      beat_tag.size(), beat_tag.size() != 0 ? beat_tag[0] : 8'h00));
     end
     if (malformed_seen != 0) fail($sformatf("%s: malformed event after the flush", name));
-    $display("%s: the next TLP is stored with its own beat", name);
+
+    // how each request ended
+    if (strange_cpl != 0) fail($sformatf("%s: %0d allocations or completions for no request", name,
+                                         strange_cpl));
+    foreach (cut[i]) begin
+      np_seen_t seen;
+      int want_entries;
+      int want_aborts;
+      int want_urs;
+      if (!cut[i].np) continue;
+      if (!np_seen.exists(cut[i].hdr[47:40])) fail($sformatf("%s: request %h never taken", name,
+                                                              cut[i].hdr[47:40]));
+      seen = np_seen[cut[i].hdr[47:40]];
+      want_entries = int'(ends[i] == END_ENTRY);
+      want_aborts = int'(ends[i] == END_ABORT);
+      want_urs = int'(ends[i] == END_UR);
+      if (seen.entries != want_entries || seen.aborts != want_aborts || seen.urs != want_urs) begin
+        fail($sformatf("%s: request %h has %0d entries, %0d aborts and %0d URs, expected %s",
+                       name, cut[i].hdr[47:40], seen.entries, seen.aborts, seen.urs,
+                       ends[i].name()));
+      end
+    end
+    if (np_credits != int'(promised)) begin
+      fail($sformatf("%s: the controller holds %0d NP header credits, the promise is %0d", name,
+                     np_credits, promised));
+    end
+    $display("%s: the next TLP is stored with its own beat, every request ended as expected",
+             name);
   endtask
 
   initial begin
     tlp_t one[$];
     tlp_t two[$];
+    np_end_e no_np[$];
     cycle      = 0;
     armed      = 1'b0;
     flush_left = 0;
+    down_flush = 1'b0;
     rst_n      = 1'b0;
     hdr_valid  = 1'b0;
     hdr        = '0;
     data_valid = 1'b0;
     data       = '0;
     data_last  = 1'b0;
+    data_disc  = 1'b0;
+    ur_ready   = 1'b1;
     hs_ctrl    = '0;
     hs_ctrl.up = 1'b1;
     hs_ctrl.ing_accept = 1'b1;
@@ -281,13 +470,72 @@ module lbn_ingress_flush_tb;
 
     one = '{mwr(16, 8'ha0)};
     two = '{mwr(32, 8'ha0), mwr(16, 8'ha1)};
-    run_case("flush as the header is taken", one, AT_HANDSHAKE, 0);
-    run_case("flush with the header in decode", one, AT_DECODE, 0);
-    run_case("flush before the first beat", one, AT_BEAT, 0);
-    run_case("flush after the first beat", one, AT_BEAT, 1);
-    run_case("flush with a TLP in the write stage and the next in decode", two, AT_DECODE, 0);
+    no_np = '{END_NONE, END_NONE};
+    run_case("flush as the header is taken", one, AT_HANDSHAKE, 0, no_np, 0, 0);
+    run_case("flush with the header in decode", one, AT_DECODE, 0, no_np, 0, 0);
+    run_case("flush before the first beat", one, AT_BEAT, 0, no_np, 0, 0);
+    run_case("flush after the first beat", one, AT_BEAT, 1, no_np, 0, 0);
+    run_case("flush with a TLP in the write stage and the next in decode", two, AT_DECODE, 0,
+             no_np, 0, 0);
     run_case("flush as the next header is taken behind a TLP in the write stage", two,
-             AT_HANDSHAKE, 0);
+             AT_HANDSHAKE, 0, no_np, 0, 0);
+
+    // A header-only request reaches the store write three cycles after it is taken. A flush
+    // before that write cuts it off and must answer it, a flush in or after it leaves it to the
+    // tracker.
+    run_case("read cut off as it is taken", '{mrd(8'hc0)}, AT_HANDSHAKE, 0, '{END_ABORT}, 0, 0);
+    for (int offset = 1; offset <= 4; offset++) begin
+      run_case($sformatf("read cut off %0d cycles after it is taken", offset), '{mrd(8'hc0)},
+               AT_OFFSET, offset, '{(offset <= 2) ? END_ABORT : END_ENTRY}, 0, 0);
+    end
+
+    // requests behind a write in the write stage
+    run_case("read in decode behind a write", '{mwr(32, 8'ha0), mrd(8'hc1)}, AT_DECODE, 0,
+             '{END_NONE, END_ABORT}, 0, 0);
+    run_case("read taken in the flush cycle behind a write", '{mwr(32, 8'ha0), mrd(8'hc1)},
+             AT_HANDSHAKE, 0, '{END_NONE, END_ABORT}, 0, 0);
+    run_case("FetchAdd in decode behind a write", '{mwr(32, 8'ha0), fetch_add(8'hc2, 0, 0)},
+             AT_DECODE, 0, '{END_NONE, END_ABORT}, 0, 0);
+
+    // a FetchAdd whose beat is taken in the flush cycle, two cycles after its header
+    run_case("FetchAdd cut off as its beat is taken", '{fetch_add(8'hc2, 0, 0)}, AT_OFFSET, 2,
+             '{END_ABORT}, 0, 0);
+    run_case("discontinued FetchAdd cut off as its beat is taken", '{fetch_add(8'hc2, 0, 1)},
+             AT_OFFSET, 2, '{END_NONE}, 0, 0);
+
+    // requests whose data beat is still owed are answered when it arrives
+    run_case("FetchAdd waiting for its beat", '{fetch_add(8'hc2, 6, 0)}, AT_BEAT, 0,
+             '{END_ABORT}, 0, 0);
+    run_case("discontinued FetchAdd waiting for its beat", '{fetch_add(8'hc2, 6, 1)}, AT_BEAT, 0,
+             '{END_NONE}, 0, 0);
+    run_case("two FetchAdds waiting for their beats",
+             '{fetch_add(8'hc2, 6, 0), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+             '{END_ABORT, END_ABORT}, 0, 0);
+    run_case("discontinued FetchAdd and a FetchAdd waiting for their beats",
+             '{fetch_add(8'hc2, 6, 1), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+             '{END_NONE, END_ABORT}, 0, 0);
+    run_case("FetchAdd waiting for its beat and a read in decode",
+             '{fetch_add(8'hc2, 6, 0), mrd(8'hc3)}, AT_DECODE, 0, '{END_ABORT, END_ABORT}, 0, 0);
+    run_case("FetchAdd waiting for its beat and a read taken in the flush cycle",
+             '{fetch_add(8'hc2, 6, 0), mrd(8'hc3)}, AT_HANDSHAKE, 0, '{END_ABORT, END_ABORT}, 0,
+             0);
+
+    // Two URs wait for the egress, so the third malformed request cannot queue its UR and
+    // stays in the write stage with a read behind it. Both are cut off, and all four
+    // completions must come out once the egress takes them.
+    run_case("two URs queued, a malformed request and a read cut off",
+             '{bad_cfg_rd(8'hc4), bad_cfg_rd(8'hc5), bad_cfg_rd(8'hc6), mrd(8'hc7)}, AT_DECODE,
+             0, '{END_UR, END_UR, END_ABORT, END_ABORT}, 1, 0);
+
+    // with the local host down too the egress discards them, so nothing is answered, not even
+    // after a tail that ends once the local host is back
+    run_case("read cut off with the local host down", '{mrd(8'hc0)}, AT_OFFSET, 1, '{END_NONE},
+             0, 1);
+    run_case("UR queued and a read cut off with the local host down",
+             '{bad_cfg_rd(8'hc4), bad_cfg_rd(8'hc5), mrd(8'hc7)}, AT_DECODE, 0,
+             '{END_NONE, END_NONE, END_NONE}, 1, 1);
+    run_case("FetchAdd waiting for its beat past the local host down", '{fetch_add(8'hc2, 14, 0)},
+             AT_BEAT, 0, '{END_NONE}, 0, 1);
     $display("PASS lbn_ingress_flush_tb");
     $finish;
   end

@@ -69,6 +69,11 @@ module lbn_ingress_harness
     bit              flushed;
     int              released;
     longint          pop_cycle;
+    // a request that a flush with the link up may cut off, and one that it did
+    bit              cut_ok;
+    bit              must_abort;
+    bit              event_seen;
+    bit              ur_seen;
   endclass
 
   // dut and store
@@ -275,7 +280,8 @@ module lbn_ingress_harness
   tlp_c     expect_class    [NumClasses] [$];
   tlp_c     expect_np       [         $];
   tlp_c     expect_drop     [         $];
-  tlp_hdr_t expect_ur       [         $];
+  // every non-posted request taken and not discontinued, until its allocation or completion
+  tlp_c     np_open         [         $];
   int       expect_poisoned;
   int       seen_poisoned;
 
@@ -311,6 +317,7 @@ module lbn_ingress_harness
   int           outcomes         [      4];
   int           faults_seen      [string];
   int           urs;
+  int           aborts;
   int           allocs;
   int           max_promised;
   int           promise_limited;
@@ -609,6 +616,10 @@ module lbn_ingress_harness
     t.open_pop = 0;
     t.flushed = 0;
     t.released = 0;
+    t.cut_ok = 0;
+    t.must_abort = 0;
+    t.event_seen = 0;
+    t.ur_seen = 0;
 
     // completion the requester expects
     byte_span(t.length, first_be, last_be, first, last);
@@ -628,7 +639,7 @@ module lbn_ingress_harness
     return t;
   endfunction
 
-  function automatic tlp_hdr_t ur_of(input tlp_c t);
+  function automatic tlp_hdr_t ur_of(input tlp_c t, input logic [2:0] status = 3'b001);
     tlp_hdr_t h;
     h = '0;
     h[31:29] = 3'b000;
@@ -639,7 +650,7 @@ module lbn_ingress_harness
     h[18] = t.hdr[18];
     h[13:12] = t.hdr[13:12];
     h[63:48] = 16'h0000;
-    h[47:45] = 3'b001;
+    h[47:45] = status;
     h[43:32] = 12'(t.byte_count);
     h[95:80] = t.hdr[63:48];
     h[79:72] = t.hdr[47:40];
@@ -682,7 +693,7 @@ module lbn_ingress_harness
     end
     expect_np.delete();
     expect_drop.delete();
-    expect_ur.delete();
+    np_open.delete();
     expect_poisoned = 0;
     seen_poisoned   = 0;
     reads.delete();
@@ -910,6 +921,18 @@ module lbn_ingress_harness
     arbiter_step(0);
   endtask
 
+  // After a flush with the link up, a dropped request without its drop event was cut off before
+  // its check, and it and every accepted request still without an allocation are owed a
+  // completer abort.
+  task automatic flush_cut_requests();
+    foreach (expect_drop[i]) begin
+      if (expect_drop[i].ur_seen) fail("UR for a request without its drop event");
+      expect_drop[i].must_abort = 1;
+    end
+    expect_np.delete();
+    expect_drop.delete();
+  endtask
+
   // Far host lost while the local link stays up. The controller keeps its credits, so those of
   // every tlp the flush drops, in the store or still in the ingress pipeline, must come back.
   task automatic far_flush_link_up();
@@ -925,6 +948,7 @@ module lbn_ingress_harness
     if (guard == 2000) fail("port never went quiet before the flush");
 
     // the last tlp may still be in the decode or write stage
+    foreach (np_open[i]) np_open[i].cut_ok = 1;
     hs_ctrl.ing_accept <= 1'b0;
     hs_ctrl.ing_flush  <= 1'b1;
     repeat (10) begin
@@ -944,9 +968,7 @@ module lbn_ingress_harness
       lost_tlps += expect_class[c].size();
       expect_class[c].delete();
     end
-    expect_np.delete();
-    expect_drop.delete();
-    expect_ur.delete();
+    flush_cut_requests();
     up_flush_lost += lost_tlps;
 
     guard = 0;
@@ -962,7 +984,8 @@ module lbn_ingress_harness
     forever begin
       bit back;
       quiet_step();
-      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0);
+      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0)
+          && (np_open.size() == 0);
       for (int c = 0; c < NumClasses; c++) begin
         if (c != CLASS_NP && cred_hdr[c] != init_hdr[c]) back = 0;
         if (cred_data[c] != init_data[c]) back = 0;
@@ -970,9 +993,10 @@ module lbn_ingress_harness
       if (back) break;
       if (++guard == 3000) begin
         fail($sformatf(
-             "credits not back after a flush with the link up: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d",
+             "credits not back after a flush with the link up: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d, %0d requests without an allocation or completion",
              cred_hdr[0], cred_data[0], init_hdr[0], init_data[0], cred_hdr[1], cred_data[1],
-             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2]));
+             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2],
+             np_open.size()));
       end
     end
     hold_headers = 0;
@@ -1024,6 +1048,7 @@ module lbn_ingress_harness
       read_next[c] = 0;
     end
     reads.delete();
+    foreach (np_open[i]) np_open[i].cut_ok = 1;
     repeat (10) begin
       quiet_step();
       hs_ctrl.ing_accept <= 1'b0;
@@ -1041,9 +1066,7 @@ module lbn_ingress_harness
       lost_tlps += expect_class[c].size();
       expect_class[c].delete();
     end
-    expect_np.delete();
-    expect_drop.delete();
-    expect_ur.delete();
+    flush_cut_requests();
     expect_poisoned = seen_poisoned;
     if (!st_ing_empty) begin
       fail($sformatf("store not empty after a link reset, free %p %p", st_ing_free_hdr,
@@ -1055,7 +1078,8 @@ module lbn_ingress_harness
     forever begin
       bit back;
       quiet_step();
-      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0);
+      back = (cred_hdr[CLASS_NP] == int'(ing_cm_np_promised)) && (trk_return.size() == 0)
+          && (np_open.size() == 0);
       for (int c = 0; c < NumClasses; c++) begin
         if (c != CLASS_NP && cred_hdr[c] != init_hdr[c]) back = 0;
         if (cred_data[c] != init_data[c]) back = 0;
@@ -1063,9 +1087,10 @@ module lbn_ingress_harness
       if (back) break;
       if (++guard == 3000) begin
         fail($sformatf(
-             "credits not back after a link reset: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d",
+             "credits not back after a link reset: P %0d/%0d of %0d/%0d, NP %0d/%0d (promise %0d), Cpl %0d/%0d of %0d/%0d, %0d requests without an allocation or completion",
              cred_hdr[0], cred_data[0], init_hdr[0], init_data[0], cred_hdr[1], cred_data[1],
-             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2]));
+             ing_cm_np_promised, cred_hdr[2], cred_data[2], init_hdr[2], init_data[2],
+             np_open.size()));
       end
     end
     hold_headers = 0;
@@ -1091,6 +1116,19 @@ module lbn_ingress_harness
       if (trk_free.size() == 0) fail("tracker allocation with no free entry");
       if (expect_np.size() == 0) fail("unexpected tracker allocation");
       t = expect_np.pop_front();
+      begin
+        int index;
+        index = -1;
+        foreach (np_open[i]) begin
+          if (np_open[i] == t) begin
+            index = i;
+            break;
+          end
+          if (np_open[i].outcome == OUT_ACCEPT) fail("allocation passed an earlier request");
+        end
+        if (index < 0) fail("allocation for a request that already ended");
+        np_open.delete(index);
+      end
       t.trk_idx = trk_free.pop_front();
       if (!ing_st_hdr_valid || ing_st_hdr.tlp_class != CLASS_NP)
         fail("allocation without NP write");
@@ -1130,13 +1168,25 @@ module lbn_ingress_harness
     if (chance(70)) begin
       eg_ing_ur_ready <= 1'b1;
       if (ing_eg_ur_valid) begin
-        tlp_hdr_t want;
-        if (expect_ur.size() == 0) fail("unexpected UR completion");
-        want = expect_ur.pop_front();
-        if (ing_eg_ur_hdr !== want) fail($sformatf("UR %h, expected %h", ing_eg_ur_hdr, want));
+        tlp_c t;
+        // Completions come in request order, and every earlier accepted request has had its
+        // allocation by then. A dropped request gets its UR, and a request that a flush with the
+        // link up cut off before its allocation or drop event gets a completer abort instead.
+        if (np_open.size() == 0) fail("unexpected local completion");
+        t = np_open.pop_front();
+        if (ing_eg_ur_hdr === ur_of(t, CplStatusUr) && t.outcome != OUT_ACCEPT) begin
+          if (t.must_abort) fail("UR for a request that the flush cut off");
+          t.ur_seen = 1;
+          urs++;
+        end else if (ing_eg_ur_hdr === ur_of(t, CplStatusCa) && t.cut_ok && !t.event_seen) begin
+          aborts++;
+        end else begin
+          fail($sformatf("local completion %h for a %s request, expected %h%s", ing_eg_ur_hdr,
+                         t.outcome.name(), ur_of(t, CplStatusUr),
+                         t.cut_ok ? " or its completer abort" : ""));
+        end
         cpl_used++;
         cpl_return.push_back(cycle + pick(5, 60));
-        urs++;
       end
     end
   endtask
@@ -1160,6 +1210,7 @@ module lbn_ingress_harness
       outcome_e kind;
       if (expect_drop.size() == 0) fail("unexpected drop event");
       t = expect_drop.pop_front();
+      t.event_seen = 1;
       kind = ing_rg_event.malformed ? OUT_MALFORMED :
              ing_rg_event.unsupported ? OUT_UNSUPPORTED : OUT_FIREWALL;
       if (kind != t.outcome)
@@ -1211,13 +1262,14 @@ module lbn_ingress_harness
         if (t.outcome == OUT_ACCEPT) begin
           expect_class[t.cls].push_back(t);
           if (t.cls == CLASS_NP) expect_np.push_back(t);
+          if (t.cls == CLASS_NP) np_open.push_back(t);
           if (t.poisoned) expect_poisoned++;
           kinds_accepted[t.kind]++;
         end else if (t.outcome == OUT_DISCONTINUED) begin
           discontinued++;
         end else begin
           expect_drop.push_back(t);
-          if (t.credit_cls == CLASS_NP) expect_ur.push_back(ur_of(t));
+          if (t.credit_cls == CLASS_NP) np_open.push_back(t);
           if (t.fault != "") faults_seen[t.fault]++;
         end
         outcomes[t.outcome]++;
@@ -1542,8 +1594,8 @@ module lbn_ingress_harness
         fail($sformatf(
              "NP header credits %0d differ from promise %0d", cred_hdr[CLASS_NP], ing_cm_np_promised
              ));
-      if (expect_drop.size() != 0 || expect_ur.size() != 0 || expect_np.size() != 0) begin
-        fail("drops or UR completions missing");
+      if (expect_drop.size() != 0 || np_open.size() != 0 || expect_np.size() != 0) begin
+        fail("drops, allocations or local completions missing");
       end
       if (seen_poisoned != expect_poisoned) fail("poisoned count");
       if (!ing_hs_empty) fail("ingress not empty when drained");
@@ -1581,6 +1633,8 @@ module lbn_ingress_harness
              outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
     $display("%s: allocs %0d urs %0d reads %0d max promised %0d at limit %0d resets %0d/%0d", NAME,
              allocs, urs, data_checks, max_promised, promise_limited, resets, host_resets);
+    $display("%s: %0d completer aborts for requests cut off by a flush with the link up", NAME,
+             aborts);
     $display("%s: quiesce re-initializations %0d, far host flushes %0d, %0d with every class queued",
              NAME, quiesce_inits, far_flushes, full_flushes);
     $display("%s: %0d far host flushes with popped tlps still to be released", NAME,
