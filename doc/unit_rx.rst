@@ -94,8 +94,12 @@ does not match. Its header credit and data slots are returned on
 its later segments are passed over without writing and without returning
 credits. An open TLP that is being written is cut when its host goes down or
 its far host is lost. ``dfr_eg_abort`` then pulses for the host and the TLP
-enters discard mode. An abort makes the store count the missing slots of the
-TLP as written, so the egress frees the whole allocation when it ends the TLP.
+enters discard mode. Each beat is judged by the host state of the cycle in
+which it was in stage 0, where its lookup, end and nullify went to the
+tracker. The beats decoded before the host event are written, and every later
+beat of an open TLP is cut. An abort makes the store count the missing slots
+of the TLP as written, so the egress frees the whole allocation when it ends
+the TLP.
 Credits of a cut TLP whose header had not yet reached the store are returned
 by the deframer instead. Credit returns are counted per host and class and
 sent one TLP per cycle.
@@ -106,16 +110,25 @@ nullify marker, and an abort never meets a store write of its host.
 ``trk_dfr_cut`` asks the deframer to end the open completion of a host. The
 open TLP goes into discard mode at once, so none of its later data is
 written. Its ``dfr_eg_abort`` waits for a cycle in which the host has no store
-write or commit and no TLP of another class crossing into the next beat,
-because the abort also ends every other TLP of the host that still misses
-data. A cut that finds no completion being written for the host is ignored.
+write, no commit from the beat in stage 2 and no TLP of another class crossing
+into the next beat, because the abort also ends every other TLP of the host
+that still misses data. A header held over from the beat before does not
+delay it, since that TLP misses no data unless it crosses into the next beat.
+The abort must reach the store before the next completion of the host is
+committed, or it would end that completion and leave the cut one counted as
+whole, and the deframer checker asserts that no completion of the host is
+committed while its abort is owed. The beat of a nullify marker carries
+nothing else of the host, so the abort leaves in that cycle at the latest. A
+cut that finds no completion being written for the host is ignored.
 
 The host state manager takes a CTRL message 3 cycles after its prefix is
 decoded and raises ``hs_ctrl.up`` 2 cycles later, while the far die may place
 its first TLPs right behind its HOST_UP. The deframer therefore notes, per
 host, whether the last CTRL message decoded for it was HOST_UP. A posted or
 non-posted TLP that follows such a message is kept while ``hs_ctrl.up_armed``
-shows that the host will go up on it. A completion in that window can only
+is high. That flag is high from the moment this die has sent its own HOST_UP
+while the host waits in DOWN, so it already holds when the far HOST_UP and the
+TLPs behind it are decoded, and the host goes up on that message. A completion in that window can only
 belong to the host's previous session and is dropped. A link reset clears the
 notes.
 
@@ -183,15 +196,23 @@ left the beat FIFO, so a controller that comes back never sees a beat of a TLP
 from before its reset.
 
 ``hs_ctrl.reinit`` takes the partition into the store, which empties it. No
-head is picked in that cycle. A release still in the two-cycle pipeline is
-dropped, and the TLP still being read ends with a discontinue beat and without
-a release, because the store no longer holds it. A class whose last link TLP
-was still waiting for data at the reinit writes no further data until the next
-link header of that class, whose data written in the same cycle is kept, so
-the new rings start with aligned data and header tails. An abort of the host
-also ends the wait, and it still reaches the store, where that class has no
-slot missing. Other classes write as usual, since a whole TLP of another class
-may pass the open one.
+head is picked in that cycle, and a commit from the input register in that
+cycle is lost with the old content. At the end of a quiesce the host state
+manager pulses ``reinit`` in the cycle after it sees ``eg_hs_empty`` high, so
+``eg_hs_empty`` is also low while a local completion is offered, which would
+otherwise be committed in the reinit cycle. No link TLP of the host can arrive
+then, because the far die has no credit of the new epoch before this die has
+re-initialized. A release still in the two-cycle pipeline is dropped, and the
+TLP still being read ends with a discontinue beat and without a release,
+because the store no longer holds it. The slots that the last link TLP of a
+class still missed at the reinit are counted, and that many slots are cut from
+the front of the later writes of the class. The write that ends the old TLP
+can also carry the first data of the next TLP of the ring, and that data then
+lands at the start of the new ring, in line with its header. A count left from
+an earlier reinit is kept, since the store no longer knows the TLP. An abort
+of the host ends the old TLP and clears the count, and it still reaches the
+store, where that class has no slot missing. Other classes write as usual,
+since a whole TLP of another class may pass the open one.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits
@@ -536,12 +557,20 @@ Host and link events
    * - Event
      - Action
    * - ``hs_ctrl.far_lost`` rising
-     - Every entry that is not FREE is marked. The scanner sweeps the marked
-       entries within one pass, sending one Completer Abort for each QUEUED,
-       SENT, PARTIAL or CLOSING entry, and frees them all. Entries allocated
-       after the edge are not touched. End and nullify signals are ignored
-       from the edge, since the deframer ends the open completion itself, and
-       the abort of its entry counts its bytes.
+     - Every entry that is not FREE, and an entry allocated in the same
+       cycle, is marked. The scanner sweeps the marked entries within one
+       pass, sending one Completer Abort for each QUEUED, SENT, PARTIAL or
+       CLOSING entry, and frees them all. Entries allocated
+       after the edge are not touched. An end or nullify that is in stage 1
+       in the cycle of the edge or earlier counts, because the deframer
+       decoded its beat before the loss and writes it. From the cycle after
+       the edge end and nullify signals are ignored, since the deframer ends
+       the open completion itself, and the abort of its entry counts its
+       bytes. A completion that its lookup opens in the edge cycle is cut
+       after its first beat, so it is treated as open at the edge. No lookup
+       comes after the edge, because ``hs_ctrl.up`` falls in the cycle
+       ``hs_ctrl.far_lost`` rises and the deframer looks a completion up only
+       while its host is up at the prefix.
    * - ``hs_ctrl.local_down`` rising
      - Every entry of the host is freed at once with no completion, queued
        aborts are dropped, and the host's whole outstanding reservation is
@@ -607,7 +636,11 @@ FAIL line.
        and last, closed by its end or by a nullify; a timeout of completions
        sent in one segment, never cut, aborted for the bytes after them or
        ending their request at their last beat; local down and link reset
-       with a completion open. Free counts, events,
+       with a completion open; a far-host loss in the cycle in which the
+       lookup or the end of an open completion is in stage 1, for a
+       completion that is not last and a last one, where a lookup in that
+       cycle must leave one abort that counts the completion's bytes and an
+       end in that cycle must count. Free counts, events,
        expired bits and reservation totals are compared with the model at
        quiet points.
    * - ``lbn_rx_tb``
@@ -620,38 +653,67 @@ FAIL line.
        checks that one abort is issued, that only completions and at most one
        TLP per port already handed over reach the ports, that no credit is
        returned after the reset and that every ring is back to its full size.
-       Traffic then resumes with fresh link credits. Two reinit phases pulse
+       Traffic then resumes with fresh link credits. Four reinit phases pulse
        ``reinit`` for host 1 while a 256-byte write, then a completion, is
        open on the link, once with its header held at the port and once
        taken. The open TLP must not end good, its last segment must not be
        written, and an NP sent before that segment and the next TLP of the
-       ring must arrive whole with one credit release each. The lookup's open
+       ring must arrive whole with one credit release each. In two of them
+       the last segment ends in the middle of a beat that also carries the
+       next TLP of the ring, with a 4 DW header for the write and a 3 DW
+       header for the completion. One store write then holds the end of the
+       old TLP together with the new header alone or with the first data of
+       the new TLP as well.
+       Without the slot count the new TLP arrives with the old data. A phase offers a
+       UR, then a CA, to host 1 one cycle before, in and one cycle after the
+       first cycle in which a host state model samples ``eg_hs_empty``. The
+       model pulses ``reinit`` in the cycle after it sees the flag high, and
+       every completion must reach the port without a link credit release.
+       Without the local offers in ``eg_hs_empty`` the completion offered in
+       the sampled cycle is lost. The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions
        the tracker model times out right after their first segment, and
        checks that they end with a discontinue beat or never reach the port,
-       that their credits return once and that no other TLP is harmed. A
-       HOST_UP is followed in the next beats by a request, a write, a
-       completion and another write for a host whose model goes up 2 cycles
+       that their credits return once and that no other TLP is harmed.
+       Another phase keeps host 1 writing in every cycle from such a cut to
+       the last segment of the completion, whose beat meets a header held
+       over from the beat before, and starts the next completion of host 1 in
+       the following beat. The cut completion must not end good, the writes
+       and the next completion must arrive whole, and exactly one abort must
+       be issued. Against a copy of the RTL whose abort also waits out a held
+       header, the cut completion reaches the port with stale data. A
+       far-host loss phase drops ``hs_ctrl.up`` and raises
+       ``hs_ctrl.far_lost`` for host 2 in the cycle after the lookup of a
+       whole completion, while a write of host 2 is open. The completion must
+       reach the port, and the write must be cut with one abort. Against a
+       copy of the RTL that cuts on the loss seen in stage 2, the completion
+       is dropped. A HOST_UP is followed in the next beats by a request, a
+       write, a completion and another write for a host whose model goes up 2 cycles
        after it takes the message, and by TLPs for a host that is not armed. The request and
        writes must reach the port and the others must be dropped. Against a
        copy of the RTL that judges every TLP on ``hs_ctrl.up`` alone, the
-       three TLPs are lost.
+       three TLPs are lost. In a further phase the armed host goes down 1 to
+       5 cycles after it takes HOST_UP (``egr_flush`` raised and
+       ``host_link_up`` low), from 3 cycles on after being up for 2 cycles
+       with its port stopped. Each of the five writes and requests behind the
+       message is dropped by the deframer or kept and later flushed by the
+       egress, or cleared by the re-initialization when that comes before
+       the port is back. None may reach the port, and no TLP may return its
+       credits twice. When the port is back first, every credit must return.
+       three TLPs are lost. The far host of host 1 is lost 0 to 3 cycles
+       after the beat that ends an open completion is decoded. The completion
+       must be cut with one abort when the loss falls in that cycle, and must
+       arrive whole otherwise.
 
 Known limits
 ------------
 
-A completion that ends in the beat of its first segment is settled at its
-lookup. If the deframer then drops it in stage 2, because its host goes down
-or loses its far host in the same cycles, the request may receive no
-completion. The same holds for an open completion whose end reaches the
-tracker in the two cycles before a far-host loss, since the deframer cuts it
-while the tracker has already counted it.
-
-The abort of a cut completion waits for a cycle in which its host writes
-nothing. If the host writes in every cycle until the end segment of the cut
-completion arrives and a new completion of the host follows at once, the
-late abort can also end that completion.
+A last continuation segment can run from one beat into the next, and the next
+completion of the host can follow it in that second beat. If the cut arrives
+while the first of the two beats is written, the abort waits for that write
+and then for the commit of the following completion, which the checker
+reports. No test builds this sequence yet.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

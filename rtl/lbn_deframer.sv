@@ -366,21 +366,46 @@ module lbn_deframer
   // a killed tlp frees its space at once; the reset cycles are left to the link reset itself
   assign kill_ok = !old_link && !d2_reset_q;
 
+  // A loss is applied to the beats decoded from its cycle on, as the tracker applies it to the
+  // lookups and ends it sees from then. A completion whose lookup or end reached the tracker
+  // before the loss is settled there, so its beat must still be written in full.
+  logic [NumHosts-1:0] host_lost_s0;
+  logic [NumHosts-1:0] host_lost_s1_q;
+  logic [NumHosts-1:0] host_lost_s2_q;
+
   for (genvar h = 0; h < NumHosts; h++) begin : g_kill
     // a host armed by a received HOST_UP keeps the TLPs behind it until its own up rises
-    assign kill[h] = kill_ok
-        && ((!hs_ctrl[h].up && !(host_up_seen_q[h] && hs_ctrl[h].up_armed)) || hs_ctrl[h].far_lost)
+    assign host_lost_s0[h] = (!hs_ctrl[h].up && !(host_up_seen_q[h] && hs_ctrl[h].up_armed))
+        || hs_ctrl[h].far_lost;
+    assign kill[h] = kill_ok && host_lost_s2_q[h]
         && ((open_q[h] && !open_drop_q[h])
         || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_lost_s1_q <= '0;
+      host_lost_s2_q <= '0;
+    end else begin
+      host_lost_s1_q <= host_lost_s0;
+      host_lost_s2_q <= host_lost_s1_q;
+    end
   end
 
   // A completion cut by the tracker stops writing at once. Its abort waits for a cycle in which
   // the host writes and commits nothing and has no other tlp crossing into the next beat,
   // because an abort also ends every other tlp of the host that still misses data.
+  // A header held from the beat before does not delay it. That tlp is whole unless its data
+  // crosses into the next beat, and it must not push the abort behind the next completion of
+  // the host, which may start in the beat after the cut one's last segment.
   logic [NumHosts-1:0] cut_hit;
   logic [NumHosts-1:0] cut_busy;
   logic [NumHosts-1:0] cut_abort;
   logic [NumHosts-1:0] cut_owed_q;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumHosts-1:0] cpl_emit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_cut
     logic cpl_writing;
@@ -573,7 +598,7 @@ module lbn_deframer
 
     assign cont_here = cont_write && (seg_host_q == HostW'(h)) && (w.cont_n != '0);
     assign new_here = new_write && (new_host == HostW'(h)) && (w.new_n != '0);
-    assign cut_busy[h] = cont_here || new_here || hold_valid_q || (commits != '0)
+    assign cut_busy[h] = cont_here || new_here || (commits != '0)
         || (seg_active_q && (seg_host_q == HostW'(h)) && (seg_class_q != CLASS_CPL))
         || (new_valid && (new_host == HostW'(h)) && (new_class != CLASS_CPL) && !w.new_end);
 
@@ -634,6 +659,8 @@ module lbn_deframer
         dfr_eg_hdr[h] <= emit_entry;
       end
     end
+
+    assign cpl_emit[h] = emit_valid && (emit_entry.tlp_class == CLASS_CPL);
 
     // data written for a tlp that ends early or is cut by a link reset is taken back
     always_ff @(posedge clk or negedge rst_n) begin

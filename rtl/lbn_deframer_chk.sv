@@ -50,7 +50,10 @@ module lbn_deframer_chk
     input logic       [    ClassW-1:0]             new_class,
     input hdr_entry_t                              new_entry,
     input logic       [           2:0]             cont_count,
-    input logic       [           2:0]             new_count
+    input logic       [           2:0]             new_count,
+    input logic       [  NumHosts-1:0]             cut_hit,
+    input logic       [  NumHosts-1:0]             cut_owed_q,
+    input logic       [  NumHosts-1:0]             cpl_emit
 );
 
   // first edge skipped, flops still hold their random start values
@@ -126,6 +129,12 @@ module lbn_deframer_chk
     a_quiet_after_abort :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_eg_abort[h] |-> !dfr_eg_data_valid[h]);
+
+    // the abort of a cut completion must not meet a later completion of its host, which it
+    // would end as well
+    a_cut_abort_first :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        cut_owed_q[h] || cut_hit[h] |-> !cpl_emit[h]);
 
     // one open tlp per host, a first segment never lands on an open one
     a_one_open :

@@ -812,8 +812,9 @@ module lbn_trk_host
       rec_live_q  <= 1'b0;
     end else begin
       if (rec_set) begin
+        // a completion opened in the cycle of the loss has its later beats cut by the deframer
         rec_valid_q <= 1'b1;
-        rec_live_q  <= 1'b1;
+        rec_live_q  <= !(link_reset || lost_edge);
       end else if (end_apply || rec_drop) begin
         rec_valid_q <= 1'b0;
         rec_live_q  <= 1'b0;

@@ -31,7 +31,20 @@ module lbn_trk_host_chk
     input logic                     discard_wr_ready,
     input logic [ScanLanes-1:0]     scan_op_want,
     input logic [ScanLanes-1:0]     scan_op_wr_ready,
-    input trk_state_e [ENTRIES-1:0] state_q
+    input trk_state_e [ENTRIES-1:0] state_q,
+    input logic                     link_reset,
+    input logic                     lost_edge,
+    input logic                     lookup_valid,
+    input logic                     select_null,
+    input logic                     select_discard,
+    input logic                     ca_ready,
+    input logic       [    TsW-1:0] cfg_timeout,
+    input logic       [ScanTsW-1:0] scan_now,
+    input logic       [ScanTsW-1:0] scan_next,
+    input logic       [   IdxW-2:0] s1_ptr_q,
+    input logic [ScanLanes-1:0]     scan_set_pending,
+    input logic       [ENTRIES-1:0] pending_q,
+    input logic       [ENTRIES-1:0] doomed_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -140,6 +153,88 @@ module lbn_trk_host_chk
   a_scan_queue_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (scan_op_want & ~scan_op_wr_ready) == '0);
+
+  // timeout window and end bound, in cycles since the allocation, checked at each visit
+  localparam int Pass = ENTRIES / ScanLanes;
+
+  logic [31:0] cycle_q;
+  logic [31:0] busy_total_q;
+  logic [31:0] sweep_total_q;
+  logic [31:0] alloc_cycle_q[ENTRIES];
+  logic [31:0] alloc_busy_q[ENTRIES];
+  logic [31:0] alloc_sweep_q[ENTRIES];
+  logic [31:0] alloc_passes_q[ENTRIES];
+  logic [31:0] passes;
+  logic [31:0] window_end;
+  logic [31:0] end_bound;
+  logic busy;
+  logic [ScanLanes-1:0] window_miss;
+  logic [ScanLanes-1:0] overdue;
+  logic [ScanLanes-1:0] end_late;
+
+  // passes until now - stamp reaches 2 x cfg_timeout, at one step per pass
+  assign passes = (2 * 32'(cfg_timeout) + 32'(ScanTsW'(scan_next - scan_now)) - 1)
+      / 32'(ScanTsW'(scan_next - scan_now));
+  assign window_end = Pass * (passes + 1);
+  // The operations of the other entries of both lanes can be queued ahead of the expire
+  // operation, which then needs a pipeline cycle to queue its abort.
+  assign end_bound = window_end + 2 * (Pass - 1) + 3;
+  assign busy = !ca_ready || lookup_valid || select_null || select_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      busy_total_q <= '0;
+      sweep_total_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      busy_total_q <= busy_total_q + 32'(busy);
+      sweep_total_q <= sweep_total_q + 32'(link_reset || lost_edge);
+      if (alloc_valid) begin
+        alloc_cycle_q[alloc_idx]  <= cycle_q;
+        alloc_busy_q[alloc_idx]   <= busy_total_q + 32'(busy);
+        alloc_sweep_q[alloc_idx]  <= sweep_total_q;
+        alloc_passes_q[alloc_idx] <= passes;
+      end
+    end
+  end
+
+  // A request whose last completion is open on the link has its answer at the port, so only
+  // requests without one are held to the end bound.
+  always_comb begin
+    for (int l = 0; l < ScanLanes; l++) begin
+      logic [IdxW-1:0] idx;
+      logic [31:0] age;
+      logic same;
+      logic live;
+      logic answered;
+      idx = {1'(l), s1_ptr_q};
+      age = cycle_q - alloc_cycle_q[idx];
+      same = (alloc_passes_q[idx] == passes);
+      live = (state_q[idx] == TRK_QUEUED) || (state_q[idx] == TRK_SENT)
+          || (state_q[idx] == TRK_PARTIAL) || (state_q[idx] == TRK_CLOSING);
+      answered = (state_q[idx] == TRK_CLOSING) || (state_q[idx] == TRK_ENDING)
+          || (state_q[idx] == TRK_ENDED);
+      window_miss[l] = scan_set_pending[l] && same
+          && ((age <= Pass * passes) || (age > window_end));
+      overdue[l] = live && !pending_q[idx] && !doomed_q[idx] && !scan_set_pending[l] && same
+          && (age > window_end);
+      end_late[l] = !in_free_q[idx] && !ended_q[idx] && !answered && same
+          && (alloc_sweep_q[idx] == sweep_total_q)
+          && (age > end_bound + (busy_total_q - alloc_busy_q[idx]));
+    end
+  end
+
+  a_timeout_window :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) window_miss == '0);
+
+  a_timeout_taken :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) overdue == '0);
+
+  // every request without a sweep since its allocation has its abort queued or has ended by the
+  // bound, stretched by the cycles its host spent on other work
+  a_end_bound :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) end_late == '0);
 
 endmodule
 

@@ -1151,6 +1151,56 @@ module lbn_cpl_tracker_tb;
     cfg_timeout[3] = TsW'(100000);
   endtask
 
+  task automatic lose_far(input int h);
+    lost_mode[h] = 1'b1;
+    for (int k = 0; k < TrkEntries; k++) m_doomed[h][k] = (m_state[h][k] != M_FREE);
+    hs_ctrl[h].far_lost = 1'b1;
+    step();
+    lost_from = cycle + 2;
+    hs_ctrl[h].far_lost = 1'b0;
+  endtask
+
+  // The deframer judges every beat by the host state of the cycle it reported the beat in. An
+  // end in stage 1 in the cycle of the loss therefore counts, and a completion looked up in
+  // that cycle is cut, so its abort counts its bytes and its later end changes nothing.
+  task automatic lost_open_tests();
+    int i;
+    int ca_before;
+    for (int n = 0; n < 4; n++) begin
+      bit at_lookup;
+      bit is_last;
+      int bytes;
+      at_lookup = (n < 2);
+      is_last = (n % 2 == 1);
+      alloc_one(2, 256, i);
+      grant(2, i, 3, 16);
+      wait_cycles(4);
+      bytes = is_last ? 256 : 64 - (m_addr[2][i] % 64);
+      ca_before = ca_seen[2];
+      lookup(2, part_hdr(2, i, bytes), 1'b0, 1'b1, 1'b1);
+      if (at_lookup) begin
+        if (!is_last) m_ca_bc[2][i] = m_bc[2][i] + o_bytes[2];
+        o_idx[2] = -1;
+        lose_far(2);
+        wait_cycles(2);
+        end_cpl(2);
+      end else begin
+        wait_cycles(4);
+        end_cpl(2);
+        lose_far(2);
+      end
+      wait_cycles(Period + 24);
+      lost_mode[2] = 1'b0;
+      if (m_state[2][i] == M_ENDED) free_entry(2, i);
+      if (m_state[2][i] != M_FREE)
+        fail($sformatf("far host lost next to an open completion (case %0d): entry left", n));
+      if (ca_seen[2] - ca_before != ((at_lookup || !is_last) ? 1 : 0))
+        fail($sformatf("far host lost next to an open completion (case %0d): %0d aborts", n,
+                       ca_seen[2] - ca_before));
+      checkpoint("far host lost next to an open completion");
+    end
+  endtask
+
   task automatic run_tests();
     int ca_count_before;
     int idx[NumHosts];
@@ -1490,6 +1540,8 @@ module lbn_cpl_tracker_tb;
     random_traffic(4000);
     drain_all();
     checkpoint("end");
+    // after the drain, so that no timeout of another host falls into its checkpoints
+    lost_open_tests();
 
     $display("checks %0d, completer aborts %0d %0d %0d %0d", checks, ca_seen[0], ca_seen[1],
              ca_seen[2], ca_seen[3]);

@@ -193,8 +193,13 @@ module lbn_rx_tb;
   bit quiet_after_reset = 1'b0;
   bit in_hand[NumHosts];
   int aborts = 0;
+  bit cut_watch = 1'b0;
+  int cut_aborts[NumHosts];
   item_t stale_pnp[NumHosts][$];
   bit port_log_on = 1'b0;
+  bit down_cut_ok = 1'b0;
+  bit loss_phase = 1'b0;
+  int loss_aborts = 0;
   tlp_hdr_t port_log[NumHosts][$];
 
   function automatic void fail(input string reason);
@@ -484,6 +489,8 @@ module lbn_rx_tb;
   endtask
 
   // link rx model, whole flits with gaps
+  bit beat_gaps = 1'b1;
+
   task automatic send_stream();
     int beat;
     int next_item;
@@ -531,8 +538,8 @@ module lbn_rx_tb;
       #0.25;
       lrx_dfr_valid = 1'b0;
       beat++;
-      if ($urandom_range(0, 15) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
-      if (beat % FlitBeats == 0 && $urandom_range(0, 3) == 0) @(posedge clk);
+      if (beat_gaps && $urandom_range(0, 15) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
+      if (beat_gaps && beat % FlitBeats == 0 && $urandom_range(0, 3) == 0) @(posedge clk);
       #0.5;
     end
   endtask
@@ -760,7 +767,9 @@ module lbn_rx_tb;
         if (dfr_eg_abort[h]) begin
           // outside a link reset only a nullify takes data back
           if (reset_cycle >= 0 && cycle == reset_cycle + 3) aborts++;
-          else if (null_pct == 0) fail("abort away from a link reset or a nullify");
+          else if (cut_watch) cut_aborts[h]++;
+          else if (loss_phase) loss_aborts++;
+          else if (null_pct == 0 && !down_cut_ok) fail("abort away from a link reset or a nullify");
         end
         if (host_egr_hdr_valid[h] && host_egr_hdr_ready[h]) begin
           if (port_log_on) port_log[h].push_back(host_egr_hdr[h]);
@@ -1108,6 +1117,169 @@ module lbn_rx_tb;
     end
   endtask
 
+  // the controller's link comes back with its initial credits
+  task automatic restart_port(input int h);
+    for (int c = 0; c < NumClasses; c++) begin
+      credit_hdr[h][c] = int'(host_egr_cred_hdr_init[h][c]);
+      credit_data[h][c] = int'(host_egr_cred_data_init[h][c]);
+      return_hdr[h][c] = 0;
+      return_data[h][c] = 0;
+    end
+    host_link_up[h] = 1'b1;
+  endtask
+
+  // Host 2 is armed by a HOST_UP and its own host goes down 1 to 5 cycles after the message is
+  // taken, from 3 cycles on after its model was up for a moment with the port stopped. The TLPs
+  // behind the message are dropped by the deframer or kept and then flushed by the egress. None
+  // may reach the port, each returns its link credits once, by one path or the other, and the
+  // store empties. Later phases would fail on any of them reaching the port.
+  task automatic host_up_down_phase();
+    int kept = 0;
+    int kept_total = 0;
+    for (int down_at = 1; down_at <= 5; down_at++) begin
+      item_t items[$];
+      int rel_before[NumClasses];
+      int drop_before[NumClasses];
+      int slots_before[NumClasses];
+      int rel_slots_before[NumClasses];
+      int drop_slots_before[NumClasses];
+      int want_count[NumClasses];
+      int want_slots[NumClasses];
+      wait_idle();
+      gen_items.delete();
+      cur_slot = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        rel_before[c] = got_rel_count[2][c];
+        drop_before[c] = got_drop_count[2][c];
+        slots_before[c] = got_rel_slots[2][c] + got_drop_slots[2][c];
+        rel_slots_before[c] = got_rel_slots[2][c];
+        drop_slots_before[c] = got_drop_slots[2][c];
+        want_count[c] = 0;
+        want_slots[c] = 0;
+      end
+      hs_ctrl[2].up = 1'b0;
+      hs_ctrl[2].up_armed = 1'b1;
+      port_hold = 1'b1;
+      // a write still arriving when the host goes down is cut with an abort
+      down_cut_ok = 1'b1;
+      items.push_back(host_up_item(2));
+      items.push_back(small_tlp(2, CLASS_NP, 0, 1'b1));
+      items.push_back(small_tlp(2, CLASS_P, 2, 1'b1));
+      items.push_back(small_tlp(2, CLASS_P, 16, 1'b1));
+      items.push_back(small_tlp(2, CLASS_NP, 1, 1'b1));
+      items.push_back(small_tlp(2, CLASS_P, 0, 1'b1));
+      foreach (items[n]) begin
+        emit_item(items[n]);
+        items[n].beat = prefix_beat;
+        items[n].last_beat = (slots.size() - 1) / BeatSlots;
+        gen_items.push_back(items[n]);
+        if (items[n].kind == IT_CTRL) begin
+          messages.push_back(items[n]);
+        end else begin
+          want_count[items[n].cls]++;
+          want_slots[items[n].cls] += slots_of(items[n].len_dw);
+        end
+      end
+      pad_flit();
+      fork
+        send_stream();
+        begin
+          bit taken;
+          taken = 1'b0;
+          while (!taken) begin
+            @(posedge clk);
+            taken = dfr_hs_ctrl_valid && dfr_hs_ctrl.host == 2
+                && dfr_hs_ctrl.payload.msg_type == CTRL_HOST_UP;
+          end
+          for (int k = 1; k <= down_at; k++) begin
+            @(posedge clk);
+            #0.25;
+            if (k == 2 && down_at > 2) begin
+              hs_ctrl[2].up = 1'b1;
+              hs_ctrl[2].up_armed = 1'b0;
+            end
+            if (k == down_at) begin
+              hs_ctrl[2].up = 1'b0;
+              hs_ctrl[2].up_armed = 1'b0;
+              hs_ctrl[2].egr_flush = 1'b1;
+              host_link_up[2] = 1'b0;
+            end
+          end
+        end
+      join
+      repeat (30) @(posedge clk);
+      #0.5;
+      for (int c = 0; c < NumClasses; c++) kept += want_count[c] - (got_drop_count[2][c] - drop_before[c]);
+      if (messages.size() != 0) fail("host down after HOST_UP: message lost");
+
+      // the controller's link returns before DOWN_ACK, when the flush drains the kept TLPs
+      // with their credits, or after the re-initialization, which empties the store
+      if (down_at % 2 == 1) begin
+        hs_ctrl[2].egr_flush = 1'b0;
+        restart_port(2);
+        while (!eg_hs_empty[2]) @(posedge clk);
+        repeat (10) @(posedge clk);
+        #0.5;
+        for (int c = 0; c < NumClasses; c++) begin
+          int got_count;
+          int got_slots;
+          got_count = got_rel_count[2][c] - rel_before[c] + got_drop_count[2][c] - drop_before[c];
+          got_slots = got_rel_slots[2][c] + got_drop_slots[2][c] - slots_before[c];
+          if (got_count != want_count[c] || got_slots != want_slots[c])
+            fail($sformatf(
+                 "host down after HOST_UP at %0d: class %0d credits %0d/%0d, expected %0d/%0d",
+                 down_at, c, got_count, got_slots, want_count[c], want_slots[c]));
+        end
+        hs_ctrl[2].reinit = 1'b1;
+        @(posedge clk);
+        #0.5 hs_ctrl[2].reinit = 1'b0;
+      end else begin
+        int rel_at_reinit[NumClasses];
+        hs_ctrl[2].reinit = 1'b1;
+        @(posedge clk);
+        #0.5 hs_ctrl[2].reinit = 1'b0;
+        hs_ctrl[2].egr_flush = 1'b0;
+        for (int c = 0; c < NumClasses; c++) rel_at_reinit[c] = got_rel_count[2][c];
+        repeat (10) @(posedge clk);
+        #0.5 restart_port(2);
+        repeat (10) @(posedge clk);
+        #0.5;
+        for (int c = 0; c < NumClasses; c++) begin
+          int got_count;
+          int got_slots;
+          got_count = got_rel_count[2][c] - rel_before[c] + got_drop_count[2][c] - drop_before[c];
+          got_slots = got_rel_slots[2][c] + got_drop_slots[2][c] - slots_before[c];
+          if (got_rel_count[2][c] != rel_at_reinit[c])
+            fail($sformatf("host down after HOST_UP at %0d: release of a TLP from before the reinit",
+                           down_at));
+          if (got_count > want_count[c] || got_slots > want_slots[c])
+            fail($sformatf("host down after HOST_UP at %0d: class %0d credits %0d/%0d, at most %0d/%0d",
+                           down_at, c, got_count, got_slots, want_count[c], want_slots[c]));
+        end
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (free_hdr_peek[2][c] != cfg_ring.hdr_size[c]
+            || free_data_peek[2][c] != cfg_ring.data_size[c])
+          fail($sformatf("host down after HOST_UP at %0d: class %0d store space not restored",
+                         down_at, c));
+        exp_rel_count[2][c] += got_rel_count[2][c] - rel_before[c];
+        dropped_count[2][c] += got_drop_count[2][c] - drop_before[c];
+        exp_rel_slots[2][c] += got_rel_slots[2][c] - rel_slots_before[c];
+        dropped_slots[2][c] += got_drop_slots[2][c] - drop_slots_before[c];
+        link_hdr_used[2][c] = 0;
+        link_data_used[2][c] = 0;
+      end
+      hs_ctrl[2].up = 1'b1;
+      port_hold = 1'b0;
+      down_cut_ok = 1'b0;
+      $display("host down %0d cycles after HOST_UP: %0d of 5 TLPs kept, %s", down_at, kept,
+               (down_at % 2 == 1) ? "flushed by the egress" : "cleared by the reinit");
+      kept_total += kept;
+      kept = 0;
+    end
+    if (kept_total == 0) fail("host down after HOST_UP: no TLP was kept into the egress");
+  endtask
+
   // link reset with the port stopped, a segment cut in the middle and local completions queued
   task automatic link_reset_phase(input int count);
     int cut;
@@ -1232,16 +1404,22 @@ module lbn_rx_tb;
     p.kind = PFX_TLP;
     p.host = HostW'(it.host);
     p.tlp_class = ClassW'(it.cls);
+    p.hdr_4dw = it.hdr_4dw;
     p.length_dw = LenW'(it.len_dw);
     p.seg_end = 1'b1;
     p.seg_slots = SegSlotsW'(slots_of(it.len_dw));
     start_segment(it.host, it.cls);
     put_slot({it.hdr[95:0], p}, it.host, it.cls, 1'b1);
+    if (it.hdr_4dw) put_slot({96'd0, it.hdr[127:96]}, it.host, it.cls, 1'b0);
     for (int j = 0; j < slots_of(it.len_dw); j++) put_slot(data_slot(it, j), it.host, it.cls, 1'b0);
     pad_flit();
   endfunction
 
-  task automatic reinit_phase(input int open_cls, input bit taken);
+  // With shared set, the last segment of the open TLP runs into a second beat, which also
+  // carries the next TLP of its ring, so one store write holds the end of the old TLP and the
+  // start of the new one. A posted next TLP has a 4 DW header, whose commit then comes with
+  // old data only.
+  task automatic reinit_phase(input int open_cls, input bit taken, input bit shared);
     item_t open_it;
     item_t other_it;
     item_t next_it;
@@ -1263,7 +1441,12 @@ module lbn_rx_tb;
     open_it.split = 1'b1;
     other_it = directed_item(CLASS_NP, 1);
     next_it = directed_item(open_cls, 8);
-    first = 4;
+    if (shared && open_cls == CLASS_P) begin
+      next_it.hdr_4dw = 1'b1;
+      next_it.hdr = random_hdr(open_cls, 1'b1, next_it.len_dw);
+      next_it.out_hdr = next_it.hdr;
+    end
+    first = shared ? slots_of(open_it.len_dw) - 4 : 4;
     p = '0;
     p.kind = PFX_TLP;
     p.host = 1;
@@ -1312,7 +1495,8 @@ module lbn_rx_tb;
     put_slot({96'd0, p}, 1, open_cls, 1'b1);
     for (int j = first; j < slots_of(open_it.len_dw); j++)
       put_slot(data_slot(open_it, j), 1, open_cls, 1'b0);
-    pad_flit();
+    if (!shared) pad_flit();
+    else if (cur_slot % BeatSlots != 2) fail("reinit: last segment does not end mid-beat");
     emit_whole(next_it);
     for (int c = 0; c < NumClasses; c++) begin
       link_hdr_used[1][c] += (c == CLASS_NP || c == open_cls) ? 1 : 0;
@@ -1340,10 +1524,388 @@ module lbn_rx_tb;
           || free_data_peek[1][c] != cfg_ring.data_size[c])
         fail($sformatf("reinit: class %0d store space not restored", c));
     end
-    if (taken) $display("reinit, open tlp taken: delivered %0d, %0d discontinued", delivered[1],
-                        discontinued);
-    else $display("reinit, open tlp held: delivered %0d, %0d discontinued", delivered[1],
-                  discontinued);
+    begin
+      string how;
+      how = taken ? "taken" : "held";
+      if (shared) how = {how, ", its end sharing a beat with the next"};
+      $display("reinit, open tlp %s: delivered %0d, %0d discontinued", how, delivered[1],
+               discontinued);
+    end
+  endtask
+
+  // At the end of a quiesce the host state pulses reinit in the cycle after it sees the egress
+  // empty. A local completion offered around that cycle must still reach the port, and so must
+  // one taken in the reinit cycle itself.
+  task automatic reinit_local_phase();
+    int rel_count[NumClasses];
+    for (int c = 0; c < NumClasses; c++) rel_count[c] = got_rel_count[1][c];
+    for (int n = 0; n < 6; n++) begin
+      bit use_ur;
+      int offer_delay;
+      int sample_delay;
+      int cycles;
+      use_ur = (n % 2 == 0);
+      offer_delay = (n / 2 == 0) ? 1 : 0;
+      sample_delay = (n / 2 == 2) ? 1 : 0;
+      wait_idle();
+      fork
+        begin
+          bit taken;
+          repeat (offer_delay) @(posedge clk);
+          #0.5;
+          if (use_ur) begin
+            ing_eg_ur_valid[1] = 1'b1;
+            ing_eg_ur_hdr[1] = random_hdr(CLASS_CPL, 1'b0, 0);
+          end else begin
+            trk_eg_ca_valid[1] = 1'b1;
+            trk_eg_ca_hdr[1] = random_hdr(CLASS_CPL, 1'b0, 0);
+          end
+          do begin
+            @(negedge clk);
+            taken = use_ur ? eg_ing_ur_ready[1] : eg_trk_ca_ready[1];
+            @(posedge clk);
+          end while (!taken);
+          #0.5;
+          ing_eg_ur_valid[1] = 1'b0;
+          trk_eg_ca_valid[1] = 1'b0;
+        end
+        begin
+          bit empty;
+          repeat (sample_delay) @(posedge clk);
+          do begin
+            @(negedge clk);
+            empty = eg_hs_empty[1];
+            @(posedge clk);
+          end while (!empty);
+          #0.5 hs_ctrl[1].reinit = 1'b1;
+          @(posedge clk);
+          #0.5 hs_ctrl[1].reinit = 1'b0;
+        end
+      join
+      cycles = 0;
+      while (cpl_local[1].size() != 0 && cycles < 200) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cpl_local[1].size() != 0)
+        fail($sformatf("reinit: %s offered %0d cycles after the egress was first sampled lost",
+                       use_ur ? "UR" : "CA", offer_delay - sample_delay));
+    end
+    wait_idle();
+    for (int c = 0; c < NumClasses; c++) begin
+      if (got_rel_count[1][c] != rel_count[c]) fail("reinit: link credit for a local completion");
+      if (free_hdr_peek[1][c] != cfg_ring.hdr_size[c]
+          || free_data_peek[1][c] != cfg_ring.data_size[c])
+        fail($sformatf("reinit: class %0d store space not restored after local completions", c));
+    end
+    $display("reinit with local completions: delivered %0d", delivered[1]);
+  endtask
+
+  // A completion of host 1 is cut while the host writes in every cycle until the cut
+  // completion's last segment, whose beat meets a header held from the beat before. The next
+  // completion of the host follows in the very next beat, and the abort of the cut one must
+  // reach the store ahead of it.
+  task automatic cut_busy_phase();
+    item_t cut_it;
+    item_t long_it;
+    item_t hdr4_it;
+    item_t short_it;
+    item_t next_it;
+    item_t order[$];
+    prefix_t p;
+    int cycles;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int h = 0; h < NumHosts; h++) cut_aborts[h] = 0;
+
+    cut_it = directed_item(CLASS_CPL, 16);
+    cut_it.split = 1'b1;
+    cut_it.cut = 1'b1;
+    cut_it.nullified = 1'b1;
+    long_it = directed_item(CLASS_P, 68);
+    hdr4_it = directed_item(CLASS_P, 0);
+    hdr4_it.hdr_4dw = 1'b1;
+    hdr4_it.hdr = random_hdr(CLASS_P, 1'b1, 0);
+    hdr4_it.out_hdr = hdr4_it.hdr;
+    short_it = directed_item(CLASS_P, 0);
+    next_it = directed_item(CLASS_CPL, 4);
+
+    // first segment of the cut completion, one data slot
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.length_dw = LenW'(cut_it.len_dw);
+    p.seg_slots = 1;
+    put_slot({cut_it.hdr[95:0], p}, 1, CLASS_CPL, 1'b1);
+    cut_it.beat = (slots.size() - 1) / BeatSlots;
+    put_slot(data_slot(cut_it, 0), 1, CLASS_CPL, 1'b0);
+    pad_beat();
+
+    // a write of 17 slots keeps host 1 busy and ends on the third slot of a beat
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_P;
+    p.length_dw = LenW'(long_it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(long_it.len_dw));
+    put_slot({long_it.hdr[95:0], p}, 1, CLASS_P, 1'b1);
+    long_it.beat = (slots.size() - 1) / BeatSlots;
+    for (int j = 0; j < slots_of(long_it.len_dw); j++)
+      put_slot(data_slot(long_it, j), 1, CLASS_P, 1'b0);
+    if (cur_slot % BeatSlots != BeatSlots - 1) fail("cut busy phase: write ends at the wrong slot");
+
+    // a 4 DW header in the last slot, its fourth word and a short write in the next beat, so
+    // that beat commits twice and one header waits a cycle
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_P;
+    p.hdr_4dw = 1'b1;
+    p.seg_end = 1'b1;
+    put_slot({hdr4_it.hdr[95:0], p}, 1, CLASS_P, 1'b1);
+    hdr4_it.beat = (slots.size() - 1) / BeatSlots;
+    put_slot({96'd0, hdr4_it.hdr[127:96]}, 1, CLASS_P, 1'b0);
+    p.hdr_4dw = 1'b0;
+    put_slot({short_it.hdr[95:0], p}, 1, CLASS_P, 1'b1);
+    short_it.beat = (slots.size() - 1) / BeatSlots;
+    pad_beat();
+
+    // last segment of the cut completion, then the next completion at once
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.cont = 1'b1;
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(cut_it.len_dw) - 1);
+    put_slot({96'd0, p}, 1, CLASS_CPL, 1'b1);
+    for (int j = 1; j < slots_of(cut_it.len_dw); j++)
+      put_slot(data_slot(cut_it, j), 1, CLASS_CPL, 1'b0);
+    cut_it.last_beat = (slots.size() - 1) / BeatSlots;
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.length_dw = LenW'(next_it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(next_it.len_dw));
+    put_slot({next_it.hdr[95:0], p}, 1, CLASS_CPL, 1'b1);
+    next_it.beat = (slots.size() - 1) / BeatSlots;
+    if (next_it.beat != cut_it.last_beat + 1)
+      fail("cut busy phase: next completion not in the beat after the cut one");
+    for (int j = 0; j < slots_of(next_it.len_dw); j++)
+      put_slot(data_slot(next_it, j), 1, CLASS_CPL, 1'b0);
+    pad_flit();
+
+    // the cut completion returns its credits once, from the egress
+    order = '{cut_it, long_it, hdr4_it, short_it, next_it};
+    foreach (order[n]) begin
+      item_t it;
+      it = order[n];
+      if (n != 0) it.last_beat = it.beat;
+      gen_items.push_back(it);
+      expected[1].push_back(it);
+      if (it.nullified) begin
+        null_count[1][it.cls]++;
+        null_slots[1][it.cls] += slots_of(it.len_dw);
+      end else begin
+        if (it.cls == CLASS_P) p_order[1].push_back(it.seq);
+        exp_rel_count[1][it.cls]++;
+        exp_rel_slots[1][it.cls] += slots_of(it.len_dw);
+      end
+    end
+    cpl_lookups.push_back(cut_it);
+    cpl_lookups.push_back(next_it);
+    beat_gaps = 1'b0;
+    cut_watch = 1'b1;
+    send_stream();
+    beat_gaps = 1'b1;
+
+    cycles = 0;
+    while (outstanding() != 0 && cycles < 5000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (outstanding() != 0) fail("cut busy phase: a tlp behind the cut completion never arrived");
+    wait_idle();
+    cut_watch = 1'b0;
+    if (cut_aborts[1] != 1)
+      fail($sformatf("cut busy phase: %0d aborts for host 1, one cut", cut_aborts[1]));
+    for (int h = 0; h < NumHosts; h++)
+      if (h != 1 && cut_aborts[h] != 0) fail($sformatf("cut busy phase: abort for host %0d", h));
+    p_order[1].delete();
+    check_phase("cut abort before the next completion");
+  endtask
+
+  // Host 2 loses its far host while one of its writes is open on the link, in the cycle after
+  // a whole completion of the host was looked up. The tracker has settled that completion, so
+  // the completion must reach the port, and only the open write is cut.
+  task automatic cpl_before_loss_phase();
+    item_t open_it;
+    item_t cpl_it;
+    item_t order[$];
+    prefix_t p;
+    int cycles;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int h = 0; h < NumHosts; h++) cut_aborts[h] = 0;
+
+    open_it = directed_item(CLASS_P, 32);
+    open_it.host = 2;
+    open_it.split = 1'b1;
+    open_it.nullified = 1'b1;
+    cpl_it = directed_item(CLASS_CPL, 4);
+    cpl_it.host = 2;
+
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 2;
+    p.tlp_class = CLASS_P;
+    p.length_dw = LenW'(open_it.len_dw);
+    p.seg_slots = 1;
+    put_slot({open_it.hdr[95:0], p}, 2, CLASS_P, 1'b1);
+    open_it.beat = (slots.size() - 1) / BeatSlots;
+    put_slot(data_slot(open_it, 0), 2, CLASS_P, 1'b0);
+    pad_beat();
+
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 2;
+    p.tlp_class = CLASS_CPL;
+    p.length_dw = LenW'(cpl_it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = 1;
+    put_slot({cpl_it.hdr[95:0], p}, 2, CLASS_CPL, 1'b1);
+    cpl_it.beat = (slots.size() - 1) / BeatSlots;
+    cpl_it.last_beat = cpl_it.beat;
+    put_slot(data_slot(cpl_it, 0), 2, CLASS_CPL, 1'b0);
+    pad_beat();
+
+    // the rest of the write comes after the loss and is passed over
+    repeat (3) begin
+      put_slot('0, -1, 0, 1'b0);
+      pad_beat();
+    end
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 2;
+    p.tlp_class = CLASS_P;
+    p.cont = 1'b1;
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(open_it.len_dw) - 1);
+    put_slot({96'd0, p}, 2, CLASS_P, 1'b1);
+    for (int j = 1; j < slots_of(open_it.len_dw); j++)
+      put_slot(data_slot(open_it, j), 2, CLASS_P, 1'b0);
+    open_it.last_beat = (slots.size() - 1) / BeatSlots;
+    pad_flit();
+
+    order = '{open_it, cpl_it};
+    foreach (order[n]) begin
+      gen_items.push_back(order[n]);
+      if (order[n].nullified) begin
+        null_count[2][order[n].cls]++;
+        null_slots[2][order[n].cls] += slots_of(order[n].len_dw);
+      end else begin
+        exp_rel_count[2][order[n].cls]++;
+        exp_rel_slots[2][order[n].cls] += slots_of(order[n].len_dw);
+      end
+      order[n].seq = host_seq[2]++;
+      expected[2].push_back(order[n]);
+    end
+    cpl_lookups.push_back(cpl_it);
+    beat_gaps = 1'b0;
+    cut_watch = 1'b1;
+    fork
+      send_stream();
+      begin
+        do @(negedge clk);
+        while (!(dfr_trk_req_valid && dfr_trk_req_hdr[95:0] === cpl_it.hdr[95:0]));
+        @(posedge clk);
+        #0.25;
+        hs_ctrl[2].up = 1'b0;
+        hs_ctrl[2].far_lost = 1'b1;
+      end
+    join
+    beat_gaps = 1'b1;
+
+    cycles = 0;
+    while (outstanding() != 0 && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (outstanding() != 0)
+      fail("loss after lookup phase: the completion looked up before the loss never arrived");
+    wait_idle();
+    cut_watch = 1'b0;
+    if (cut_aborts[2] != 1)
+      fail($sformatf("loss after lookup phase: %0d aborts for host 2, one open write",
+                     cut_aborts[2]));
+    for (int h = 0; h < NumHosts; h++)
+      if (h != 2 && cut_aborts[h] != 0)
+        fail($sformatf("loss after lookup phase: abort for host %0d", h));
+    check_phase("far host lost after a completion lookup");
+    hs_ctrl[2].far_lost = 1'b0;
+    hs_ctrl[2].up = 1'b1;
+  endtask
+
+  // The far host of host 1 is lost a few cycles after the last beat of an open completion is
+  // decoded. The tracker counts that beat unless the loss came first, so the completion must
+  // arrive whole when the loss falls in a later cycle, and be cut when it falls in that cycle.
+  task automatic far_lost_phase(input int lead);
+    item_t it;
+    int beats;
+    int seen;
+    gen_items.delete();
+    cur_slot = 0;
+    it = directed_item(CLASS_CPL, 16);
+    it.nullified = (lead == 0);
+    it.beat = 0;
+    it.last_beat = 1;
+    emit_whole(it);
+    expected[1].push_back(it);
+    cpl_lookups.push_back(it);
+    link_hdr_used[1][CLASS_CPL] += 1;
+    link_data_used[1][CLASS_CPL] += slots_of(it.len_dw);
+    if (it.nullified) begin
+      null_count[1][CLASS_CPL] += 1;
+      null_slots[1][CLASS_CPL] += slots_of(it.len_dw);
+    end else begin
+      exp_rel_count[1][CLASS_CPL] += 1;
+      exp_rel_slots[1][CLASS_CPL] += slots_of(it.len_dw);
+    end
+    loss_phase = 1'b1;
+    loss_aborts = 0;
+    seen = discontinued;
+
+    // beats back to back, the loss counted from the beat that ends the completion
+    beats = slots.size() / BeatSlots;
+    for (int k = 0; k < beats + 4; k++) begin
+      if (k < beats) begin
+        logic [BeatW-1:0] b;
+        for (int j = 0; j < BeatSlots; j++) b[SlotW*j+:SlotW] = slots.pop_front();
+        lrx_dfr_valid = 1'b1;
+        lrx_dfr_beat = b;
+        lrx_dfr_beat_idx = BeatIdxW'(k % FlitBeats);
+      end else begin
+        lrx_dfr_valid = 1'b0;
+      end
+      hs_ctrl[1].far_lost = (k == it.last_beat + lead);
+      if (k == it.last_beat + lead) hs_ctrl[1].up = 1'b0;
+      @(posedge clk);
+      #0.5;
+    end
+    lrx_dfr_valid = 1'b0;
+    hs_ctrl[1].far_lost = 1'b0;
+    wait_idle();
+    loss_phase = 1'b0;
+    check_phase($sformatf("far host lost %0d cycles after the last beat", lead));
+    if (lead == 0 && loss_aborts != 1)
+      fail($sformatf("far host lost with the last beat: %0d aborts", loss_aborts));
+    if (lead != 0 && (loss_aborts != 0 || discontinued != seen))
+      fail($sformatf("far host lost %0d cycles after the last beat: completion cut", lead));
+    hs_ctrl[1].up = 1'b1;
   endtask
 
   // a local completion with IDO set must wait for a posted write whose requester ID is its
@@ -1520,10 +2082,17 @@ module lbn_rx_tb;
     $display("segments: %0d continuations, %0d nullified, %0d cut, %0d discontinued at the port",
              segments, nullifies, cuts_sent, discontinued);
     if (cuts_sent == 0) fail("no completion cut");
-    reinit_phase(CLASS_P, 1'b0);
-    reinit_phase(CLASS_CPL, 1'b1);
+    reinit_phase(CLASS_P, 1'b0, 1'b0);
+    reinit_phase(CLASS_CPL, 1'b1, 1'b0);
+    reinit_local_phase();
+    reinit_phase(CLASS_P, 1'b0, 1'b1);
+    reinit_phase(CLASS_CPL, 1'b1, 1'b1);
     host_up_phase();
+    host_up_down_phase();
+    for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
     ido_local_phase();
+    cut_busy_phase();
+    cpl_before_loss_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
     $display("PASS lbn_rx_tb");
