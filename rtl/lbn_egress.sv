@@ -148,35 +148,56 @@ module lbn_egress
     end
   end
 
-  // A reinit empties the store, so the rest of a link TLP still waiting for data at the reinit
-  // is not written. Its class drops data up to its next link header, which may come in the
-  // same cycle as its own first data, or up to an abort. The abort still goes to the store,
-  // where that class has no slot missing, because it may also end a TLP of another class.
-  logic [NumClasses-1:0] link_hdr;
-  logic [NumClasses-1:0] write_void_q;
-  logic [NumClasses-1:0] unwritten;
+  // A reinit empties the store, so the slots that a link TLP still missed at the reinit are not
+  // written. They are cut from the front of the later writes of its class, which can also carry
+  // the first data of the next TLP of the ring, and that data then starts the new ring. An abort
+  // ends the TLP and the count. It still goes to the store, where no slot of the class is
+  // missing, because it may also end a TLP of another class.
+  logic [NumClasses-1:0][DataSlotsW-1:0] void_slots_q;
+  logic [NumClasses-1:0][DataSlotsW-1:0] void_left;
+  logic [NumClasses-1:0][DataSlotsW-1:0] missing;
+  logic [2:0] void_skip;
+  logic [2:0] store_data_count;
+  logic [BeatW-1:0] store_data;
   logic store_data_valid;
   logic store_hdr_valid;
 
   always_comb begin
+    void_skip = '0;
+    if (wr_data_valid_q) begin
+      void_skip = (void_slots_q[wr_data_class_q] < DataSlotsW'(wr_data_count_q)) ?
+          3'(void_slots_q[wr_data_class_q]) : wr_data_count_q;
+    end
+    store_data_count = wr_data_count_q - void_skip;
+    case (void_skip)
+      3'd0: store_data = wr_data_q;
+      3'd1: store_data = wr_data_q >> SlotW;
+      3'd2: store_data = wr_data_q >> (2 * SlotW);
+      default: store_data = wr_data_q >> (3 * SlotW);
+    endcase
     for (int c = 0; c < NumClasses; c++) begin
-      link_hdr[c] = wr_hdr_valid_q && !wr_hdr_q.local_cpl && (wr_hdr_q.tlp_class == ClassW'(c));
+      void_left[c] = void_slots_q[c];
+      if (wr_abort_q) begin
+        void_left[c] = '0;
+      end else if (wr_data_valid_q && (wr_data_class_q == ClassW'(c))) begin
+        void_left[c] = void_slots_q[c] - DataSlotsW'(void_skip);
+      end
     end
   end
 
-  assign store_data_valid = wr_data_valid_q
-      && !(write_void_q[wr_data_class_q] && !link_hdr[wr_data_class_q]);
+  assign store_data_valid = wr_data_valid_q && (store_data_count != '0);
   assign store_hdr_valid = wr_hdr_valid_q;
 
+  // the missing slots of an earlier reinit are kept, because the store forgets their tlp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_void_q <= '0;
+      void_slots_q <= '0;
     end else if (hs_ctrl.reinit) begin
-      write_void_q <= unwritten;
-    end else if (wr_abort_q) begin
-      write_void_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        void_slots_q[c] <= void_left[c] + missing[c];
+      end
     end else begin
-      write_void_q <= write_void_q & ~link_hdr;
+      void_slots_q <= void_left;
     end
   end
 
@@ -198,8 +219,8 @@ module lbn_egress
 
   always_comb begin
     data_room = st_free_data[dfr_eg_data_class];
-    if (wr_data_valid_q && (wr_data_class_q == dfr_eg_data_class)) begin
-      data_room = data_room - (RingSlotW + 1)'(wr_data_count_q);
+    if (store_data_valid && (wr_data_class_q == dfr_eg_data_class)) begin
+      data_room = data_room - (RingSlotW + 1)'(store_data_count);
     end
     hdr_room = st_free_hdr[dfr_eg_hdr.tlp_class];
     if (wr_hdr_valid_q && (wr_hdr_q.tlp_class == dfr_eg_hdr.tlp_class)) begin
@@ -242,8 +263,8 @@ module lbn_egress
       .flush           (1'b0),
       .wr_data_valid   (store_data_valid),
       .wr_data_class   (wr_data_class_q),
-      .wr_data_count   (wr_data_count_q),
-      .wr_data         (wr_data_q),
+      .wr_data_count   (store_data_count),
+      .wr_data         (store_data),
       .wr_hdr_valid    (store_hdr_valid),
       .wr_hdr          (wr_hdr_q),
       .wr_abort        (wr_abort_q),
@@ -293,7 +314,7 @@ module lbn_egress
       .cfg_apply    (hs_ctrl.reinit),
       .wr_data_valid(store_data_valid),
       .wr_data_class(wr_data_class_q),
-      .wr_data_count(wr_data_count_q),
+      .wr_data_count(store_data_count),
       .wr_hdr_valid (store_hdr_valid),
       .wr_hdr_class (wr_hdr_q.tlp_class),
       .wr_hdr_slots (wr_hdr_q.data_slots),
@@ -307,7 +328,7 @@ module lbn_egress
       .head_start   (head_start),
       .written      (written),
       .dying        (dying),
-      .unwritten    (unwritten)
+      .missing      (missing)
   );
 
   assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];
@@ -695,7 +716,10 @@ module lbn_egress
     end
   end
 
-  assign eg_hs_empty = st_empty && !wr_hdr_valid_q && !wr_data_valid_q && !hdr_valid_q && (reads_left_q == '0)
+  // A local completion offered now would be committed in the next cycle, where a reinit
+  // started from this flag would drop it, so the egress is not empty while one is offered.
+  assign eg_hs_empty = st_empty && !wr_hdr_valid_q && !wr_data_valid_q && !hdr_valid_q
+      && !ing_eg_ur_valid && !trk_eg_ca_valid && (reads_left_q == '0)
       && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0)
       && (settle_q == '0);
 

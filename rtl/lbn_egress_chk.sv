@@ -56,7 +56,10 @@ module lbn_egress_chk
     input logic                                           cur_dead_q,
     input logic                                           rd_req,
     input logic       [NumClasses-1:0]                    head_first,
-    input logic       [NumClasses-1:0]                    head_dead
+    input logic       [NumClasses-1:0]                    head_dead,
+    input logic                                           wr_hdr_valid_q,
+    input hdr_entry_t                                     wr_hdr_q,
+    input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_left
 );
 
   // first edge skipped, flops still hold their random start values
@@ -171,6 +174,17 @@ module lbn_egress_chk
 
   a_stale_no_credit :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) stale_q |-> !eg_cm_rel_valid);
+
+  // the store empties at a reinit, so a commit of that cycle would be lost
+  a_quiesce_reinit_no_commit :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      hs_ctrl.reinit && hs_ctrl.up |-> !wr_hdr_valid_q);
+
+  // slots still missing from before a reinit must all be cut before the next tlp of the ring
+  a_void_before_next :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      wr_hdr_valid_q && !wr_hdr_q.local_cpl && !hs_ctrl.reinit
+      |-> void_left[wr_hdr_q.tlp_class] == '0);
 
   a_local_not_over_deframer :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

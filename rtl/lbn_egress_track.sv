@@ -29,7 +29,7 @@ module lbn_egress_track
     output logic [NumClasses-1:0][CUM_W-1:0] head_start,
     output logic [NumClasses-1:0][CUM_W-1:0] written,
     output logic [NumClasses-1:0]            dying,
-    output logic [NumClasses-1:0]            unwritten
+    output logic [NumClasses-1:0][DataSlotsW-1:0] missing
 );
 
   localparam int HdrAddrW = $clog2(HDR_DEPTH);
@@ -84,7 +84,10 @@ module lbn_egress_track
       written_next[c] = written_q[c]
           + ((wr_data_valid && (wr_data_class == ClassW'(c))) ? CUM_W'(wr_data_count) : '0);
       dying[c] = wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
-      unwritten[c] = !wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
+      missing[c] = '0;
+      if (!wr_abort && $signed(committed_next[c] - written_next[c]) > 0) begin
+        missing[c] = DataSlotsW'(committed_next[c] - written_next[c]);
+      end
       if (wr_abort) begin
         written_next[c] = committed_next[c];
       end
