@@ -1,14 +1,31 @@
+[tasks]
+once
+window
+bound
+cover
+
 [options]
-mode bmc
-depth 13
+once: mode bmc
+once: depth 11
+window: mode bmc
+window: depth 13
+bound: mode bmc
+bound: depth 28
+cover: mode cover
+cover: depth 24
 multiclock off
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+once: read_slang -G TIMEOUT=1 -G ABORT=1 -G MATCH=1 -G WINDOW=0 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+window: read_slang -G TIMEOUT=1 -G ABORT=0 -G MATCH=0 -G WINDOW=1 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+bound: read_slang -G TIMEOUT=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+cover: read_slang -G TIMEOUT=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=0 -G COVER=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
 prep -top trk_exactly_once
+memory_map
+opt -full
 
 [files]
 rtl/lbn_pkg.sv

@@ -1,52 +1,64 @@
 module trk_exactly_once
   import lbn_pkg::*;
-(
-    input logic clk,
-    input logic rst_n,
-    input logic link_reset,
-    input logic far_lost,
-    input logic local_down,
-    input logic alloc_valid,
-    input trk_alloc_t alloc_req,
-    input logic grant_valid,
-    input logic [2:0] grant_idx,
-    input logic [RingHdrW-1:0] grant_hdr,
-    input logic [RingSlotW:0] grant_slots,
-    input logic discard_valid,
-    input logic [2:0] discard_idx,
-    input logic lookup_valid,
-    input tlp_hdr_t lookup_hdr,
-    input logic ca_ready,
-    input logic unres_take
+  import lbn_trk_pkg::*;
+#(
+    parameter int TIMEOUT = 1,
+    parameter bit ABORT   = 1'b1,
+    parameter bit MATCH   = 1'b1,
+    parameter bit WINDOW  = 1'b1,
+    parameter bit BOUND   = 1'b1,
+    parameter bit COVER   = 1'b0
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic           link_reset,
+    input logic           far_lost,
+    input logic           local_down,
+    input logic           alloc_valid,
+    input logic           alloc_rid,
+    input logic     [3:0] alloc_bytes,
+    input logic           grant_valid,
+    input logic     [2:0] grant_idx,
+    input logic     [1:0] grant_hdr_low,
+    input logic     [1:0] grant_slots_low,
+    input logic           discard_valid,
+    input logic     [2:0] discard_idx,
+    input logic           lookup_valid,
+    input tlp_hdr_t       lookup_raw,
+    input logic           lookup_open,
+    input logic           lookup_split,
+    input logic           end_valid,
+    input logic           null_valid,
+    input logic           ca_ready,
+    input logic           unres_take
 );
 
   localparam int Entries = 8;
   localparam int IdxW = 3;
   localparam int IncW = 3;
   localparam int Incs = 1 << IncW;
-  localparam int Timeout = 2;
-  // half a scan period past the timeout, then a pass of the scan and the abort queue
-  localparam int AgeBound = Timeout * Entries + Entries / 2;
-  localparam int QuietBound = 24;
+  localparam int LaneEntries = Entries / ScanLanes;
+
+  // One timeout unit is two scan passes of LaneEntries cycles, as 512 cycles are two passes of
+  // 256 in the full tracker.
+  localparam int UnitCycles = 2 * LaneEntries;
+  localparam int EarliestTimeout = TIMEOUT * UnitCycles + 1;
+  localparam int LatestTimeout = TIMEOUT * UnitCycles + LaneEntries;
+  // A request that times out on the last visit of a pass can find the operations of the other
+  // entries of its lane ahead of it while the lanes take turns, then needs a pipeline cycle and
+  // three places of the abort queue.
+  localparam int EndBound = LatestTimeout + 1 + 2 * (LaneEntries - 1) + 1 + 3 + 1;
+  // an abort owed after an open completion dies leaves within this many quiet cycles
+  localparam int DeathBound = 6;
   localparam int AgeW = 6;
+
   // format bit 1, tag 9 and 8, length bits 1:0, status, requester ID bit 0, tag bits 2:0 and
   // lower address bits 1:0 of a completion header
-  localparam trk_alloc_t AllocFields = '{
-      orig_tag: '0,
-      requester_id: 16'h0001,
-      tc: '0,
-      attr_ido: 1'b0,
-      attr_ro: 1'b0,
-      attr_ns: 1'b0,
-      byte_count: ByteCountW'(15),
-      lower_addr: 7'h03,
-      with_data: 1'b1
-  };
   localparam tlp_hdr_t LookupFields = {32'd0, 32'h0001_0703, 32'h0000_E000, 32'h4088_0003};
 
   // scan position within each lane and time in half periods, as the tracker drives them
   logic [IdxW-2:0] scan_ptr_q;
-  logic [lbn_trk_pkg::ScanTsW-1:0] scan_now_q;
+  logic [ScanTsW-1:0] scan_now_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,12 +77,16 @@ module trk_exactly_once
 
   // one host of the tracker at eight entries
   trk_alloc_t alloc;
+  tlp_hdr_t lookup_hdr;
+  logic [RingHdrW-1:0] grant_hdr;
+  logic [RingSlotW:0] grant_slots;
   logic [IdxW-1:0] alloc_idx;
   logic [IdxW:0] free_count;
   logic [Entries-1:0] expired;
   logic rsp_valid;
   logic rsp_match;
   tlp_hdr_t rsp_hdr;
+  logic cut;
   logic ca_valid;
   tlp_hdr_t ca_hdr;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +94,7 @@ module trk_exactly_once
   logic [RingSlotW:0] unres_slots;
   logic sent_empty;
   logic expired_over;
+  logic quarantined;
   trk_event_t events;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -86,23 +103,36 @@ module trk_exactly_once
   logic [Entries-1:0][IncW-1:0] inc_q;
   logic [Entries-1:0][ByteCountW-1:0] rem_q;
   logic [Entries-1:0][AgeW-1:0] age_q;
+  logic [Entries-1:0][AgeW-1:0] busy_q;
+  logic [Entries-1:0][AgeW-1:0] bound_q;
+  logic [Entries-1:0] calm_q;
+  logic [Entries-1:0] answered_q;
+  logic [Entries-1:0] timed_q;
   logic [Entries-1:0] queued_q;
   logic [Entries-1:0] queued_old_q;
-  logic [7:0] quiet_q;
   logic far_lost_q;
   logic local_down_q;
   logic down_edge;
   logic lost_edge;
+  logic busy;
   logic [1:0] clear_recent_q;
-  logic [1:0] settle_q;
   logic [3:0] down_gap_q;
   logic [1:0] lookup_pipe_q;
+  logic [1:0] open_pipe_q;
+  logic gone_q;
   tlp_hdr_t [1:0] lookup_hdr_q;
   logic init_q = 1'b1;
 
+  // fields the tracker does not decide on are tied to zero to keep the model small
   always_comb begin
-    alloc = alloc_req;
+    alloc = '0;
     alloc.orig_tag = TagW'({inc_q[alloc_idx] + 1'b1, alloc_idx});
+    alloc.requester_id = 16'(alloc_rid);
+    alloc.byte_count = ByteCountW'(alloc_bytes);
+    alloc.with_data = 1'b1;
+    lookup_hdr = lookup_raw & LookupFields;
+    grant_hdr = RingHdrW'(grant_hdr_low);
+    grant_slots = (RingSlotW + 1)'(grant_slots_low);
   end
 
   lbn_trk_host #(
@@ -113,7 +143,7 @@ module trk_exactly_once
       .link_reset       (link_reset),
       .far_lost         (far_lost),
       .local_down       (local_down),
-      .cfg_timeout      (TsW'(Timeout)),
+      .cfg_timeout      (TsW'(TIMEOUT)),
       .cfg_expired_limit(10'd0),
       .scan_ptr         (scan_ptr_q),
       .scan_now         (scan_now_q),
@@ -131,9 +161,14 @@ module trk_exactly_once
       .expired          (expired),
       .lookup_valid     (lookup_valid),
       .lookup_hdr       (lookup_hdr),
+      .lookup_open      (lookup_open),
+      .lookup_split     (lookup_split),
       .rsp_valid        (rsp_valid),
       .rsp_match        (rsp_match),
       .rsp_hdr          (rsp_hdr),
+      .end_valid        (end_valid),
+      .null_valid       (null_valid),
+      .cut              (cut),
       .ca_valid         (ca_valid),
       .ca_ready         (ca_ready),
       .ca_hdr           (ca_hdr),
@@ -142,28 +177,30 @@ module trk_exactly_once
       .unres_take       (unres_take),
       .sent_empty       (sent_empty),
       .expired_over     (expired_over),
+      .quarantined      (quarantined),
       .event_pulse      (events)
   );
 
-  // environment: one reset, then the rules of the ingress and the arbiter
+  // deframer: at most one completion of the host open on the link
+  logic dfr_open_q;
+
+  // environment: one reset, then the rules of the ingress, the arbiter and the deframer
   always_ff @(posedge clk) init_q <= 1'b0;
 
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
       assume (!alloc_valid && !grant_valid && !discard_valid && !lookup_valid);
+      assume (!end_valid && !null_valid);
     end else begin
       assume (rst_n);
     end
-    // the free list fills its prefetch registers in the cycles after a reset or a clear
+    // The requester never reuses an original tag whose request is still open, which can happen
+    // here when an abort waits at a closed port while its entry is reused eight times.
     if (alloc_valid) begin
-      assume ((free_count != '0) && (settle_q == '0));
+      assume (free_count != '0);
+      assume (!open_q[alloc_idx][inc_q[alloc_idx]+1'b1]);
     end
-    // fields the tracker does not decide on are held at zero, and requester IDs, byte
-    // counts and reservations are kept small, to keep the proof tractable
-    assume ((alloc_req & AllocFields) == alloc_req);
-    assume ((grant_hdr < RingHdrW'(4)) && (grant_slots < (RingSlotW + 1)'(4)));
-    assume ((lookup_hdr & LookupFields) == lookup_hdr);
     // a host goes down again only after the aborts of its last clear have drained, since
     // the abort queue tells its entries apart by a one-bit generation
     if (down_edge) begin
@@ -176,10 +213,31 @@ module trk_exactly_once
     if (discard_valid) begin
       assume (queued_q[discard_idx] && expired[discard_idx]);
     end
+
+    // A completion of the host starts only once the previous one has ended, possibly in the
+    // same beat. Its end and a nullify marker come only while it is open, and a nullify is a
+    // segment of its own, so it never shares a beat with a lookup or an end.
+    if (lookup_valid) begin
+      assume (!dfr_open_q || end_valid);
+      assume (lookup_open || !lookup_split);
+    end
+    if (end_valid) begin
+      assume (dfr_open_q);
+    end
+    if (null_valid) begin
+      assume (dfr_open_q && !lookup_valid && !end_valid);
+    end
+    // the deframer reports nothing in the cycle of a link reset
+    if (link_reset) begin
+      assume (!lookup_valid && !end_valid && !null_valid);
+    end
   end
 
   assign lost_edge = far_lost && !far_lost_q;
   assign down_edge = local_down && !local_down_q;
+
+  // cycles in which the host's pipeline or its abort port is taken by other work
+  assign busy = !ca_ready || lookup_valid || null_valid || dut.select_discard;
 
   // completion fields of the lookup answered now
   tlp_hdr_t req;
@@ -196,6 +254,8 @@ module trk_exactly_once
   logic [IncW-1:0] ca_inc;
   logic rsp_last;
   logic matched;
+  logic matched_whole;
+  logic matched_open;
 
   always_comb begin
     req = lookup_hdr_q[1];
@@ -210,6 +270,118 @@ module trk_exactly_once
     ca_inc = ca_hdr[77:75];
     rsp_last = (req_dw1.status != CplStatusSc) || !req_dw0.fmt[1] || (req_room >= rem_q[rsp_idx]);
     matched = rsp_valid && rsp_match;
+    matched_whole = matched && !open_pipe_q[1];
+    matched_open = matched && open_pipe_q[1];
+  end
+
+  // Completions open on the link, as the requester sees them. The header is offered at the
+  // match, and the completion counts only if its last beat is written, that is when the tracker
+  // has not cut it by the cycle after its end and the far host is not lost before that beat
+  // leaves the deframer two cycles after its end. A nullify, a cut or a link reset kills it. From
+  // a far-lost edge or a link reset on, the host is down at the deframer, which drops its TLPs.
+  typedef struct packed {
+    logic            valid;
+    logic            matched;
+    logic            last;
+    logic            dead;
+    logic [IdxW-1:0] idx;
+    logic [IncW-1:0] inc;
+  } flight_t;
+
+  flight_t cur_q;
+  flight_t [1:0] fin_q;
+  flight_t cur_next;
+  flight_t [1:0] fin_next;
+  logic [1:0] opened_q;
+  logic delivered;
+  logic died;
+  flight_t died_cpl;
+
+  always_comb begin
+    cur_next = cur_q;
+    fin_next = {fin_q[0], flight_t'('0)};
+    died = 1'b0;
+    died_cpl = '0;
+
+    // The answer of a lookup opened two cycles ago belongs to the completion it opened, which
+    // has ended in the last cycle if one ended then, or is still open unless it died.
+    if (matched_open && opened_q[1]) begin
+      if (fin_q[0].valid) begin
+        fin_next[1].matched = 1'b1;
+        fin_next[1].last = rsp_last;
+        fin_next[1].idx = rsp_idx;
+        fin_next[1].inc = rsp_inc;
+      end else if (cur_q.valid) begin
+        cur_next.matched = 1'b1;
+        cur_next.last = rsp_last;
+        cur_next.idx = rsp_idx;
+        cur_next.inc = rsp_inc;
+      end
+    end
+
+    // a cut in the cycle after an end belongs to the completion that ended
+    if (cut) begin
+      if (fin_q[0].valid) begin
+        died = fin_next[1].matched && !fin_next[1].dead;
+        died_cpl = fin_next[1];
+        fin_next[1].dead = 1'b1;
+      end else if (cur_q.valid) begin
+        died = cur_next.matched && !cur_next.dead;
+        died_cpl = cur_next;
+        cur_next.dead = 1'b1;
+      end
+    end
+
+    if (end_valid) begin
+      fin_next[0] = cur_next;
+      cur_next = '0;
+    end
+    if (null_valid || link_reset) begin
+      if (cur_next.valid && cur_next.matched && !cur_next.dead) begin
+        died = 1'b1;
+        died_cpl = cur_next;
+      end
+      cur_next = '0;
+    end
+    if (lookup_valid && lookup_open) begin
+      cur_next = '0;
+      cur_next.valid = 1'b1;
+    end
+
+    delivered = fin_q[1].valid && fin_q[1].matched && !fin_q[1].dead && !gone_q && !lost_edge;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || down_edge) begin
+      cur_q <= '0;
+      fin_q <= '0;
+    end else begin
+      cur_q <= cur_next;
+      fin_q <= fin_next;
+    end
+    opened_q <= {opened_q[0], lookup_valid && lookup_open};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dfr_open_q <= 1'b0;
+    end else if (link_reset) begin
+      dfr_open_q <= 1'b0;
+    end else if (lookup_valid) begin
+      dfr_open_q <= lookup_open;
+    end else if (end_valid || null_valid) begin
+      dfr_open_q <= 1'b0;
+    end
+  end
+
+  // the scan decides a timeout in this cycle
+  logic [Entries-1:0] times_out;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      times_out[i] = dut.scan_set_pending[i/LaneEntries]
+          && (dut.s1_ptr_q == (IdxW - 1)'(i % LaneEntries));
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -218,38 +390,52 @@ module trk_exactly_once
       inc_q <= '0;
       queued_q <= '0;
       queued_old_q <= '0;
-      quiet_q <= '0;
+      calm_q <= '0;
+      answered_q <= '0;
+      timed_q <= '0;
       far_lost_q <= 1'b0;
       local_down_q <= 1'b0;
       lookup_pipe_q <= '0;
+      open_pipe_q <= '0;
+      gone_q <= 1'b0;
       clear_recent_q <= '0;
-      settle_q <= 2'd3;
       down_gap_q <= '0;
     end else begin
       down_gap_q <= down_edge ? 4'd8 : ((down_gap_q != '0) ? down_gap_q - 1'b1 : down_gap_q);
-      settle_q <= down_edge ? 2'd3 : ((settle_q != '0) ? settle_q - 1'b1 : settle_q);
       far_lost_q <= far_lost;
       local_down_q <= local_down;
       lookup_pipe_q <= {lookup_pipe_q[0], lookup_valid};
+      open_pipe_q <= {open_pipe_q[0], lookup_open};
+      gone_q <= (gone_q || lost_edge || link_reset) && !down_edge;
       lookup_hdr_q <= {lookup_hdr_q[0], lookup_hdr};
       queued_old_q <= queued_q;
       clear_recent_q <= {clear_recent_q[0], down_edge};
 
-      if (ca_ready && !lookup_valid && !discard_valid && !link_reset && !lost_edge && !local_down)
-      begin
-        quiet_q <= (quiet_q == '1) ? quiet_q : quiet_q + 1'b1;
-      end else begin
-        quiet_q <= '0;
-      end
-
       for (int i = 0; i < Entries; i++) begin
         if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
+        if (busy && (busy_q[i] != '1)) busy_q[i] <= busy_q[i] + 1'b1;
+        if (link_reset || lost_edge) calm_q[i] <= 1'b0;
+        if (times_out[i]) timed_q[i] <= 1'b1;
       end
 
-      // an abort or a last completion ends its request
+      // an abort, a whole last completion or the last beat of an open one ends its request
       if (ca_valid && ca_ready) open_q[ca_idx][ca_inc] <= 1'b0;
-      if (matched && rsp_last) open_q[rsp_idx][rsp_inc] <= 1'b0;
+      if (matched_whole && rsp_last && !gone_q && !lost_edge) begin
+        open_q[rsp_idx][rsp_inc] <= 1'b0;
+      end
       if (matched && !rsp_last) rem_q[rsp_idx] <= rem_q[rsp_idx] - req_room;
+      if (delivered && fin_q[1].last) open_q[fin_q[1].idx][fin_q[1].inc] <= 1'b0;
+
+      // the header of a last completion answers the request until the completion dies
+      if (matched_open && rsp_last && (fin_q[0].valid || cur_q.valid)) begin
+        answered_q[rsp_idx] <= 1'b1;
+      end
+      if (died && (died_cpl.inc == inc_q[died_cpl.idx])) begin
+        if (died_cpl.last) answered_q[died_cpl.idx] <= 1'b0;
+        if (bound_q[died_cpl.idx] < age_q[died_cpl.idx] + AgeW'(DeathBound)) begin
+          bound_q[died_cpl.idx] <= age_q[died_cpl.idx] + AgeW'(DeathBound);
+        end
+      end
 
       if (grant_valid) queued_q[grant_idx] <= 1'b0;
       if (discard_valid) queued_q[discard_idx] <= 1'b0;
@@ -258,8 +444,13 @@ module trk_exactly_once
       if (alloc_valid) begin
         open_q[alloc_idx][inc_q[alloc_idx]+1'b1] <= 1'b1;
         inc_q[alloc_idx] <= inc_q[alloc_idx] + 1'b1;
-        rem_q[alloc_idx] <= alloc_req.byte_count;
-        age_q[alloc_idx] <= '0;
+        rem_q[alloc_idx] <= ByteCountW'(alloc_bytes);
+        age_q[alloc_idx] <= AgeW'(1);
+        busy_q[alloc_idx] <= '0;
+        bound_q[alloc_idx] <= AgeW'(EndBound);
+        calm_q[alloc_idx] <= !link_reset && !lost_edge && !gone_q;
+        answered_q[alloc_idx] <= 1'b0;
+        timed_q[alloc_idx] <= 1'b0;
         queued_q[alloc_idx] <= !link_reset && !lost_edge;
       end
 
@@ -271,36 +462,88 @@ module trk_exactly_once
     end
   end
 
-  // properties
-  always_ff @(posedge clk) begin
-    if (rst_n && !init_q && !down_edge) begin
-      // the incarnation count is wide enough for every request still open
-      if (alloc_valid) assert (!open_q[alloc_idx][inc_q[alloc_idx]+1'b1]);
+  logic [Entries-1:0] open_now;
+  logic [Entries-1:0] waiting;
 
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      open_now[i] = open_q[i][inc_q[i]];
+      waiting[i] = ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)
+          || (dut.state_q[i] == TRK_PARTIAL) || (dut.state_q[i] == TRK_CLOSING))
+          && !dut.pending_q[i] && !dut.doomed_q[i];
+    end
+  end
+
+  // properties
+  always_comb begin
+    if (rst_n && !init_q && !down_edge) begin
       // at most one abort per request, never after its last completion
-      if (ca_valid && ca_ready) begin
+      if (ABORT && ca_valid && ca_ready) begin
         assert (open_q[ca_idx][ca_inc]);
         assert (ca_hdr[47:45] == CplStatusCa);
       end
 
-      // a completion is delivered only to the open request of its entry, so a late one never
-      if (matched && (clear_recent_q == '0)) begin
-        assert (open_q[rsp_idx][rsp_inc]);
-        assert (rsp_inc == inc_q[rsp_idx]);
-        assert (rsp_idx == req[74:72]);
-      end
+      if (MATCH) begin
+        // a completion is matched only to the open request of its entry and before its
+        // timeout, so a late one is never delivered
+        if (matched && (clear_recent_q == '0)) begin
+          assert (open_q[rsp_idx][rsp_inc]);
+          assert (rsp_inc == inc_q[rsp_idx]);
+          assert (rsp_idx == req[74:72]);
+          assert (!timed_q[rsp_idx]);
+        end
+        assert (rsp_valid == lookup_pipe_q[1]);
 
-      // every request ends: once aborts are taken and the pipeline has been idle long enough,
-      // no request past its timeout bound is still open
-      for (int i = 0; i < Entries; i++) begin
-        for (int k = 0; k < Incs; k++) begin
-          if (open_q[i][k] && (quiet_q >= QuietBound)
-              && ((IncW'(k) != inc_q[i]) || (age_q[i] >= AgeW'(AgeBound + QuietBound)))) begin
-            assert (1'b0);
-          end
+        // the last beat of an open completion ends a request that is still open
+        if (delivered && fin_q[1].last && (clear_recent_q == '0)) begin
+          assert (open_q[fin_q[1].idx][fin_q[1].inc]);
         end
       end
-      assert (rsp_valid == lookup_pipe_q[1]);
+
+      for (int i = 0; i < Entries; i++) begin
+        // the timeout is decided inside its window whatever the traffic
+        if (WINDOW && times_out[i]) begin
+          assert (open_now[i]);
+          assert ((age_q[i] >= AgeW'(EarliestTimeout)) && (age_q[i] <= AgeW'(LatestTimeout)));
+        end
+        if (WINDOW && waiting[i]) begin
+          assert (age_q[i] <= AgeW'(LatestTimeout));
+        end
+
+        // every request ends within its bound, stretched by the cycles taken by other work
+        if (BOUND && open_now[i] && calm_q[i] && !answered_q[i]) begin
+          assert (32'(age_q[i]) <= 32'(bound_q[i]) + 32'(busy_q[i]));
+        end
+      end
+    end
+  end
+
+  // the paths the bounded checks must reach
+  logic [1:0] timed_aborts_q;
+  logic [1:0] null_aborts_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed_aborts_q <= '0;
+      null_aborts_q  <= '0;
+    end else begin
+      if (ca_valid && ca_ready && timed_q[ca_idx] && (timed_aborts_q != '1)) begin
+        timed_aborts_q <= timed_aborts_q + 1'b1;
+      end
+      if (null_valid && dut.rec_valid_q && (null_aborts_q != '1)) begin
+        null_aborts_q <= null_aborts_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (COVER && rst_n && !init_q) begin
+      cover (timed_aborts_q == 2'd2);
+      cover (cut && (timed_aborts_q != '0));
+      cover (null_aborts_q == 2'd2);
+      cover (delivered && fin_q[1].last);
+      cover (died && died_cpl.last);
+      cover (matched && dut.p1_dyn_fwd_q);
     end
   end
 

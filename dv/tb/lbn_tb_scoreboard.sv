@@ -505,6 +505,11 @@ package lbn_tb_scoreboard;
       ca_count[die][host]++;
       for (int i = ordered[die][host].size() - 1; i >= 0; i--)
       if (ordered[die][host][i].np == np) ordered[die][host].delete(i);
+      // a request that the far host loss cut off at the ingress before its UR is aborted instead
+      if (np.lost) begin
+        for (int i = local_cpl[die][host].size() - 1; i >= 0; i--)
+        if (local_cpl[die][host][i].np == np) local_cpl[die][host].delete(i);
+      end
       if (np.link_tag >= 0 && np_by_link[die][host].exists(
               np.link_tag
           ) && np_by_link[die][host][np.link_tag] == np)

@@ -1106,12 +1106,14 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery, reconfiguration, option, cut-through and corner areas
+  // tests of the recovery, reconfiguration, option, cut-through, corner, edge and audit areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
 `include "lbn_top_tests_cut.svh"
 `include "lbn_top_tests_corner.svh"
+`include "lbn_top_tests_edge.svh"
+`include "lbn_top_tests_audit.svh"
 
   initial begin
     sb = get_sb();
@@ -1153,6 +1155,8 @@ module lbn_top_tb;
         if (!test_found) fork run_cut_test(test_name, test_found); join
         if (!test_found) fork run_reconfig_test(test_name, test_found); join
         if (!test_found) fork run_options_test(test_name, test_found); join
+        if (!test_found) fork run_edge_test(test_name, test_found); join
+        if (!test_found) fork run_audit_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase

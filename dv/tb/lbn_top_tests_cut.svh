@@ -480,7 +480,7 @@
     int rounds = 4;
     int timeout_units = 11;
     int pause_cycles = 9_000;
-    int reads = 0;
+    int answers = 0;
     int timeouts;
     int late;
     bring_up();
@@ -496,6 +496,7 @@
       int cycles = 0;
       longint pause_seen;
       bit seen;
+      lbn_tb_tlp request;
       completer.send_queue.push_back(cut_request(0, 2, GEN_MWR32, 512, 2, pause_cycles));
       while (completer.ing_paused == paused && cycles < CutOpenWait) begin
         wait_core(0);
@@ -503,8 +504,9 @@
       end
       if (completer.ing_paused == paused) tb_error("the write at die A host 2 never paused");
       taken = completer.ing_tlps;
-      requester.send_queue.push_back(make_request(requester, kinds[i], sizes[i]));
-      if (kinds[i] == GEN_MRD32) reads++;
+      request = make_request(requester, kinds[i], sizes[i]);
+      requester.send_queue.push_back(request);
+      answers += cut_answer_count(request.hdr, completer.cpl_split_bytes);
 
       // an answer without data goes into die A while the write still waits for its data
       if (kinds[i] != GEN_MRD32) begin
@@ -534,12 +536,14 @@
 
     cut_host_count(1, 2, RegTimeoutCount, timeouts);
     cut_host_count(1, 2, CutLateCplCount, late);
-    $display("die B host 2: %0d requests, %0d completer aborts, TIMEOUT_COUNT %0d, LATE_CPL_COUNT %0d, %0d answers in time",
-             rounds, sb.timeout_aborts[1][2], timeouts, late, sb.answered_in_time);
+    $display("die B host 2: %0d requests, %0d completions sent, %0d completer aborts, TIMEOUT_COUNT %0d, LATE_CPL_COUNT %0d, %0d answers in time",
+             rounds, answers, sb.timeout_aborts[1][2], timeouts, late, sb.answered_in_time);
     if (timeouts != rounds)
       tb_error($sformatf("TIMEOUT_COUNT %0d, expected %0d", timeouts, rounds));
-    if (late < reads || late > rounds)
-      tb_error($sformatf("LATE_CPL_COUNT %0d, expected %0d to %0d", late, reads, rounds));
+    // every request times out before its last completion arrives, and an earlier completion
+    // of a split read may still come in time
+    if (late < rounds || late > answers)
+      tb_error($sformatf("LATE_CPL_COUNT %0d, expected %0d to %0d", late, rounds, answers));
     if (completer.ing_paused != rounds)
       tb_error($sformatf("die A host 2 paused %0d writes, %0d planned", completer.ing_paused,
                          rounds));
@@ -551,6 +555,14 @@
     queue_random(1, 2, 60, 0);
     drain(200_000);
   endtask
+
+  // completions the controller model returns for a request, a read is split at every boundary
+  function automatic int cut_answer_count(input tlp_hdr_t hdr, input int split);
+    int offset;
+    if (!is_mrd(hdr)) return 1;
+    offset = int'(request_first_byte(hdr) % 64'(split));
+    return (offset + request_byte_count(hdr) + split - 1) / split;
+  endfunction
 
   // tlps from a list, in order, that fit in a ring of the given header entries and data slots
   function automatic int cut_fit(input lbn_tb_tlp list[$], input int first, input int hdr_entries,
