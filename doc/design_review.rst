@@ -5,6 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later from the same material. Each row is
 a case that broke the plan, the fix now in the design, and the test or run that
 covers it. A test named as not yet written does not exist in the repository.
+Rows L1 to L8 come from reviews of later changes to the specification (the
+far-host flush, the deframer's cut abort and its host-loss timing), each made
+by a reviewer who had only the specification and the change.
 
 .. list-table::
    :header-rows: 1
@@ -339,3 +342,92 @@ any of its RTL was written.
        for a host with no open TLP is dropped without counting.
      - top-level tests ``cut_core_reset_sender`` and
        ``cut_core_reset_receiver``
+   * - L1
+     - A far host is lost while an MRdLk's Unsupported Request completion
+       still waits in the ingress completion queue. A flush that clears the
+       queue leaves the request with no completion and its NP header promise
+       never given back.
+     - high
+     - The flush keeps queued local completions. They are discarded only
+       while ``hs_ctrl.egr_flush`` is high or the local link is down, when
+       the egress would drop them anyway.
+     - ingress flush unit test (two URs queued, a malformed request and a
+       read cut off); top-level test ``np_far_flush``
+   * - L2
+     - An IOWr whose data beat is owed is cut off by a far-host flush. The
+       recovery after the flush drops its NP header promise, and its
+       Completer Abort drops it again on entering the egress, so one NP
+       header credit leaves without a tracker entry or completion header
+       behind it.
+     - high
+     - The recovery covers data credits and P and Cpl header credits only.
+       An NP keeps its promise until its completion enters the egress or is
+       discarded, and gives it back at once when it gets no completion.
+     - ingress bound assertions ``a_promise_count`` and
+       ``a_promise_backed``; ingress flush unit test (FetchAdds waiting for
+       their beats, discontinued or not, across the flush)
+   * - L3
+     - A read that fails the firewall is in the write stage when a far-host
+       flush cuts it off, before its UR is queued. The check table asks for a
+       counted and logged UR, the flush rule for an uncounted Completer
+       Abort.
+     - medium
+     - An NP is counted and logged when its UR is queued. One that a flush
+       cuts off before that gets the Completer Abort instead, is not counted
+       and is not logged. The interface, register reference and reference
+       model state the exception.
+     - ingress flush unit test (a malformed request cut off behind two
+       queued URs); scoreboard rule for the abort in place of a UR
+   * - L4
+     - The last continuation segment of a completion that its tracker cuts
+       runs from one beat into the next, and the next completion of the host
+       follows it in the second beat. The abort of the cut waits for the
+       write of the first beat and then for the commit of the following
+       completion, so it would end that completion instead.
+     - medium
+     - Not fixed. The deframer checker asserts that no completion of the
+       host is committed while a cut abort is owed, so the case is reported
+       if it occurs. The unit specification lists it as a known limit.
+     - none yet; the receive unit test builds the case with a held header
+       (``cut_busy_phase``) but not this one
+   * - L5
+     - The results text of the cut-through tests still listed
+       ``cut_cpl_behind_paused`` as failing with LATE_CPL_COUNT at 5 for four
+       completions, while its corrected bound passes a reading of 5 for the
+       five completions that seed sends.
+     - low
+     - The results text states the five completions and the pass.
+     - top-level test ``cut_cpl_behind_paused`` (LATE_CPL_COUNT between 4 and
+       the completions the controller model sends)
+   * - L6
+     - A write follows a far HOST_UP in the next beat. Judging the host in
+       stage 0 would drop it if ``hs_ctrl.up_armed`` only reflected the
+       HOST_UP once the host state manager takes it, three cycles later.
+     - medium
+     - ``hs_ctrl.up_armed`` is high from the moment this die has sent its own
+       HOST_UP while the host waits in DOWN, so it already holds when the far
+       HOST_UP is decoded. The unit specification states it.
+     - receive unit test (TLPs right behind HOST_UP reach the port); top-level
+       test ``model_cpl_at_host_down``
+   * - L7
+     - A whole last completion is decoded in the cycle the far host is lost.
+       If its lookup were still issued the tracker would free the entry as a
+       match while the deframer drops the completion, and the request would
+       get nothing.
+     - high
+     - ``hs_ctrl.up`` falls in the cycle ``hs_ctrl.far_lost`` rises, and the
+       deframer looks a completion up only while its host is up at the
+       prefix, so no lookup follows the edge and the sweep aborts the entry.
+       The tracker's event table states it.
+     - top-level test ``cpl_at_far_loss`` (16 hot resets into a stream of
+       completions); no unit case decodes a whole completion in the edge
+       cycle
+   * - L8
+     - The tracker's far-loss row said that end and nullify are ignored from
+       the edge and also that one in stage 1 in the edge cycle counts.
+     - low
+     - An end or nullify in stage 1 in the edge cycle or earlier counts, and
+       later ones are ignored.
+     - tracker unit test (far-loss edge in the cycle an open completion's
+       lookup or end is in stage 1, last and not last); receive unit test (far host lost 0 to 3 cycles after
+       the last beat of an open completion)

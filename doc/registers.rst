@@ -240,7 +240,7 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - UNSUPPORTED_COUNT
      - WC
      - 0
-     - [15:0] requests answered with Unsupported Request
+     - [15:0] unsupported TLPs dropped at ingress
    * - 0x20
      - LATE_CPL_COUNT
      - WC
@@ -332,6 +332,12 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
 The ingress log and the tracker log keep the last event and are overwritten by
 the next one. When several hosts report a tracker event in one cycle, the
 lowest host number is logged.
+
+MALFORMED_COUNT, FIREWALL_COUNT and UNSUPPORTED_COUNT count a TLP, and the
+ingress log takes its header, in the cycle the ingress drops it. A TLP that an
+ingress flush cuts off before then is neither counted nor logged, even when it
+failed a check. An NP cut off this way by a far host loss gets a Completer
+Abort instead of its UR.
 
 Shadow configuration
 ~~~~~~~~~~~~~~~~~~~~

@@ -124,7 +124,10 @@ port and predicts one of three outcomes.
 * Dropped with UR: an NP that fails an ingress check is expected back at its
   own port as a UR completion (completer ID 0, requester ID and tag of the
   request, and the byte count that the specification gives for its request
-  type).
+  type). An NP that the flush of a far host loss cuts off before it is dropped
+  gets a Completer Abort with the same fields instead, and is neither counted
+  nor logged. The model cannot tell the cycle, so once the far host is lost it
+  accepts that Completer Abort in place of the UR and then expects no UR.
 * Dropped: a P or Cpl that fails an ingress check, and a completion that
   matches no outstanding request (stray), are expected nowhere.
 * Abandoned: a TLP that its controller discontinues is never delivered. A P or
@@ -270,6 +273,14 @@ end the scoreboard must be empty after a drain timeout.
        and the tracker, and a host with a read still queued must have too
        little room left for it. Once the completions are released every read
        must complete without a UR.
+   * - ``np_2048_sizes``
+     - 520 reads per host of die A while die B holds its completions, each of
+       1 to 4 DW at a DW offset that keeps it inside one 16-byte slot of its
+       64-byte block (one completion, one slot), through 32-bit and 64-bit
+       headers. By the capacity rule every host must reach exactly 512 reads
+       at die B, 2,048 in all, and the held entries must fit the ring and
+       the tracker as in ``np_2048_mixed``. Every read must then complete
+       without a UR.
    * - ``stray_cpl``
      - 100 stray completions from die A host 1. None may arrive, die B
        STRAY_CPL_COUNT of host 1 must read 100 and the Cpl ingress credits of
@@ -421,6 +432,29 @@ the registers.
        of 11 units (10 us), on the real time base (TEST_CTRL clear). Each
        must end with a Completer Abort no earlier than the timeout and by its
        deadline, and TIMEOUT_COUNT must read 30.
+   * - ``idle_kind_crc``
+     - Writes at full rate from die A with a 200 ns round trip. Six DATA flits
+       toward die B have the kind field of their first word turned into IDLE
+       on the wire (the test checks that the word it changes holds bytes 0 to
+       3 of the flit it saw good). Die B must count exactly one CRC error per
+       changed flit and at least as many NAK events, die A must replay, and
+       nothing may be lost.
+   * - ``burst_whole_replay``
+     - Writes both ways with a 200 ns round trip and CRC_RETRAIN_LIMIT 0 on
+       die B. For 1,200 words every word toward die B has bits 0 and 2 of one
+       lane flipped, a different lane each word, so the CRC fails and the
+       lane parity holds. A replay of die A that starts and reaches its newest
+       flit inside the burst, as seen on die A's lanes, was corrupted whole,
+       and there must be at least one. Die A must recover on its replay
+       timer, neither die may retrain, and nothing may be lost.
+   * - ``nak_in_replay``
+     - Die A writes with a 40 ns wire delay each way while die B, which sends
+       no data, acknowledges every 56 flits (ACK_COALESCE 56, ACK_TIMER 400,
+       CREDIT_REFRESH 4000), so die A keeps its replay buffer full. A single
+       bit error starts a replay and the second or a later replayed flit is
+       turned bad on the wire. Die A must restart the replay before it ends,
+       with a new NAK event on die B's lanes before the restart, within one
+       REPLAY_TIMER period of the first replay, and neither die may retrain.
 
 The 64 ms end of the timeout range is tested by ``cpl_timeout_max`` on the
 test time base (see the corner tests). The scoreboard follows TEST_CTRL writes
@@ -612,16 +646,161 @@ machine it could not finish within the runner's 1,200-second limit.
        its completion can over-commit by 4 slots at most, which the slack
        hides, so the test does not tell whether that race exists.
    * - ``np_far_flush``
-     - fail, see the known failures. 23 reads without a completion in 16
-       resets, each taken 1 or 2 cycles before ``host_far_link_up`` fell or
-       in that cycle. Every reset hit the window.
+     - pass. Every read got one completion. In all 16 resets the last read
+       was taken 0 or 1 cycles before ``host_far_link_up`` fell.
    * - ``ur_at_reinit``
-     - fail, see the known failures. 3 of 160 URs lost, for MRdLk requests
-       taken 5 to 8 cycles before the first UP read, all in quiesces without
-       a partition change. 13 requests fell 1 to 10 cycles before that read.
+     - pass. Every MRdLk got its UR. 14 requests fell 1 to 10 cycles before
+       the first UP read, two of them 5 to 8 cycles before it, where the
+       earlier design lost a UR that the egress took in the cycle before the
+       quiesce re-initialization.
    * - ``quiesce_not_up``
      - fail, see the known failures. Neither the write in DOWN (HOST_STATE
        0x0C0) nor the one in DRAIN (0x043) gave PSLVERR or a quiesce.
+
+Edge tests
+----------
+
+These tests are listed in ``dv/tests/cases/top_tests_edge.txt``. Each one
+places two events close together that other tests bring together only by
+chance, proves in a nonzero count that they met, and keeps the checks of every
+top-level test. Lane positions come from a decoder of the fresh DATA flits
+that each die transmits. It follows every segment to its last slot, so it
+knows in which beat a TLP ends, which hosts have a TLP open and how far apart
+two events are in lane time, one beat per word clock (2 ns at x16). A beat is
+about one core cycle at the receiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``cpl_at_far_loss``
+     - Die A host 1 sends 100 reads of 64 to 256 bytes at a time to die B
+       host 1, which answers them in 64-byte completions. Once the last read
+       has been taken, die B host 1 goes through a hot reset after 60 cycles,
+       plus 3 cycles and a fraction of a cycle more in each of 16 rounds, so
+       its HOST_DOWN follows a stream of completions on die B's lanes. No read
+       may be taken at die A within 8 cycles of its ``host_far_link_up``
+       falling, which keeps the request flush of ``np_far_flush`` out of the
+       test. After each rejoin every read must have ended with exactly one
+       completion that ends it, real or a Completer Abort with the bytes
+       still missing. The rounds in which HOST_DOWN came at most two beats
+       after the end of a completion on die B's lanes are counted, and the
+       count must be nonzero.
+   * - ``cpl_behind_nullify``
+     - In each of 8 rounds die A host 3 sends a 256-byte read and at once a
+       second request (a read of 4 to 512 bytes, CfgWr0, IOWr or CfgRd0).
+       Die B host 3 answers the read with one completion that pauses after one
+       to three beats and is discontinued after two to seven, so die B ends
+       it with a nullify marker, and the answer to the second request follows
+       it in the same completion ring. Die A's port must take exactly one
+       Completer Abort for the read and the real completion, and no abort, for
+       the second request. Die B's lanes must carry a nullify marker in every
+       round. The rounds in which the next completion of the host started at
+       most four beats after the marker are counted, and the count must be
+       nonzero. LATE_CPL_COUNT, STRAY_CPL_COUNT
+       and TIMEOUT_COUNT must read 0 and die B's ingress credits must return.
+   * - ``reinit_tail_beat``
+     - Six quiesces of host 2, started alternately on die A and die B, each
+       while die A host 2 holds a 512-byte write paused for 1,200 cycles
+       after two beats with writes queued behind it. Every second quiesce also
+       commits a new egress P partition on die B (32 headers and 128 slots,
+       then the reset values), which applies at its re-initialization. After
+       each quiesce die A host 2 sends 16 writes of 256 to 512 bytes that
+       pause after one or two beats for 8 to 40 cycles, each followed by two
+       writes of 16 to 96 bytes. After every second quiesce hosts 1 and 3 of
+       die A send the same pattern at the same time, so that the continuations
+       of three hosts compete for the packer, collect data while they wait and
+       end in long segments. The scoreboard checks every payload, and
+       die A must never send DRAINED for host 2 while its lanes show a TLP of
+       the host open. The quiesces started with a write open on the lanes,
+       and the continuation segments that end their TLP in the beat where a
+       new TLP of the same host and class starts, counted after the
+       re-initializations, must both be nonzero.
+   * - ``host_up_bounce``
+     - Die A host 0 goes through 12 hot resets. Each one is raised 0 to 3
+       cycles, plus a fraction of a cycle in the later rounds, after die A's
+       ``host_far_link_up`` is seen high at the end of the one before, which
+       puts it at the port 2 to 5 cycles after the rise, while the
+       controllers of both dies have writes and reads queued, so that TLPs
+       taken at die A follow its HOST_UP. The writes carry their sender and a
+       sequence number in a 64-bit address. No such write may be taken at a
+       port after that port's host went through a hot reset that started
+       after the far die took it, or after its sender's tunnel came up again,
+       and the writes of one sender must be taken in order. The TLPs taken at
+       die A between the rise of ``host_far_link_up`` and the hot reset are
+       counted, and the count must be nonzero. Afterwards both directions
+       carry 120 TLPs without loss and the ingress credits of both dies, NP
+       header credits included, return to their advertised values. The writes
+       that each die's port takes while the far port is stopped, and the
+       64-byte reads that die A sends while die B holds its completions, are
+       measured before the first reset and after the last one, and must be
+       equal, and the reads must meet the capacity rule.
+   * - ``cpl_deadline_full``
+     - Die B is silent on all four hosts. Die A has a timeout of 11 units on
+       the real time base, EXPIRED_LIMIT 1023 and ports that take every
+       completion at once. Die A's ingress rings are set to 16, 96 and 16
+       headers (P, NP, Cpl) and die B's egress NP and Cpl rings to 256 and 320
+       headers, applied by a hot reset of die A's four hosts, so that a host's
+       reads enter at the rate of its port rather than that of the NP link
+       credits. Completed warm-up reads (128 for host 1, 256 for host 2, 384
+       for host 3) then move each host's next free tracker entry. Each host
+       sends 512 one-DW reads back to back, the hosts 600 cycles apart, and
+       its reads must all be taken within two and an eighth scan periods, so
+       its entries time out within about two scan periods of each other. Every host must reach 512 requests outstanding, and
+       TIMEOUT_COUNT and the Completer Aborts seen must both read 512 on
+       every host. Every abort must be offered by its deadline unless the
+       port offered a header or a data beat in each of the last 192 cycles
+       before it.
+
+``cpl_timeout_flood`` comes closest to ``cpl_deadline_full``. It sends the
+reads of the four hosts at once, to a tracker that has served no request
+before, into ports that take headers at 50%.
+
+The edge tests were run with seed 1 through ``dv/run_tests.sh`` on the RTL of
+the previous landing.
+
+.. list-table:: Edge results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``cpl_at_far_loss``
+     - pass. In all 16 resets HOST_DOWN left die B at most two beats after the
+       end of a completion (0 to 4 ns), the last read was taken 94 to 139
+       cycles before die A's ``host_far_link_up`` fell, and each reset ended
+       50 to 65 reads with a Completer Abort. No read was left without a
+       completion.
+   * - ``cpl_behind_nullify``
+     - pass. Every cut read got one Completer Abort and every second request
+       its real completion. The next completion started three beats after
+       the nullify marker in 7 rounds and five beats after it in one.
+       LATE_CPL_COUNT, STRAY_CPL_COUNT and TIMEOUT_COUNT read 0.
+   * - ``reinit_tail_beat``
+     - fail, see the known failures. All six quiesces started with a write
+       open on the lanes. Of 100 segments that ended a paused write of host 2
+       none ended in the beat where the next write of its ring started, the
+       closest was one beat earlier, so the case after a re-initialization
+       was not reached. Every payload matched, and die A sent no DRAINED
+       with a write open.
+   * - ``host_up_bounce``
+     - fail on that RTL, pass in the run of ``make test`` before landing
+       (with the ingress answering NPs that a far-host flush cuts off). The
+       hot resets reached the port 2 to 5
+       cycles after the rise, and die A took 18 TLPs in those windows, none
+       of which was sent before HOST_DOWN. On the earlier RTL three reads of
+       die B host 0, each the last TLP it took while its own tunnel was up,
+       got no completion. No write crossed a hot reset or a rejoin, 61 and 79 marked writes
+       arrived in order, the ingress credits returned, and the ring fills
+       (113 writes each way) and the completion space (176 reads) were the
+       same before the resets and after them.
+   * - ``cpl_deadline_full``
+     - pass. Each host's 512 reads were taken over 1,023 cycles, one every
+       two cycles, which is the rate at which the port took them, so the
+       entries of a host expire over about two scan periods and not one.
+       All 2,048 Completer Aborts were offered by their deadline, none held by
+       a busy port, although the ports offered aborts in up to 256
+       consecutive cycles.
 
 Cut-through tests
 -----------------
@@ -691,8 +870,11 @@ count. A long pause is 12,000 cycles and a short one 300.
        read) whose answer lands behind the paused write at die B. The answers
        without data must enter die A during the pause. Each request must end
        with exactly one Completer Abort by its deadline and nothing after it,
-       the write must arrive whole, TIMEOUT_COUNT must read 4 and
-       LATE_CPL_COUNT 2 to 4.
+       the write must arrive whole and TIMEOUT_COUNT must read 4.
+       LATE_CPL_COUNT must lie between 4 and the number of completions that
+       die A host 2 returns for the four requests. The controller model splits
+       a read at every 64-byte boundary, so the 64-byte read may take two
+       completions, and each one that arrives after the timeout counts.
    * - ``cut_last_credits``
      - Die B host 1 takes nothing while die A host 1 sends 400 writes of 4 to
        64 bytes back to back. Die A host 1 may take at most the writes that
@@ -722,12 +904,16 @@ count. A long pause is 12,000 cycles and a short one 300.
 perf`` runs it with ``perf``.
 
 On the cut-through RTL, in the run of ``make test`` before landing (seed 1),
-every cut-through test passes except ``cut_cpl_behind_paused``, in which each
-request gets exactly one Completer Abort in time and nothing after it, but
-LATE_CPL_COUNT reads 5 for four completions (listed as a known failure).
-``perf_cut`` measures 224.7 Gb/s (3 DW) and 213.3 Gb/s (4 DW) with hosts 0
-and 1 pausing, and 48 cycles worst over 241 types and sizes, none above 48.
-The results below were taken earlier on the store-and-forward RTL.
+every cut-through test passed except ``cut_cpl_behind_paused``. Its bound on
+LATE_CPL_COUNT assumed one completion per request, while the 64-byte read of
+that seed starts 16 bytes into its block and is answered by two completions,
+so the register read 5 for five late completions. With the bound corrected and
+the deframer changes to the abort of a cut completion and to host losses,
+every cut-through test passes with seed 1 (the test runner with
+``TESTS='^top_cut_|^top_perf_cut_1$'``). ``perf_cut`` measures 224.7 Gb/s
+(3 DW) and 213.3 Gb/s (4 DW) with hosts 0 and 1 pausing, and 48 cycles worst
+over 241 types and sizes, none above 48. The results below were taken earlier
+on the store-and-forward RTL.
 
 The cut-through tests were run once each with seed 1 on the store-and-forward
 RTL, from a build of the testbench before three later changes (the partly
@@ -823,6 +1009,16 @@ with 150 to 300 requests per die and no loss allowed.
      - Writes at full rate on all hosts. Both dies quiesce host 2 in the same
        cycle, three times, so that writes granted before the quiesce cross the
        DRAINED messages.
+   * - ``quiesce_cross_count``
+     - All hosts write at full rate both ways and host 2 also reads from the
+       other die. Die A host 2 answers after 1 cycle and die B host 2 after
+       600, so die B sends DRAINED while its function still answers, and
+       those completions, whose credits keep flowing in a quiesce, are
+       granted after it. Both dies quiesce host 2 three times. A second
+       decoder on the lanes counts the host 2 TLPs that a die sends after
+       its own DRAINED and before its STOPPED, which must be nonzero, and
+       the STOPPED after such a TLP must have its flag set. Host 2 is then
+       checked again without losses.
    * - ``quiesce_stopped_crc``
      - As ``quiesce_cross_drained``, with the first flit that carries a
        STOPPED for host 2 corrupted twice in each direction in every round.
@@ -864,6 +1060,32 @@ with 150 to 300 requests per die and no loss allowed.
        and die B's reads. A stray completion from die B host 0 queues behind
        them. Die B quiesces host 0 and die A host 0 enters hot reset. Host 0
        must rejoin.
+   * - ``cpl_drop_host_down``
+     - Die A host 0 sends 256-byte reads to die B host 0 with 2 completion
+       header credits that it never returns, so die B's completions queue at
+       die A. Die A host 0 then goes through hot reset without requests
+       left to send. At the reset, die B must have taken more completions
+       than die A delivered, no completion may reach die A host 0 from the
+       end of its hot reset until 5,000 cycles after the tunnel is up, and
+       die B host 0's Cpl ingress credits must return to their initial
+       values. Host 0 is then checked again without losses.
+   * - ``epoch_down_ack``
+     - Twice, on die A and then on die B, host 1 is quiesced by both dies and
+       then goes through hot reset under random traffic. The first STOPPED
+       each way and the far die's DOWN_ACK are each corrupted on the wire
+       twice. The far die must send a DOWN_ACK, and from the flit after it
+       until the next quiesce every credit update for host 1 from either die
+       must carry the epoch of that DOWN_ACK. Each die must send at least one
+       such update.
+   * - ``partition_old_credits``
+     - A smaller ingress P partition for die B host 2 (24 headers, 128
+       slots) is committed and both dies quiesce host 2. Die A host 2 then
+       takes nothing while die B host 2 sends 200 64-byte writes, so die B's
+       ingress ring fills on the credits of the old partition. More than 24
+       P header credits must be in use at once, the advertised init values
+       must not change while the host is up, and nothing may be lost. After
+       a hot reset of die B host 2 the init values must equal the new
+       partition.
    * - ``lane_spare_traffic``
      - Writes at full rate both ways. Lane 9 toward die A sticks at 1. The
        longest gap in delivery to die A must stay under 4,000 cycles,
@@ -873,6 +1095,11 @@ with 150 to 300 requests per die and no loss allowed.
      - As ``lane_spare_traffic``, then lane 12 toward die A sticks at 0.
        LINK_STATUS must show x8 on the lower lanes, nothing may be lost, and
        the die B to A throughput at x8 is printed.
+   * - ``sod_lost``
+     - A retrain requested by die A under traffic both ways, and every word
+       of die A's first start-of-data set afterwards changed on the wire. Die
+       A must send a second set, die B's LINK_STATUS.LINK_UP must return
+       within 8,192 cycles of the lost set, and nothing may be lost.
    * - ``retrain_once``
      - One write of LINK_CTRL.RETRAIN on die A under traffic. Die A's
        RETRAIN_COUNT must move by exactly 1.
@@ -888,6 +1115,13 @@ with 150 to 300 requests per die and no loss allowed.
        The remote read must end with PSLVERR after exactly 5 request attempts
        on the lanes and no earlier than five REPLAY_TIMER periods. A remote
        read then succeeds.
+   * - ``retrain_far_once``
+     - Three LINK_CTRL.RETRAIN writes, from die A, die B and die A, each with
+       1,200 fresh writes per host queued both ways, which must still be
+       sending 3,000 cycles after the write. For each, RETRAIN_COUNT must
+       move by exactly 1 on both dies and each die must send exactly one
+       start-of-data set. The flits from die A with the retrain bit set are
+       counted.
    * - ``mgmt_link_down``
      - Die B held in core reset until die A's LINK_UP falls. A remote read
        from die A must end with PSLVERR within one REPLAY_TIMER period. After
@@ -1041,7 +1275,8 @@ ACK never runs ahead of the far receiver.
        inside the window
 
 Both tasks were proven by k-induction (``smtbmc yices``, depth 12), an
-unbounded proof, in under 10 s each. The proof was also run on three faulty
+unbounded proof. On the sources of the previous landing they passed again, in 16 s
+and 37 s of wall time on a loaded machine. The proof was also run on three faulty
 copies, and each failed in its base case: mutant rows 18 and 19 of
 ``lbn_link_tx`` and a channel that lets an ACK run one flit ahead of the far
 receiver. Every rule except ``release_received`` and ``pointers_in_window``,
@@ -1054,35 +1289,183 @@ Completion tracker proof
 ------------------------
 
 ``dv/formal/trk_exactly_once.sby`` checks one host of the completion tracker
-(``lbn_trk_host``) at 8 entries (parameter ``ENTRIES``, 512 by default), with
-the tracker's scan counter, a timeout of 2 units of 8 cycles and the harness
-``trk_exactly_once``. The harness gives every allocation an original tag made
-of the entry index and an incarnation count, and keeps ghost state of the
-requests still open. It assumes one reset, allocation only from a non-empty
-free list and not in the three cycles after a reset or a local-down edge, a
-grant only of an entry queued for at least two cycles and not expired, a
-discard only of a queued and expired entry, and fields the tracker does not
-decide on held at zero (requester IDs of one bit, byte counts below 16,
-lookup headers with only the format, tag, length, status, requester ID and
-lower address bits free). Link reset, far lost, local down, lookups and the
-abort ready are free in every cycle.
+(``lbn_trk_host``) at 8 entries (parameter ``ENTRIES``, 512 by default) with
+the harness ``trk_exactly_once``. At 8 entries each scan lane holds 4 entries,
+so every entry is visited every 4 cycles. The harness drives the scan pointer
+and time base as ``lbn_cpl_tracker`` does with ``cfg_test_time`` clear, so a
+timeout unit is 8 cycles where it is 512 in the full tracker. The timeout is 1
+unit (harness parameter ``TIMEOUT``), so a request times out 9 to 12 cycles
+after its allocation.
 
-It asserts that a Completer Abort is only given to an open request, at most
-once and never after the completion that ended it; that a completion is only
-matched to the open request of its entry, so a late one is never delivered;
-and that no request is still open once the port has taken aborts and the
-host's pipeline has been idle for 24 cycles and the request is older than its
-timeout bound plus those 24 cycles. The same exactly-once rule runs in
-simulation as the concurrent assertions ``a_end_once`` and
-``a_no_late_delivery`` of ``lbn_trk_host_chk``.
+The harness gives every allocation an original tag made of the entry index
+and an incarnation count. It keeps ghost state of the open requests, their
+remaining byte counts, their ages and the cycles their host spent on other
+work, and of the completion open on the link as the requester sees it. A
+completion delivered whole counts when it is matched. A completion open on
+the link offers its header when it is matched and counts at its end, unless
+the tracker has cut it by the cycle after its end. A nullify marker, a cut or
+a link reset kills it. After a far-lost edge or a link reset the host is down
+at the deframer, which drops the host's TLPs, so none of them counts until the
+next local-down edge. A completion whose end reaches the tracker in the cycle
+of a far-lost edge or in the two cycles before it therefore does not count.
+The tracker counts it when the edge comes after its end, which leaves the
+request without an end (see Known limits in Receive side), so the end bound
+is not checked for requests that meet a far-lost edge.
 
-The job is a bounded check of 13 cycles from reset (``abc bmc3``). Runs of
-``abc pdr`` for an unbounded proof did not finish within about 25 minutes and
-are not part of the job. A request cannot reach its timeout bound (24 cycles
-at this size) within 13 cycles, so the timeout path and the assertion that
-every request ends are not reached by the check. The at-most-once and
-late-completion assertions hold for every trace of that length, including
-link resets, far-lost sweeps and local-down clears.
+The harness assumes the following:
+
+* one reset in the first cycle,
+* allocation only from a non-empty free list, and never with an original tag
+  whose request is still open (a requester does not reuse a tag before its
+  completion),
+* a grant only of an entry queued for at least two cycles and not expired,
+  and a discard only of a queued and expired entry,
+* a local-down edge at least 8 cycles after the previous one, because the
+  queues tell their entries apart by a one-bit generation,
+* requester IDs of one bit, byte counts below 16, grants of fewer than 4
+  header entries and slots, and lookup headers with only the format, tag,
+  length, status, requester ID and lower address bits free,
+* a lookup only while the host has no completion open on the link, or in the
+  beat of that completion's end,
+* ``lookup_split`` only with ``lookup_open``,
+* an end or a nullify marker only while a completion of the host is open, and
+  a nullify marker never in the beat of a lookup or an end,
+* no lookup, end or nullify in the cycle of a link reset.
+
+Link reset, far lost, local down, lookups and their open and split flags, end
+and nullify within these rules, the abort ready and the release take are free
+in every cycle. The deframer reports unmatched completions as well, so the
+open completion of the rules above need not be one the tracker matched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Rule
+   * - ``ABORT``
+     - a Completer Abort is given only to an open request, so a request gets
+       at most one and none after the completion that ended it
+   * - ``MATCH``
+     - a completion is matched only to the open request of its entry and
+       incarnation, and never in or after the cycle in which the scan decided
+       the request's timeout, so a late completion is never delivered. The
+       last beat of an open completion that counts finds its request open
+   * - ``WINDOW``
+     - the scan decides a timeout 9 to 12 cycles after the allocation (8T + 1
+       to 8T + 4, and 512T + 1 to 512T + 256 in the full tracker), and no
+       request older than 12 cycles is still waiting for it
+   * - ``BOUND``
+     - a request with no far-lost edge and no link reset since its
+       allocation, and whose last completion is not open on the link, has
+       ended (a Completer Abort taken or its last completion counted) 24
+       cycles after its allocation, plus one cycle for every cycle in which
+       the abort ready was low or the host's pipeline took a lookup, a
+       nullify marker or a discard. When an open completion of the request
+       dies, the bound is at least 6 cycles after that
+
+The end bound lies 12 cycles after the latest timeout. A request that times
+out on the last visit of a pass can find the operations of the other 3 entries
+of its lane queued ahead of it while the lanes take turns, so its operation is
+taken up to 7 cycles after the visit, and the abort then needs one cycle in
+the pipeline and at most 3 in the abort queue. At 512 entries the same count
+gives up to about 2 x 255 + 5 cycles after the latest timeout, while the
+specification allows one scan period (256 cycles). This case was found by
+reading the design and was not simulated.
+
+The job runs four tasks with ``smtbmc bitwuzla``. Three are bounded checks,
+where a depth of N checks every trace of N cycles from reset, and ``cover``
+must reach every cover statement of the harness within its depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Groups
+     - Depth
+     - Reaches
+   * - ``once``
+     - ``ABORT``, ``MATCH``
+     - 11
+     - the first timeout decision, and the end and nullify of completions
+       open on the link, but no cut and no abort after a timeout
+   * - ``window``
+     - ``WINDOW``
+     - 13
+     - every timeout of requests allocated in the first 3 cycles after
+       reset
+   * - ``bound``
+     - ``BOUND``
+     - 28
+     - the end bound of requests allocated in the first 2 cycles after
+       reset, and the timeouts and aborts of those allocated in the first 16
+   * - ``cover``
+     - covers
+     - 24
+     - two aborts of timed-out requests, a cut after such an abort, two
+       aborts after nullify markers, a counted and a killed last completion
+       open on the link, and a match that reads a forwarded dynamic word,
+       all by step 14
+
+Every task ended in ``PASS`` on the tracker of the previous landing, in 594 s
+(``once``), 573 s (``window``), 948 s (``bound``) and 921 s (``cover``) of wall
+time. The tasks run in parallel, and the whole ``make formal`` target took
+16.6 minutes of wall time on the shared 8-core machine at a load average near
+29. The depths are the largest that finished within that time.
+
+The job was not run again on the tracker and deframer of this landing. The
+tracker now leaves a completion that its lookup opens in the cycle of a
+far-lost edge or a link reset out of the open completion register, and the
+deframer judges each beat by the host state of its stage 0 cycle, so an end
+that reaches the tracker in the edge cycle or before it is delivered and
+counts. The harness still models the earlier deframer, in which such an end
+does not count, and still leaves requests that meet a far-lost edge out of
+``BOUND``.
+
+No property of the tracker is proven without a bound. The ``ABORT`` and
+``MATCH`` groups are the expensive ones: ``once`` passed step 9 in about 3
+minutes and then needed 7 more for step 10, the first step at which a
+timeout can be decided, so the abort of a timed-out request lies beyond the
+depth it reaches. k-induction was not run on this harness. Its invariants for
+the open completion register, the cut and the states CLOSING, ENDING and
+ENDED are still to be written.
+
+``dv/formal/mutate.sh`` runs the job on faulty copies of ``lbn_trk_host``
+listed in ``dv/formal/trk_mutants.tsv`` and fails unless every copy fails the
+job. The two faults are deliberate test bugs and never part of the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Result
+   * - A late last completion of a quarantined entry queues a second
+       Completer Abort
+     - ``once``
+     - FAIL at step 6, an abort given to a request that had already ended
+   * - The expire operation of a queued or sent entry queues no abort
+     - ``bound``
+     - FAIL at step 26, a request still open past its end bound
+
+Each fault is run against the task that must catch it (column Task of the
+table file), to keep the run time down. Both faults were caught on the
+tracker of the previous landing, in 106 s for the first. The second failed after 33
+minutes, and writing its 27-step trace took 12 more, so the script now runs
+the faulty copies without writing traces.
+
+The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
+``a_end_once``, ``a_end_once_open`` and ``a_one_abort_per_entry`` cover the
+at-most-one end, and ``a_no_late_delivery`` the late completion.
+``a_timeout_window`` checks every timeout decision against its window, and
+``a_timeout_taken`` checks at every visit that no live entry past its window
+is still waiting. ``a_end_bound`` checks at every visit that a request with no
+sweep since its allocation, and not in CLOSING, ENDING or ENDED, has ended or
+has its abort queued 2 x (P - 1) + 3 cycles after its latest timeout, where P
+is the number of entries in a scan lane (256 in the full tracker), plus the
+cycles its host spent on other work as above. The checks skip a request
+allocated under another timeout or time step than the current one.
+``lbn_cpl_tracker_tb`` passes with them. The top-level testbench has not been
+run with them, because its build did not finish in the time available.
 
 Running
 -------
@@ -1095,6 +1478,11 @@ with the defines of ``rtl/<name>.f``, and its label gets the option as a
 suffix (``top_order_pass_1_no_ro``). ``make perf`` runs only the lines whose
 test name starts with ``perf``. ``TESTS`` selects cases by a regular expression
 on their labels (unit testbench names and ``top_<test>_<seed>``).
+``np_2048_sizes``, ``idle_kind_crc``, ``burst_whole_replay``,
+``nak_in_replay``, ``sod_lost``, ``retrain_far_once``,
+``quiesce_cross_count``, ``cpl_drop_host_down``, ``epoch_down_ack`` and
+``partition_old_credits`` are described with the tests of their area and
+listed in ``dv/tests/cases/top_tests_audit.txt``.
 
 .. list-table:: Runner settings
    :header-rows: 1
@@ -1177,14 +1565,30 @@ with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,
 a time-out (``TIMEOUT``, default 3600 s) or an empty ``dv/formal`` fails it.
-It is not part of CI yet. On the current sources both tasks of
-``replay_release`` and the bounded ``trk_exactly_once`` job ended in ``PASS``,
-in 41 s of wall time and 31 s of processor time for the target. With the
-``replay_release`` depth lowered to 1 in a scratch copy, both tasks ended in
-``UNKNOWN`` and the target failed, as it did with a 15 s time limit.
+It is not part of CI yet. With the ``replay_release`` depth lowered to 1 in a
+scratch copy, both tasks ended in ``UNKNOWN`` and the target failed, as it did
+with a 15 s time limit. ``dv/formal/mutate.sh`` runs the faulty copies of the
+tracker (see Completion tracker proof) and is not part of ``make formal``.
+
+On the sources as they were before the harness modelled the completions open
+on the link, both ``replay_release`` tasks passed and ``trk_exactly_once``
+failed at step 9, in 29 s for the target. That harness left
+``lookup_open``, ``lookup_split``, ``end_valid`` and ``null_valid``
+unconnected, so they were free, and took a last completion as ended at its
+match. A nullify marker then killed such a completion, and the Completer Abort
+that followed counted as a second end. With the current harness the target
+passes (see Completion tracker proof). Both ``replay_release`` tasks were
+proven by k-induction again in that run, in 16 s and 37 s.
 
 Results
 -------
+
+In the run of ``make test`` before this landing, in a clean clone with an
+empty HOME, 113 tests passed, among them every unit testbench and the option
+builds' subsets, and the three tests of the known-failure list failed
+(``reinit_tail_beat``, ``quiesce_cross_count`` and ``nak_in_replay``). The
+results tables of the sections above and below record earlier runs, and a
+"fail" in them describes the design of that run.
 
 The results below were run on the integrated design with the build command
 above (without ``-CFLAGS -O1 --x-assign unique --x-initial unique``), one run
@@ -1314,3 +1718,54 @@ time its payload takes to enter the store (16 cycles for 512 bytes).
 
 With three hosts sending and host 0 blocked, hosts 1 to 3 reach 196.3 Gb/s
 against 195.8 Gb/s on their own.
+
+The tests of ``dv/tests/cases/top_tests_audit.txt`` were run once each with
+seed 1 on the RTL of the previous landing, from a build with the runner's options
+except that the run-often code was compiled at ``-O0``
+(``OPT_FAST=-O0``), with the binary started with the runner's arguments and a
+limit of 3,000 s of wall time.
+``quiesce_cross_count`` was also run with equal completion delays of 150
+cycles on both dies, before its stimulus was changed to the one described
+above.
+
+.. list-table:: Results of the added tests
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``idle_kind_crc``
+     - pass. 6 flits changed in 6 tries, 6 CRC errors and 6 NAK events on
+       die B, 6 replays on die A's lanes, 228 sequence gaps counted by die B.
+   * - ``burst_whole_replay``
+     - pass. 3 replays of die A started inside the burst and 2 of them
+       reached their newest flit inside it. Die B counted 301 CRC errors and
+       one NAK event, and neither die retrained.
+   * - ``sod_lost``
+     - pass. Die B's link was up 1,528 cycles after the lost set, die A sent
+       a second set, RETRAIN_COUNT moved by 2 on die A and by 1 on die B.
+   * - ``retrain_far_once``
+     - pass. Each request moved RETRAIN_COUNT by 1 and gave one start-of-data
+       set on each die. No flit from die A carried the retrain bit.
+   * - ``np_2048_sizes``
+     - pass. 512 reads outstanding on every host, 2,048 in all, with 32
+       header entries and 192 slots of each ring left free.
+   * - ``quiesce_cross_count``
+     - fail with both stimuli, see the known failures. With equal delays,
+       three quiesces of 1,603 to 1,963 cycles, and with die B answering
+       600 cycles late, 1,663 to 1,983 cycles. In neither run was a host 2
+       TLP seen after a DRAINED or while the far DRAINED was on the wire, and
+       no STOPPED was flagged.
+   * - ``nak_in_replay``
+     - no verdict, see the known failures. The run was stopped after 3,000 s
+       of wall time.
+   * - ``epoch_down_ack``
+     - pass. Each DOWN_ACK carried epoch 0, and 43 and 53, then 427 and 405,
+       credit updates for host 1 from dies A and B carried it.
+   * - ``cpl_drop_host_down``
+     - pass. Die B had taken 207 completions more than die A delivered at the
+       hot reset, none reached die A host 0 after it, and the Cpl credits of
+       die B host 0 returned.
+   * - ``partition_old_credits``
+     - pass. 48 P header credits of the old partition were in use at once
+       after the quiesce, and the init values read 24 and 128 after the
+       next link-up.

@@ -133,21 +133,19 @@ the reason seen in the last run, and runs in `make test` without failing it.
 
 | Issue | Reason |
 |---|---|
-| `cut_cpl_behind_paused` fails on LATE_CPL_COUNT, which reads 5 for four completions | Every request behind the paused write gets exactly one Completer Abort in time and nothing after it. Which round counts one late completion too many is not yet found. |
-| `np_far_flush` fails: a read taken one or two cycles before the far host is lost, or in that cycle, never gets a completion | The far-host flush clears the ingress decode and write stages with no UR and no tracker entry to abort, although the interface specification requires exactly one completion for every NP. |
-| `ur_at_reinit` fails: a UR completion that reaches the egress in the cycle of a quiesce re-initialization is lost (3 of 160) | Egress re-initialization. |
-| `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 508 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
-| `perf_hot_reset_die_b` and `perf_hot_reset_two` fail after the rejoin: a read of the reset host's peer gets a Completer Abort with a byte count the scoreboard rejects, and the read is never completed | Not yet diagnosed. It appeared with the completion tracker's cut-through rules, which take a completion's bytes off at its header. The third target is met in the same runs. |
-| The completion deadline (timeout plus one scan period) holds only when the requester's port was idle in at least one of the last 192 cycles before it | The specification states this port condition and the scoreboard checks it. By counting operations, all 512 entries of one host expiring in the same scan visit could also leave the last abort about 3 cycles past the deadline; this has not been reproduced. |
-| The tracker's exactly-once formal job is bounded to 13 cycles, so it reaches no timeout and does not check that every request ends. `make formal` therefore proves the replay property only, and it has not been run on these sources, whose tracker has inputs for completion ends and nullify markers that the harness leaves unconnected (free) | A harness with strengthening invariants was tried on the tracker before its cut-through change. Its induction step did not close within 10 minutes, and it does not yet model the completion end and nullify inputs. |
+| `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (100 tails), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
+| `quiesce_cross_count` fails: no TLP of host 2 is seen on either die's lanes after that die's DRAINED | Not settled whether the stimulus cannot reach the crossing or the test's lane decoder misses it. `quiesce_cross_drained`, which passes, has no count that shows a crossing either. |
+| `nak_in_replay` fails: no replay of die A is restarted by a NAK that arrives during it | The test sends 12,000 writes from die A while die B acknowledges every 56 flits. `nak_mid_replay` passes but retrains both dies, so a NAK during a replay is not shown at the top level. |
+| `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
+| The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
+| `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 11, which reaches the first timeout decision but no abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on the tracker of the previous landing (16.6 minutes). The harness now drives the end, nullify, open and split inputs by the deframer's rules. It was not run again on this landing's tracker (a completion opened in the cycle of a far-host loss is not live) and deframer (a beat judged by the host state of its stage 0 cycle), and its deframer model still follows the old timing, so requests that meet a far-lost edge stay out of the end bound. k-induction was not run on this harness. |
 | No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
-| Seen by reasoning, no test yet: a completion whose last beat is settled within about 2 cycles of a far-host loss, or a whole completion that the deframer drops in its last stage, can leave its request without a completion | Tracker and deframer. |
-| Seen by reasoning, no test yet: the abort for a cut completion waits for a cycle in which its host writes nothing, and if a new completion of the host follows at once it can end that one too | Deframer cut abort. |
-| Seen by reasoning, no test yet: after a re-initialization, when the last segment of a TLP that was open shares a beat with a new TLP of the same ring, the tail is written with the new TLP's data | Egress re-initialization. Needs a TLP open on the link at a re-initialization. |
-| Seen by reasoning, no test yet: a TLP kept behind a HOST_UP whose host goes down again within 5 cycles goes into the egress and is flushed there instead of being dropped by the deframer | Credits come back either way. |
+| Seen by review, no test yet: the last continuation segment of a completion that its tracker cuts runs from one beat into the next, and the next completion of the host follows it in the second beat. The cut's abort then waits for that completion's commit and would end it instead | Deframer cut abort (design review L4). The deframer checker reports it if it occurs. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 256 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
-| The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources before landing: `make lint` 30 s, `make elab` 76 s, `make test` 2,055 s (96 passed, 5 listed known failures, the six top-level testbench builds about 17 minutes of it). `make mutants` was still running when the sources were landed, and took 968 s on the sources of the previous landing. |
+| No top-level test sends a malformed NP or an NP with data across a far-host loss | The ingress answers such NPs with a Completer Abort, covered by `lbn_ingress_flush_tb` only. The ingress also reports itself busy while a cut-off NP's data beat is owed, so a controller that never sends that beat holds the far drain until the drain timer. |
+| The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
+| Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since, among them the egress count of slots owed after a re-initialization, which puts a compare and a subtract in front of the store write adders. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
+| The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
