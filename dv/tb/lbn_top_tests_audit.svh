@@ -338,62 +338,163 @@
     drain(300_000);
   endtask
 
-  // a flit of die A's replay is corrupted, so die B's NAK arrives while die A still replays
+  localparam int NakAttempts = 4;
+  localparam int NakWrites = 120;
+  localparam int NakFreshFlit = 3;
+  localparam int NakHideFlits = 56;
+  localparam int NakHideCycles = 320;
+  localparam int NakWindowFlits = 64;
+
+  // two even bits of lane 0 in the reserved header field, so the CRC fails and lane parity holds
+  function automatic bit nak_flip_header(input int die, input byte unsigned flit[256]);
+    logic [31:0] word = {flit[3], flit[2], flit[1], flit[0]};
+    int index;
+    if (die == 0) begin
+      index = (g_die[0].u_phy.head - (FlitBeats - 1) + AuditHistoryWords) % AuditHistoryWords;
+      if (g_die[0].u_phy.word_delay < 2 * FlitBeats ||
+          g_die[0].u_phy.history[index][0] !== word)
+        return 0;
+      g_die[0].u_phy.flip_history(FlitBeats - 1, 0, 28);
+      g_die[0].u_phy.flip_history(FlitBeats - 1, 0, 30);
+    end else begin
+      index = (g_die[1].u_phy.head - (FlitBeats - 1) + AuditHistoryWords) % AuditHistoryWords;
+      if (g_die[1].u_phy.word_delay < 2 * FlitBeats ||
+          g_die[1].u_phy.history[index][0] !== word)
+        return 0;
+      g_die[1].u_phy.flip_history(FlitBeats - 1, 0, 28);
+      g_die[1].u_phy.flip_history(FlitBeats - 1, 0, 30);
+    end
+    return 1;
+  endfunction
+
+  function automatic int nak_seq(input byte unsigned flit[256]);
+    logic [15:0] header = {flit[1], flit[0]};
+    return int'(header[11:2]);
+  endfunction
+
+  // Die A's replay lasts about one round trip when die B's NAK reaches it at once, so the NAK
+  // for a resent flit would arrive after the replay has ended. Die B's flits that carry the
+  // first NAK are corrupted until die A holds a long run of unacknowledged flits, and the flit
+  // after the hit one is corrupted when die A resends it.
   task automatic test_nak_in_replay();
     int crc[NumDies];
     int replays[NumDies];
     int naks[NumDies];
     int retrains[NumDies];
+    int opening_crc[NumDies];
     int opening_retrains[NumDies];
-    int attempts = 0;
+    int near_flips = 0;
+    int far_flips = 0;
+    int landed = 0;
     int caught = 0;
     set_word_delay(20);
     full_rate_hosts();
     bring_up();
-    // die B acknowledges only every 56 flits, so die A keeps its 64 flits unacknowledged and
-    // a replay lasts longer than the round trip of a NAK
-    apb_write(1, AuditCreditRefresh, 4000);
-    apb_write(1, AuditAckTimer, 400);
-    apb_write(1, AuditAckCoalesce, 56);
+    // die A rides out the hidden NAK flits without a retrain
     apb_write(0, RegCrcRetrainLimit, 255);
     apb_write(0, RegCommit, 1);
-    apb_write(1, RegCommit, 1);
-    queue_writes(0, 4'hf, 3000, GEN_MWR32, 256);
-    wait_core(0, 2000);
+    wait_core(0, 200);
     for (int d = 0; d < NumDies; d++)
-      read_link_counters(d, crc[d], replays[d], naks[d], opening_retrains[d]);
+      read_link_counters(d, opening_crc[d], replays[d], naks[d], opening_retrains[d]);
 
-    while (caught == 0 && attempts < 6) begin
-      int first_replays = g_die[0].u_mon.replays;
-      int nested = g_die[0].u_mon.nested_replays;
-      int nak_events;
-      time corrupted_at;
-      time replay_at;
+    for (int attempt = 1; attempt <= NakAttempts; attempt++) begin
+      byte unsigned flit[256];
+      int fresh = 0;
+      int tries = 0;
       int cycles = 0;
+      int first_seq;
+      int second_seq;
+      int first_replays;
+      int nested;
+      int nak_events = 0;
+      int hidden = 0;
+      int span = 0;
+      int restart = -1;
       bit hit = 0;
-      attempts++;
+      time first_at;
+      time replay_at = 0;
+      time corrupted_at = 0;
 
-      // one bit error toward die B starts a replay
-      g_die[0].u_phy.start_burst(1, 1);
-      while (g_die[0].u_mon.replays == first_replays && cycles < 3000) begin
-        wait_core(0);
-        cycles++;
+      // every earlier flit acknowledged
+      while (!(hosts_idle() && sb.pending() == 0) && cycles < 100_000) begin
+        wait_core(0, 100);
+        cycles += 100;
       end
-      if (g_die[0].u_mon.replays == first_replays) continue;
-      replay_at = g_die[0].u_mon.replay_start_time;
+      if (cycles >= 100_000) begin
+        tb_error("die A's writes did not drain between attempts");
+        break;
+      end
+      wait_core(0, 300);
+      queue_writes(0, 4'hf, NakWrites, GEN_MWR32, 256);
 
-      // the second replayed flit is turned bad on the wire
-      for (int n = 0; n < 2 && !hit; n++) begin
-        byte unsigned flit[256];
+      // first error on a fresh flit
+      while (fresh < NakFreshFlit && tries < 2000) begin
         @(g_die[0].u_mon.flit_good);
         flit = g_die[0].u_mon.good_flit;
-        if (n == 0 || flit[0][1:0] != FLIT_DATA || !g_die[0].u_mon.in_replay) continue;
-        @(negedge clk_tx[0]);
-        hit = audit_flip_first_word(flit, 32'h4);
+        tries++;
+        if (flit[0][1:0] == FLIT_DATA && !g_die[0].u_mon.in_replay) fresh++;
       end
-      if (!hit) continue;
-      corrupted_at = $time;
-      nak_events = g_die[1].u_mon.nak_events;
+      if (fresh < NakFreshFlit) begin
+        tb_error($sformatf("attempt %0d: die A sent no fresh DATA flit", attempt));
+        break;
+      end
+      @(negedge clk_tx[0]);
+      if (!nak_flip_header(0, flit)) begin
+        $display("attempt %0d: flit %0d already off the wire", attempt, nak_seq(flit));
+        continue;
+      end
+      near_flips++;
+      first_seq = nak_seq(flit);
+      second_seq = (first_seq + 1) % 1024;
+      first_at = $time;
+      first_replays = g_die[0].u_mon.replays;
+      nested = g_die[0].u_mon.nested_replays;
+
+      fork
+        // hide the first NAK
+        while (($time - first_at) < time'(NakHideCycles) * CorePeriodPs &&
+               (g_die[0].u_mon.newest_seq - first_seq + 1024) % 1024 < NakHideFlits &&
+               g_die[0].u_mon.replays == first_replays) begin
+          byte unsigned far_flit[256];
+          @(g_die[1].u_mon.flit_good);
+          far_flit = g_die[1].u_mon.good_flit;
+          if (!far_flit[2][6]) continue;
+          @(negedge clk_tx[1]);
+          if (nak_flip_header(1, far_flit)) hidden++;
+        end
+
+        // second error on the resent flit after the first
+        begin
+          int seen = 0;
+          bit resent = 0;
+          while (!hit && seen < 2000) begin
+            byte unsigned near_flit[256];
+            @(g_die[0].u_mon.flit_good);
+            near_flit = g_die[0].u_mon.good_flit;
+            seen++;
+            if (near_flit[0][1:0] != FLIT_DATA) continue;
+            if (!resent && nak_seq(near_flit) == first_seq) begin
+              resent = 1;
+              replay_at = $time;
+              span = (g_die[0].u_mon.newest_seq - first_seq + 1024) % 1024 + 1;
+            end else if (resent && nak_seq(near_flit) == second_seq) begin
+              @(negedge clk_tx[0]);
+              hit = nak_flip_header(0, near_flit);
+              corrupted_at = $time;
+              nak_events = g_die[1].u_mon.nak_events;
+            end
+          end
+        end
+      join
+      far_flips += hidden;
+      if (!hit) begin
+        $display("attempt %0d: flit %0d hit, %0d NAK flits of die B hidden, %0s",
+                 attempt, first_seq, hidden,
+                 (replay_at == 0) ? "no resend of it seen" : "the flit after it not corrupted");
+        continue;
+      end
+      near_flips++;
+      landed++;
 
       cycles = 0;
       while (g_die[0].u_mon.nested_replays == nested && g_die[0].u_mon.in_replay &&
@@ -401,23 +502,36 @@
         wait_core(0);
         cycles++;
       end
-      $display("attempt %0d: replay started at %0t, flit corrupted at %0t, nested replays %0d, die B NAK events since %0d, %0d cycles",
-               attempts, replay_at, corrupted_at, g_die[0].u_mon.nested_replays - nested,
-               g_die[1].u_mon.nak_events - nak_events, cycles);
-      if (g_die[0].u_mon.nested_replays != nested) begin
+      if (g_die[0].u_mon.nested_replays != nested) restart = g_die[0].u_mon.last_seq;
+      $display("attempt %0d: flit %0d hit, %0d NAK flits of die B hidden, resent at %0t with %0d flits to replay, flit %0d corrupted at %0t, %0d nested replays from flit %0d after %0d cycles, die B NAK events since %0d",
+               attempt, first_seq, hidden, replay_at, span, second_seq, corrupted_at,
+               g_die[0].u_mon.nested_replays - nested, restart, cycles,
+               g_die[1].u_mon.nak_events - nak_events);
+      if (restart >= 0) begin
         // a replay timer restart would need AuditReplayTimer cycles without progress
         if (($time - replay_at) / CorePeriodPs >= AuditReplayTimer)
           tb_error("the nested replay came later than a replay timer period");
         if (g_die[1].u_mon.nak_events == nak_events)
           tb_error("die A restarted its replay without a new NAK from die B");
+        if ((second_seq - restart + 1024) % 1024 >= NakWindowFlits)
+          tb_error($sformatf("the restarted replay began at flit %0d, after the corrupted flit %0d",
+                             restart, second_seq));
         caught++;
       end
-      wait_core(0, 3000);
     end
+
     drain(300_000);
     for (int d = 0; d < NumDies; d++) read_link_counters(d, crc[d], replays[d], naks[d], retrains[d]);
-    $display("%0d replays restarted by a NAK in %0d attempts", caught, attempts);
+    $display("%0d replays restarted by a NAK in %0d attempts (%0d with both errors placed), die A lanes %0d replays, %0d nested, flits corrupted toward die B %0d and toward die A %0d",
+             caught, NakAttempts, landed, g_die[0].u_mon.replays, g_die[0].u_mon.nested_replays,
+             near_flips, far_flips);
     if (caught == 0) tb_error("no replay of die A was restarted by a NAK that arrived during it");
+    if (crc[1] - opening_crc[1] != near_flips)
+      tb_error($sformatf("die B counted %0d CRC errors for %0d corrupted flits",
+                         crc[1] - opening_crc[1], near_flips));
+    if (crc[0] - opening_crc[0] != far_flips)
+      tb_error($sformatf("die A counted %0d CRC errors for %0d corrupted flits",
+                         crc[0] - opening_crc[0], far_flips));
     for (int d = 0; d < NumDies; d++)
       if (retrains[d] != opening_retrains[d])
         tb_error($sformatf("die %s retrained during the test, so the restart cause is unknown",
