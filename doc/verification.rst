@@ -448,13 +448,21 @@ the registers.
        and there must be at least one. Die A must recover on its replay
        timer, neither die may retrain, and nothing may be lost.
    * - ``nak_in_replay``
-     - Die A writes with a 40 ns wire delay each way while die B, which sends
-       no data, acknowledges every 56 flits (ACK_COALESCE 56, ACK_TIMER 400,
-       CREDIT_REFRESH 4000), so die A keeps its replay buffer full. A single
-       bit error starts a replay and the second or a later replayed flit is
-       turned bad on the wire. Die A must restart the replay before it ends,
-       with a new NAK event on die B's lanes before the restart, within one
-       REPLAY_TIMER period of the first replay, and neither die may retrain.
+     - Four rounds of 120 256-byte writes per host from die A, each started
+       on an idle link, with a 40 ns wire delay each way and
+       CRC_RETRAIN_LIMIT 255 on die A. The third fresh DATA flit of a round
+       is corrupted toward die B. Every flit of die B that carries the NAK is
+       corrupted toward die A until die A has sent 56 flits past the hit one
+       or 320 cycles have passed, so die A holds a long run of unacknowledged
+       flits when the NAK gets through. When die A resends the flit after the
+       hit one, that flit is corrupted too. A NAK that reaches die A at once
+       gives a replay of about one round trip, and the NAK for a resent flit
+       then arrives after the replay has ended. Die A must restart the replay
+       before it ends, with a new NAK event on die B's lanes before the
+       restart, within one REPLAY_TIMER period of the first replay and from
+       the corrupted flit or an earlier one. At least one round must show
+       this. Each die's CRC_ERR_COUNT must equal the flits corrupted toward
+       it, neither die may retrain, and nothing may be lost.
 
 The 64 ms end of the timeout range is tested by ``cpl_timeout_max`` on the
 test time base (see the corner tests). The scoreboard follows TEST_CTRL writes
@@ -1756,8 +1764,14 @@ above.
        TLP seen after a DRAINED or while the far DRAINED was on the wire, and
        no STOPPED was flagged.
    * - ``nak_in_replay``
-     - no verdict, see the known failures. The run was stopped after 3,000 s
-       of wall time.
+     - pass, run on the RTL of this landing from the runner's build (15 s of
+       wall time). In each of the four rounds 6 flits of die B carrying the
+       NAK were corrupted, die A resent 62 or 63 flits, and the NAK for the
+       corrupted resent flit restarted the replay from that flit 98 to 103
+       cycles after the corruption. Die A's lanes showed 8 replays, 4 of them restarted in the
+       middle of a replay. Die B counted 8 CRC errors and 8 NAK events, die A
+       24 CRC errors, neither die retrained, and all 1,920 writes arrived.
+       Seeds 2 and 3 gave the same counts.
    * - ``epoch_down_ack``
      - pass. Each DOWN_ACK carried epoch 0, and 43 and 53, then 427 and 405,
        credit updates for host 1 from dies A and B carried it.
