@@ -1739,6 +1739,189 @@ module lbn_rx_tb;
     check_phase("cut abort before the next completion");
   endtask
 
+  // The last continuation segment of a cut completion of host 1 runs from one beat into the
+  // next, and the next completion of the host starts in that second beat and runs on into a
+  // third. The cut comes in every cycle the tracker can send it, from the first cycle after the
+  // lookup to the cycle after the end of the cut completion is reported. Ahead of the cut
+  // completion's last segment either host 0 writes across the beat boundary, which puts that
+  // segment in the middle of its beat, or host 1 writes, which makes the cut wait a cycle.
+  int straddle_late_cuts = 0;
+  int straddle_owed_cuts = 0;
+  int straddle_runs = 0;
+  logic straddle_end_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trk_dfr_cut[1] && u_deframer.cut_hit[1] && straddle_end_q) straddle_late_cuts++;
+      if (u_deframer.cut_owed_q[1] && u_deframer.cut_abort[1]) straddle_owed_cuts++;
+      straddle_end_q <= dfr_trk_end[1];
+    end
+  end
+
+  task automatic cut_straddle_run(input bit host1_busy, input int gap, input int cut_at);
+    item_t cut_it;
+    item_t mid_it;
+    item_t next_it;
+    item_t order[$];
+    prefix_t p;
+    int beats;
+    int end_beat;
+    int cycles;
+    longint abort_cycle;
+    longint commit_cycle;
+    longint start;
+    gen_items.delete();
+    cur_slot = 0;
+    for (int h = 0; h < NumHosts; h++) cut_aborts[h] = 0;
+
+    cut_it = directed_item(CLASS_CPL, host1_busy ? 24 : 16);
+    cut_it.split = 1'b1;
+    cut_it.nullified = 1'b1;
+    mid_it = directed_item(CLASS_P, host1_busy ? 12 : 20);
+    if (!host1_busy) begin
+      mid_it.host = 0;
+      mid_it.seq  = host_seq[0]++;
+    end
+    next_it = directed_item(CLASS_CPL, 8);
+
+    // beat 0, first segment of the cut completion with one data slot
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.length_dw = LenW'(cut_it.len_dw);
+    p.seg_slots = 1;
+    put_slot({cut_it.hdr[95:0], p}, 1, CLASS_CPL, 1'b1);
+    cut_it.beat = (slots.size() - 1) / BeatSlots;
+    put_slot(data_slot(cut_it, 0), 1, CLASS_CPL, 1'b0);
+    pad_beat();
+
+    // beat 1, a whole write, which for host 0 runs two slots into beat 2
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = HostW'(mid_it.host);
+    p.tlp_class = CLASS_P;
+    p.length_dw = LenW'(mid_it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(mid_it.len_dw));
+    put_slot({mid_it.hdr[95:0], p}, mid_it.host, CLASS_P, 1'b1);
+    mid_it.beat = (slots.size() - 1) / BeatSlots;
+    for (int j = 0; j < slots_of(mid_it.len_dw); j++)
+      put_slot(data_slot(mid_it, j), mid_it.host, CLASS_P, 1'b0);
+    mid_it.last_beat = (slots.size() - 1) / BeatSlots;
+
+    // beats 2 and 3, last segment of the cut completion, then the next completion at once
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.cont = 1'b1;
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(cut_it.len_dw) - 1);
+    put_slot({96'd0, p}, 1, CLASS_CPL, 1'b1);
+    if ((slots.size() - 1) / BeatSlots != 2)
+      fail("cut straddle: last segment of the cut completion not in beat 2");
+    for (int j = 1; j < slots_of(cut_it.len_dw); j++)
+      put_slot(data_slot(cut_it, j), 1, CLASS_CPL, 1'b0);
+    cut_it.last_beat = (slots.size() - 1) / BeatSlots;
+    end_beat = cut_it.last_beat;
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_CPL;
+    p.length_dw = LenW'(next_it.len_dw);
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(slots_of(next_it.len_dw));
+    put_slot({next_it.hdr[95:0], p}, 1, CLASS_CPL, 1'b1);
+    next_it.beat = (slots.size() - 1) / BeatSlots;
+    for (int j = 0; j < slots_of(next_it.len_dw); j++)
+      put_slot(data_slot(next_it, j), 1, CLASS_CPL, 1'b0);
+    next_it.last_beat = (slots.size() - 1) / BeatSlots;
+    if (end_beat != 3 || next_it.beat != 3 || next_it.last_beat != 4)
+      fail("cut straddle: the next completion does not start in the cut one's last beat");
+    pad_flit();
+
+    order = '{cut_it, mid_it, next_it};
+    foreach (order[n]) begin
+      item_t it;
+      it = order[n];
+      gen_items.push_back(it);
+      expected[it.host].push_back(it);
+      link_hdr_used[it.host][it.cls] += 1;
+      link_data_used[it.host][it.cls] += slots_of(it.len_dw);
+      if (it.nullified) begin
+        null_count[it.host][it.cls]++;
+        null_slots[it.host][it.cls] += slots_of(it.len_dw);
+      end else begin
+        if (it.cls == CLASS_P) p_order[it.host].push_back(it.seq);
+        exp_rel_count[it.host][it.cls]++;
+        exp_rel_slots[it.host][it.cls] += slots_of(it.len_dw);
+      end
+    end
+    cpl_lookups.push_back(cut_it);
+    cpl_lookups.push_back(next_it);
+
+    // beat k is in stage 0 in cycle k, or k + gap from the end beat on
+    start = cycle;
+    cut_due[1].push_back(start + longint'(cut_at) - 1);
+    abort_cycle = -1;
+    commit_cycle = -1;
+    cut_watch = 1'b1;
+    beats = slots.size() / BeatSlots;
+    for (int k = 0; k < beats + gap + 8; k++) begin
+      int b;
+      b = (k < end_beat) ? k : ((k < end_beat + gap) ? -1 : k - gap);
+      if (b >= 0 && b < beats) begin
+        logic [BeatW-1:0] beat;
+        for (int j = 0; j < BeatSlots; j++) beat[SlotW*j+:SlotW] = slots.pop_front();
+        lrx_dfr_valid = 1'b1;
+        lrx_dfr_beat = beat;
+        lrx_dfr_beat_idx = BeatIdxW'(b % FlitBeats);
+      end else begin
+        lrx_dfr_valid = 1'b0;
+      end
+      @(posedge clk);
+      #0.5;
+      if (dfr_eg_abort[1] && abort_cycle < 0) abort_cycle = cycle;
+      if (dfr_eg_hdr_valid[1] && dfr_eg_hdr[1].hdr[95:0] === next_it.out_hdr[95:0])
+        commit_cycle = cycle;
+    end
+    lrx_dfr_valid = 1'b0;
+
+    cycles = 0;
+    while (outstanding() != 0 && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (outstanding() != 0) fail("cut straddle: a tlp behind the cut completion never arrived");
+    wait_idle();
+    cut_watch = 1'b0;
+    if (cut_aborts[1] != 1)
+      fail($sformatf("cut straddle: %0d aborts for host 1, one cut", cut_aborts[1]));
+    for (int h = 0; h < NumHosts; h++)
+      if (h != 1 && cut_aborts[h] != 0) fail($sformatf("cut straddle: abort for host %0d", h));
+    if (abort_cycle < 0 || commit_cycle < 0 || abort_cycle >= commit_cycle)
+      fail($sformatf("cut straddle: abort in cycle %0d, next completion committed in cycle %0d",
+                     abort_cycle - start, commit_cycle - start));
+    for (int h = 0; h < NumHosts; h++) p_order[h].delete();
+    straddle_runs++;
+    check_phase($sformatf("cut straddle, host %0d writing, gap %0d, cut in cycle %0d",
+                          host1_busy ? 1 : 0, gap, cut_at));
+  endtask
+
+  task automatic cut_straddle_phase();
+    straddle_late_cuts = 0;
+    straddle_owed_cuts = 0;
+    straddle_runs = 0;
+    for (int busy = 0; busy < 2; busy++)
+      for (int gap = 0; gap < 3; gap++)
+        for (int cut_at = 3; cut_at <= 4 + gap; cut_at++) cut_straddle_run(busy[0], gap, cut_at);
+    $display("cut straddle: %0d runs, %0d cuts one cycle after the end, %0d aborts held a cycle",
+             straddle_runs, straddle_late_cuts, straddle_owed_cuts);
+    if (straddle_late_cuts == 0) fail("cut straddle: no cut in the cycle after the end");
+    if (straddle_owed_cuts == 0) fail("cut straddle: no abort waited for a write of the host");
+  endtask
+
   // Host 2 loses its far host while one of its writes is open on the link, in the cycle after
   // a whole completion of the host was looked up. The tracker has settled that completion, so
   // the completion must reach the port, and only the open write is cut.
@@ -2092,6 +2275,7 @@ module lbn_rx_tb;
     for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
     ido_local_phase();
     cut_busy_phase();
+    cut_straddle_phase();
     cpl_before_loss_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
