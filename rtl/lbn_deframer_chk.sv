@@ -1,59 +1,66 @@
 module lbn_deframer_chk
   import lbn_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    link_reset,
-    input host_ctrl_t [  NumHosts-1:0]             hs_ctrl,
-    input logic                                    lrx_dfr_valid,
-    input logic       [     BeatW-1:0]             lrx_dfr_beat,
-    input logic       [  BeatIdxW-1:0]             lrx_dfr_beat_idx,
-    input logic       [  NumHosts-1:0]             dfr_eg_data_valid,
-    input logic       [  NumHosts-1:0][ClassW-1:0] dfr_eg_data_class,
-    input logic       [  NumHosts-1:0][       2:0] dfr_eg_data_count,
-    input logic       [  NumHosts-1:0][ BeatW-1:0] dfr_eg_data,
-    input logic       [  NumHosts-1:0]             dfr_eg_hdr_valid,
-    input hdr_entry_t [  NumHosts-1:0]             dfr_eg_hdr,
-    input logic       [  NumHosts-1:0]             dfr_eg_abort,
-    input logic       [  NumHosts-1:0]             eg_dfr_ready,
-    input logic                                    dfr_trk_req_valid,
-    input logic       [     HostW-1:0]             dfr_trk_req_host,
-    input tlp_hdr_t                                dfr_trk_req_hdr,
-    input logic                                    trk_dfr_rsp_valid,
-    input logic                                    trk_dfr_rsp_match,
-    input tlp_hdr_t                                trk_dfr_rsp_hdr,
-    input logic                                    dfr_cm_rel_valid,
-    input logic       [     HostW-1:0]             dfr_cm_rel_host,
-    input logic       [    ClassW-1:0]             dfr_cm_rel_class,
-    input logic       [DataSlotsW-1:0]             dfr_cm_rel_slots,
-    input logic                                    dfr_hs_ctrl_valid,
-    input ctrl_msg_t                               dfr_hs_ctrl,
-    input logic                                    dfr_mg_valid,
-    input mgmt_msg_t                               dfr_mg_msg,
-    input logic       [           2:0]             pad_from,
-    input logic                                    dfr_proto_err,
-    input logic       [  NumHosts-1:0]             open_q,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        link_reset,
+    input host_ctrl_t [  NumHosts-1:0]                 hs_ctrl,
+    input logic                                        lrx_dfr_valid,
+    input logic       [     BeatW-1:0]                 lrx_dfr_beat,
+    input logic       [  BeatIdxW-1:0]                 lrx_dfr_beat_idx,
+    input logic       [  NumHosts-1:0]                 dfr_eg_data_valid,
+    input logic       [  NumHosts-1:0][    ClassW-1:0] dfr_eg_data_class,
+    input logic       [  NumHosts-1:0][           2:0] dfr_eg_data_count,
+    input logic       [  NumHosts-1:0][     BeatW-1:0] dfr_eg_data,
+    input logic       [  NumHosts-1:0]                 dfr_eg_hdr_valid,
+    input hdr_entry_t [  NumHosts-1:0]                 dfr_eg_hdr,
+    input logic       [  NumHosts-1:0]                 dfr_eg_abort,
+    input logic       [  NumHosts-1:0]                 eg_dfr_ready,
+    input logic                                        dfr_trk_req_valid,
+    input logic       [     HostW-1:0]                 dfr_trk_req_host,
+    input tlp_hdr_t                                    dfr_trk_req_hdr,
+    input logic                                        trk_dfr_rsp_valid,
+    input logic                                        trk_dfr_rsp_match,
+    input tlp_hdr_t                                    trk_dfr_rsp_hdr,
+    input logic                                        dfr_cm_rel_valid,
+    input logic       [     HostW-1:0]                 dfr_cm_rel_host,
+    input logic       [    ClassW-1:0]                 dfr_cm_rel_class,
+    input logic       [DataSlotsW-1:0]                 dfr_cm_rel_slots,
+    input logic                                        dfr_hs_ctrl_valid,
+    input ctrl_msg_t                                   dfr_hs_ctrl,
+    input logic                                        dfr_mg_valid,
+    input mgmt_msg_t                                   dfr_mg_msg,
+    input logic       [           2:0]                 pad_from,
+    input logic                                        dfr_proto_err,
+    input logic       [  NumHosts-1:0]                 open_q,
     input logic       [  NumHosts-1:0][DataSlotsW-1:0] open_left_q,
-    input logic                                    new_valid,
-    input logic       [     HostW-1:0]             new_host,
-    input logic                                    first_ok,
-    input logic                                    first_opens,
-    input logic                                    cont_ok,
-    input logic                                    null_ok,
-    input logic                                    new_tlp_end,
-    input logic                                    cont_tlp_end,
-    input logic       [     HostW-1:0]             seg_host_q,
-    input logic       [    ClassW-1:0]             seg_class_q,
-    input logic                                    cont_write,
-    input logic                                    new_write,
-    input logic                                    is_first,
-    input logic       [    ClassW-1:0]             new_class,
-    input hdr_entry_t                              new_entry,
-    input logic       [           2:0]             cont_count,
-    input logic       [           2:0]             new_count,
-    input logic       [  NumHosts-1:0]             cut_hit,
-    input logic       [  NumHosts-1:0]             cut_owed_q,
-    input logic       [  NumHosts-1:0]             cpl_emit
+    input logic                                        new_valid,
+    input logic       [     HostW-1:0]                 new_host,
+    input logic                                        first_ok,
+    input logic                                        first_opens,
+    input logic                                        cont_ok,
+    input logic                                        null_ok,
+    input logic                                        new_tlp_end,
+    input logic                                        cont_tlp_end,
+    input logic       [     HostW-1:0]                 seg_host_q,
+    input logic       [    ClassW-1:0]                 seg_class_q,
+    input logic                                        cont_write,
+    input logic                                        new_write,
+    input logic                                        is_first,
+    input logic       [    ClassW-1:0]                 new_class,
+    input hdr_entry_t                                  new_entry,
+    input logic       [           2:0]                 cont_count,
+    input logic       [           2:0]                 new_count,
+    input logic       [  NumHosts-1:0]                 cut_hit,
+    input logic       [  NumHosts-1:0]                 cut_owed_q,
+    input logic       [  NumHosts-1:0]                 cpl_emit,
+    input logic       [  NumHosts-1:0]                 cut_abort,
+    input logic       [  NumHosts-1:0]                 trk_dfr_cut,
+    input logic       [  NumHosts-1:0]                 dfr_trk_end,
+    input logic       [  NumHosts-1:0]                 kill,
+    input logic                                        kill_ok,
+    input logic                                        cont_valid,
+    input logic                                        seg_open_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -136,6 +143,25 @@ module lbn_deframer_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         cut_owed_q[h] || cut_hit[h] |-> !cpl_emit[h]);
 
+    // The abort of a cut leaves at the latest with the next segment of the cut completion, since
+    // that beat holds nothing else of the host. A later completion of the host can only start
+    // after that segment, so the abort is tied to the cut one.
+    logic cut_seg;
+
+    assign cut_seg = (new_valid && (new_host == HostW'(h)) && (cont_ok || null_ok)
+        && (new_class == CLASS_CPL)) || (cont_valid && seg_open_q && (seg_host_q == HostW'(h))
+        && (seg_class_q == CLASS_CPL));
+
+    a_cut_abort_by_segment :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        (cut_owed_q[h] || cut_hit[h]) && cut_seg && kill_ok |-> cut_abort[h] || kill[h]);
+
+    // The tracker applies an end before a timeout of the same cycle, so no cut arrives while the
+    // beat that ended the host's completion is in stage 2 and may commit the next one.
+    a_cut_not_after_end :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        dfr_trk_end[h] |-> ##2 !trk_dfr_cut[h]);
+
     // one open tlp per host, a first segment never lands on an open one
     a_one_open :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
@@ -180,8 +206,8 @@ module lbn_deframer_chk
     logic [15:0] new_at;
 
     assign cont_part = cont_write && (seg_host_q == HostW'(h)) && (cont_count != '0);
-    assign new_part = new_write && (new_host == HostW'(h)) && (new_count != '0);
-    assign cont_at = next_q[seg_class_q];
+    assign new_part  = new_write && (new_host == HostW'(h)) && (new_count != '0);
+    assign cont_at   = next_q[seg_class_q];
 
     always_comb begin
       next_mid = next_q;
@@ -200,7 +226,7 @@ module lbn_deframer_chk
         if (new_write && (new_host == HostW'(h))) begin
           if (is_first) begin
             alloc_q[new_class] <= alloc_q[new_class] + 16'(new_entry.data_slots);
-            next_q[new_class] <= alloc_q[new_class] + 16'(new_count);
+            next_q[new_class]  <= alloc_q[new_class] + 16'(new_count);
           end else begin
             next_q[new_class] <= next_mid[new_class] + 16'(new_count);
           end
@@ -217,8 +243,9 @@ module lbn_deframer_chk
 
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
       a_data_behind_header :
-      assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-          $signed(ahead_q[c]) <= 16'sd4);
+      assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $signed(
+          ahead_q[c]
+      ) <= 16'sd4);
     end
   end
 
