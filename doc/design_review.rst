@@ -385,11 +385,20 @@ any of its RTL was written.
        write of the first beat and then for the commit of the following
        completion, so it would end that completion instead.
      - medium
-     - Not fixed. The deframer checker asserts that no completion of the
-       host is committed while a cut abort is owed, so the case is reported
-       if it occurs. The unit specification lists it as a known limit.
-     - none yet; the receive unit test builds the case with a held header
-       (``cut_busy_phase``) but not this one
+     - The sequence cannot end the wrong completion, and the RTL is
+       unchanged. A cut stops the writes of its completion in the cycle it
+       arrives, and a beat that carries a segment of that completion holds
+       nothing else of the host, so the abort leaves at the latest with the
+       completion's next segment. The tracker applies an end before a
+       timeout of the same cycle, so a cut arrives at the latest while the
+       ending beat is in stage 1, before the next completion can be
+       committed. The deframer checker asserts both rules
+       (``a_cut_abort_by_segment``, ``a_cut_not_after_end``).
+     - receive unit test (``cut_straddle_phase``, the sequence with the cut
+       in every cycle the tracker can send it). With the cut one cycle
+       later, which the tracker cannot send, the checker reports
+       ``a_cut_abort_first`` and the cut completion reaches the port with
+       stale data.
    * - L5
      - The results text of the cut-through tests still listed
        ``cut_cpl_behind_paused`` as failing with LATE_CPL_COUNT at 5 for four

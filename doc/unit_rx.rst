@@ -117,9 +117,20 @@ delay it, since that TLP misses no data unless it crosses into the next beat.
 The abort must reach the store before the next completion of the host is
 committed, or it would end that completion and leave the cut one counted as
 whole, and the deframer checker asserts that no completion of the host is
-committed while its abort is owed. The beat of a nullify marker carries
-nothing else of the host, so the abort leaves in that cycle at the latest. A
-cut that finds no completion being written for the host is ignored.
+committed while its abort is owed. A cut that finds no completion being
+written for the host is ignored.
+
+The wait is bounded by the cut completion itself. A beat that carries a
+segment of it holds nothing else of the host, because the packer keeps one
+host's segments of a beat in one class and no completion passes the open one.
+The abort therefore leaves at the latest in the stage 2 cycle of the cut
+completion's next segment, whether that is a continuation, its end or a
+nullify marker. The tracker applies an end before a timeout of the same cycle,
+so a cut arrives at the latest in the cycle after the end of its completion
+was reported, while the ending beat is still in stage 1. When the last segment
+runs from one beat into the next and the next completion of the host starts in
+the second beat, that completion is committed after the abort. The checker
+asserts both rules (``a_cut_abort_by_segment`` and ``a_cut_not_after_end``).
 
 The host state manager takes a CTRL message 3 cycles after its prefix is
 decoded and raises ``hs_ctrl.up`` 2 cycles later, while the far die may place
@@ -682,8 +693,20 @@ FAIL line.
        the following beat. The cut completion must not end good, the writes
        and the next completion must arrive whole, and exactly one abort must
        be issued. Against a copy of the RTL whose abort also waits out a held
-       header, the cut completion reaches the port with stale data. A
-       far-host loss phase drops ``hs_ctrl.up`` and raises
+       header, the cut completion reaches the port with stale data. In the
+       next phase the last segment of a cut completion of host 1 runs from
+       one beat into the next, where the next completion of the host starts
+       and runs on into a third beat. The segment follows either a write of
+       host 0 that puts it in the middle of its beat or a write of host 1
+       that holds the abort a cycle, with 0 to 2 idle cycles before the
+       ending beat. The cut comes in every cycle from the third after the
+       lookup to the one after the end is reported, 18 runs in all. Each
+       must give exactly one abort, ahead of the next completion's commit,
+       and deliver the other TLPs whole, and the phase must see a cut in the
+       cycle after the end and an abort held a cycle. With the cut one cycle
+       later, which the tracker cannot send, the checker reports
+       ``a_cut_abort_first`` and the cut completion reaches the port with
+       stale data. A far-host loss phase drops ``hs_ctrl.up`` and raises
        ``hs_ctrl.far_lost`` for host 2 in the cycle after the lookup of a
        whole completion, while a write of host 2 is open. The completion must
        reach the port, and the write must be cut with one abort. Against a
@@ -701,19 +724,13 @@ FAIL line.
        egress, or cleared by the re-initialization when that comes before
        the port is back. None may reach the port, and no TLP may return its
        credits twice. When the port is back first, every credit must return.
-       three TLPs are lost. The far host of host 1 is lost 0 to 3 cycles
+       The far host of host 1 is lost 0 to 3 cycles
        after the beat that ends an open completion is decoded. The completion
        must be cut with one abort when the loss falls in that cycle, and must
        arrive whole otherwise.
 
 Known limits
 ------------
-
-A last continuation segment can run from one beat into the next, and the next
-completion of the host can follow it in that second beat. If the cut arrives
-while the first of the two beats is written, the abort waits for that write
-and then for the commit of the following completion, which the checker
-reports. No test builds this sequence yet.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

@@ -141,7 +141,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 11, which reaches the first timeout decision but no abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on the tracker of the previous landing (16.6 minutes). The harness now drives the end, nullify, open and split inputs by the deframer's rules. It was not run again on this landing's tracker (a completion opened in the cycle of a far-host loss is not live) and deframer (a beat judged by the host state of its stage 0 cycle), and its deframer model still follows the old timing, so requests that meet a far-lost edge stay out of the end bound. k-induction was not run on this harness. |
 | No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
-| Seen by review, no test yet: the last continuation segment of a completion that its tracker cuts runs from one beat into the next, and the next completion of the host follows it in the second beat. The cut's abort then waits for that completion's commit and would end it instead | Deframer cut abort (design review L4). The deframer checker reports it if it occurs. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 256 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
