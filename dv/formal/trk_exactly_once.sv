@@ -38,6 +38,7 @@ module trk_exactly_once
   localparam int IncW = 3;
   localparam int Incs = 1 << IncW;
   localparam int LaneEntries = Entries / ScanLanes;
+  localparam int OffsetW = $clog2(LaneEntries);
 
   // One timeout unit is two scan passes of LaneEntries cycles, as 512 cycles are two passes of
   // 256 in the full tracker.
@@ -48,6 +49,9 @@ module trk_exactly_once
   // entries of its lane ahead of it while the lanes take turns, then needs a pipeline cycle and
   // three places of the abort queue.
   localparam int EndBound = LatestTimeout + 1 + 2 * (LaneEntries - 1) + 1 + 3 + 1;
+  // A far-lost edge or link reset marks the entry in the next cycle, the sweep visits it within
+  // one pass, and its operation and abort then wait as after a timeout.
+  localparam int LostBound = 1 + LaneEntries + 2 * (LaneEntries - 1) + 1 + 3 + 1;
   // an abort owed after an open completion dies leaves within this many quiet cycles
   localparam int DeathBound = 6;
   localparam int AgeW = 6;
@@ -57,7 +61,7 @@ module trk_exactly_once
   localparam tlp_hdr_t LookupFields = {32'd0, 32'h0001_0703, 32'h0000_E000, 32'h4088_0003};
 
   // scan position within each lane and time in half periods, as the tracker drives them
-  logic [IdxW-2:0] scan_ptr_q;
+  logic [OffsetW-1:0] scan_ptr_q;
   logic [ScanTsW-1:0] scan_now_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,7 +109,6 @@ module trk_exactly_once
   logic [Entries-1:0][AgeW-1:0] age_q;
   logic [Entries-1:0][AgeW-1:0] busy_q;
   logic [Entries-1:0][AgeW-1:0] bound_q;
-  logic [Entries-1:0] calm_q;
   logic [Entries-1:0] answered_q;
   logic [Entries-1:0] timed_q;
   logic [Entries-1:0] queued_q;
@@ -221,6 +224,11 @@ module trk_exactly_once
       assume (!dfr_open_q || end_valid);
       assume (lookup_open || !lookup_split);
     end
+    // The deframer looks a completion up only while its host is up at the prefix. The host goes
+    // down in the cycle of a far-lost edge or link reset and comes back after a local-down edge.
+    if (lookup_valid) begin
+      assume (!gone_q && !lost_edge);
+    end
     if (end_valid) begin
       assume (dfr_open_q);
     end
@@ -276,9 +284,10 @@ module trk_exactly_once
 
   // Completions open on the link, as the requester sees them. The header is offered at the
   // match, and the completion counts only if its last beat is written, that is when the tracker
-  // has not cut it by the cycle after its end and the far host is not lost before that beat
-  // leaves the deframer two cycles after its end. A nullify, a cut or a link reset kills it. From
-  // a far-lost edge or a link reset on, the host is down at the deframer, which drops its TLPs.
+  // has not cut it by the cycle after its end. The deframer judges every beat by the host state
+  // of the cycle in which it reports the beat to the tracker, so a far-lost edge or link reset
+  // in any cycle after the lookup, up to and including that of the end, kills the completion.
+  // A nullify or a cut kills it as well.
   typedef struct packed {
     logic            valid;
     logic            matched;
@@ -332,11 +341,18 @@ module trk_exactly_once
       end
     end
 
+    if (lost_edge || link_reset) begin
+      if (cur_next.valid && cur_next.matched && !cur_next.dead) begin
+        died = 1'b1;
+        died_cpl = cur_next;
+      end
+      cur_next = '0;
+    end
     if (end_valid) begin
       fin_next[0] = cur_next;
       cur_next = '0;
     end
-    if (null_valid || link_reset) begin
+    if (null_valid) begin
       if (cur_next.valid && cur_next.matched && !cur_next.dead) begin
         died = 1'b1;
         died_cpl = cur_next;
@@ -348,7 +364,7 @@ module trk_exactly_once
       cur_next.valid = 1'b1;
     end
 
-    delivered = fin_q[1].valid && fin_q[1].matched && !fin_q[1].dead && !gone_q && !lost_edge;
+    delivered = fin_q[1].valid && fin_q[1].matched && !fin_q[1].dead;
   end
 
   always_ff @(posedge clk) begin
@@ -374,13 +390,35 @@ module trk_exactly_once
     end
   end
 
+  function automatic logic [AgeW-1:0] later(input logic [AgeW-1:0] age, input int cycles);
+    return ((32'(age) + cycles) >= (1 << AgeW)) ? '1 : AgeW'(32'(age) + cycles);
+  endfunction
+
+  // an abort owed after an open completion dies, or after a sweep mark, moves the bound out
+  logic [Entries-1:0][AgeW-1:0] bound_next;
+
+  always_comb begin
+    bound_next = bound_q;
+    for (int i = 0; i < Entries; i++) begin
+      if (died && (died_cpl.idx == IdxW'(i)) && (died_cpl.inc == inc_q[i])
+          && (bound_next[i] < later(
+              age_q[i], DeathBound
+          ))) begin
+        bound_next[i] = later(age_q[i], DeathBound);
+      end
+      if ((link_reset || lost_edge) && (bound_next[i] < later(age_q[i], LostBound))) begin
+        bound_next[i] = later(age_q[i], LostBound);
+      end
+    end
+  end
+
   // the scan decides a timeout in this cycle
   logic [Entries-1:0] times_out;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       times_out[i] = dut.scan_set_pending[i/LaneEntries]
-          && (dut.s1_ptr_q == (IdxW - 1)'(i % LaneEntries));
+          && (dut.s1_ptr_q == OffsetW'(i % LaneEntries));
     end
   end
 
@@ -390,7 +428,6 @@ module trk_exactly_once
       inc_q <= '0;
       queued_q <= '0;
       queued_old_q <= '0;
-      calm_q <= '0;
       answered_q <= '0;
       timed_q <= '0;
       far_lost_q <= 1'b0;
@@ -414,15 +451,12 @@ module trk_exactly_once
       for (int i = 0; i < Entries; i++) begin
         if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
         if (busy && (busy_q[i] != '1)) busy_q[i] <= busy_q[i] + 1'b1;
-        if (link_reset || lost_edge) calm_q[i] <= 1'b0;
         if (times_out[i]) timed_q[i] <= 1'b1;
       end
 
       // an abort, a whole last completion or the last beat of an open one ends its request
       if (ca_valid && ca_ready) open_q[ca_idx][ca_inc] <= 1'b0;
-      if (matched_whole && rsp_last && !gone_q && !lost_edge) begin
-        open_q[rsp_idx][rsp_inc] <= 1'b0;
-      end
+      if (matched_whole && rsp_last) open_q[rsp_idx][rsp_inc] <= 1'b0;
       if (matched && !rsp_last) rem_q[rsp_idx] <= rem_q[rsp_idx] - req_room;
       if (delivered && fin_q[1].last) open_q[fin_q[1].idx][fin_q[1].inc] <= 1'b0;
 
@@ -430,12 +464,10 @@ module trk_exactly_once
       if (matched_open && rsp_last && (fin_q[0].valid || cur_q.valid)) begin
         answered_q[rsp_idx] <= 1'b1;
       end
-      if (died && (died_cpl.inc == inc_q[died_cpl.idx])) begin
-        if (died_cpl.last) answered_q[died_cpl.idx] <= 1'b0;
-        if (bound_q[died_cpl.idx] < age_q[died_cpl.idx] + AgeW'(DeathBound)) begin
-          bound_q[died_cpl.idx] <= age_q[died_cpl.idx] + AgeW'(DeathBound);
-        end
+      if (died && (died_cpl.inc == inc_q[died_cpl.idx]) && died_cpl.last) begin
+        answered_q[died_cpl.idx] <= 1'b0;
       end
+      bound_q <= bound_next;
 
       if (grant_valid) queued_q[grant_idx] <= 1'b0;
       if (discard_valid) queued_q[discard_idx] <= 1'b0;
@@ -448,7 +480,6 @@ module trk_exactly_once
         age_q[alloc_idx] <= AgeW'(1);
         busy_q[alloc_idx] <= '0;
         bound_q[alloc_idx] <= AgeW'(EndBound);
-        calm_q[alloc_idx] <= !link_reset && !lost_edge && !gone_q;
         answered_q[alloc_idx] <= 1'b0;
         timed_q[alloc_idx] <= 1'b0;
         queued_q[alloc_idx] <= !link_reset && !lost_edge;
@@ -511,7 +542,7 @@ module trk_exactly_once
         end
 
         // every request ends within its bound, stretched by the cycles taken by other work
-        if (BOUND && open_now[i] && calm_q[i] && !answered_q[i]) begin
+        if (BOUND && open_now[i] && !answered_q[i]) begin
           assert (32'(age_q[i]) <= 32'(bound_q[i]) + 32'(busy_q[i]));
         end
       end
