@@ -552,12 +552,18 @@ module trk_exactly_once
   // the paths the bounded checks must reach
   logic [1:0] timed_aborts_q;
   logic [1:0] null_aborts_q;
+  logic [Entries-1:0] swept_q;
+  logic [1:0] lost_pipe_q;
 
   always_ff @(posedge clk) begin
+    lost_pipe_q <= {lost_pipe_q[0], lost_edge};
     if (!rst_n) begin
       timed_aborts_q <= '0;
-      null_aborts_q  <= '0;
+      null_aborts_q <= '0;
+      swept_q <= '0;
     end else begin
+      if (lost_edge || link_reset) swept_q <= '1;
+      if (alloc_valid) swept_q[alloc_idx] <= lost_edge || link_reset;
       if (ca_valid && ca_ready && timed_q[ca_idx] && (timed_aborts_q != '1)) begin
         timed_aborts_q <= timed_aborts_q + 1'b1;
       end
@@ -568,13 +574,17 @@ module trk_exactly_once
   end
 
   always_comb begin
-    if (COVER && rst_n && !init_q) begin
+    if (COVER && rst_n && !init_q && !down_edge) begin
       cover (timed_aborts_q == 2'd2);
       cover (cut && (timed_aborts_q != '0));
       cover (null_aborts_q == 2'd2);
       cover (delivered && fin_q[1].last);
       cover (died && died_cpl.last);
       cover (matched && dut.p1_dyn_fwd_q);
+      cover (ca_valid && ca_ready && swept_q[ca_idx] && (ca_inc == inc_q[ca_idx])
+          && !timed_q[ca_idx]);
+      cover (delivered && fin_q[1].last && (lost_edge || lost_pipe_q[0]));
+      cover (died && died_cpl.last && lost_edge);
     end
   end
 
