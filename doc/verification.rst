@@ -1303,14 +1303,15 @@ remaining byte counts, their ages and the cycles their host spent on other
 work, and of the completion open on the link as the requester sees it. A
 completion delivered whole counts when it is matched. A completion open on
 the link offers its header when it is matched and counts at its end, unless
-the tracker has cut it by the cycle after its end. A nullify marker, a cut or
-a link reset kills it. After a far-lost edge or a link reset the host is down
-at the deframer, which drops the host's TLPs, so none of them counts until the
-next local-down edge. A completion whose end reaches the tracker in the cycle
-of a far-lost edge or in the two cycles before it therefore does not count.
-The tracker counts it when the edge comes after its end, which leaves the
-request without an end (see Known limits in Receive side), so the end bound
-is not checked for requests that meet a far-lost edge.
+the tracker has cut it by the cycle after its end.
+
+The deframer judges every beat by the host state of the cycle in which it
+reports that beat to the tracker. The harness therefore kills an open
+completion at a nullify marker, at a cut, and at a far-lost edge or link reset
+in any cycle after its lookup up to and including the cycle of its end. An end
+reported before the edge counts, and so does a whole completion whose lookup
+came before the edge. This is the rule the tracker applies when it leaves a
+completion opened in the edge cycle out of its live open completion register.
 
 The harness assumes the following:
 
@@ -1327,6 +1328,10 @@ The harness assumes the following:
   length, status, requester ID and lower address bits free,
 * a lookup only while the host has no completion open on the link, or in the
   beat of that completion's end,
+* a lookup only while the host is up, which it is not from a far-lost edge or
+  link reset, that cycle included, until the next local-down edge (the
+  deframer looks a completion up only while ``hs_ctrl.up`` is high, which
+  falls in the cycle ``far_lost`` rises),
 * ``lookup_split`` only with ``lookup_open``,
 * an end or a nullify marker only while a completion of the host is open, and
   a nullify marker never in the beat of a lookup or an end,
@@ -1335,7 +1340,9 @@ The harness assumes the following:
 Link reset, far lost, local down, lookups and their open and split flags, end
 and nullify within these rules, the abort ready and the release take are free
 in every cycle. The deframer reports unmatched completions as well, so the
-open completion of the rules above need not be one the tracker matched.
+open completion of the rules above need not be one the tracker matched. A
+completion may be looked up as soon as the tracker can match it, even before
+its request was granted, which is more than the link allows.
 
 .. list-table::
    :header-rows: 1
@@ -1355,13 +1362,13 @@ open completion of the rules above need not be one the tracker matched.
        to 8T + 4, and 512T + 1 to 512T + 256 in the full tracker), and no
        request older than 12 cycles is still waiting for it
    * - ``BOUND``
-     - a request with no far-lost edge and no link reset since its
-       allocation, and whose last completion is not open on the link, has
-       ended (a Completer Abort taken or its last completion counted) 24
-       cycles after its allocation, plus one cycle for every cycle in which
-       the abort ready was low or the host's pipeline took a lookup, a
-       nullify marker or a discard. When an open completion of the request
-       dies, the bound is at least 6 cycles after that
+     - every request whose last completion is not open on the link has ended
+       (a Completer Abort taken or its last completion counted) 24 cycles
+       after its allocation, plus one cycle for every cycle in which the abort
+       ready was low or the host's pipeline took a lookup, a nullify marker or
+       a discard. When an open completion of the request dies, the bound is at
+       least 6 cycles after that. At a far-lost edge or link reset the bound
+       of every request is at least 16 cycles after the edge
 
 The end bound lies 12 cycles after the latest timeout. A request that times
 out on the last visit of a pass can find the operations of the other 3 entries
@@ -1370,7 +1377,11 @@ taken up to 7 cycles after the visit, and the abort then needs one cycle in
 the pipeline and at most 3 in the abort queue. At 512 entries the same count
 gives up to about 2 x 255 + 5 cycles after the latest timeout, while the
 specification allows one scan period (256 cycles). This case was found by
-reading the design and was not simulated.
+reading the design and was not simulated. After a far-lost edge or link reset
+the entry is marked in the next cycle and visited within one pass of 4
+cycles, and its operation and abort then take the same 12 cycles as after a
+timeout. Requests met by an edge, and those allocated while the host is down
+at the deframer, are all inside ``BOUND``.
 
 The job runs four tasks with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset, and ``cover``
@@ -1385,9 +1396,10 @@ must reach every cover statement of the harness within its depth.
      - Reaches
    * - ``once``
      - ``ABORT``, ``MATCH``
-     - 11
-     - the first timeout decision, and the end and nullify of completions
-       open on the link, but no cut and no abort after a timeout
+     - 14
+     - the first timeout decisions, the first cut and the first abort taken
+       after a timeout (step 13), and the end and nullify of completions open
+       on the link around a far-lost edge
    * - ``window``
      - ``WINDOW``
      - 13
@@ -1397,37 +1409,48 @@ must reach every cover statement of the harness within its depth.
      - ``BOUND``
      - 28
      - the end bound of requests allocated in the first 2 cycles after
-       reset, and the timeouts and aborts of those allocated in the first 16
+       reset, the sweep bound of edges up to 10 cycles after reset, and the
+       timeouts and aborts of requests allocated in the first 16
    * - ``cover``
      - covers
      - 24
      - two aborts of timed-out requests, a cut after such an abort, two
        aborts after nullify markers, a counted and a killed last completion
-       open on the link, and a match that reads a forwarded dynamic word,
-       all by step 14
+       open on the link, a match that reads a forwarded dynamic word, the
+       abort of a request swept after an edge, a last completion counted with
+       a far-lost edge one or two cycles after its end, and a last completion
+       killed by a far-lost edge, all by step 14 and none in the cycle of a
+       local-down edge
 
-Every task ended in ``PASS`` on the tracker of the previous landing, in 594 s
-(``once``), 573 s (``window``), 948 s (``bound``) and 921 s (``cover``) of wall
-time. The tasks run in parallel, and the whole ``make formal`` target took
-16.6 minutes of wall time on the shared 8-core machine at a load average near
-29. The depths are the largest that finished within that time.
+Every task ended in ``PASS`` on the tracker of this landing. ``window``,
+``bound`` and ``cover`` took 116 s, 591 s and 410 s of wall time, run with
+``sby -j 2`` on the shared 8-core machine at a load average of 4 to 6.
+``once`` passed to depth 11 in 57 s in the same run, and every step up to
+step 13 (depth 14) in a run to depth 20 that started at that load and ended
+near a load average of 16. There step 11 took 2.4 minutes, step 12 6.6
+minutes and step 13 25 minutes, and the run was stopped by its time limit
+4 minutes into step 14, after 40 minutes. The job therefore takes about 36
+minutes, set by ``once``. ``make formal`` starts all four tasks at once. The
+harness reads only the package's ``ScanLanes``, ``ScanTsW`` and ``TsW`` for the
+scan geometry, but it also reads tracker signals inside ``lbn_trk_host``
+(``state_q``, ``pending_q``, ``doomed_q``, ``scan_set_pending``, ``s1_ptr_q``,
+``select_discard``, and ``rec_valid_q`` and ``p1_dyn_fwd_q`` for two covers), so
+a tracker that renames them needs the harness changed.
 
-The job was not run again on the tracker and deframer of this landing. The
-tracker now leaves a completion that its lookup opens in the cycle of a
-far-lost edge or a link reset out of the open completion register, and the
-deframer judges each beat by the host state of its stage 0 cycle, so an end
-that reaches the tracker in the edge cycle or before it is delivered and
-counts. The harness still models the earlier deframer, in which such an end
-does not count, and still leaves requests that meet a far-lost edge out of
-``BOUND``.
-
-No property of the tracker is proven without a bound. The ``ABORT`` and
-``MATCH`` groups are the expensive ones: ``once`` passed step 9 in about 3
-minutes and then needed 7 more for step 10, the first step at which a
-timeout can be decided, so the abort of a timed-out request lies beyond the
-depth it reaches. k-induction was not run on this harness. Its invariants for
-the open completion register, the cut and the states CLOSING, ENDING and
-ENDED are still to be written.
+No property of the tracker is proven without a bound. A k-induction run of
+``once`` (``mode prove``, depth 6) failed in its induction step at the
+``ABORT`` assertion, because the step may start from an abort queue that
+holds an abort for a request that is not open. With invariants added in a
+scratch copy of the harness for the abort queue (every current abort belongs
+to an open request, and no two to the same one), the static RAM tag of every
+entry that is not FREE, the timeout flag of QUEUED, SENT and PARTIAL entries,
+and the open request of every live entry, the step failed next at the
+``MATCH`` assertion, where an allocation may take an entry that is not FREE.
+Invariants for the free list, the scan operation queues, the open completion
+register against the completions open on the link, and the remaining byte
+counts in the dynamic RAM are still to be written, so those scratch invariants
+were not kept. An ``abc pdr`` run of ``once`` was stopped after 6.5 minutes
+at frame 7, without a result.
 
 ``dv/formal/mutate.sh`` runs the job on faulty copies of ``lbn_trk_host``
 listed in ``dv/formal/trk_mutants.tsv`` and fails unless every copy fails the
@@ -1442,16 +1465,16 @@ job. The two faults are deliberate test bugs and never part of the product.
    * - A late last completion of a quarantined entry queues a second
        Completer Abort
      - ``once``
-     - FAIL at step 6, an abort given to a request that had already ended
+     - FAIL at step 6 in 14 s, an abort given to a request that had already
+       ended
    * - The expire operation of a queued or sent entry queues no abort
      - ``bound``
-     - FAIL at step 26, a request still open past its end bound
+     - FAIL at step 26 in 340 s, a request still open past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
-table file), to keep the run time down. Both faults were caught on the
-tracker of the previous landing, in 106 s for the first. The second failed after 33
-minutes, and writing its 27-step trace took 12 more, so the script now runs
-the faulty copies without writing traces.
+table file), to keep the run time down. The script runs the faulty copies
+without writing traces, because a 27-step trace took longer to write than
+the search.
 
 The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
 ``a_end_once``, ``a_end_once_open`` and ``a_one_abort_per_entry`` cover the

@@ -6,7 +6,7 @@ cover
 
 [options]
 once: mode bmc
-once: depth 11
+once: depth 14
 window: mode bmc
 window: depth 13
 bound: mode bmc

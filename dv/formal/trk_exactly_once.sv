@@ -40,9 +40,9 @@ module trk_exactly_once
   localparam int LaneEntries = Entries / ScanLanes;
   localparam int OffsetW = $clog2(LaneEntries);
 
-  // One timeout unit is two scan passes of LaneEntries cycles, as 512 cycles are two passes of
-  // 256 in the full tracker.
-  localparam int UnitCycles = 2 * LaneEntries;
+  // The time base counts scan passes, and its bits below the timeout unit give the passes per
+  // unit (two passes of 256 cycles in the full tracker).
+  localparam int UnitCycles = (1 << (ScanTsW - TsW)) * LaneEntries;
   localparam int EarliestTimeout = TIMEOUT * UnitCycles + 1;
   localparam int LatestTimeout = TIMEOUT * UnitCycles + LaneEntries;
   // A request that times out on the last visit of a pass can find the operations of the other
