@@ -1310,8 +1310,9 @@ reports that beat to the tracker. The harness therefore kills an open
 completion at a nullify marker, at a cut, and at a far-lost edge or link reset
 in any cycle after its lookup up to and including the cycle of its end. An end
 reported before the edge counts, and so does a whole completion whose lookup
-came before the edge. This is the rule the tracker applies when it leaves a
-completion opened in the edge cycle out of its live open completion register.
+came before the edge. The tracker follows the same rule, because a completion
+whose lookup is in its stage 1 in the edge cycle does not enter its open
+completion register as live.
 
 The harness assumes the following:
 
@@ -1343,6 +1344,11 @@ in every cycle. The deframer reports unmatched completions as well, so the
 open completion of the rules above need not be one the tracker matched. A
 completion may be looked up as soon as the tracker can match it, even before
 its request was granted, which is more than the link allows.
+
+The harness leaves out a host that comes back up after a link reset without
+a local-down edge, because it makes no lookup from the reset until such an
+edge. It does not check the byte count or other fields of an abort apart from
+its status and tag, nor the reservation releases.
 
 .. list-table::
    :header-rows: 1
@@ -1425,6 +1431,8 @@ must reach every cover statement of the harness within its depth.
 Every task ended in ``PASS`` on the tracker of this landing. ``window``,
 ``bound`` and ``cover`` took 116 s, 591 s and 410 s of wall time, run with
 ``sby -j 2`` on the shared 8-core machine at a load average of 4 to 6.
+``window`` passed again in 155 s at a load average of 16 once the harness
+took its timeout unit from the time base.
 ``once`` passed to depth 11 in 57 s in the same run, and every step up to
 step 13 (depth 14) in a run to depth 20 that started at that load and ended
 near a load average of 16. There step 11 took 2.4 minutes, step 12 6.6
@@ -1465,14 +1473,16 @@ job. The two faults are deliberate test bugs and never part of the product.
    * - A late last completion of a quarantined entry queues a second
        Completer Abort
      - ``once``
-     - FAIL at step 6 in 14 s, an abort given to a request that had already
+     - FAIL at step 6 in 21 s, an abort given to a request that had already
        ended
    * - The expire operation of a queued or sent entry queues no abort
      - ``bound``
-     - FAIL at step 26 in 340 s, a request still open past its end bound
+     - FAIL at step 26 in 510 s, a request still open past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
-table file), to keep the run time down. The script runs the faulty copies
+table file), to keep the run time down. On the final harness the script
+took 9 minutes at a load average of 16, and an earlier run at a load average
+of 5 caught both faults at the same steps in 14 s and 340 s. The script runs the faulty copies
 without writing traces, because a 27-step trace took longer to write than
 the search.
 
