@@ -1480,11 +1480,11 @@ job. The two faults are deliberate test bugs and never part of the product.
      - FAIL at step 26 in 510 s, a request still open past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
-table file), to keep the run time down. On the final harness the script
-took 9 minutes at a load average of 16, and an earlier run at a load average
-of 5 caught both faults at the same steps in 14 s and 340 s. The script runs the faulty copies
-without writing traces, because a 27-step trace took longer to write than
-the search.
+table file), to keep the run time down. On the final harness the script took
+9 minutes at a load average of 16. An earlier run at a load average of 5
+caught both faults at the same steps in 14 s and 340 s. The script runs the
+faulty copies without writing traces, because a 27-step trace took longer to
+write than the search.
 
 The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
 ``a_end_once``, ``a_end_once_open`` and ``a_one_abort_per_entry`` cover the
