@@ -1428,22 +1428,22 @@ must reach every cover statement of the harness within its depth.
        killed by a far-lost edge, all by step 14 and none in the cycle of a
        local-down edge
 
-Every task ended in ``PASS`` on the tracker of this landing. ``window``,
-``bound`` and ``cover`` took 116 s, 591 s and 410 s of wall time, run with
-``sby -j 2`` on the shared 8-core machine at a load average of 4 to 6.
-``window`` passed again in 155 s at a load average of 16 once the harness
-took its timeout unit from the time base.
-``once`` passed to depth 11 in 57 s in the same run, and every step up to
-step 13 (depth 14) in a run to depth 20 that started at that load and ended
-near a load average of 16. There step 11 took 2.4 minutes, step 12 6.6
-minutes and step 13 25 minutes, and the run was stopped by its time limit
-4 minutes into step 14, after 40 minutes. The job therefore takes about 36
-minutes, set by ``once``. ``make formal`` starts all four tasks at once. The
-harness reads only the package's ``ScanLanes``, ``ScanTsW`` and ``TsW`` for the
-scan geometry, but it also reads tracker signals inside ``lbn_trk_host``
-(``state_q``, ``pending_q``, ``doomed_q``, ``scan_set_pending``, ``s1_ptr_q``,
-``select_discard``, and ``rec_valid_q`` and ``p1_dyn_fwd_q`` for two covers), so
-a tracker that renames them needs the harness changed.
+Every task ended in ``PASS`` on the tracker of this landing and the final
+harness, each task in its own ``sby -j 1`` run and at most two at a time, on
+the shared 8-core machine while the load average fell from 16 to 9. ``once`` took 1,854 s of wall time (steps
+11, 12 and 13 took 4, 6 and 18 minutes), ``window`` 155 s, ``bound`` 581 s
+and ``cover`` 285 s. An earlier run of the harness with the same properties,
+at a load average of 5, passed ``once`` to depth 11 in 57 s, ``window`` in
+116 s, ``bound`` in 591 s and ``cover`` in 410 s. With ``sby -j 2`` the job
+takes about as long as ``once``, 31 minutes at that load. ``make formal``
+starts all four tasks at once.
+
+The harness takes the scan geometry from the package's ``ScanLanes``,
+``ScanTsW`` and ``TsW`` only, but it also reads tracker signals inside
+``lbn_trk_host`` (``state_q``, ``pending_q``, ``doomed_q``,
+``scan_set_pending``, ``s1_ptr_q``, ``select_discard``, and ``rec_valid_q``
+and ``p1_dyn_fwd_q`` for two covers), so a tracker that renames them needs
+the harness changed.
 
 No property of the tracker is proven without a bound. A k-induction run of
 ``once`` (``mode prove``, depth 6) failed in its induction step at the
