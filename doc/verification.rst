@@ -1403,9 +1403,9 @@ must reach every cover statement of the harness within its depth.
    * - ``once``
      - ``ABORT``, ``MATCH``
      - 14
-     - the first timeout decisions, the first cut and the first abort taken
-       after a timeout (step 13), and the end and nullify of completions open
-       on the link around a far-lost edge
+     - the first timeout decisions and the first aborts taken after a
+       timeout (two are taken by step 13 in the cover trace), and the end and
+       nullify of completions open on the link around a far-lost edge
    * - ``window``
      - ``WINDOW``
      - 13
