@@ -1106,7 +1106,7 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery, reconfiguration, option, cut-through, corner, edge and audit areas
+  // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit and far-loss areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
@@ -1114,6 +1114,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_corner.svh"
 `include "lbn_top_tests_edge.svh"
 `include "lbn_top_tests_audit.svh"
+`include "lbn_top_tests_farnp.svh"
 
   initial begin
     sb = get_sb();
@@ -1157,6 +1158,7 @@ module lbn_top_tb;
         if (!test_found) fork run_options_test(test_name, test_found); join
         if (!test_found) fork run_edge_test(test_name, test_found); join
         if (!test_found) fork run_audit_test(test_name, test_found); join
+        if (!test_found) fork run_farnp_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
