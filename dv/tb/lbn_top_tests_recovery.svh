@@ -302,38 +302,121 @@
     if (replay_full_at_wrap == 0) tb_error("the replay buffer was never full across the wrap");
   endtask
 
+  // completion send times of cpl_timeout_race, in cycles after their request entered die A
+  localparam int RaceUnits = 11;
+  localparam int RaceSpan = 440;
+  localparam int RaceDelayBase = RaceUnits * ScanPeriodCycles - 140;
+  localparam int RaceBinCycles = 32;
+  localparam int RaceBins = 12;
+  localparam int RaceBinStart = RaceUnits * ScanPeriodCycles - 64;
+  localparam int RaceShortWindow = 128;
+  localparam int RaceLinkCycles = 48;
+  localparam int RaceGapCycles = 12;
+  bit race_ramp = 0;
+  bit race_watch = 0;
+  time race_entry[NumHosts][longint];
+  time race_link[NumHosts][int];
+  int race_bin[RaceBins];
+  int race_early = 0;
+  int race_after = 0;
+  int race_short = 0;
+
+  function automatic longint race_key(input tlp_hdr_t hdr);
+    return {5'(0), hdr[28:24], hdr[63:48], hdr[39:32], hdr[95:66]};
+  endfunction
+
+  always @(posedge clk_core[0]) begin
+    if (race_watch)
+      for (int h = 0; h < NumHosts; h++)
+        if (host_ing_hdr_valid[0][h] && host_ing_hdr_ready[0][h] &&
+            tlp_class_of(host_ing_hdr[0][h]) == CLASS_NP)
+          race_entry[h][race_key(host_ing_hdr[0][h])] = $time;
+  end
+
+  always @(posedge clk_core[1]) begin
+    if (race_watch)
+      for (int h = 0; h < NumHosts; h++) begin
+        longint key;
+        int tag;
+        int offset;
+        if (host_egr_hdr_valid[1][h] && host_egr_hdr_ready[1][h] &&
+            tlp_class_of(host_egr_hdr[1][h]) == CLASS_NP) begin
+          key = race_key(host_egr_hdr[1][h]);
+          if (race_entry[h].exists(key)) begin
+            race_link[h][int'(req_tag(host_egr_hdr[1][h]))] = race_entry[h][key];
+            race_entry[h].delete(key);
+          end
+        end
+        if (host_ing_hdr_valid[1][h] && host_ing_hdr_ready[1][h] && is_cpl(host_ing_hdr[1][h]))
+            begin
+          tag = int'(cpl_tag(host_ing_hdr[1][h]));
+          if (race_link[h].exists(tag)) begin
+            offset = int'(($time - race_link[h][tag]) / CorePeriodPs);
+            race_link[h].delete(tag);
+            if (offset < RaceBinStart) race_early++;
+            else if (offset >= RaceBinStart + RaceBins * RaceBinCycles) race_after++;
+            else race_bin[(offset-RaceBinStart)/RaceBinCycles]++;
+            if (offset > RaceUnits * ScanPeriodCycles - RaceLinkCycles &&
+                offset <= RaceUnits * ScanPeriodCycles + RaceShortWindow)
+              race_short++;
+          end
+        end
+      end
+  end
+
   // completions that reach the tracker around their timeout, under traffic
+  // The completer's delay ramps by one every cycle over RaceSpan values and wraps, so the
+  // completions leave die B spread from before the earliest timeout to well after the latest,
+  // whether the tracker decides within 128 or 256 cycles of the window's start.
   task automatic test_cpl_timeout_race();
     logic [ApbDataW-1:0] value;
-    int timeout_units = 11;
     int late = 0;
     int timeouts = 0;
     int aborts = 0;
+    string counts = "";
     for (int h = 0; h < NumHosts; h++) begin
       lbn_tb_host_ctl completer = get_host(1, h);
       randomize_host(1, h);
       completer.cpl_split_bytes = 4096;
-      // completions reach the tracker of die A around the middle of the expiry scan
-      completer.cpl_delay = timeout_units * ScanPeriodCycles + ScanPeriodCycles / 2 - 150 + h * 60;
+      completer.cpl_delay = RaceDelayBase;
       sb.far_silent[0][h] = 1;
     end
     bring_up();
-    for (int h = 0; h < NumHosts; h++) apb_write(0, host_reg(h, RegCplTimeout), timeout_units);
+    for (int h = 0; h < NumHosts; h++) apb_write(0, host_reg(h, RegCplTimeout), RaceUnits);
     apb_write(0, RegCommit, 1);
     wait_core(0, 200);
-    sb.ca_min = time'(timeout_units * ScanPeriodCycles) * CorePeriodPs;
+    sb.ca_min = time'(RaceUnits * ScanPeriodCycles) * CorePeriodPs;
     sb.ca_window = 0;
-    for (int h = 0; h < NumHosts; h++) begin
-      lbn_tb_host_ctl ctl = get_host(0, h);
-      repeat (150) begin
+    race_ramp = 1;
+    race_watch = 1;
+    fork
+      begin
+        int step = 0;
+        while (race_ramp) begin
+          for (int h = 0; h < NumHosts; h++)
+            get_host(1, h).cpl_delay = RaceDelayBase + (step + h * RaceSpan / NumHosts) % RaceSpan;
+          wait_core(1);
+          step++;
+        end
+      end
+    join_none
+    for (int h = 0; h < NumHosts; h++) queue_random(1, h, 150, 0);
+
+    // requests enter die A one per host every RaceGapCycles, so their completions meet every
+    // step of the ramp
+    repeat (150) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        lbn_tb_host_ctl ctl = get_host(0, h);
         gen_kind_e kind = random_kind(0);
         int bytes = random_size(kind);
         if (kind inside {GEN_MRD32, GEN_MRD64}) bytes = 4 * urand_range(1, 16);
         ctl.send_queue.push_back(make_request(ctl, kind, bytes));
       end
-      queue_random(1, h, 150, 0);
+      wait_core(0, RaceGapCycles);
     end
     drain(300_000);
+    race_ramp = 0;
+    race_watch = 0;
     for (int h = 0; h < NumHosts; h++) begin
       apb_read(0, host_reg(h, RegLateCplCount), value);
       late += int'(value[15:0]);
@@ -341,9 +424,20 @@
       timeouts += int'(value[15:0]);
       aborts += sb.ca_count[0][h];
     end
+    foreach (race_bin[i]) counts = {counts, $sformatf(" %0d", race_bin[i])};
+    $display("completions sent by die B, cycles after their request entered die A: %0d before %0d, by %0d-cycle bins from there:%s, %0d later",
+             race_early, RaceBinStart, RaceBinCycles, counts, race_after);
+    $display("%0d completions sent between %0d and %0d cycles after their request, so they reach die A inside the first %0d cycles of the timeout window",
+             race_short, RaceUnits * ScanPeriodCycles - RaceLinkCycles + 1,
+             RaceUnits * ScanPeriodCycles + RaceShortWindow, RaceShortWindow);
     $display(
-        "die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time, %0d held by a busy port",
-        late, timeouts, aborts, sb.answered_in_time, sb.deadline_port_busy);
+        "die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time, %0d held by a busy port, %0d real completions after the earliest timeout",
+        late, timeouts, aborts, sb.answered_in_time, sb.deadline_port_busy, sb.answered_after_min);
+    foreach (race_bin[i])
+      if (race_bin[i] == 0)
+        tb_error($sformatf("no completion sent %0d to %0d cycles after its request", RaceBinStart +
+                           i * RaceBinCycles, RaceBinStart + (i + 1) * RaceBinCycles - 1));
+    if (race_short == 0) tb_error("no completion sent into the first 128 cycles of the window");
     if (late == 0) tb_error("no completion reached the tracker after its timeout");
     if (timeouts == 0) tb_error("no request timed out");
     if (timeouts != aborts)
