@@ -65,14 +65,14 @@
     end
 
     // far host lost, a request with data whose last beat is not yet taken is owed its beat
-    if (farnp_up_q && !host_far_link_up[0][FarnpHost]) begin
+    if (rst_core_n[0] && farnp_up_q && !host_far_link_up[0][FarnpHost]) begin
       farnp_falls++;
       farnp_fall_cycle = farnp_cycle;
       foreach (farnp_by_tag[key]) farnp_cut[farnp_by_tag[key]] = 1;
       for (int k = farnp_lasts; k < farnp_data_order.size(); k++)
         if (farnp_data_order[k] >= 0) farnp_owed[farnp_data_order[k]] = 1;
     end
-    farnp_up_q = host_far_link_up[0][FarnpHost];
+    farnp_up_q = rst_core_n[0] && host_far_link_up[0][FarnpHost];
   end
 
   function automatic void farnp_watch(input lbn_tb_tlp tlp, input int kind, input int round);
@@ -308,17 +308,18 @@
 
     $display("die A host %0d: %0d far host losses, %0d watched requests", FarnpHost, farnp_falls,
              farnp_tlp.size());
-    $display("failing requests: %0d answered with Completer Abort, %0d malformed and %0d unsupported with UR",
-             bad_ca, malformed_ur, unsupported_ur);
+    $display("failing requests: %0d answered with Completer Abort (%0d without an owed beat), %0d malformed and %0d unsupported with UR",
+             bad_ca, bad_ca - owed_bad_ca, malformed_ur, unsupported_ur);
     $display("data beat owed at the loss: %0d good requests (%0d Completer Aborts), %0d failing requests (%0d Completer Aborts); %0d good requests aborted in all",
              owed_good, owed_good_ca, owed_bad, owed_bad_ca, good_ca);
-    if (farnp_falls < FarnpRounds) tb_error($sformatf("only %0d far host losses", farnp_falls));
+    if (farnp_falls != FarnpRounds)
+      tb_error($sformatf("%0d far host losses for %0d hot resets", farnp_falls, FarnpRounds));
     if (owed && owed_good_ca == 0)
       tb_error("no good request with data had its beat owed at the loss");
     if (owed && owed_bad == 0)
       tb_error("no failing request with data had its beat owed at the loss");
-    if (!owed && bad_ca == 0)
-      tb_error("no failing request was cut off by the loss before its UR");
+    if (!owed && bad_ca == owed_bad_ca)
+      tb_error("no failing request without an owed beat was cut off by the loss before its UR");
   endtask
 
   task automatic run_farnp_test(input string name, output bit found);

@@ -304,8 +304,8 @@
 
   // completion send times of cpl_timeout_race, in cycles after their request entered die A
   localparam int RaceUnits = 11;
-  localparam int RaceSpan = 440;
-  localparam int RaceDelayBase = RaceUnits * ScanPeriodCycles - 140;
+  localparam int RaceSpan = 560;
+  localparam int RaceDelayBase = RaceUnits * ScanPeriodCycles - 200;
   localparam int RaceBinCycles = 32;
   localparam int RaceBins = 12;
   localparam int RaceBinStart = RaceUnits * ScanPeriodCycles - 64;
@@ -365,9 +365,11 @@
   end
 
   // completions that reach the tracker around their timeout, under traffic
-  // The completer's delay ramps by one every cycle over RaceSpan values and wraps, so the
-  // completions leave die B spread from before the earliest timeout to well after the latest,
-  // whether the tracker decides within 128 or 256 cycles of the window's start.
+  // The completer's delay falls by one every cycle over RaceSpan values and wraps. The
+  // completer answers in order, so a rising delay would hold every answer behind the longest
+  // one before it, while a falling one releases the answers of a whole period together and
+  // spreads them over the span. They leave die B from before the earliest timeout to well after
+  // the latest, whether the tracker decides within 128 or 256 cycles of the window's start.
   task automatic test_cpl_timeout_race();
     logic [ApbDataW-1:0] value;
     int late = 0;
@@ -394,7 +396,8 @@
         int step = 0;
         while (race_ramp) begin
           for (int h = 0; h < NumHosts; h++)
-            get_host(1, h).cpl_delay = RaceDelayBase + (step + h * RaceSpan / NumHosts) % RaceSpan;
+            get_host(1, h).cpl_delay =
+                RaceDelayBase + RaceSpan - 1 - (step + h * RaceSpan / NumHosts) % RaceSpan;
           wait_core(1);
           step++;
         end
@@ -427,9 +430,9 @@
     foreach (race_bin[i]) counts = {counts, $sformatf(" %0d", race_bin[i])};
     $display("completions sent by die B, cycles after their request entered die A: %0d before %0d, by %0d-cycle bins from there:%s, %0d later",
              race_early, RaceBinStart, RaceBinCycles, counts, race_after);
-    $display("%0d completions sent between %0d and %0d cycles after their request, so they reach die A inside the first %0d cycles of the timeout window",
+    $display("%0d completions sent between %0d and %0d cycles after their request, the first %0d cycles of the timeout window less up to %0d for the path to die A's tracker",
              race_short, RaceUnits * ScanPeriodCycles - RaceLinkCycles + 1,
-             RaceUnits * ScanPeriodCycles + RaceShortWindow, RaceShortWindow);
+             RaceUnits * ScanPeriodCycles + RaceShortWindow, RaceShortWindow, RaceLinkCycles);
     $display(
         "die A: %0d completions late, %0d timeouts, %0d completer aborts, %0d answered in time, %0d held by a busy port, %0d real completions after the earliest timeout",
         late, timeouts, aborts, sb.answered_in_time, sb.deadline_port_busy, sb.answered_after_min);
