@@ -398,11 +398,24 @@ the registers.
        must never hold more than 64 flits unacknowledged, must hold 64 with the
        window across the wrap, and a replay must cross the wrap.
    * - ``cpl_timeout_race``
-     - Timeout of 11 units on die A and completions held by die B for about
-       that long, under mixed traffic. Each request must end once, by its
-       deadline, some real completions must arrive after the earliest timeout
-       of their request, LATE_CPL_COUNT and TIMEOUT_COUNT must be nonzero, and
-       TIMEOUT_COUNT must equal the Completer Aborts seen.
+     - Timeout of 11 units on die A under mixed traffic. Die A queues one
+       request per host every 12 cycles, and die B's completers hold each
+       answer for 5,432 to 5,991 cycles, a delay that falls by one every
+       cycle and wraps. A completer answers in order, so a rising delay would
+       hold every answer behind the longest before it. The falling one
+       releases the answers of one period together, spread over the whole
+       span. The completions therefore leave die B from before the
+       earliest timeout of their request to well after the latest, whether
+       the tracker decides within 128 or within 256 cycles of the window's
+       start. The ports give the cycles from a request's entry at die A to
+       its completion's entry at die B. Every 32-cycle bin from 5,568 to
+       5,951 cycles must hold a completion, as must the span from 5,585 to
+       5,760 cycles (the first 128 cycles of the window, less up to 48
+       cycles for the path from die B's port to die A's tracker). Each
+       request must end once, by its deadline, some real completions must
+       arrive after the earliest timeout of their request, LATE_CPL_COUNT and
+       TIMEOUT_COUNT must be nonzero, and TIMEOUT_COUNT must equal the
+       Completer Aborts seen.
    * - ``hot_reset_replay``
      - Die A host 1 enters hot reset in the cycle a bit error is injected
        toward die B. The monitor must see host 1 TLPs replayed after the
@@ -801,6 +814,58 @@ the previous landing.
        All 2,048 Completer Aborts were offered by their deadline, none held by
        a busy port, although the ports offered aborts in up to 256
        consecutive cycles.
+
+Far-host loss tests
+-------------------
+
+These tests are listed in ``dv/tests/cases/top_tests_farnp.txt``. Die A host 2
+sends requests that fail an ingress check and requests with data while die B
+host 2 goes through 20 hot resets. The other hosts of both dies carry random
+traffic, and die B host 2 sends requests of its own. Twice in every round the
+controller model of die A host 2 queues a 512-byte write that pauses for 400
+cycles after its first, second or third beat, a request with data behind it,
+and 24 requests without data. Of those 24, six are 4-byte reads and the others
+fail a check (MRdLk, IO and configuration reads of 2 DW, a 128-byte read
+crossing 4 KB, an IOWr of 2 DW and a FetchAdd of 12 bytes). The request with
+data is an IOWr, CfgWr0, CfgWr1, FetchAdd, Swap or CAS, and in every third
+pattern the failing IOWr or FetchAdd.
+
+A monitor on die A host 2's ports records, for every request the test
+watches, the cycle its header was taken, the completion that ends it, and
+whether it was outstanding when die A's ``host_far_link_up`` fell. It pairs
+data beats with headers by order, so it knows which requests with data still
+owed their last beat at that fall. The checks are the same in both tests:
+
+* ``host_far_link_up`` of die A host 2 falls exactly once per hot reset.
+* Every watched request ends with exactly one completion.
+* A request that passes the checks gets a successful completion, or a
+  Completer Abort if it was outstanding at a loss. It must get a Completer
+  Abort if its data beat was owed at the loss.
+* A request that fails a check gets a UR, or a Completer Abort if it was
+  outstanding at a loss.
+* MALFORMED_COUNT and UNSUPPORTED_COUNT of die A host 2 must equal the failing
+  requests of their kind answered with UR. After every round the ingress log
+  must hold VALID, the MALFORMED or UNSUPPORTED bit and the header of the last
+  request answered with UR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``farnp_data_owed``
+     - Die B host 2 enters hot reset 0 to 21 cycles, plus a fraction of a
+       cycle, after die A takes the header of the first request with data of
+       the round, so the loss falls in the pause in front of its beat. The
+       good requests with data that owed their beat at the loss and got a
+       Completer Abort, and the failing requests with data that owed their
+       beat, must both be nonzero.
+   * - ``farnp_malformed``
+     - The first round measures the cycles from the hot reset to die A's
+       fall, and every later round places the fall 2 to 38 cycles after the
+       expected end of the pause, in the burst of failing requests. The
+       failing requests that owed no beat at the loss and were answered with
+       a Completer Abort must be nonzero.
 
 Cut-through tests
 -----------------
