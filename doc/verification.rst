@@ -553,11 +553,17 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
        of them across the wrap), one replay across the wrap.
    * - ``cpl_timeout_race``
-     - fail. Before the two-lane scan, 348 completions late, 348 timeouts and
-       348 Completer Aborts, 698 requests answered by their deadline, 4
-       Completer Aborts offered 1 to 111 cycles after it. On the two-lane
-       scan the run stops at 3.86 ms on the arbiter checker
-       ``a_reservation_not_negative`` of die B, before any timeout.
+     - pass with the falling delay, seed 1, on the tracker of this tree
+       (decisions within 256 cycles of the window's start). Of 336
+       completions sent by die B, 7 left before 5,568 cycles, 131 in the
+       12 bins (2 to 27 each) and 198 after 5,951 cycles, and 31 in the span
+       of the shorter window. 302 completions late, 302 timeouts and 302
+       Completer Aborts, 26 real completions after the earliest timeout, 675
+       requests answered by their deadline, none held by a busy port. 16 s of
+       wall time. An earlier version with a rising delay (5,492 to 5,931
+       cycles) left no completion before 5,568 cycles, 1 or 2 in each of the
+       first six bins and 243 after 5,951 cycles. The test has not been run
+       against a tracker that decides within 128 cycles.
    * - ``hot_reset_replay``
      - fail, see the known failures.
    * - ``split_crc``
@@ -866,6 +872,28 @@ owed their last beat at that fall. The checks are the same in both tests:
        expected end of the pause, in the burst of failing requests. The
        failing requests that owed no beat at the loss and were answered with
        a Completer Abort must be nonzero.
+
+The far-host loss tests were run with seed 1 from the committed testbench on
+the RTL of this tree, whose tracker decides a timeout within 256 cycles of the
+window's start.
+
+.. list-table:: Far-host loss results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``farnp_data_owed``
+     - pass. 20 losses, each 37 to 53 cycles after the hot reset and 38 to 63
+       cycles after the request with data was taken, so every one fell in the
+       pause. 14 good requests with data and 6 failing ones owed their beat,
+       and all 20 got a Completer Abort. 625 malformed requests and 102 MRdLk
+       got their UR, and the counters read the same. 35 s of wall time.
+   * - ``farnp_malformed``
+     - pass. The losses fell 415 to 454 cycles after the request with data was
+       taken. 10 failing requests got a Completer Abort, 8 of them without an
+       owed beat, and 2 good and 2 failing requests owed their beat and got
+       one. 622 malformed requests and 101 MRdLk got their UR, and the
+       counters read the same. 49 s of wall time.
 
 Cut-through tests
 -----------------
