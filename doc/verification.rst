@@ -400,7 +400,7 @@ the registers.
    * - ``cpl_timeout_race``
      - Timeout of 11 units on die A under mixed traffic. Die A queues one
        request per host every 12 cycles, and die B's completers hold each
-       answer for 5,432 to 5,991 cycles, a delay that falls by one every
+       answer for 5,332 to 5,891 cycles, a delay that falls by one every
        cycle and wraps. A completer answers in order, so a rising delay would
        hold every answer behind the longest before it. The falling one
        releases the answers of one period together, spread over the whole
@@ -553,17 +553,19 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
        of them across the wrap), one replay across the wrap.
    * - ``cpl_timeout_race``
-     - pass with the falling delay, seed 1, on the tracker of this tree
-       (decisions within 256 cycles of the window's start). Of 336
-       completions sent by die B, 7 left before 5,568 cycles, 131 in the
-       12 bins (2 to 27 each) and 198 after 5,951 cycles, and 31 in the span
-       of the shorter window. 302 completions late, 302 timeouts and 302
-       Completer Aborts, 26 real completions after the earliest timeout, 675
-       requests answered by their deadline, none held by a busy port. 16 s of
-       wall time. An earlier version with a rising delay (5,492 to 5,931
-       cycles) left no completion before 5,568 cycles, 1 or 2 in each of the
-       first six bins and 243 after 5,951 cycles. The test has not been run
-       against a tracker that decides within 128 cycles.
+     - pass with the falling delay, seeds 1, 2 and 3, on the tracker of this
+       tree (decisions within 256 cycles of the window's start). On seed 1,
+       of 336 completions sent by die B, 18 left before 5,568 cycles, 176 in
+       the 12 bins (5 to 28 each) and 142 after 5,951 cycles, and 60 in the
+       span of the shorter window. 250 completions late, 250 timeouts and
+       250 Completer Aborts, 66 real completions after the earliest timeout,
+       675 requests answered by their deadline, none held by a busy port.
+       Seeds 2 and 3 gave 7 and 6 in their smallest bin and 265 and 281
+       timeouts. 16 to 23 s of wall time each. An earlier version with a
+       rising delay (5,492 to 5,931 cycles) left no completion before 5,568
+       cycles, 1 or 2 in each of the first six bins and 243 after 5,951
+       cycles. The test has not been run against a tracker that decides
+       within 128 cycles.
    * - ``hot_reset_replay``
      - fail, see the known failures.
    * - ``split_crc``

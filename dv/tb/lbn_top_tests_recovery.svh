@@ -305,7 +305,7 @@
   // completion send times of cpl_timeout_race, in cycles after their request entered die A
   localparam int RaceUnits = 11;
   localparam int RaceSpan = 560;
-  localparam int RaceDelayBase = RaceUnits * ScanPeriodCycles - 200;
+  localparam int RaceDelayBase = RaceUnits * ScanPeriodCycles - 300;
   localparam int RaceBinCycles = 32;
   localparam int RaceBins = 12;
   localparam int RaceBinStart = RaceUnits * ScanPeriodCycles - 64;
