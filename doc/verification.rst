@@ -877,7 +877,8 @@ owed their last beat at that fall. The checks are the same in both tests:
 
 The far-host loss tests were run with seed 1 from the committed testbench on
 the RTL of this tree, whose tracker decides a timeout within 256 cycles of the
-window's start.
+window's start, by running the testbench binary directly. Seeds 2 and 3, which
+are not in the list, also passed.
 
 .. list-table:: Far-host loss results
    :header-rows: 1
