@@ -398,11 +398,24 @@ the registers.
        must never hold more than 64 flits unacknowledged, must hold 64 with the
        window across the wrap, and a replay must cross the wrap.
    * - ``cpl_timeout_race``
-     - Timeout of 11 units on die A and completions held by die B for about
-       that long, under mixed traffic. Each request must end once, by its
-       deadline, some real completions must arrive after the earliest timeout
-       of their request, LATE_CPL_COUNT and TIMEOUT_COUNT must be nonzero, and
-       TIMEOUT_COUNT must equal the Completer Aborts seen.
+     - Timeout of 11 units on die A under mixed traffic. Die A queues one
+       request per host every 12 cycles, and die B's completers hold each
+       answer for 5,332 to 5,891 cycles, a delay that falls by one every
+       cycle and wraps. A completer answers in order, so a rising delay would
+       hold every answer behind the longest before it. The falling one
+       releases the answers of one period together, spread over the whole
+       span. The completions therefore leave die B from before the
+       earliest timeout of their request to well after the latest, whether
+       the tracker decides within 128 or within 256 cycles of the window's
+       start. The ports give the cycles from a request's entry at die A to
+       its completion's entry at die B. Every 32-cycle bin from 5,568 to
+       5,951 cycles must hold a completion, as must the span from 5,585 to
+       5,760 cycles (the first 128 cycles of the window, less up to 48
+       cycles for the path from die B's port to die A's tracker). Each
+       request must end once, by its deadline, some real completions must
+       arrive after the earliest timeout of their request, LATE_CPL_COUNT and
+       TIMEOUT_COUNT must be nonzero, and TIMEOUT_COUNT must equal the
+       Completer Aborts seen.
    * - ``hot_reset_replay``
      - Die A host 1 enters hot reset in the cycle a bit error is injected
        toward die B. The monitor must see host 1 TLPs replayed after the
@@ -548,11 +561,19 @@ access changes were merged, and have not been repeated on the merged design.
      - pass. 5 wraps, window at most 64 flits, full for 228 word clocks (36
        of them across the wrap), one replay across the wrap.
    * - ``cpl_timeout_race``
-     - fail. Before the two-lane scan, 348 completions late, 348 timeouts and
-       348 Completer Aborts, 698 requests answered by their deadline, 4
-       Completer Aborts offered 1 to 111 cycles after it. On the two-lane
-       scan the run stops at 3.86 ms on the arbiter checker
-       ``a_reservation_not_negative`` of die B, before any timeout.
+     - pass with the falling delay, seeds 1, 2 and 3, on the tracker of this
+       tree (decisions within 256 cycles of the window's start). On seed 1,
+       of 336 completions sent by die B, 18 left before 5,568 cycles, 176 in
+       the 12 bins (5 to 28 each) and 142 after 5,951 cycles, and 60 in the
+       span of the shorter window. 250 completions late, 250 timeouts and
+       250 Completer Aborts, 66 real completions after the earliest timeout,
+       675 requests answered by their deadline, none held by a busy port.
+       Seeds 2 and 3 gave 7 and 6 in their smallest bin and 265 and 281
+       timeouts. 16 to 23 s of wall time each. An earlier version with a
+       rising delay (5,492 to 5,931 cycles) left no completion before 5,568
+       cycles, 1 or 2 in each of the first six bins and 243 after 5,951
+       cycles. The test has not been run against a tracker that decides
+       within 128 cycles.
    * - ``hot_reset_replay``
      - fail, see the known failures.
    * - ``split_crc``
@@ -809,6 +830,81 @@ the previous landing.
        All 2,048 Completer Aborts were offered by their deadline, none held by
        a busy port, although the ports offered aborts in up to 256
        consecutive cycles.
+
+Far-host loss tests
+-------------------
+
+These tests are listed in ``dv/tests/cases/top_tests_farnp.txt``. Die A host 2
+sends requests that fail an ingress check and requests with data while die B
+host 2 goes through 20 hot resets. The other hosts of both dies carry random
+traffic, and die B host 2 sends requests of its own. Twice in every round the
+controller model of die A host 2 queues a 512-byte write that pauses for 400
+cycles after its first, second or third beat, a request with data behind it,
+and 24 requests without data. Of those 24, six are 4-byte reads and the others
+fail a check (MRdLk, IO and configuration reads of 2 DW, a 128-byte read
+crossing 4 KB, an IOWr of 2 DW and a FetchAdd of 12 bytes). The request with
+data is an IOWr, CfgWr0, CfgWr1, FetchAdd, Swap or CAS, and in every third
+pattern the failing IOWr or FetchAdd.
+
+A monitor on die A host 2's ports records, for every request the test
+watches, the cycle its header was taken, the completion that ends it, and
+whether it was outstanding when die A's ``host_far_link_up`` fell. It pairs
+data beats with headers by order, so it knows which requests with data still
+owed their last beat at that fall. The checks are the same in both tests:
+
+* ``host_far_link_up`` of die A host 2 falls exactly once per hot reset.
+* Every watched request ends with exactly one completion.
+* A request that passes the checks gets a successful completion, or a
+  Completer Abort if it was outstanding at a loss. It must get a Completer
+  Abort if its data beat was owed at the loss.
+* A request that fails a check gets a UR, or a Completer Abort if it was
+  outstanding at a loss.
+* MALFORMED_COUNT and UNSUPPORTED_COUNT of die A host 2 must equal the failing
+  requests of their kind answered with UR. After every round the ingress log
+  must hold VALID, the MALFORMED or UNSUPPORTED bit and the header of the last
+  request answered with UR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``farnp_data_owed``
+     - Die B host 2 enters hot reset 0 to 21 cycles, plus a fraction of a
+       cycle, after die A takes the header of the first request with data of
+       the round, so the loss falls in the pause in front of its beat. The
+       good requests with data that owed their beat at the loss and got a
+       Completer Abort, and the failing requests with data that owed their
+       beat, must both be nonzero.
+   * - ``farnp_malformed``
+     - The first round measures the cycles from the hot reset to die A's
+       fall, and every later round places the fall 2 to 38 cycles after the
+       expected end of the pause, in the burst of failing requests. The
+       failing requests that owed no beat at the loss and were answered with
+       a Completer Abort must be nonzero.
+
+The far-host loss tests were run with seed 1 from the committed testbench on
+the RTL of this tree, whose tracker decides a timeout within 256 cycles of the
+window's start, by running the testbench binary directly. Seeds 2 and 3, which
+are not in the list, also passed.
+
+.. list-table:: Far-host loss results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``farnp_data_owed``
+     - pass. 20 losses, each 37 to 53 cycles after the hot reset and 38 to 63
+       cycles after the request with data was taken, so every one fell in the
+       pause. 14 good requests with data and 6 failing ones owed their beat,
+       and all 20 got a Completer Abort. 625 malformed requests and 102 MRdLk
+       got their UR, and the counters read the same. 35 s of wall time.
+   * - ``farnp_malformed``
+     - pass. The losses fell 415 to 454 cycles after the request with data was
+       taken. 10 failing requests got a Completer Abort, 8 of them without an
+       owed beat, and 2 good and 2 failing requests owed their beat and got
+       one. 622 malformed requests and 101 MRdLk got their UR, and the
+       counters read the same. 49 s of wall time.
 
 Cut-through tests
 -----------------
