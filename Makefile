@@ -8,7 +8,7 @@ TOP       := lbn_d2d
 BUILDS    := lbn_d2d lbn_d2d_no_lane_repair lbn_d2d_no_firewall lbn_d2d_no_ido lbn_d2d_no_ro lbn_d2d_minimal
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all lint elab test perf model mutants formal synth pnr clean
+.PHONY: all lint elab test perf model mutants formal coverage synth pnr clean
 
 all: lint elab test
 
@@ -50,6 +50,10 @@ mutants:
 
 formal:
 	@./dv/formal/run.sh
+
+# unit testbenches only, outside ci; COVER_TOP=1 adds the top-level tests
+coverage:
+	@./dv/coverage/run.sh
 
 # openroad flow on asap7, outside ci
 FLOW_HOME  ?= /opt/orfs/flow

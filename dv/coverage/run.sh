@@ -1,0 +1,128 @@
+#!/usr/bin/env bash
+# builds and runs the testbenches with line and user coverage, then reports
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+out=${BUILD:-build}/coverage
+jobs=${JOBS:-$(nproc)}
+only=${TESTS:-.}
+limit=${COVER_TIMEOUT:-2400}
+known=dv/tests/cases/known_failures.txt
+flags=(--binary --build-jobs "${VJOBS:-4}" --output-groups 0 --timing --assert -Wno-fatal -Wno-lint
+       -Wno-style -Irtl -LDFLAGS -lz -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+       -MAKEFLAGS OPT_GLOBAL=-O1 --x-assign unique --x-initial unique
+       --coverage-line --coverage-user)
+for tool in verilator verilator_coverage; do
+  command -v "$tool" >/dev/null || { echo "coverage: $tool not found"; exit 1; }
+done
+
+# old data must not leak into the merge
+rm -rf "$out/dat" "$out/logs" "$out/lists"
+mkdir -p "$out/dat" "$out/logs" "$out/lists"
+
+compile() {
+  local name=$1 list=$2 top=${1%@*} defines=()
+  if [ "$name" != "$top" ]; then
+    mapfile -t defines < <(grep '^+define+' "rtl/${name#*@}.f")
+  fi
+  verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$out/$name" -o sim \
+    -f "$list" >"$out/logs/$name.build.log" 2>&1
+}
+
+run_case() {
+  local bin=$1 log=$2 dat=$3
+  shift 3
+  rm -f "$dat"
+  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" \
+    +verilator+coverage+file+"$dat" >"$log" 2>&1
+  local rc=$?
+  [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"
+}
+
+is_known() { [ -f "$known" ] && grep -qE "^$1( |$)" "$known"; }
+
+# the unit testbenches, and the top-level cases of make test with COVER_TOP=1
+cases=()
+for f in dv/unit/*_tb.f; do
+  [ -e "$f" ] || continue
+  n=$(basename "$f" .f)
+  cases+=("$n|$f|$n|")
+done
+if [ "${COVER_TOP:-0}" = 1 ]; then
+  while read -r t seed rest; do
+    [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
+    tb=lbn_top_tb
+    label=top_${t}_${seed}
+    if [[ ${rest:-} =~ ^build=([a-z0-9_]+)\ *(.*)$ ]]; then
+      tb=lbn_top_tb@${BASH_REMATCH[1]}
+      label=${label}_${BASH_REMATCH[1]#lbn_d2d_}
+      rest=${BASH_REMATCH[2]}
+    fi
+    cases+=("$label|dv/tb/lbn_top_tb.f|$tb|+test=$t +seed=$seed $rest")
+  done < <(cat dv/tests/cases/top_tests*.txt)
+fi
+
+selected=()
+for c in "${cases[@]}"; do
+  [[ ${c%%|*} =~ $only ]] && selected+=("$c")
+done
+cases=("${selected[@]}")
+[ ${#cases[@]} -gt 0 ] || { echo "coverage: no testbench selected"; exit 1; }
+
+# build each testbench once, the top-level builds first
+declare -A built
+builds=()
+for c in "${cases[@]}"; do
+  IFS='|' read -r label list top args <<<"$c"
+  [ -n "${built[$top]:-}" ] && continue
+  built[$top]=1
+  cp "$list" "$out/lists/$top.f"
+  if [ "${top#lbn_top_tb}" != "$top" ]; then builds=("$top|$list" "${builds[@]}"); else builds+=("$top|$list"); fi
+done
+start=$SECONDS
+for b in "${builds[@]}"; do
+  compile "${b%%|*}" "${b#*|}" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+wait
+echo "coverage: ${#builds[@]} builds took $((SECONDS - start)) s"
+
+# a run that fails or writes no data fails the target, unless it is a known failure
+start=$SECONDS
+fail=0
+results=()
+for c in "${cases[@]}"; do
+  IFS='|' read -r label list top args <<<"$c"
+  if [ ! -x "$out/$top/sim" ]; then
+    echo "FAIL  $label: build failed, see $out/logs/$top.build.log"
+    fail=$((fail + 1))
+    continue
+  fi
+  # shellcheck disable=SC2086
+  run_case "$out/$top/sim" "$out/logs/$label.log" "$out/dat/$label.dat" $args &
+  results+=("$label $!")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+for r in "${results[@]}"; do
+  label=${r% *}
+  if wait "${r##* }"; then
+    if [ -s "$out/dat/$label.dat" ]; then
+      echo "PASS  $label"
+    else
+      echo "FAIL  $label: passed but wrote no coverage data"
+      fail=$((fail + 1))
+    fi
+  elif is_known "$label"; then
+    echo "XFAIL $label (known issue, its coverage data is kept if written)"
+  else
+    echo "FAIL  $label (see $out/logs/$label.log)"
+    fail=$((fail + 1))
+  fi
+done
+echo "coverage: ${#results[@]} runs took $((SECONDS - start)) s"
+
+if [ $fail -gt 0 ]; then
+  echo "coverage: $fail builds or runs failed, no figure is reported"
+  exit 1
+fi
+./dv/coverage/report.sh "$out"
