@@ -11,14 +11,14 @@ dats=("$out"/dat/*.dat)
 rm -rf "$out/merged" "$out/annotated"
 mkdir -p "$out/merged/files"
 
-# Verilator joins the instances of a module within one run but keeps the
-# hierarchy in the key, so the same line reached from two testbenches would
-# count as two points. The hierarchy is removed before the merge so that a
-# point counts as hit when any run hit it.
+# Verilator keeps the hierarchy of a run and the parameter set of a module in
+# the key, so the same source point reached from two testbenches, or by two
+# specializations of a module, would count twice. Both are removed before the
+# merge, so a point counts as hit when any run hit it.
 sep=$'\x01'
 for dat in "${dats[@]}"; do
   grep -q "^C '" "$dat" || { echo "coverage: $dat holds no point"; exit 1; }
-  sed -E "s/${sep}h\x02[^']*'/'/" "$dat" >"$out/merged/$(basename "$dat")"
+  perl -pe "s/\x01h\x02[^']*'/'/; s/(\x01page\x02[^\x01']*?)__[^\x01']*/\$1/" "$dat" >"$out/merged/$(basename "$dat")"
 done
 if ! verilator_coverage --write "$out/merged/all.dat" "$out"/merged/*.dat >"$out/merged/write.log" 2>&1; then
   echo "coverage: verilator_coverage could not merge the data"; cat "$out/merged/write.log"; exit 1
