@@ -1769,3 +1769,264 @@ above.
      - pass. 48 P header credits of the old partition were in use at once
        after the quiesce, and the init values read 24 and 128 after the
        next link-up.
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the design with
+Verilator's own coverage. ``dv/coverage/run.sh`` builds every unit testbench
+with ``--coverage-line`` and ``--coverage-user`` added to the options of the
+test runner, runs each once with the runner's plusargs
+(``+verilator+rand+reset+2 +verilator+seed+7``) and hands the data to
+``dv/coverage/report.sh``. That script merges the data with
+``verilator_coverage --write``, takes the summary of ``verilator_coverage``
+for each design file, and prints the points hit and the total per file and
+for the design. The goal is 90% of the line and branch points of the design,
+with a written reason for every exclusion, and every cover point of the test
+plan hit.
+
+A line point is a block of statements and a branch point is one arm of an
+``if``, a ``case`` or a conditional operator, as Verilator counts them. The
+design files are ``rtl/*.sv`` without the checker modules (``rtl/*_chk.sv``).
+Points in the checkers, the testbenches and the RAM macro models are measured
+but left out of the figures. Code that a build define removes has no point in
+a build without it, and every unit testbench builds the default options
+(``lbn_ram_macro_tb`` also defines ``LBN_RAM_MACROS``).
+
+Verilator keys every point by the instance path of its run and by the
+parameter set of its module. The report drops both from the key before the
+merge, so a source point counts once and is hit when any run and any
+parameter set reached it. A file that several unit testbenches compile gets
+the union of their runs. This matters because a unit testbench exercises its
+own unit, and a FIFO or RAM inside it only as far as that unit uses it.
+
+.. list-table:: Coverage settings
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``JOBS``, ``VJOBS``, ``TESTS``
+     - as for ``make test``
+     - builds and runs at once, compile jobs per build, labels selected
+   * - ``COVER_TIMEOUT``
+     - 2400 s
+     - wall-clock limit of one run, twice the runner's because the counters
+       slow the simulation
+   * - ``COVER_TOP``
+     - 0
+     - 1 adds the top-level tests and option builds of ``make test``
+
+The target fails when a tool is missing, a build or a run fails, a run that
+passed writes no data, or ``verilator_coverage`` cannot merge the data or
+gives no summary for a file. A listed known failure of a top-level test does
+not fail it, and its data is kept if the run wrote any. When every step ran,
+the target still exits with status 2 and names the part that is missed if the
+goal is not met. Each design file that no run compiled is named as not
+measured, and its points are unknown, so the goal is not met while any is
+left. It is not part of CI.
+
+The annotated sources are written to ``build/coverage/annotated`` (a line that
+starts with ``%`` holds a point never reached), and the merged design data to
+``build/coverage/merged/rtl.dat``. ``dv/coverage/exclusions.txt`` lists every
+excluded line range with its reason. It holds one range, the body of
+``fold_matrix`` in ``lbn_crc32``, which only sets two localparams and so runs
+at elaboration and never in simulation.
+
+There is no cover point in the project yet. ``cover property`` appears in no
+file of ``rtl/`` or ``dv/`` (the ``cover`` statements of the tracker proof
+harness are read by SymbiYosys only), so the cover-point part of the goal is
+not met and the report says so.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` on the unit testbenches
+with ``JOBS=2 VJOBS=2``. The 15 builds took 2,027 s of wall time on the shared
+machine, and the 15 runs 490 s. Every run passed. The top-level tests and the
+option builds were not run with coverage, so ``lbn_d2d`` has no figure.
+
+.. list-table:: Line and branch coverage of the design files (``make coverage``)
+   :header-rows: 1
+
+   * - File
+     - Line points hit
+     - Branch points hit
+     - Lines and branches
+   * - ``lbn_arbiter.sv``
+     - 63 of 63
+     - 83 of 84
+     - 99.3%
+   * - ``lbn_cpl_tracker.sv``
+     - 9 of 9
+     - 8 of 8
+     - 100.0%
+   * - ``lbn_crc32.sv``
+     - 6 of 6
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_credit_mgr.sv``
+     - 51 of 52
+     - 60 of 62
+     - 97.4%
+   * - ``lbn_d2d.sv``
+     - not measured
+     - not measured
+     - no unit testbench
+   * - ``lbn_deframer.sv``
+     - 69 of 70
+     - 79 of 80
+     - 98.7%
+   * - ``lbn_egress.sv``
+     - 72 of 73
+     - 58 of 58
+     - 99.2%
+   * - ``lbn_egress_track.sv``
+     - 15 of 15
+     - 20 of 20
+     - 100.0%
+   * - ``lbn_firewall.sv``
+     - 5 of 5
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_flit_fifo.sv``
+     - 12 of 12
+     - 20 of 20
+     - 100.0%
+   * - ``lbn_flit_packer.sv``
+     - 77 of 77
+     - 84 of 86
+     - 98.8%
+   * - ``lbn_host_state.sv``
+     - 106 of 107
+     - 94 of 96
+     - 98.5%
+   * - ``lbn_ingress.sv``
+     - 74 of 74
+     - 96 of 110
+     - 92.4%
+   * - ``lbn_lane_align.sv``
+     - 14 of 16
+     - 8 of 8
+     - 91.7%
+   * - ``lbn_lane_map.sv``
+     - 11 of 11
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_link_rx.sv``
+     - 26 of 26
+     - 26 of 26
+     - 100.0%
+   * - ``lbn_link_tx.sv``
+     - 36 of 36
+     - 80 of 80
+     - 100.0%
+   * - ``lbn_mgmt.sv``
+     - 28 of 32
+     - 32 of 38
+     - 85.7%
+   * - ``lbn_order_queue.sv``
+     - 33 of 33
+     - 54 of 54
+     - 100.0%
+   * - ``lbn_phy_pkg.sv``
+     - none
+     - none
+     - no point
+   * - ``lbn_phy_rx.sv``
+     - 69 of 72
+     - 84 of 84
+     - 98.1%
+   * - ``lbn_phy_rx_watch.sv``
+     - 17 of 17
+     - 12 of 12
+     - 100.0%
+   * - ``lbn_phy_tx.sv``
+     - 26 of 30
+     - 40 of 40
+     - 94.3%
+   * - ``lbn_pkg.sv``
+     - none
+     - none
+     - no point
+   * - ``lbn_ram_1r1w.sv``
+     - 5 of 5
+     - 12 of 12
+     - 100.0%
+   * - ``lbn_ram_1rw.sv``
+     - 4 of 4
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_regs.sv``
+     - 73 of 74
+     - 61 of 62
+     - 98.5%
+   * - ``lbn_regs_events.sv``
+     - 20 of 20
+     - 22 of 22
+     - 100.0%
+   * - ``lbn_replay_buf.sv``
+     - 0 of 0
+     - 2 of 2
+     - 100.0%
+   * - ``lbn_rst_sync.sv``
+     - 1 of 1
+     - 2 of 2
+     - 100.0%
+   * - ``lbn_sync_bit.sv``
+     - 1 of 1
+     - 2 of 2
+     - 100.0%
+   * - ``lbn_sync_fifo.sv``
+     - 8 of 8
+     - 16 of 16
+     - 100.0%
+   * - ``lbn_sync_handshake.sv``
+     - 7 of 7
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_tlp_store.sv``
+     - none
+     - none
+     - no point
+   * - ``lbn_tlp_store_core.sv``
+     - 33 of 33
+     - 42 of 42
+     - 100.0%
+   * - ``lbn_train_ctrl.sv``
+     - 34 of 34
+     - 30 of 32
+     - 97.0%
+   * - ``lbn_trk_free_list.sv``
+     - 6 of 6
+     - 14 of 14
+     - 100.0%
+   * - ``lbn_trk_host.sv``
+     - 81 of 81
+     - 101 of 104
+     - 98.4%
+   * - ``lbn_trk_pkg.sv``
+     - none
+     - none
+     - no point
+   * - design, 2,384 of 2,436 points
+     - 1,092 of 1,110
+     - 1,292 of 1,326
+     - 97.9%
+
+The design reaches 97.9% of its line and branch points over the files that
+were measured, above the 90% goal, but the goal is not met as a whole. The
+points of ``lbn_d2d.sv``, which no unit testbench compiles, are unknown until
+the top-level tests run with coverage (``COVER_TOP=1``), and there are no
+cover points. The files below 95% are ``lbn_mgmt.sv`` (85.7%),
+``lbn_lane_align.sv`` (91.7%), ``lbn_ingress.sv`` (92.4%) and
+``lbn_phy_tx.sv`` (94.3%). ``lbn_pkg.sv``, ``lbn_phy_pkg.sv``,
+``lbn_trk_pkg.sv`` and ``lbn_tlp_store.sv`` get no point from Verilator.
+
+Counted by Verilator's own keys, one point per testbench and parameter set,
+the same data gives 5,132 of 5,528 points (92.8%). Note that Verilator can
+count a function body lower than its calls. The body of ``train_word`` in
+``lbn_phy_tx`` shows no hit, although its call in the training loop was
+counted 3,314,694 times, so some of the points shown as missed are counting
+artefacts. They are not excluded, because the arms actually taken cannot be
+read from the data.

@@ -139,7 +139,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 11, which reaches the first timeout decision but no abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on the tracker of the previous landing (16.6 minutes). The harness now drives the end, nullify, open and split inputs by the deframer's rules. It was not run again on this landing's tracker (a completion opened in the cycle of a far-host loss is not live) and deframer (a beat judged by the host state of its stage 0 cycle), and its deframer model still follows the old timing, so requests that meet a far-lost edge stay out of the end bound. k-induction was not run on this harness. |
-| No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
+| The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | Seen by review, no test yet: the last continuation segment of a completion that its tracker cuts runs from one beat into the next, and the next completion of the host follows it in the second beat. The cut's abort then waits for that completion's commit and would end it instead | Deframer cut abort (design review L4). The deframer checker reports it if it occurs. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 256 cycles later | Slightly fewer usable entries under heavy read traffic. |
