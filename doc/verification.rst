@@ -1828,7 +1828,8 @@ left. It is not part of CI.
 
 The annotated sources are written to ``build/coverage/annotated`` (a line that
 starts with ``%`` holds a point never reached), and the merged design data to
-``build/coverage/merged/rtl.dat``. ``dv/coverage/exclusions.txt`` lists every
+``build/coverage/merged/rtl.dat``. ``dv/coverage/report.sh <folder>`` repeats
+the report on the data of an earlier run in ``<folder>/dat``. ``dv/coverage/exclusions.txt`` lists every
 excluded line range with its reason. It holds one range, the body of
 ``fold_matrix`` in ``lbn_crc32``, which only sets two localparams and so runs
 at elaboration and never in simulation.

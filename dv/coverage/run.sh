@@ -39,6 +39,14 @@ run_case() {
   [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"
 }
 
+# the files of a list, with the lists it includes, for the report
+expand() {
+  local line
+  while read -r line; do
+    if [[ $line =~ ^-f\ +(.+)$ ]]; then expand "${BASH_REMATCH[1]}"; else echo "$line"; fi
+  done <"$1"
+}
+
 is_known() { [ -f "$known" ] && grep -qE "^$1( |$)" "$known"; }
 
 # the unit testbenches, and the top-level cases of make test with COVER_TOP=1
@@ -76,7 +84,7 @@ for c in "${cases[@]}"; do
   IFS='|' read -r label list top args <<<"$c"
   [ -n "${built[$top]:-}" ] && continue
   built[$top]=1
-  cp "$list" "$out/lists/$top.f"
+  expand "$list" >"$out/lists/$top.f"
   if [ "${top#lbn_top_tb}" != "$top" ]; then builds=("$top|$list" "${builds[@]}"); else builds+=("$top|$list"); fi
 done
 start=$SECONDS
