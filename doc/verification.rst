@@ -1818,8 +1818,9 @@ own unit, and a FIFO or RAM inside it only as far as that unit uses it.
      - 1 adds the top-level tests and option builds of ``make test``
 
 The target fails when a tool is missing, a build or a run fails, a run that
-passed writes no data, or ``verilator_coverage`` cannot merge the data or
-gives no summary for a file. A listed known failure of a top-level test does
+passed writes no data, a line of the exclusion table has no range or reason,
+or ``verilator_coverage`` cannot merge the data or gives no summary for a
+file. A listed known failure of a top-level test does
 not fail it, and its data is kept if the run wrote any. When every step ran,
 the target still exits with status 2 and names the part that is missed if the
 goal is not met. Each design file that no run compiled is named as not
@@ -1829,8 +1830,9 @@ left. It is not part of CI.
 The annotated sources are written to ``build/coverage/annotated`` (a line that
 starts with ``%`` holds a point never reached), and the merged design data to
 ``build/coverage/merged/rtl.dat``. ``dv/coverage/report.sh <folder>`` repeats
-the report on the data of an earlier run in ``<folder>/dat``. ``dv/coverage/exclusions.txt`` lists every
-excluded line range with its reason. It holds one range, the body of
+the report on the data of an earlier run in ``<folder>/dat``.
+``dv/coverage/exclusions.txt`` lists every excluded line range with its
+reason. It holds one range, the body of
 ``fold_matrix`` in ``lbn_crc32``, which only sets two localparams and so runs
 at elaboration and never in simulation.
 
