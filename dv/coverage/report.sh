@@ -35,8 +35,8 @@ done
 # excluded line ranges, each with its reason
 table=dv/coverage/exclusions.txt
 [ -f "$table" ] || { echo "coverage: $table not found"; exit 1; }
-if ! awk -v sep="$sep" -v stx=$'\x02' -v dropfile="$out/merged/excluded.dat" '
-    FNR == NR {
+if ! awk -v sep="$sep" -v dropfile="$out/merged/excluded.dat" '
+    FILENAME == ARGV[1] {
       if ($0 ~ /^#/ || $0 ~ /^[ \t]*$/) next
       if (NF < 3 || $2 !~ /^[0-9]+-[0-9]+$/) { print "coverage: bad exclusion line: " $0 > "/dev/stderr"; bad = 1; next }
       split($2, range, "-"); file[++rows] = $1; low[rows] = range[1]; high[rows] = range[2]
