@@ -252,8 +252,9 @@ Results
 -------
 
 All figures below were measured with ``make synth`` (``UNIT=<module>`` for a
-unit) on the RTL in the working tree at the time of each run. They are
-post-synthesis, with ideal clocks and no wire load. Slack is in ps at the slow
+unit) on the RTL in the working tree at the time of each run. Each table says
+whether its run was made on the sources of this landing or of an earlier one.
+The figures are post-synthesis, with ideal clocks and no wire load. Slack is in ps at the slow
 (WC) and fast (BC) corners. "Internal" is the worst path between registers or
 macros, and "port" the worst path that starts or ends at a port and so carries
 a port budget.
@@ -261,7 +262,8 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
+The figures of this section are from an earlier landing, before the
+cut-through data path. ``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
 whose load average stayed between 15 and 30 on its 8 cores during the run.
 Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
 conversion to OpenROAD one minute and the timing report six minutes. The
@@ -531,12 +533,159 @@ its 80 tiles.
 Units
 ~~~~~
 
-Every unit in the table below was mapped with the speed script, except
+Five units of the cut-through data path were synthesized again on the
+sources of this landing on 21 December 2026, each with
+``make synth UNIT=<module>``, the speed script and hierarchical mapping. Each
+run took between 5 and 10 minutes on the shared machine, whose load average
+stayed between 12 and 19 on its 8 cores while the full top ran beside them.
+The synthesis check reported no problem in any of them. Flops are the
+sequential cells of the synthesized netlist, and the area is the Yosys area
+after mapping, macros included.
+
+.. list-table:: Post-synthesis timing per unit, this landing (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Flops
+     - Area (um2)
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``lbn_arbiter``
+     - 23,798
+     - 0
+     - 1,254
+     - 2,692
+     - 501.6
+     - -401.3
+     - 1224.9
+     - 199.4
+   * - ``lbn_deframer``
+     - 34,913
+     - 0
+     - 5,281
+     - 4,690
+     - 588.5
+     - -184.3
+     - 1260.5
+     - 306.4
+   * - ``lbn_egress``
+     - 60,458
+     - 31
+     - 6,507
+     - 16,041
+     - -86.6
+     - 85.3
+     - 938.2
+     - 525.3
+   * - ``lbn_ingress``
+     - 12,560
+     - 0
+     - 1,657
+     - 1,680
+     - 350.9
+     - -122.0
+     - 1146.4
+     - 552.0
+   * - ``lbn_tlp_store``
+     - 24,548
+     - 11
+     - 2,525
+     - 6,036
+     - 796.7
+     - 92.5
+     - 1365.4
+     - 735.1
+
+All clocks are ``clk_core``. ``lbn_egress`` is the only unit that misses
+533 MHz between registers. The arbiter, deframer and ingress fail on port
+paths only, which in the unit run carry the full core port budget at both
+ends. Their slack in the full top, where the far side is real logic, is given
+under Full top. The egress store in ``lbn_egress`` has 31 tiles
+(``fakeregfile_128x64``, 8,531 um2), and its standard cells take 7,510 um2, of
+which 2,387 um2 are sequential.
+
+.. list-table:: Failing setup paths of the units at WC, this landing (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Start and end
+     - Endpoints
+     - Worst slack
+     - Depth (cells)
+     - What makes it long
+   * - ``lbn_egress``
+     - ``u_store.u_core/posted_popped_q`` to ``out_slots_q`` and
+       ``data_used_q`` of the class queues
+     - 13
+     - -86.6
+     - 44
+     - The ordering check of a class queue (``head.stamp - posted_popped``
+       against the posted backlog) makes its head eligible. The egress class
+       pick turns the eligible heads into ``pop``, and ``pop``, buffered to
+       about 50 loads, adds the popped head's slot count in the
+       ``out_slots_next`` adder of the queue. The round robin makes the pop of
+       one class depend on the eligibility of the others.
+   * - ``lbn_egress``
+     - ``wr_data_class_q`` to ``void_slots_q``
+     - 2
+     - -53.5
+     - 41
+     - The void skip of the written class (``void_slots_q`` against the write
+       count) sets the store write count. That count goes through the
+       written-slot adder and the committed minus written subtraction of
+       ``lbn_egress_track`` to ``missing``, which is added to ``void_slots_q``
+       at a re-initialization.
+   * - ``lbn_egress``
+     - ``wr_data_class_q`` to ``cur_dead_q``
+     - 1
+     - -13.5
+     - 41
+     - The same chain as above, ending in ``dying`` and the reader's
+       ``cur_short`` test.
+   * - ``lbn_arbiter``
+     - port ``cm_arb_cpl_hdr_avail`` to port ``arb_st_pop``
+     - 12
+     - -401.3
+     - 23
+     - The completion header space of the credit manager decides the NP grant
+       and with it the store pop without a register, so both port budgets
+       fall on one path.
+   * - ``lbn_deframer``
+     - port ``lrx_dfr_beat_idx`` to ports ``dfr_trk_end`` and
+       ``dfr_trk_req_open``
+     - 5
+     - -184.3
+     - 17
+     - The stage-0 slot parse drives the tracker's end and open flags without
+       a register, so both port budgets fall on one path.
+   * - ``lbn_ingress``
+     - port ``st_ing_rel_class`` to ``pend_data_q`` and ``pend_hdr_q``
+     - 27
+     - -122.0
+     - 27 to 28
+     - The store release is decoded by class and added to the pending credit
+       counts, and the gap to the held credits is computed in the same cycle.
+
+The egress pick through the 640-entry dead-flag mux of ``lbn_egress_track``
+does not fail. Its worst path, from ``pop_ptr_q`` through the header base add
+and the mux to ``out_slots_q``, keeps 18.1 ps at WC, and the worst path from a
+``dead_q`` flag keeps 260.4 ps. The post-synthesis hold slack of
+``lbn_tlp_store`` at its header tile write data is -10.0 ps in the unit run,
+at a port with the 40 ps minimum input delay, and is left to hold repair.
+
+The other units were not synthesized again, among them ``lbn_cpl_tracker``
+and ``lbn_trk_host``, which have changed since. Their figures below are from an
+earlier landing, before the cut-through data path, and are kept for reference.
+Every unit in that table was mapped with the speed script, except
 ``lbn_cpl_tracker``, which uses the area script as the full top does. Units
 marked flat were synthesized before ``SYNTH_HIERARCHICAL`` was set and are
 otherwise identical runs.
 
-.. list-table:: Post-synthesis timing per unit (``make synth UNIT=<module>``)
+.. list-table:: Post-synthesis timing of the other units, earlier landing (``make synth UNIT=<module>``)
    :header-rows: 1
 
    * - Unit
@@ -547,14 +696,6 @@ otherwise identical runs.
      - WC port
      - BC internal
      - BC port
-   * - ``lbn_arbiter`` (flat)
-     - ``clk_core``
-     - 12,064
-     - 0
-     - 260
-     - -358
-     - 1088
-     - 502
    * - ``lbn_cpl_tracker``
      - ``clk_core``
      - 153,438
@@ -579,22 +720,6 @@ otherwise identical runs.
      - 131
      - 1252
      - 746
-   * - ``lbn_deframer``
-     - ``clk_core``
-     - 31,279
-     - 0
-     - 1113
-     - 166
-     - 1505
-     - 469
-   * - ``lbn_egress``
-     - ``clk_core``
-     - 39,032
-     - 31
-     - 269
-     - -34
-     - 1115
-     - 626
    * - ``lbn_firewall`` (flat)
      - ``clk_core``
      - 2,283
@@ -635,14 +760,6 @@ otherwise identical runs.
      - 662
      - 1591
      - 710
-   * - ``lbn_ingress``
-     - ``clk_core``
-     - 8,194
-     - 0
-     - 1007
-     - 589
-     - 1465
-     - 690
    * - ``lbn_lane_align``
      - ``clk_rx``
      - 1,417
@@ -715,14 +832,6 @@ otherwise identical runs.
      - 1033
      - 1624
      - 1066
-   * - ``lbn_tlp_store``
-     - ``clk_core``
-     - 22,186
-     - 11
-     - 804
-     - 278
-     - 1337
-     - 820
    * - ``lbn_train_ctrl``
      - ``clk_core``
      - 2,098
@@ -740,28 +849,18 @@ otherwise identical runs.
      - 1002
      - 558
 
-Every unit meets its clock between registers at both corners after synthesis.
-Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
-``lbn_egress``), and six more port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
+On the earlier landing every one of these units met its clock between
+registers at both corners. ``lbn_cpl_tracker`` missed at a port by 0.1 ps, and
+five more port paths had less than 250 ps left. They are listed below with the
+RTL structure that makes them long.
 
-.. list-table:: Paths for the designers
+.. list-table:: Paths for the designers, earlier landing
    :header-rows: 1
 
    * - Unit
      - Path
      - Slack (WC)
      - What makes it long
-   * - ``lbn_arbiter``
-     - ``st_arb_head`` to ``deficit_q``
-     - -358 (port), 260 from ``np_need_slots_q`` (internal)
-     - One cycle holds the expired lookup of the NP head (``trk_arb_expired``
-       indexed by the head's ``trk_idx``, a 512-to-1 selection), the per-class
-       eligibility, the class and host round robin, the selection of the
-       picked head entry, its cost add and the deficit update with its clamp
-       (about 30 levels). The path closes only if ``st_arb_head`` leaves a
-       flop with less than about 200 ps of logic, and in the full top it keeps
-       125.5 ps from the ingress stores. The expired flag can be registered
-       with the head prefetch, as ``np_need_*_q`` already is.
    * - ``lbn_link_tx``
      - ``cfg_ack_timer`` to ``ltx_cm_upd_taken``
      - 57 (port)
@@ -781,23 +880,6 @@ Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
      - 214 (port)
      - ``link_reset`` reaches the store read request through the packer
        without a register. It closes if ``link_reset`` leaves a flop at its source.
-   * - ``lbn_egress``
-     - ``dfr_eg_hdr_valid`` to ``data_used_q`` of a queue
-     - -34 (port), 269 from ``posted_popped_q`` to ``unread_q`` (internal)
-     - The deframer's header valid adds the TLP's slot count to the queue
-       usage counter in the same cycle. The deframer already drives
-       ``dfr_eg_hdr_valid`` from a flop, and in the full top the path keeps
-       260.8 ps, so the unit miss comes from the 560 ps input budget.
-       Internally, the ordering check
-       (``head.stamp - posted_popped`` and its compare) decides the pop that
-       updates ``unread_q`` in one cycle.
-   * - ``lbn_deframer``
-     - ``lrx_dfr_beat_idx`` to ``dfr_trk_req_valid``
-     - 166 (port)
-     - The slot parse of the beat (continuation length, prefix position and
-       prefix selection) drives the tracker request and its header without a
-       register, so the parse and the tracker's first lookup stage share one
-       cycle. Registering the request at the deframer output removes it.
    * - ``lbn_cpl_tracker``
      - ``arb_trk_grant_idx`` to ``p1_dyn_fwd_data_q`` of a host
      - -0.1 (port), 44 from ``scan_ptr_q`` to the scan RAM write data
