@@ -262,8 +262,13 @@ a port budget.
 Full top
 ~~~~~~~~
 
-The figures of this section are from an earlier landing, before the
-cut-through data path. ``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
+``make synth`` on ``lbn_d2d`` was started on the sources of this landing on
+21 December 2026 at 11:43 UTC and had not finished when these notes were
+written. After 77 minutes Yosys was still in ABC, mapping the second of the
+four tracker hosts, so no figure of this landing is given for the full top.
+
+The figures below are from an earlier landing, before the cut-through data
+path. ``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
 whose load average stayed between 15 and 30 on its 8 cores during the run.
 Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
 conversion to OpenROAD one minute and the timing report six minutes. The

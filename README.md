@@ -97,10 +97,9 @@ it.
 | 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.6 and 84.7 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
-| worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path, +260.8 ps in the full top); register-to-register paths all positive | `make synth UNIT=<unit>` |
-| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 58 min; core +21.8 ps (port) and +31.5 ps (internal), transmit word +1,122 ps, receive word +768 ps | `make synth` |
-| full-size cells and area | | 746,095 cells, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 172,013 um2 | `make synth` |
-| `lbn_cpl_tracker` worst setup slack, slow corner | 0 ps or more | +44.2 ps internal, -0.1 ps port | `make synth UNIT=lbn_cpl_tracker` |
+| worst post-synthesis setup slack, 533 MHz, slow corner, `lbn_arbiter`, `lbn_deframer`, `lbn_egress`, `lbn_ingress` and `lbn_tlp_store` | 0 ps or more | -86.6 ps between registers in `lbn_egress` (16 endpoints). Unit port paths miss by 401.3 ps (`lbn_arbiter`), 184.3 ps (`lbn_deframer`) and 122.0 ps (`lbn_ingress`). `lbn_tlp_store` meets with 92.5 ps | `make synth UNIT=<unit>` |
+| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | not finished (started at 11:43 UTC on 21 December 2026, Yosys still in ABC after 77 minutes) | `make synth` |
+| full-size cells and area | | not finished (same run) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -120,11 +119,13 @@ consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
   and header slot and four data slots), which leaves 192 Gb/s of TLP data on
   the 256 Gb/s of the lanes. A 128-byte completion takes nine slots, eight of
   them data, which gives 213.3 Gb/s. Four hosts reading are bound by each
-  host's far NP ring as above. Synthesis ran unit by unit on ASAP7 with the RAM macros.
-The full-size top and the tracker were synthesized with ABC's area script on
-the sources of an earlier landing, before the two-lane timeout scan, the
-arbiter, egress and store changes of this one. No unit has been placed and
-routed to sign-off.
+  host's far NP ring as above.
+
+The synthesis figures are post-synthesis on ASAP7 with the RAM macros, on the
+sources of this landing. The completion tracker and the units not named above
+were not synthesized again, and their figures in the implementation notes
+(Implementation, Results) are from an earlier landing. No unit has been placed
+and routed to sign-off.
 
 ## Known issues
 
@@ -147,5 +148,5 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | No top-level test sends a malformed NP or an NP with data across a far-host loss | The ingress answers such NPs with a Completer Abort, covered by `lbn_ingress_flush_tb` only. The ingress also reports itself busy while a cut-off NP's data beat is owed, so a controller that never sends that beat holds the far drain until the drain timer. |
 | The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
-| Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since, among them the egress count of slots owed after a re-initialization, which puts a compare and a subtract in front of the store write adders. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
+| `lbn_egress` misses 533 MHz between registers by 86.6 ps after synthesis, and the full-size `make synth` of this landing had not finished when these figures were written | Three path groups fail. The ordering check of a class queue decides the egress class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps. The unit port paths of `lbn_arbiter` and `lbn_deframer` (both port budgets on one path) and of `lbn_ingress` (an input into the pending credit counts) fail by up to 401.3 ps, and whether they close in the full top is not known. The completion tracker, with its two 256-deep scan-lane queues, was not synthesized on this landing. `make pnr` has not been run on the full top. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
