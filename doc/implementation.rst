@@ -262,39 +262,34 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` was started on the sources of this landing on
-21 December 2026 at 11:43 UTC and had not finished when these notes were
-written. After 77 minutes Yosys was still in ABC, mapping the second of the
-four tracker hosts, so no figure of this landing is given for the full top.
+``make synth`` on ``lbn_d2d`` ran on the sources of this landing on
+21 December 2026 from 11:43 to 13:19 UTC, 96 minutes on the shared machine,
+whose load average stayed between 12 and 19 on its 8 cores. Yosys took
+90 minutes (3,975 s of CPU, of which ABC used 2,502 s), the conversion to
+OpenROAD two minutes and the timing report three minutes. The synthesis check
+reported no problem.
 
-The figures below are from an earlier landing, before the cut-through data
-path. ``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
-whose load average stayed between 15 and 30 on its 8 cores during the run.
-Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
-conversion to OpenROAD one minute and the timing report six minutes. The
-synthesis check reported no problem. The list of worst paths per pair of
-instances was added to the report after this run and was produced by running
-the report step again on the same netlist.
-
-.. list-table:: Full top after synthesis (``make synth``)
+.. list-table:: Full top after synthesis (``make synth``, this landing)
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Standard cells
-     - 746,095
+   * - Cells, macros included
+     - 1,084,633
    * - ``fakeregfile_128x64`` macros
      - 248
    * - ``fakeram7_256x256`` macros
      - 2
+   * - Flops
+     - 137,517
    * - Area, standard cells
-     - 98,263 um2, of which 35,428 um2 in sequential cells
+     - 141,910 um2, of which 50,694 um2 in sequential cells
    * - Area, macros
      - 73,750 um2
    * - Area, total
-     - 172,013 um2
+     - 215,660 um2
 
-.. list-table:: Post-synthesis slack of the full top (``make synth``)
+.. list-table:: Post-synthesis slack of the full top (``make synth``, this landing)
    :header-rows: 1
 
    * - Clock
@@ -303,26 +298,27 @@ the report step again on the same netlist.
      - BC internal
      - BC port
    * - ``clk_core``
-     - 31.5
-     - 21.8
-     - 1019.1
-     - 708.2
+     - -966.2
+     - -123.9
+     - 511.2
+     - 619.6
    * - ``clk_tx``
-     - 1122.2
+     - 1075.8
      - 1502.0
-     - 1578.0
+     - 1549.8
      - 1555.3
    * - ``clk_rx``
-     - 768.2
+     - 811.9
      - 1470.0
-     - 1407.4
+     - 1432.5
      - 1485.9
 
-Every clock meets its period at both corners after synthesis. The worst hold
+``clk_core`` misses its period at WC by 966.2 ps between registers and by
+123.9 ps from a port. Both word clocks meet at both corners. The worst hold
 slack is -1.3 ps at BC, from the ingress header output to the write data of
 its header tile, and is left to hold repair after clock tree synthesis.
 
-.. list-table:: Worst setup paths of the full top at WC (``make synth``)
+.. list-table:: Worst setup path per pair of instances at WC (``make synth``, this landing)
    :header-rows: 1
 
    * - Clock
@@ -330,96 +326,56 @@ its header tile, and is left to hold repair after clock tree synthesis.
      - End
      - Slack
    * - ``clk_core``
-     - port ``host_link_up[1]``
-     - ``g_host[1].u_egress/u_store/g_ido.pending_q[29]``
-     - 21.8
+     - ``g_host[3].u_ing_store/posted_committed_q[0]``
+     - ``g_host[3].u_ing_store/g_ido.pending_q[47]``
+     - -966.2
    * - ``clk_core``
-     - ``g_host[3].u_egress/u_store/posted_committed_q[0]``
-     - ``g_host[3].u_egress/u_store/g_queue[2].u_queue/unread_q[8]``
-     - 31.5
+     - ``g_host[3].u_ing_store/posted_committed_q[0]``
+     - ``g_ido.pending_q`` of the stores of hosts 0 to 2
+     - -900.9 to -906.9
    * - ``clk_core``
-     - port ``host_hot_reset[2]``
-     - ``g_host[2].u_egress/u_store/g_ido.pending_q[29]``
-     - 38.7
+     - port ``host_link_up[0]``
+     - ``g_host[0].u_ing_store/g_ido.pending_q[99]``
+     - -123.9
    * - ``clk_core``
-     - ``u_cpl_tracker/scan_ptr_q[4]``
-     - write data of a scan RAM tile of ``u_cpl_tracker/g_host[0].u_host``
-     - 66.4
+     - port ``host_link_up`` of hosts 1 to 3
+     - ``g_ido.pending_q`` of their ingress stores
+     - -81.8 to -84.5
    * - ``clk_core``
-     - ``u_arbiter/arb_pk_entry[1]``
-     - ``u_cpl_tracker/g_host[2].u_host/p1_dyn_fwd_data_q[7]``
-     - 104.0
+     - port ``host_hot_reset[1]``
+     - ``g_host[1].u_egress/u_store.u_core/g_queue[1].u_queue/data_used_q[8]``
+     - -7.4
    * - ``clk_core``
-     - ``g_host[1].u_ing_store/posted_committed_q[0]``
-     - ``u_arbiter/arb_pk_entry[173]``
-     - 125.5
+     - port ``host_link_up[2]`` and ``host_hot_reset`` of hosts 0 and 3
+     - ``data_used_q`` of an egress class queue
+     - 3.2 to 64.1
+   * - ``clk_tx``
+     - ``u_phy_tx/flit_word_q[0]``
+     - ``u_phy_tx/phy_tx_data[534]``
+     - 1075.8
    * - ``clk_rx``
      - ``u_phy_rx/ctrl_map_q[7]``
-     - ``u_phy_rx/u_watch/train_seen``
-     - 768.2
-   * - ``clk_tx``
-     - ``u_tx_fifo/rd_slot_q[1]``
-     - ``u_phy_tx/phy_tx_data[532]``
-     - 1122.2
+     - ``u_phy_rx/u_watch/marker_b_hist_q[0]``
+     - 811.9
 
-The egress ordering path is the same in the four hosts (87.8 ps in hosts 0
-to 2). The ports ``host_link_up`` and ``host_hot_reset`` reach the egress
-flush without a register (``lbn_host_state`` drives ``egr_flush`` from
-``!local_ok``), and the flush decides the pop that updates the ID-based
-ordering table of the store in the same cycle. Registering ``local_ok`` in
-``lbn_host_state`` removes this port path.
+The 2,000 worst ``clk_core`` endpoints all end in the four ingress stores,
+and the worst of each pair ends in the ID-based ordering table
+(``g_ido.pending_q``). The worst path has 72 cells in one cycle. The ordering check of a class queue in one
+host's ingress store (the posted stamp against ``posted_committed_q``) makes
+its head eligible, the arbiter's class and host round robin turns the
+eligible heads of all four hosts into ``arb_st_pop``, and the pop updates the
+pending table of each store in the same cycle. Because the host round robin
+joins the four stores, a head of host 3 reaches the tables of hosts 0 to 2.
+In the unit runs this loop was cut at the ports of ``lbn_arbiter`` and
+``lbn_tlp_store``. The port paths start at ``host_link_up`` and
+``host_hot_reset``, which reach the store flush and the egress queue counters
+without a register. The egress paths that fail in the unit run
+(``posted_popped_q`` to the class queue counters, and the void count) are
+hidden in this report behind the ingress store endpoints.
 
-The unit port paths listed for the designers below become internal paths in
-the full top, where the far side is real logic instead of a port budget. They
-were checked between the two instances on the netlist of ``make synth``.
-
-.. list-table:: Unit port paths in the full top, WC setup (netlist of ``make synth``)
-   :header-rows: 1
-
-   * - From
-     - To
-     - Worst path
-     - Slack
-   * - ``u_deframer``
-     - ``g_host[*].u_egress``
-     - ``dfr_eg_hdr_valid[3]`` (a flop) to the header tile address
-     - 260.8
-   * - ``g_host[*].u_ing_store``
-     - ``u_arbiter``
-     - ``posted_committed_q[0]`` to ``arb_pk_entry``
-     - 125.5
-   * - ``u_cpl_tracker``
-     - ``u_arbiter``
-     - ``state_q[437]`` of host 2 to ``deficit_q[15]``
-     - 888.5
-   * - ``u_arbiter``
-     - ``u_cpl_tracker``
-     - ``arb_pk_entry[1]`` to ``p1_dyn_fwd_data_q[7]`` of host 2
-     - 104.0
-   * - ``u_deframer``
-     - ``u_cpl_tracker``
-     - ``active_q`` to ``p1_grant_fwd_q`` of host 1
-     - 208.8
-   * - ``u_regs``
-     - ``u_link_tx``
-     - ``cfg[67]`` to ``built_beat_q``
-     - 1032.8
-   * - ``u_link_tx``
-     - ``u_credit_mgr``
-     - ``idle_timer_q[2]`` to ``age_q[8]``
-     - 724.4
-   * - ``u_regs``
-     - ``u_credit_mgr``
-     - ``cfg[49]`` to ``cm_ltx_upd``
-     - 642.7
-
-The egress input path that misses by 34 ps in the unit run keeps 260.8 ps in
-the full top, because the deframer already drives ``dfr_eg_hdr_valid`` from a
-flop and the unit run charges it the full 560 ps input budget. The arbiter's
--358 ps unit path likewise keeps 125.5 ps from the ingress stores.
-
-The RAM wrappers put every array above 4,096 bits into tiles. The arrays
-below became macros, and every other array (the flit FIFOs, the packer and
+The RAM wrappers put every array above 4,096 bits into tiles. This run built
+the same 248 and 2 tiles as the earlier landing. The arrays below became
+macros, and every other array (the flit FIFOs, the packer and
 link-layer beat FIFOs and the small queues) stays in flops.
 
 .. list-table:: Arrays built from macros in the full top (``make synth``)
@@ -469,7 +425,7 @@ link-layer beat FIFOs and the small queues) stays in flops.
 The tracker RAMs are 512 words deep, so each takes four tiles however narrow
 it is. The free list uses 9 of the 64 bits of its tiles.
 
-.. list-table:: Largest modules of the full top (``make synth``)
+.. list-table:: Largest modules of the full top, earlier landing (``make synth``)
    :header-rows: 1
 
    * - Module
@@ -509,7 +465,10 @@ Run time of the full top
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ABC maps the kept modules one after another in a single process, so the run
-time of the full top is the sum over its 155 modules. With the speed script,
+time of the full top is the sum over its kept modules (170 on this landing).
+On this landing the full top took 96 minutes, above the hour, with 2,502 s of
+CPU in ABC against 1,287 s on the earlier landing. The four tracker hosts,
+mapped last, took about 20 minutes of it. With the speed script,
 ``make synth UNIT=lbn_trk_host`` spent 502 s of CPU in ABC for one host, most
 of it in the choice computation that the script repeats six times, and took
 25 minutes on the shared machine. The top holds four hosts.
@@ -521,9 +480,11 @@ decode of one of four 9-bit indices (``p1_idx_q``, ``grant_idx``,
 random simulation pattern, so ABC has to separate them with SAT calls. The
 area script computes choices once and then maps with ``map``. It is used for
 ``lbn_cpl_tracker`` and the full top, which hold four hosts each, and with it
-the four hosts took about 11 minutes of the full-top run.
+the four hosts took about 11 minutes of the full-top run of the earlier
+landing.
 
-The area script costs timing. In the full top the egress ordering path
+The area script costs timing. In the full top of the earlier landing the
+egress ordering path
 (``posted_committed_q`` to ``unread_q`` of a queue) keeps 31.5 ps, while the
 same unit mapped with the speed script kept 269 ps from ``posted_popped_q`` to
 ``unread_q``. Within one host of the tracker the worst internal path keeps

@@ -98,8 +98,8 @@ it.
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, `lbn_arbiter`, `lbn_deframer`, `lbn_egress`, `lbn_ingress` and `lbn_tlp_store` | 0 ps or more | -86.6 ps between registers in `lbn_egress` (16 endpoints). Unit port paths miss by 401.3 ps (`lbn_arbiter`), 184.3 ps (`lbn_deframer`) and 122.0 ps (`lbn_ingress`). `lbn_tlp_store` meets with 92.5 ps | `make synth UNIT=<unit>` |
-| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | not finished (started at 11:43 UTC on 21 December 2026, Yosys still in ABC after 77 minutes) | `make synth` |
-| full-size cells and area | | not finished (same run) | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
+| full-size cells and area | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -123,8 +123,8 @@ consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
 
 The synthesis figures are post-synthesis on ASAP7 with the RAM macros, on the
 sources of this landing. The completion tracker and the units not named above
-were not synthesized again, and their figures in the implementation notes
-(Implementation, Results) are from an earlier landing. No unit has been placed
+were not synthesized again on their own, and their unit figures in the
+implementation notes (Implementation, Results) are from an earlier landing. No unit has been placed
 and routed to sign-off.
 
 ## Known issues
@@ -148,5 +148,5 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | No top-level test sends a malformed NP or an NP with data across a far-host loss | The ingress answers such NPs with a Completer Abort, covered by `lbn_ingress_flush_tb` only. The ingress also reports itself busy while a cut-off NP's data beat is owed, so a controller that never sends that beat holds the far drain until the drain timer. |
 | The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
-| `lbn_egress` misses 533 MHz between registers by 86.6 ps after synthesis, and the full-size `make synth` of this landing had not finished when these figures were written | Three path groups fail. The ordering check of a class queue decides the egress class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps. The unit port paths of `lbn_arbiter` and `lbn_deframer` (both port budgets on one path) and of `lbn_ingress` (an input into the pending credit counts) fail by up to 401.3 ps, and whether they close in the full top is not known. The completion tracker, with its two 256-deep scan-lane queues, was not synthesized on this landing. `make pnr` has not been run on the full top. |
+| The core clock misses 533 MHz after synthesis, by 966.2 ps in the full top and by 86.6 ps in `lbn_egress` alone, and the full-size run took 96 minutes | The worst full-top path (72 cells) runs from the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop`, which updates the ID-based ordering tables of all four ingress stores in the same cycle. `host_link_up` reaches the same tables without a register (-123.9 ps). In `lbn_egress` the ordering check of a class queue decides the class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps in the unit run. `make pnr` has not been run on the full top. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
