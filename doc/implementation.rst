@@ -358,6 +358,63 @@ its header tile, and is left to hold repair after clock tree synthesis.
      - ``u_phy_rx/u_watch/marker_b_hist_q[0]``
      - 811.9
 
+The failing ``clk_core`` endpoints of the full top were counted on the same
+netlist with ``find_timing_paths`` in OpenROAD, one path per endpoint and
+recovery checks left out as in the report. 15,061 endpoints fail at WC. They
+fall into these groups.
+
+.. list-table:: Failing setup endpoints of the full top at WC, ``clk_core`` (netlist of ``make synth``, this landing)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+     - Depth (cells)
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - the class queues of the same stores
+     - 10,363
+     - -728.1
+     - 66
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - ``g_ido.pending_q`` of the ingress stores
+     - 640
+     - -966.2
+     - 72
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - other store registers (stamps, open TLP flags) and the ingress
+       discard credit
+     - 100
+     - -600.5
+     - 53 to 60
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - ``u_arbiter`` (deficits, pointers, grant and packer outputs)
+     - 318
+     - -131.1
+     - 47 to 52
+   * - ``u_deframer`` (``active_q``)
+     - ``u_cpl_tracker/g_host[*].u_host``
+     - 2,036
+     - -300.0
+     - 38
+   * - ``g_host[*].u_egress/u_store.u_core``
+     - the egress store and the egress credit and reader registers
+     - 1,486
+     - -304.7
+     - 39 to 53
+   * - ``u_arbiter`` (``arb_trk_discard_idx``)
+     - ``u_cpl_tracker/g_host[*].u_host``
+     - 113
+     - -149.6
+     - 42
+   * - ``g_host[*].u_egress`` (``wr_data_class_q``)
+     - ``void_slots_q`` and the egress store
+     - 5
+     - -90.1
+     - 45 to 49
+
+``clk_tx`` and ``clk_rx`` have no failing data endpoint.
+
 The 2,000 worst ``clk_core`` endpoints all end in the four ingress stores,
 and the worst of each pair ends in the ID-based ordering table
 (``g_ido.pending_q``). The worst path has 72 cells in one cycle. The ordering check of a class queue in one
@@ -369,9 +426,10 @@ joins the four stores, a head of host 3 reaches the tables of hosts 0 to 2.
 In the unit runs this loop was cut at the ports of ``lbn_arbiter`` and
 ``lbn_tlp_store``. The port paths start at ``host_link_up`` and
 ``host_hot_reset``, which reach the store flush and the egress queue counters
-without a register. The egress paths that fail in the unit run
-(``posted_popped_q`` to the class queue counters, and the void count) are
-hidden in this report behind the ingress store endpoints.
+without a register. The egress paths that fail in the unit run fail in
+the full top as well, from the stamp count of the store (``posted_committed_q``)
+and from the void count. The deframer's stage-0 parse and the arbiter's
+discard index reach the tracker hosts' per-entry state in the same cycle.
 
 The RAM wrappers put every array above 4,096 bits into tiles. This run built
 the same 248 and 2 tiles as the earlier landing. The arrays below became
