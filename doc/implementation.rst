@@ -628,8 +628,9 @@ All clocks are ``clk_core``. ``lbn_egress`` is the only unit that misses
 533 MHz between registers. The arbiter, deframer and ingress fail on port
 paths only, which in the unit run carry the full core port budget at both
 ends. In the full top, where the far side is real logic, the arbiter's path
-becomes part of the failing ingress store loop (see Full top), and the
-deframer and ingress paths are not among its worst pairs. The egress store in ``lbn_egress`` has 31 tiles
+becomes part of the failing ingress store loop, the deframer's parse fails
+into the tracker hosts from ``active_q`` (-300.0 ps), and no ingress endpoint
+fails (see Full top). The egress store in ``lbn_egress`` has 31 tiles
 (``fakeregfile_128x64``, 8,531 um2), and its standard cells take 7,510 um2, of
 which 2,387 um2 are sequential.
 
