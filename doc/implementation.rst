@@ -629,8 +629,8 @@ All clocks are ``clk_core``. ``lbn_egress`` is the only unit that misses
 paths only, which in the unit run carry the full core port budget at both
 ends. In the full top, where the far side is real logic, the arbiter's path
 becomes part of the failing ingress store loop, the deframer's parse fails
-into the tracker hosts from ``active_q`` (-300.0 ps), and no ingress endpoint
-fails (see Full top). The egress store in ``lbn_egress`` has 31 tiles
+into the tracker hosts from ``active_q`` (-300.0 ps), and the pending credit
+counts of the ingress do not fail (see Full top). The egress store in ``lbn_egress`` has 31 tiles
 (``fakeregfile_128x64``, 8,531 um2), and its standard cells take 7,510 um2, of
 which 2,387 um2 are sequential.
 
