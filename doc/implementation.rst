@@ -252,8 +252,9 @@ Results
 -------
 
 All figures below were measured with ``make synth`` (``UNIT=<module>`` for a
-unit) on the RTL in the working tree at the time of each run. They are
-post-synthesis, with ideal clocks and no wire load. Slack is in ps at the slow
+unit) on the RTL in the working tree at the time of each run. Each table says
+whether its run was made on the sources of this landing or of an earlier one.
+The figures are post-synthesis, with ideal clocks and no wire load. Slack is in ps at the slow
 (WC) and fast (BC) corners. "Internal" is the worst path between registers or
 macros, and "port" the worst path that starts or ends at a port and so carries
 a port budget.
@@ -261,33 +262,34 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` finished in 58 minutes on the shared machine,
-whose load average stayed between 15 and 30 on its 8 cores during the run.
-Yosys took 50 minutes (2,380 s of CPU, of which ABC used 1,287 s), the
-conversion to OpenROAD one minute and the timing report six minutes. The
-synthesis check reported no problem. The list of worst paths per pair of
-instances was added to the report after this run and was produced by running
-the report step again on the same netlist.
+``make synth`` on ``lbn_d2d`` ran on the sources of this landing on
+21 December 2026 from 11:43 to 13:19 UTC, 96 minutes on the shared machine,
+whose load average stayed between 12 and 19 on its 8 cores. Yosys took
+90 minutes (3,975 s of CPU, of which ABC used 2,502 s), the conversion to
+OpenROAD two minutes and the timing report three minutes. The synthesis check
+reported no problem.
 
-.. list-table:: Full top after synthesis (``make synth``)
+.. list-table:: Full top after synthesis (``make synth``, this landing)
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Standard cells
-     - 746,095
+   * - Cells, macros included
+     - 1,084,633
    * - ``fakeregfile_128x64`` macros
      - 248
    * - ``fakeram7_256x256`` macros
      - 2
+   * - Flops
+     - 137,517
    * - Area, standard cells
-     - 98,263 um2, of which 35,428 um2 in sequential cells
+     - 141,910 um2, of which 50,694 um2 in sequential cells
    * - Area, macros
      - 73,750 um2
    * - Area, total
-     - 172,013 um2
+     - 215,660 um2
 
-.. list-table:: Post-synthesis slack of the full top (``make synth``)
+.. list-table:: Post-synthesis slack of the full top (``make synth``, this landing)
    :header-rows: 1
 
    * - Clock
@@ -296,26 +298,27 @@ the report step again on the same netlist.
      - BC internal
      - BC port
    * - ``clk_core``
-     - 31.5
-     - 21.8
-     - 1019.1
-     - 708.2
+     - -966.2
+     - -123.9
+     - 511.2
+     - 619.6
    * - ``clk_tx``
-     - 1122.2
+     - 1075.8
      - 1502.0
-     - 1578.0
+     - 1549.8
      - 1555.3
    * - ``clk_rx``
-     - 768.2
+     - 811.9
      - 1470.0
-     - 1407.4
+     - 1432.5
      - 1485.9
 
-Every clock meets its period at both corners after synthesis. The worst hold
+``clk_core`` misses its period at WC by 966.2 ps between registers and by
+123.9 ps from a port. Both word clocks meet at both corners. The worst hold
 slack is -1.3 ps at BC, from the ingress header output to the write data of
 its header tile, and is left to hold repair after clock tree synthesis.
 
-.. list-table:: Worst setup paths of the full top at WC (``make synth``)
+.. list-table:: Worst setup path per pair of instances at WC (``make synth``, this landing)
    :header-rows: 1
 
    * - Clock
@@ -323,96 +326,114 @@ its header tile, and is left to hold repair after clock tree synthesis.
      - End
      - Slack
    * - ``clk_core``
-     - port ``host_link_up[1]``
-     - ``g_host[1].u_egress/u_store/g_ido.pending_q[29]``
-     - 21.8
+     - ``g_host[3].u_ing_store/posted_committed_q[0]``
+     - ``g_host[3].u_ing_store/g_ido.pending_q[47]``
+     - -966.2
    * - ``clk_core``
-     - ``g_host[3].u_egress/u_store/posted_committed_q[0]``
-     - ``g_host[3].u_egress/u_store/g_queue[2].u_queue/unread_q[8]``
-     - 31.5
+     - ``g_host[3].u_ing_store/posted_committed_q[0]``
+     - ``g_ido.pending_q`` of the stores of hosts 0 to 2
+     - -900.9 to -906.9
    * - ``clk_core``
-     - port ``host_hot_reset[2]``
-     - ``g_host[2].u_egress/u_store/g_ido.pending_q[29]``
-     - 38.7
+     - port ``host_link_up[0]``
+     - ``g_host[0].u_ing_store/g_ido.pending_q[99]``
+     - -123.9
    * - ``clk_core``
-     - ``u_cpl_tracker/scan_ptr_q[4]``
-     - write data of a scan RAM tile of ``u_cpl_tracker/g_host[0].u_host``
-     - 66.4
+     - port ``host_link_up`` of hosts 1 to 3
+     - ``g_ido.pending_q`` of their ingress stores
+     - -81.8 to -84.5
    * - ``clk_core``
-     - ``u_arbiter/arb_pk_entry[1]``
-     - ``u_cpl_tracker/g_host[2].u_host/p1_dyn_fwd_data_q[7]``
-     - 104.0
+     - port ``host_hot_reset[1]``
+     - ``g_host[1].u_egress/u_store.u_core/g_queue[1].u_queue/data_used_q[8]``
+     - -7.4
    * - ``clk_core``
-     - ``g_host[1].u_ing_store/posted_committed_q[0]``
-     - ``u_arbiter/arb_pk_entry[173]``
-     - 125.5
+     - port ``host_link_up[2]`` and ``host_hot_reset`` of hosts 0 and 3
+     - ``data_used_q`` of an egress class queue
+     - 3.2 to 64.1
+   * - ``clk_tx``
+     - ``u_phy_tx/flit_word_q[0]``
+     - ``u_phy_tx/phy_tx_data[534]``
+     - 1075.8
    * - ``clk_rx``
      - ``u_phy_rx/ctrl_map_q[7]``
-     - ``u_phy_rx/u_watch/train_seen``
-     - 768.2
-   * - ``clk_tx``
-     - ``u_tx_fifo/rd_slot_q[1]``
-     - ``u_phy_tx/phy_tx_data[532]``
-     - 1122.2
+     - ``u_phy_rx/u_watch/marker_b_hist_q[0]``
+     - 811.9
 
-The egress ordering path is the same in the four hosts (87.8 ps in hosts 0
-to 2). The ports ``host_link_up`` and ``host_hot_reset`` reach the egress
-flush without a register (``lbn_host_state`` drives ``egr_flush`` from
-``!local_ok``), and the flush decides the pop that updates the ID-based
-ordering table of the store in the same cycle. Registering ``local_ok`` in
-``lbn_host_state`` removes this port path.
+The failing ``clk_core`` endpoints of the full top were counted on the same
+netlist with ``find_timing_paths`` in OpenROAD, one path per endpoint and
+recovery checks left out as in the report. 15,061 endpoints fail at WC. They
+fall into these groups.
 
-The unit port paths listed for the designers below become internal paths in
-the full top, where the far side is real logic instead of a port budget. They
-were checked between the two instances on the netlist of ``make synth``.
-
-.. list-table:: Unit port paths in the full top, WC setup (netlist of ``make synth``)
+.. list-table:: Failing setup endpoints of the full top at WC, ``clk_core`` (netlist of ``make synth``, this landing)
    :header-rows: 1
 
    * - From
      - To
-     - Worst path
-     - Slack
-   * - ``u_deframer``
-     - ``g_host[*].u_egress``
-     - ``dfr_eg_hdr_valid[3]`` (a flop) to the header tile address
-     - 260.8
-   * - ``g_host[*].u_ing_store``
-     - ``u_arbiter``
-     - ``posted_committed_q[0]`` to ``arb_pk_entry``
-     - 125.5
-   * - ``u_cpl_tracker``
-     - ``u_arbiter``
-     - ``state_q[437]`` of host 2 to ``deficit_q[15]``
-     - 888.5
-   * - ``u_arbiter``
-     - ``u_cpl_tracker``
-     - ``arb_pk_entry[1]`` to ``p1_dyn_fwd_data_q[7]`` of host 2
-     - 104.0
-   * - ``u_deframer``
-     - ``u_cpl_tracker``
-     - ``active_q`` to ``p1_grant_fwd_q`` of host 1
-     - 208.8
-   * - ``u_regs``
-     - ``u_link_tx``
-     - ``cfg[67]`` to ``built_beat_q``
-     - 1032.8
-   * - ``u_link_tx``
-     - ``u_credit_mgr``
-     - ``idle_timer_q[2]`` to ``age_q[8]``
-     - 724.4
-   * - ``u_regs``
-     - ``u_credit_mgr``
-     - ``cfg[49]`` to ``cm_ltx_upd``
-     - 642.7
+     - Endpoints
+     - Worst slack
+     - Depth (cells)
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - the class queues of the same stores
+     - 10,363
+     - -728.1
+     - 66
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - ``g_ido.pending_q`` of the ingress stores
+     - 640
+     - -966.2
+     - 72
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - other store registers (stamps, open TLP flags) and the ingress
+       discard credit
+     - 100
+     - -600.5
+     - 53 to 60
+   * - ``g_host[*].u_ing_store`` (``posted_committed_q``)
+     - ``u_arbiter`` (deficits, pointers, grant and packer outputs)
+     - 318
+     - -131.1
+     - 47 to 52
+   * - ``u_deframer`` (``active_q``)
+     - ``u_cpl_tracker/g_host[*].u_host``
+     - 2,036
+     - -300.0
+     - 38
+   * - ``g_host[*].u_egress/u_store.u_core``
+     - the egress store and the egress credit and reader registers
+     - 1,486
+     - -304.7
+     - 39 to 53
+   * - ``u_arbiter`` (``arb_trk_discard_idx``)
+     - ``u_cpl_tracker/g_host[*].u_host``
+     - 113
+     - -149.6
+     - 42
+   * - ``g_host[*].u_egress`` (``wr_data_class_q``)
+     - ``void_slots_q`` and the egress store
+     - 5
+     - -90.1
+     - 45 to 49
 
-The egress input path that misses by 34 ps in the unit run keeps 260.8 ps in
-the full top, because the deframer already drives ``dfr_eg_hdr_valid`` from a
-flop and the unit run charges it the full 560 ps input budget. The arbiter's
--358 ps unit path likewise keeps 125.5 ps from the ingress stores.
+``clk_tx`` and ``clk_rx`` have no failing data endpoint.
 
-The RAM wrappers put every array above 4,096 bits into tiles. The arrays
-below became macros, and every other array (the flit FIFOs, the packer and
+The 2,000 worst ``clk_core`` endpoints all end in the four ingress stores,
+and the worst of each pair ends in the ID-based ordering table
+(``g_ido.pending_q``). The worst path has 72 cells in one cycle. The ordering check of a class queue in one
+host's ingress store (the posted stamp against ``posted_committed_q``) makes
+its head eligible, the arbiter's class and host round robin turns the
+eligible heads of all four hosts into ``arb_st_pop``, and the pop updates the
+pending table of each store in the same cycle. Because the host round robin
+joins the four stores, a head of host 3 reaches the tables of hosts 0 to 2.
+In the unit runs this loop was cut at the ports of ``lbn_arbiter`` and
+``lbn_tlp_store``. The port paths start at ``host_link_up`` and
+``host_hot_reset``, which reach the store flush and the egress queue counters
+without a register. The egress paths that fail in the unit run fail in
+the full top as well, from the stamp count of the store (``posted_committed_q``)
+and from the void count. The deframer's stage-0 parse and the arbiter's
+discard index reach the tracker hosts' per-entry state in the same cycle.
+
+The RAM wrappers put every array above 4,096 bits into tiles. This run built
+the same 248 and 2 tiles as the earlier landing. The arrays below became
+macros, and every other array (the flit FIFOs, the packer and
 link-layer beat FIFOs and the small queues) stays in flops.
 
 .. list-table:: Arrays built from macros in the full top (``make synth``)
@@ -462,7 +483,7 @@ link-layer beat FIFOs and the small queues) stays in flops.
 The tracker RAMs are 512 words deep, so each takes four tiles however narrow
 it is. The free list uses 9 of the 64 bits of its tiles.
 
-.. list-table:: Largest modules of the full top (``make synth``)
+.. list-table:: Largest modules of the full top, earlier landing (``make synth``)
    :header-rows: 1
 
    * - Module
@@ -502,7 +523,10 @@ Run time of the full top
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ABC maps the kept modules one after another in a single process, so the run
-time of the full top is the sum over its 155 modules. With the speed script,
+time of the full top is the sum over its kept modules (170 on this landing).
+On this landing the full top took 96 minutes, above the hour, with 2,502 s of
+CPU in ABC against 1,287 s on the earlier landing. The four tracker hosts,
+mapped last, took about 20 minutes of it. With the speed script,
 ``make synth UNIT=lbn_trk_host`` spent 502 s of CPU in ABC for one host, most
 of it in the choice computation that the script repeats six times, and took
 25 minutes on the shared machine. The top holds four hosts.
@@ -514,9 +538,11 @@ decode of one of four 9-bit indices (``p1_idx_q``, ``grant_idx``,
 random simulation pattern, so ABC has to separate them with SAT calls. The
 area script computes choices once and then maps with ``map``. It is used for
 ``lbn_cpl_tracker`` and the full top, which hold four hosts each, and with it
-the four hosts took about 11 minutes of the full-top run.
+the four hosts took about 11 minutes of the full-top run of the earlier
+landing.
 
-The area script costs timing. In the full top the egress ordering path
+The area script costs timing. In the full top of the earlier landing the
+egress ordering path
 (``posted_committed_q`` to ``unread_q`` of a queue) keeps 31.5 ps, while the
 same unit mapped with the speed script kept 269 ps from ``posted_popped_q`` to
 ``unread_q``. Within one host of the tracker the worst internal path keeps
@@ -531,12 +557,161 @@ its 80 tiles.
 Units
 ~~~~~
 
-Every unit in the table below was mapped with the speed script, except
+Five units of the cut-through data path were synthesized again on the
+sources of this landing on 21 December 2026, each with
+``make synth UNIT=<module>``, the speed script and hierarchical mapping. Each
+run took between 5 and 10 minutes on the shared machine, whose load average
+stayed between 12 and 19 on its 8 cores while the full top ran beside them.
+The synthesis check reported no problem in any of them. Flops are the
+sequential cells of the synthesized netlist, and the area is the Yosys area
+after mapping, macros included.
+
+.. list-table:: Post-synthesis timing per unit, this landing (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Flops
+     - Area (um2)
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``lbn_arbiter``
+     - 23,798
+     - 0
+     - 1,254
+     - 2,692
+     - 501.6
+     - -401.3
+     - 1224.9
+     - 199.4
+   * - ``lbn_deframer``
+     - 34,913
+     - 0
+     - 5,281
+     - 4,690
+     - 588.5
+     - -184.3
+     - 1260.5
+     - 306.4
+   * - ``lbn_egress``
+     - 60,458
+     - 31
+     - 6,507
+     - 16,041
+     - -86.6
+     - 85.3
+     - 938.2
+     - 525.3
+   * - ``lbn_ingress``
+     - 12,560
+     - 0
+     - 1,657
+     - 1,680
+     - 350.9
+     - -122.0
+     - 1146.4
+     - 552.0
+   * - ``lbn_tlp_store``
+     - 24,548
+     - 11
+     - 2,525
+     - 6,036
+     - 796.7
+     - 92.5
+     - 1365.4
+     - 735.1
+
+All clocks are ``clk_core``. ``lbn_egress`` is the only unit that misses
+533 MHz between registers. The arbiter, deframer and ingress fail on port
+paths only, which in the unit run carry the full core port budget at both
+ends. In the full top, where the far side is real logic, the arbiter's path
+becomes part of the failing ingress store loop, the deframer's parse fails
+into the tracker hosts from ``active_q`` (-300.0 ps), and the pending credit
+counts of the ingress do not fail (see Full top). The egress store in ``lbn_egress`` has 31 tiles
+(``fakeregfile_128x64``, 8,531 um2), and its standard cells take 7,510 um2, of
+which 2,387 um2 are sequential.
+
+.. list-table:: Failing setup paths of the units at WC, this landing (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Start and end
+     - Endpoints
+     - Worst slack
+     - Depth (cells)
+     - What makes it long
+   * - ``lbn_egress``
+     - ``u_store.u_core/posted_popped_q`` to ``out_slots_q`` and
+       ``data_used_q`` of the class queues
+     - 13
+     - -86.6
+     - 44
+     - The ordering check of a class queue (``head.stamp - posted_popped``
+       against the posted backlog) makes its head eligible. The egress class
+       pick turns the eligible heads into ``pop``, and ``pop``, buffered to
+       about 50 loads, adds the popped head's slot count in the
+       ``out_slots_next`` adder of the queue. The round robin makes the pop of
+       one class depend on the eligibility of the others.
+   * - ``lbn_egress``
+     - ``wr_data_class_q`` to ``void_slots_q``
+     - 2
+     - -53.5
+     - 41
+     - The void skip of the written class (``void_slots_q`` against the write
+       count) sets the store write count. That count goes through the
+       written-slot adder and the committed minus written subtraction of
+       ``lbn_egress_track`` to ``missing``, which is added to ``void_slots_q``
+       at a re-initialization.
+   * - ``lbn_egress``
+     - ``wr_data_class_q`` to ``cur_dead_q``
+     - 1
+     - -13.5
+     - 41
+     - The same chain as above, ending in ``dying`` and the reader's
+       ``cur_short`` test.
+   * - ``lbn_arbiter``
+     - port ``cm_arb_cpl_hdr_avail`` to port ``arb_st_pop``
+     - 12
+     - -401.3
+     - 23
+     - The completion header space of the credit manager decides the NP grant
+       and with it the store pop without a register, so both port budgets
+       fall on one path.
+   * - ``lbn_deframer``
+     - port ``lrx_dfr_beat_idx`` to ports ``dfr_trk_end`` and
+       ``dfr_trk_req_open``
+     - 5
+     - -184.3
+     - 17
+     - The stage-0 slot parse drives the tracker's end and open flags without
+       a register, so both port budgets fall on one path.
+   * - ``lbn_ingress``
+     - port ``st_ing_rel_class`` to ``pend_data_q`` and ``pend_hdr_q``
+     - 27
+     - -122.0
+     - 27 to 28
+     - The store release is decoded by class and added to the pending credit
+       counts, and the gap to the held credits is computed in the same cycle.
+
+The egress pick through the 640-entry dead-flag mux of ``lbn_egress_track``
+does not fail. Its worst path, from ``pop_ptr_q`` through the header base add
+and the mux to ``out_slots_q``, keeps 18.1 ps at WC, and the worst path from a
+``dead_q`` flag keeps 260.4 ps. The post-synthesis hold slack of
+``lbn_tlp_store`` at its header tile write data is -10.0 ps in the unit run,
+at a port with the 40 ps minimum input delay, and is left to hold repair.
+
+The other units were not synthesized again, among them ``lbn_cpl_tracker``
+and ``lbn_trk_host``, which have changed since. Their figures below are from an
+earlier landing, before the cut-through data path, and are kept for reference.
+Every unit in that table was mapped with the speed script, except
 ``lbn_cpl_tracker``, which uses the area script as the full top does. Units
 marked flat were synthesized before ``SYNTH_HIERARCHICAL`` was set and are
 otherwise identical runs.
 
-.. list-table:: Post-synthesis timing per unit (``make synth UNIT=<module>``)
+.. list-table:: Post-synthesis timing of the other units, earlier landing (``make synth UNIT=<module>``)
    :header-rows: 1
 
    * - Unit
@@ -547,14 +722,6 @@ otherwise identical runs.
      - WC port
      - BC internal
      - BC port
-   * - ``lbn_arbiter`` (flat)
-     - ``clk_core``
-     - 12,064
-     - 0
-     - 260
-     - -358
-     - 1088
-     - 502
    * - ``lbn_cpl_tracker``
      - ``clk_core``
      - 153,438
@@ -579,22 +746,6 @@ otherwise identical runs.
      - 131
      - 1252
      - 746
-   * - ``lbn_deframer``
-     - ``clk_core``
-     - 31,279
-     - 0
-     - 1113
-     - 166
-     - 1505
-     - 469
-   * - ``lbn_egress``
-     - ``clk_core``
-     - 39,032
-     - 31
-     - 269
-     - -34
-     - 1115
-     - 626
    * - ``lbn_firewall`` (flat)
      - ``clk_core``
      - 2,283
@@ -635,14 +786,6 @@ otherwise identical runs.
      - 662
      - 1591
      - 710
-   * - ``lbn_ingress``
-     - ``clk_core``
-     - 8,194
-     - 0
-     - 1007
-     - 589
-     - 1465
-     - 690
    * - ``lbn_lane_align``
      - ``clk_rx``
      - 1,417
@@ -715,14 +858,6 @@ otherwise identical runs.
      - 1033
      - 1624
      - 1066
-   * - ``lbn_tlp_store``
-     - ``clk_core``
-     - 22,186
-     - 11
-     - 804
-     - 278
-     - 1337
-     - 820
    * - ``lbn_train_ctrl``
      - ``clk_core``
      - 2,098
@@ -740,28 +875,18 @@ otherwise identical runs.
      - 1002
      - 558
 
-Every unit meets its clock between registers at both corners after synthesis.
-Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
-``lbn_egress``), and six more port paths have less than 250 ps left. Each is listed below with the RTL structure that makes it long.
+On the earlier landing every one of these units met its clock between
+registers at both corners. ``lbn_cpl_tracker`` missed at a port by 0.1 ps, and
+five more port paths had less than 250 ps left. They are listed below with the
+RTL structure that makes them long.
 
-.. list-table:: Paths for the designers
+.. list-table:: Paths for the designers, earlier landing
    :header-rows: 1
 
    * - Unit
      - Path
      - Slack (WC)
      - What makes it long
-   * - ``lbn_arbiter``
-     - ``st_arb_head`` to ``deficit_q``
-     - -358 (port), 260 from ``np_need_slots_q`` (internal)
-     - One cycle holds the expired lookup of the NP head (``trk_arb_expired``
-       indexed by the head's ``trk_idx``, a 512-to-1 selection), the per-class
-       eligibility, the class and host round robin, the selection of the
-       picked head entry, its cost add and the deficit update with its clamp
-       (about 30 levels). The path closes only if ``st_arb_head`` leaves a
-       flop with less than about 200 ps of logic, and in the full top it keeps
-       125.5 ps from the ingress stores. The expired flag can be registered
-       with the head prefetch, as ``np_need_*_q`` already is.
    * - ``lbn_link_tx``
      - ``cfg_ack_timer`` to ``ltx_cm_upd_taken``
      - 57 (port)
@@ -781,23 +906,6 @@ Three port paths fail (``lbn_arbiter``, ``lbn_cpl_tracker`` and
      - 214 (port)
      - ``link_reset`` reaches the store read request through the packer
        without a register. It closes if ``link_reset`` leaves a flop at its source.
-   * - ``lbn_egress``
-     - ``dfr_eg_hdr_valid`` to ``data_used_q`` of a queue
-     - -34 (port), 269 from ``posted_popped_q`` to ``unread_q`` (internal)
-     - The deframer's header valid adds the TLP's slot count to the queue
-       usage counter in the same cycle. The deframer already drives
-       ``dfr_eg_hdr_valid`` from a flop, and in the full top the path keeps
-       260.8 ps, so the unit miss comes from the 560 ps input budget.
-       Internally, the ordering check
-       (``head.stamp - posted_popped`` and its compare) decides the pop that
-       updates ``unread_q`` in one cycle.
-   * - ``lbn_deframer``
-     - ``lrx_dfr_beat_idx`` to ``dfr_trk_req_valid``
-     - 166 (port)
-     - The slot parse of the beat (continuation length, prefix position and
-       prefix selection) drives the tracker request and its header without a
-       register, so the parse and the tracker's first lookup stage share one
-       cycle. Registering the request at the deframer output removes it.
    * - ``lbn_cpl_tracker``
      - ``arb_trk_grant_idx`` to ``p1_dyn_fwd_data_q`` of a host
      - -0.1 (port), 44 from ``scan_ptr_q`` to the scan RAM write data

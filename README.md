@@ -97,10 +97,9 @@ it.
 | 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.6 and 84.7 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
-| worst post-synthesis setup slack, 533 MHz, slow corner, 21 units (not `lbn_cpl_tracker`) | 0 ps or more | -34 ps (`lbn_egress` input port path, +260.8 ps in the full top); register-to-register paths all positive | `make synth UNIT=<unit>` |
-| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 58 min; core +21.8 ps (port) and +31.5 ps (internal), transmit word +1,122 ps, receive word +768 ps | `make synth` |
-| full-size cells and area | | 746,095 cells, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 172,013 um2 | `make synth` |
-| `lbn_cpl_tracker` worst setup slack, slow corner | 0 ps or more | +44.2 ps internal, -0.1 ps port | `make synth UNIT=lbn_cpl_tracker` |
+| worst post-synthesis setup slack, 533 MHz, slow corner, `lbn_arbiter`, `lbn_deframer`, `lbn_egress`, `lbn_ingress` and `lbn_tlp_store` | 0 ps or more | -86.6 ps between registers in `lbn_egress` (16 endpoints). Unit port paths miss by 401.3 ps (`lbn_arbiter`), 184.3 ps (`lbn_deframer`) and 122.0 ps (`lbn_ingress`). `lbn_tlp_store` meets with 92.5 ps | `make synth UNIT=<unit>` |
+| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
+| full-size cells and area | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -120,11 +119,13 @@ consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
   and header slot and four data slots), which leaves 192 Gb/s of TLP data on
   the 256 Gb/s of the lanes. A 128-byte completion takes nine slots, eight of
   them data, which gives 213.3 Gb/s. Four hosts reading are bound by each
-  host's far NP ring as above. Synthesis ran unit by unit on ASAP7 with the RAM macros.
-The full-size top and the tracker were synthesized with ABC's area script on
-the sources of an earlier landing, before the two-lane timeout scan, the
-arbiter, egress and store changes of this one. No unit has been placed and
-routed to sign-off.
+  host's far NP ring as above.
+
+The synthesis figures are post-synthesis on ASAP7 with the RAM macros, on the
+sources of this landing. The completion tracker and the units not named above
+were not synthesized again on their own, and their unit figures in the
+implementation notes (Implementation, Results) are from an earlier landing. No unit has been placed
+and routed to sign-off.
 
 ## Known issues
 
@@ -145,5 +146,5 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | A request with data whose beat is still owed at a far-host loss holds the far drain until the beat arrives, and is answered only if the beat arrives before the drain timer ends | `farnp_data_owed` and `farnp_malformed` show the Completer Abort for requests whose beat came within the 400-cycle pause of the write in front of them, against a DRAIN_TIME of 4,096. A controller that sends the beat later, or never, holds the drain until DRAIN_TIME. The egress flush that follows is a discard in the sense of Host ingress and TLP stores (Credits to the controller), so the abort is dropped and that request gets no completion. No test sends the beat after DRAIN_TIME, and no top-level test loses the far host by a link-down without hot reset. |
 | The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
-| Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since, among them the egress count of slots owed after a re-initialization, which puts a compare and a subtract in front of the store write adders. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
+| The core clock misses 533 MHz after synthesis, by 966.2 ps in the full top and by 86.6 ps in `lbn_egress` alone, and the full-size run took 96 minutes | The worst full-top path (72 cells) runs from the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop`, which updates the ID-based ordering tables of all four ingress stores in the same cycle. `host_link_up` reaches the same tables without a register (-123.9 ps). 15,061 core endpoints fail in all, most of them in the class queues of the ingress stores, and the deframer's stage-0 parse reaches the tracker hosts' entry state in the same cycle (-300.0 ps, 2,036 endpoints). In `lbn_egress` the ordering check of a class queue decides the class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps in the unit run. `make pnr` has not been run on the full top. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
