@@ -28,9 +28,6 @@
   int audit_epoch_checked[NumDies][NumHosts];
   int audit_epoch_errors[NumDies][NumHosts];
 
-  // flits from die A with the retrain bit set
-  int audit_retrain_bits = 0;
-
   // completion headers taken at each egress port, counted only while a window is open
   bit audit_cpl_window[NumDies][NumHosts];
   int audit_cpl_in_window[NumDies][NumHosts];
@@ -103,7 +100,6 @@
     int seq = int'(head[11:2]);
     int distance;
     bit pad = 0;
-    if (die == 0 && head[25]) audit_retrain_bits++;
     for (int field = 0; field < 2; field++) audit_update(die, head[32+32*field+:32]);
     if (head[1:0] != FLIT_DATA) return;
     distance = (seq - audit_last_seq[die] + 1024) % 1024;
@@ -294,47 +290,161 @@
              closing[0][15:0] - opening[0][15:0], closing[1][15:0] - opening[1][15:0]);
   endtask
 
-  // each request from one die's software retrains both dies exactly once
+  // retrain bit in the DATA and NOP flits each die launches, and its rising edges
+  int retrain_flits[NumDies];
+  int retrain_edges[NumDies];
+  bit retrain_last[NumDies];
+  int retrain_sets_at_edge[NumDies];
+  bit retrain_watching = 0;
+
+  function automatic void retrain_note(input int die, input byte unsigned flit[256]);
+    logic [31:0] head = {flit[3], flit[2], flit[1], flit[0]};
+    if (head[1:0] != FLIT_DATA && head[1:0] != FLIT_NOP) return;
+    if (head[25]) retrain_flits[die]++;
+    if (head[25] && !retrain_last[die]) begin
+      retrain_edges[die]++;
+      retrain_sets_at_edge[die] = (die == 0) ? g_die[0].u_mon.trainings : g_die[1].u_mon.trainings;
+    end
+    retrain_last[die] = head[25];
+  endfunction
+
+  task automatic retrain_watch(input int die);
+    byte unsigned flit[256];
+    forever begin
+      if (die == 0) begin
+        @(g_die[0].u_mon.flit_good);
+        flit = g_die[0].u_mon.good_flit;
+      end else begin
+        @(g_die[1].u_mon.flit_good);
+        flit = g_die[1].u_mon.good_flit;
+      end
+      retrain_note(die, flit);
+    end
+  endtask
+
+  task automatic retrain_watch_start();
+    if (retrain_watching) return;
+    retrain_watching = 1;
+    fork
+      retrain_watch(0);
+      retrain_watch(1);
+    join_none
+  endtask
+
+  function automatic int sets_sent(input int die);
+    return (die == 0) ? g_die[0].u_mon.trainings : g_die[1].u_mon.trainings;
+  endfunction
+
+  // Each software request retrains both dies once. A request written on one die while the link
+  // trains waits in its link layer and leaves in the retrain bit of that die's first flit, which
+  // must retrain the far die, and with it this one, exactly once more.
   task automatic test_retrain_far_once();
     logic [ApbDataW-1:0] opening[NumDies];
     logic [ApbDataW-1:0] closing[NumDies];
     int trainings[NumDies];
-    int bits;
+    int flits[NumDies];
+    int far_edges = 0;
     set_word_delay(20);
     full_rate_hosts();
     bring_up();
-    audit_decode_start();
+    retrain_watch_start();
     for (int round = 0; round < 3; round++) begin
       int requester = (round == 1) ? 1 : 0;
       queue_writes(0, 4'hf, 1200, GEN_MWR32, 256);
       queue_writes(1, 4'hf, 1200, GEN_MWR32, 256);
       wait_core(0, 1000);
-      for (int d = 0; d < NumDies; d++) apb_read(d, RegRetrainCount, opening[d]);
-      trainings[0] = g_die[0].u_mon.trainings;
-      trainings[1] = g_die[1].u_mon.trainings;
-      bits = audit_retrain_bits;
+      for (int d = 0; d < NumDies; d++) begin
+        apb_read(d, RegRetrainCount, opening[d]);
+        trainings[d] = sets_sent(d);
+        flits[d] = retrain_flits[d];
+      end
       apb_write(requester, ReconfigLinkCtrl, 1);
       wait_core(0, 3000);
       if (!host_busy(0, 0) || !host_busy(1, 0)) tb_error("traffic ran out during the retrain");
       wait_core(0, 17_000);
       for (int d = 0; d < NumDies; d++) apb_read(d, RegRetrainCount, closing[d]);
-      $display("retrain request %0d from die %s: RETRAIN_COUNT A +%0d B +%0d, start-of-data sets A +%0d B +%0d, die A flits with the retrain bit %0d",
+      $display("retrain request %0d from die %s: RETRAIN_COUNT A +%0d B +%0d, start-of-data sets A +%0d B +%0d, flits with the retrain bit A %0d B %0d",
                round, die_name(requester), closing[0][15:0] - opening[0][15:0],
-               closing[1][15:0] - opening[1][15:0], g_die[0].u_mon.trainings - trainings[0],
-               g_die[1].u_mon.trainings - trainings[1], audit_retrain_bits - bits);
+               closing[1][15:0] - opening[1][15:0], sets_sent(0) - trainings[0],
+               sets_sent(1) - trainings[1], retrain_flits[0] - flits[0],
+               retrain_flits[1] - flits[1]);
       for (int d = 0; d < NumDies; d++) begin
         if (closing[d][15:0] - opening[d][15:0] != 16'd1)
           tb_error($sformatf("die %s RETRAIN_COUNT moved by %0d for one request from die %s",
                              die_name(d), closing[d][15:0] - opening[d][15:0],
                              die_name(requester)));
-        if (d == 0 && g_die[0].u_mon.trainings - trainings[0] != 1)
-          tb_error($sformatf("die A sent %0d start-of-data sets for one retrain",
-                             g_die[0].u_mon.trainings - trainings[0]));
-        if (d == 1 && g_die[1].u_mon.trainings - trainings[1] != 1)
-          tb_error($sformatf("die B sent %0d start-of-data sets for one retrain",
-                             g_die[1].u_mon.trainings - trainings[1]));
+        if (sets_sent(d) - trainings[d] != 1)
+          tb_error($sformatf("die %s sent %0d start-of-data sets for one retrain", die_name(d),
+                             sets_sent(d) - trainings[d]));
       end
     end
+
+    // the far request, held by each die in turn
+    for (int round = 0; round < 2; round++) begin
+      int holder = round;
+      int starter = 1 - round;
+      int edges = retrain_edges[holder];
+      int waited = 0;
+      logic [ApbDataW-1:0] status;
+      logic [ApbDataW-1:0] at_edge[NumDies];
+      queue_writes(0, 4'hf, 1200, GEN_MWR32, 256);
+      queue_writes(1, 4'hf, 1200, GEN_MWR32, 256);
+      wait_core(0, 1000);
+      for (int d = 0; d < NumDies; d++) begin
+        apb_read(d, RegRetrainCount, opening[d]);
+        trainings[d] = sets_sent(d);
+        flits[d] = retrain_flits[d];
+      end
+      apb_write(starter, ReconfigLinkCtrl, 1);
+      do begin
+        apb_read(holder, RegLinkStatus, status);
+        waited++;
+      end while (!status[1] && waited < 2000);
+      if (!status[1]) begin
+        tb_error($sformatf("die %s did not report training after die %s's retrain request",
+                           die_name(holder), die_name(starter)));
+        continue;
+      end
+      apb_write(holder, ReconfigLinkCtrl, 1);
+
+      // both counts are read before the far die can have seen the flit
+      waited = 0;
+      while (retrain_edges[holder] == edges && waited < 20_000) begin
+        wait_core(holder);
+        waited++;
+      end
+      fork
+        apb_read(0, RegRetrainCount, at_edge[0]);
+        apb_read(1, RegRetrainCount, at_edge[1]);
+      join
+      wait_core(0, 17_000);
+      for (int d = 0; d < NumDies; d++) apb_read(d, RegRetrainCount, closing[d]);
+      far_edges += retrain_edges[holder] - edges;
+      $display("retrain requested by die %s while die %s's request trained the link: %0d retrain bit edges and %0d flits with the bit from die %s, %0d flits from die %s; after the edge RETRAIN_COUNT A +%0d B +%0d and die %s start-of-data sets +%0d; in the round RETRAIN_COUNT A +%0d B +%0d, sets A +%0d B +%0d",
+               die_name(holder), die_name(starter), retrain_edges[holder] - edges,
+               retrain_flits[holder] - flits[holder], die_name(holder),
+               retrain_flits[starter] - flits[starter], die_name(starter),
+               closing[0][15:0] - at_edge[0][15:0], closing[1][15:0] - at_edge[1][15:0],
+               die_name(holder), sets_sent(holder) - retrain_sets_at_edge[holder],
+               closing[0][15:0] - opening[0][15:0], closing[1][15:0] - opening[1][15:0],
+               sets_sent(0) - trainings[0], sets_sent(1) - trainings[1]);
+      if (retrain_edges[holder] == edges) begin
+        tb_error($sformatf("no flit from die %s carried the retrain bit within 20,000 cycles of its request",
+                           die_name(holder)));
+        continue;
+      end
+      if (retrain_edges[holder] - edges != 1)
+        tb_error($sformatf("die %s raised the retrain bit %0d times for one request",
+                           die_name(holder), retrain_edges[holder] - edges));
+      for (int d = 0; d < NumDies; d++)
+        if (closing[d][15:0] - at_edge[d][15:0] != 16'd1)
+          tb_error($sformatf("die %s RETRAIN_COUNT moved by %0d after one far request from die %s",
+                             die_name(d), closing[d][15:0] - at_edge[d][15:0], die_name(holder)));
+      if (sets_sent(holder) - retrain_sets_at_edge[holder] != 1)
+        tb_error($sformatf("die %s sent %0d start-of-data sets after its far request",
+                           die_name(holder), sets_sent(holder) - retrain_sets_at_edge[holder]));
+    end
+    $display("retrain bit edges from die A %0d, die B %0d", retrain_edges[0], retrain_edges[1]);
     drain(300_000);
   endtask
 
@@ -544,36 +654,186 @@
     end
   endtask
 
-  // Host 2 of both dies reads from the other while all hosts write. Die A answers at once and
-  // die B late, so die B's own reads are done and it sends DRAINED while its function still
-  // answers, and those completions, whose credits flow during a quiesce, are granted after it.
-  // Such a TLP, seen on the lanes, must set the flag of the next STOPPED.
+  // host TLPs and DRAINED messages of opposite directions on the wire at the same time
+  int cross_last_seq[NumDies] = '{-1, -1};
+  int cross_left[NumDies];
+  bit cross_watching = 0;
+  time cross_tlp_times[NumDies][NumHosts][$];
+  time cross_drained_time[NumDies][NumHosts];
+  int cross_before[NumDies][NumHosts];
+  int cross_after[NumDies][NumHosts];
+
+  function automatic time cross_wire(input int die);
+    int words = (die == 0) ? g_die[0].u_phy.word_delay : g_die[1].u_phy.word_delay;
+    return time'(words) * 2000;
+  endfunction
+
+  // a TLP launched less than one wire delay before the far DRAINED, or after it but before it
+  // arrived
+  function automatic void cross_note(input int die, input int host, input bit drained);
+    int far = 1 - die;
+    if (drained) begin
+      foreach (cross_tlp_times[far][host][i])
+        if (cross_tlp_times[far][host][i] + cross_wire(far) > $time) cross_before[far][host]++;
+      cross_drained_time[die][host] = $time;
+      return;
+    end
+    if (cross_drained_time[far][host] > 0 &&
+        $time < cross_drained_time[far][host] + cross_wire(far))
+      cross_after[die][host]++;
+    while (cross_tlp_times[die][host].size() > 0 &&
+           cross_tlp_times[die][host][0] + cross_wire(die) <= $time)
+      void'(cross_tlp_times[die][host].pop_front());
+    cross_tlp_times[die][host].push_back($time);
+  endfunction
+
+  function automatic void cross_decode(input int die, input byte unsigned flit[256]);
+    logic [127:0] head = flit_slot(flit, 0);
+    int seq = int'(head[11:2]);
+    int distance = (seq - cross_last_seq[die] + 1024) % 1024;
+    bit pad = 0;
+    if (head[1:0] != FLIT_DATA) return;
+    if (cross_last_seq[die] >= 0 && (distance == 0 || distance >= 512)) return;
+    if (cross_last_seq[die] >= 0 && distance > 1) cross_left[die] = 0;
+    cross_last_seq[die] = seq;
+    for (int s = 1; s < FlitSlots; s++) begin
+      logic [127:0] slot = flit_slot(flit, s);
+      logic [31:0] prefix = slot[31:0];
+      if (s % BeatSlots == 0) pad = 0;
+      if (cross_left[die] > 0) begin
+        cross_left[die]--;
+        continue;
+      end
+      if (pad) continue;
+      if (prefix == '0) begin
+        pad = 1;
+        continue;
+      end
+      if (prefix[1:0] == PFX_TLP) begin
+        cross_left[die] = g_die[0].u_mon.segment_slots(prefix);
+        if (!prefix[17]) cross_note(die, int'(prefix[3:2]), 0);
+      end else if (prefix[1:0] == PFX_CTRL && int'(slot[35:32]) == CTRL_DRAINED) begin
+        cross_note(die, int'(prefix[3:2]), 1);
+      end
+    end
+  endfunction
+
+  task automatic cross_watch(input int die);
+    byte unsigned flit[256];
+    forever begin
+      if (die == 0) begin
+        @(g_die[0].u_mon.flit_good);
+        flit = g_die[0].u_mon.good_flit;
+      end else begin
+        @(g_die[1].u_mon.flit_good);
+        flit = g_die[1].u_mon.good_flit;
+      end
+      cross_decode(die, flit);
+    end
+  endtask
+
+  task automatic cross_watch_start();
+    if (cross_watching) return;
+    cross_watching = 1;
+    if (CTRL_DRAINED != 5 || CTRL_STOPPED != 6)
+      tb_error($sformatf("CTRL types DRAINED %0d and STOPPED %0d, the flit format gives 5 and 6",
+                         CTRL_DRAINED, CTRL_STOPPED));
+    fork
+      cross_watch(0);
+      cross_watch(1);
+    join_none
+  endtask
+
+  function automatic int cross_count(input int die, input int host);
+    return cross_before[die][host] + cross_after[die][host];
+  endfunction
+
+  function automatic int cross_count_after(input int die, input int host);
+    return cross_after[die][host];
+  endfunction
+
+  // Host 2 of one die reads from the other, whose function answers only after its own DRAINED has
+  // left, so those completions are granted after it and its STOPPED must be flagged. When that
+  // DRAINED shows on the lanes, the reading die's controller spends P credits it was given before
+  // the quiesce, and those writes cross the DRAINED on the wire. They were granted before the
+  // reading die's own DRAINED, so each must arrive exactly once.
   task automatic test_quiesce_cross_count();
     int host = 2;
+    int writes = 6;
+    int reads = 4;
     int cycles;
-    int granted = 0;
-    int in_flight = 0;
-    int flagged = 0;
-    get_host(0, host).cpl_delay = 1;
-    get_host(1, host).cpl_delay = 600;
-    set_word_delay(20);
+    int crossed_total = 0;
+    int late_total = 0;
+    set_word_delay(100);
     bring_up();
     audit_decode_start();
-    queue_full_rate(4'hb, 4'h4, 1200);
+    cross_watch_start();
     for (int round = 0; round < 3; round++) begin
-      wait_core(0, 1500 + 400 * round);
-      quiesce_host(host, 1, 1, cycles);
+      int late = round % 2;
+      int early = 1 - late;
+      int delivered = sb.received_class[late][host][CLASS_P];
+      int granted = audit_granted_after_drained[late][host];
+      int flagged = audit_flagged_stopped[late][host];
+      int crossed = cross_count(early, host);
+      int drained_late = ctrl_sent[late][host][CTRL_DRAINED];
+      int drained_early = ctrl_sent[early][host][CTRL_DRAINED];
+      time drained_at = audit_drained_time[late][host];
+      bit pushed = 0;
+      get_host(late, host).cpl_delay = 800;
+      get_host(early, host).cpl_delay = 1;
+      queue_full_rate(4'hb, 4'h0, 300);
+      wait_core(0, 1000);
+      plan_traffic(early, host, reads, PLAN_READS, 64);
+      wait_core(0, 300);
+
+      fork
+        quiesce_host(host, 1, 1, cycles);
+        begin
+          int waited = 0;
+          while (audit_drained_time[late][host] == drained_at && waited < ReconfigQuiesceLimit) begin
+            wait_core(late);
+            waited++;
+          end
+          if (audit_drained_time[late][host] != drained_at) begin
+            plan_traffic(early, host, writes, PLAN_WRITES, 64);
+            pushed = 1;
+          end
+        end
+      join
+      drain(300_000);
+
+      granted = audit_granted_after_drained[late][host] - granted;
+      flagged = audit_flagged_stopped[late][host] - flagged;
+      crossed = cross_count(early, host) - crossed;
+      delivered = sb.received_class[late][host][CLASS_P] - delivered;
+      drained_late = ctrl_sent[late][host][CTRL_DRAINED] - drained_late;
+      drained_early = ctrl_sent[early][host][CTRL_DRAINED] - drained_early;
+      crossed_total += crossed;
+      late_total += granted;
+      $display("round %0d: die %s answers late, host 2 TLPs of die %s on the wire with die %s's DRAINED %0d (before %0d, after %0d in all), die %s TLPs after its DRAINED %0d, flagged STOPPED %0d, DRAINED sent A %0d B %0d, writes delivered %0d of %0d",
+               round, die_name(late), die_name(early), die_name(late), crossed,
+               cross_before[early][host], cross_after[early][host], die_name(late), granted,
+               flagged, (late == 0) ? drained_late : drained_early,
+               (late == 0) ? drained_early : drained_late, delivered, pushed ? writes : 0);
+      if (!pushed) tb_error($sformatf("die %s sent no DRAINED for host 2", die_name(late)));
+      if (crossed == 0)
+        tb_error($sformatf("no host 2 TLP of die %s was on the wire with die %s's DRAINED",
+                           die_name(early), die_name(late)));
+      if (granted == 0)
+        tb_error($sformatf("no host 2 TLP of die %s followed its DRAINED", die_name(late)));
+      if (flagged == 0)
+        tb_error($sformatf("die %s sent no flagged STOPPED after a TLP followed its DRAINED",
+                           die_name(late)));
+      if (drained_late < 2 || drained_early < 2)
+        tb_error($sformatf("the flagged quiesce was not repeated, DRAINED sent %0d and %0d times",
+                           drained_late, drained_early));
+      if (delivered != writes)
+        tb_error($sformatf("%0d host 2 writes of die %s arrived for the %0d sent across the DRAINED",
+                           delivered, die_name(early), writes));
     end
-    drain(300_000);
-    for (int d = 0; d < NumDies; d++) begin
-      granted += audit_granted_after_drained[d][host];
-      in_flight += audit_in_flight[d][host];
-      flagged += audit_flagged_stopped[d][host];
-    end
-    $display("host 2: %0d TLPs sent after their die's DRAINED (A %0d, B %0d), %0d sent while the far DRAINED was on the wire, %0d flagged STOPPED",
-             granted, audit_granted_after_drained[0][host], audit_granted_after_drained[1][host],
-             in_flight, flagged);
-    if (granted == 0) tb_error("no TLP of host 2 was sent after a DRAINED");
+    $display("host 2: %0d TLPs crossed a far DRAINED, %0d followed their own die's DRAINED",
+             crossed_total, late_total);
+    for (int d = 0; d < NumDies; d++) get_host(d, host).cpl_delay = 2;
     host_strict_traffic(host, 200);
   endtask
 

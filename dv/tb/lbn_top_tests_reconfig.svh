@@ -537,8 +537,12 @@
   task automatic test_reconfig_quiesce_cross(input bit corrupt);
     int host = 2;
     int cycles;
-    set_word_delay(20);
+    int words = 20;
+    int crossed;
+    void'($value$plusargs("word_delay=%d", words));
+    set_word_delay(words);
     bring_up();
+    cross_watch_start();
     queue_full_rate(4'hf, 4'h0, 1200);
     for (int round = 0; round < 3; round++) begin
       wait_core(0, 1500 + 400 * round);
@@ -554,6 +558,11 @@
       if (corrupted_flits[0] == 0 || corrupted_flits[1] == 0)
         tb_error("no STOPPED flit was corrupted in one direction");
     end
+    crossed = cross_count(0, host) + cross_count(1, host);
+    $display("host 2 writes on the wire with a far DRAINED: die A %0d (%0d launched after it), die B %0d (%0d after it)",
+             cross_count(0, host), cross_count_after(0, host), cross_count(1, host),
+             cross_count_after(1, host));
+    if (!corrupt && crossed == 0) tb_error("no host 2 write was on the wire with a far DRAINED");
     drain(300_000);
     host_strict_traffic(host, 200);
   endtask
