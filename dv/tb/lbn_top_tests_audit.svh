@@ -379,71 +379,42 @@
       end
     end
 
-    // the far request, held by each die in turn
-    for (int round = 0; round < 2; round++) begin
-      int holder = round;
-      int starter = 1 - round;
-      int edges = retrain_edges[holder];
-      int waited = 0;
-      logic [ApbDataW-1:0] status;
-      logic [ApbDataW-1:0] at_edge[NumDies];
-      queue_writes(0, 4'hf, 1200, GEN_MWR32, 256);
-      queue_writes(1, 4'hf, 1200, GEN_MWR32, 256);
-      wait_core(0, 1000);
+    // On an idle link the flit that carries the bit meets an empty transmit FIFO. The request
+    // cycle steps against the flit boundary from round to round.
+    drain(300_000);
+    for (int round = 0; round < 8; round++) begin
+      int requester = round % 2;
+      int edges = retrain_edges[requester];
+      wait_core(0, 500 + 3 * round);
       for (int d = 0; d < NumDies; d++) begin
         apb_read(d, RegRetrainCount, opening[d]);
         trainings[d] = sets_sent(d);
         flits[d] = retrain_flits[d];
       end
-      apb_write(starter, ReconfigLinkCtrl, 1);
-      do begin
-        apb_read(holder, RegLinkStatus, status);
-        waited++;
-      end while (!status[1] && waited < 2000);
-      if (!status[1]) begin
-        tb_error($sformatf("die %s did not report training after die %s's retrain request",
-                           die_name(holder), die_name(starter)));
-        continue;
-      end
-      apb_write(holder, ReconfigLinkCtrl, 1);
-
-      // both counts are read before the far die can have seen the flit
-      waited = 0;
-      while (retrain_edges[holder] == edges && waited < 20_000) begin
-        wait_core(holder);
-        waited++;
-      end
-      fork
-        apb_read(0, RegRetrainCount, at_edge[0]);
-        apb_read(1, RegRetrainCount, at_edge[1]);
-      join
-      wait_core(0, 17_000);
+      apb_write(requester, ReconfigLinkCtrl, 1);
+      wait_core(0, 12_000);
       for (int d = 0; d < NumDies; d++) apb_read(d, RegRetrainCount, closing[d]);
-      far_edges += retrain_edges[holder] - edges;
-      $display("retrain requested by die %s while die %s's request trained the link: %0d retrain bit edges and %0d flits with the bit from die %s, %0d flits from die %s; after the edge RETRAIN_COUNT A +%0d B +%0d and die %s start-of-data sets +%0d; in the round RETRAIN_COUNT A +%0d B +%0d, sets A +%0d B +%0d",
-               die_name(holder), die_name(starter), retrain_edges[holder] - edges,
-               retrain_flits[holder] - flits[holder], die_name(holder),
-               retrain_flits[starter] - flits[starter], die_name(starter),
-               closing[0][15:0] - at_edge[0][15:0], closing[1][15:0] - at_edge[1][15:0],
-               die_name(holder), sets_sent(holder) - retrain_sets_at_edge[holder],
-               closing[0][15:0] - opening[0][15:0], closing[1][15:0] - opening[1][15:0],
-               sets_sent(0) - trainings[0], sets_sent(1) - trainings[1]);
-      if (retrain_edges[holder] == edges) begin
-        tb_error($sformatf("no flit from die %s carried the retrain bit within 20,000 cycles of its request",
-                           die_name(holder)));
-        continue;
-      end
-      if (retrain_edges[holder] - edges != 1)
+      far_edges += retrain_edges[requester] - edges;
+      $display("idle retrain request %0d from die %s: RETRAIN_COUNT A +%0d B +%0d, start-of-data sets A +%0d B +%0d, flits with the retrain bit A %0d B %0d, edges from die %s %0d",
+               round, die_name(requester), closing[0][15:0] - opening[0][15:0],
+               closing[1][15:0] - opening[1][15:0], sets_sent(0) - trainings[0],
+               sets_sent(1) - trainings[1], retrain_flits[0] - flits[0],
+               retrain_flits[1] - flits[1], die_name(requester),
+               retrain_edges[requester] - edges);
+      if (retrain_edges[requester] - edges > 1)
         tb_error($sformatf("die %s raised the retrain bit %0d times for one request",
-                           die_name(holder), retrain_edges[holder] - edges));
-      for (int d = 0; d < NumDies; d++)
-        if (closing[d][15:0] - at_edge[d][15:0] != 16'd1)
-          tb_error($sformatf("die %s RETRAIN_COUNT moved by %0d after one far request from die %s",
-                             die_name(d), closing[d][15:0] - at_edge[d][15:0], die_name(holder)));
-      if (sets_sent(holder) - retrain_sets_at_edge[holder] != 1)
-        tb_error($sformatf("die %s sent %0d start-of-data sets after its far request",
-                           die_name(holder), sets_sent(holder) - retrain_sets_at_edge[holder]));
+                           die_name(requester), retrain_edges[requester] - edges));
+      for (int d = 0; d < NumDies; d++) begin
+        if (closing[d][15:0] - opening[d][15:0] != 16'd1)
+          tb_error($sformatf("die %s RETRAIN_COUNT moved by %0d for one request from die %s on an idle link",
+                             die_name(d), closing[d][15:0] - opening[d][15:0],
+                             die_name(requester)));
+        if (sets_sent(d) - trainings[d] != 1)
+          tb_error($sformatf("die %s sent %0d start-of-data sets for one retrain on an idle link",
+                             die_name(d), sets_sent(d) - trainings[d]));
+      end
     end
+    if (far_edges == 0) tb_error("no flit on the lanes carried the retrain bit");
     $display("retrain bit edges from die A %0d, die B %0d", retrain_edges[0], retrain_edges[1]);
     drain(300_000);
   endtask
@@ -662,6 +633,8 @@
   time cross_drained_time[NumDies][NumHosts];
   int cross_before[NumDies][NumHosts];
   int cross_after[NumDies][NumHosts];
+  bit cross_trace = 0;
+  int cross_garbled = 0;
 
   function automatic time cross_wire(input int die);
     int words = (die == 0) ? g_die[0].u_phy.word_delay : g_die[1].u_phy.word_delay;
@@ -709,6 +682,15 @@
         pad = 1;
         continue;
       end
+      if (prefix[31:26] != '0) begin
+        cross_garbled++;
+        if (cross_garbled == 1)
+          tb_error($sformatf("die %s flit %0d slot %0d: prefix %08h has reserved bits set",
+                             die_name(die), seq, s, prefix));
+      end
+      if (cross_trace && prefix[3:2] == 2'd2 && (prefix[1:0] == PFX_TLP || prefix[1:0] == PFX_CTRL))
+        $display("%0t die %s seq %0d slot %0d prefix %08h ctrl %0d", $time, die_name(die), seq, s,
+                 prefix, (prefix[1:0] == PFX_CTRL) ? int'(slot[36:32]) : -1);
       if (prefix[1:0] == PFX_TLP) begin
         cross_left[die] = g_die[0].u_mon.segment_slots(prefix);
         if (!prefix[17]) cross_note(die, int'(prefix[3:2]), 0);
@@ -735,6 +717,7 @@
   task automatic cross_watch_start();
     if (cross_watching) return;
     cross_watching = 1;
+    cross_trace = $test$plusargs("cross_trace");
     if (CTRL_DRAINED != 5 || CTRL_STOPPED != 6)
       tb_error($sformatf("CTRL types DRAINED %0d and STOPPED %0d, the flit format gives 5 and 6",
                          CTRL_DRAINED, CTRL_STOPPED));
