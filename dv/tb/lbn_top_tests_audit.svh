@@ -291,20 +291,16 @@
   endtask
 
   // retrain bit in the DATA and NOP flits each die launches, and its rising edges
-  int retrain_flits[NumDies];
-  int retrain_edges[NumDies];
-  bit retrain_last[NumDies];
-  int retrain_sets_at_edge[NumDies];
+  int retrain_flits[NumDies] = '{default: 0};
+  int retrain_edges[NumDies] = '{default: 0};
+  bit retrain_last[NumDies] = '{default: 0};
   bit retrain_watching = 0;
 
   function automatic void retrain_note(input int die, input byte unsigned flit[256]);
     logic [31:0] head = {flit[3], flit[2], flit[1], flit[0]};
     if (head[1:0] != FLIT_DATA && head[1:0] != FLIT_NOP) return;
     if (head[25]) retrain_flits[die]++;
-    if (head[25] && !retrain_last[die]) begin
-      retrain_edges[die]++;
-      retrain_sets_at_edge[die] = (die == 0) ? g_die[0].u_mon.trainings : g_die[1].u_mon.trainings;
-    end
+    if (head[25] && !retrain_last[die]) retrain_edges[die]++;
     retrain_last[die] = head[25];
   endfunction
 
@@ -627,12 +623,12 @@
 
   // host TLPs and DRAINED messages of opposite directions on the wire at the same time
   int cross_last_seq[NumDies] = '{-1, -1};
-  int cross_left[NumDies];
+  int cross_left[NumDies] = '{default: 0};
   bit cross_watching = 0;
   time cross_tlp_times[NumDies][NumHosts][$];
-  time cross_drained_time[NumDies][NumHosts];
-  int cross_before[NumDies][NumHosts];
-  int cross_after[NumDies][NumHosts];
+  time cross_drained_time[NumDies][NumHosts] = '{default: 0};
+  int cross_before[NumDies][NumHosts] = '{default: 0};
+  int cross_after[NumDies][NumHosts] = '{default: 0};
   bit cross_trace = 0;
   int cross_garbled = 0;
 
