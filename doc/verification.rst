@@ -1008,17 +1008,27 @@ with 150 to 300 requests per die and no loss allowed.
    * - ``quiesce_cross_drained``
      - Writes at full rate on all hosts. Both dies quiesce host 2 in the same
        cycle, three times, so that writes granted before the quiesce cross the
-       DRAINED messages.
+       DRAINED messages. A crossing is a host 2 TLP of one die that is on the
+       wire while a DRAINED for host 2 from the other die is on the wire,
+       that is a TLP launched less than one wire delay before that DRAINED,
+       or after it but before it arrived. The crossings are counted from the
+       lanes and must be nonzero.
    * - ``quiesce_cross_count``
-     - All hosts write at full rate both ways and host 2 also reads from the
-       other die. Die A host 2 answers after 1 cycle and die B host 2 after
-       600, so die B sends DRAINED while its function still answers, and
-       those completions, whose credits keep flowing in a quiesce, are
-       granted after it. Both dies quiesce host 2 three times. A second
-       decoder on the lanes counts the host 2 TLPs that a die sends after
-       its own DRAINED and before its STOPPED, which must be nonzero, and
-       the STOPPED after such a TLP must have its flag set. Host 2 is then
-       checked again without losses.
+     - Hosts 0, 1 and 3 write at full rate both ways, with a word delay of
+       100 (200 ns) each way. In each of three quiesces of host 2, started on
+       both dies in the same cycle, host 2 of one die sends four 64-byte reads
+       to the other die, whose function answers 800 cycles after it takes a
+       read. The answering die therefore sends its DRAINED first and grants
+       the completions after it, because completion credits keep flowing in
+       a quiesce. When that DRAINED is seen on the lanes, the reading die's
+       controller sends six 64-byte writes on P credits it was given before
+       the quiesce. The dies swap roles every round. In every round the
+       writes must cross the answering die's DRAINED (count as in
+       ``quiesce_cross_drained``), at least one TLP must follow that DRAINED
+       and the answering die's next STOPPED must be flagged, both dies must
+       send DRAINED at least twice, and exactly six writes must arrive.
+       Every STOPPED sent after a TLP that followed its die's DRAINED must be
+       flagged. Host 2 is then checked again without losses.
    * - ``quiesce_stopped_crc``
      - As ``quiesce_cross_drained``, with the first flit that carries a
        STOPPED for host 2 corrupted twice in each direction in every round.
@@ -1118,10 +1128,14 @@ with 150 to 300 requests per die and no loss allowed.
    * - ``retrain_far_once``
      - Three LINK_CTRL.RETRAIN writes, from die A, die B and die A, each with
        1,200 fresh writes per host queued both ways, which must still be
-       sending 3,000 cycles after the write. For each, RETRAIN_COUNT must
-       move by exactly 1 on both dies and each die must send exactly one
-       start-of-data set. The flits from die A with the retrain bit set are
-       counted.
+       sending 3,000 cycles after the write. Then eight writes on an idle
+       link, alternately from die A and die B, each 3 cycles later against
+       the flit boundary than the one before. For each write, RETRAIN_COUNT
+       must move by exactly 1 on both dies and each die must send exactly
+       one start-of-data set. The DATA and NOP flits of both dies with the
+       retrain bit set, and the rising edges of that bit, are counted from
+       the lanes. At least one flit must carry the bit, and no request may
+       raise it twice.
    * - ``mgmt_link_down``
      - Die B held in core reset until die A's LINK_UP falls. A remote read
        from die A must end with PSLVERR within one REPLAY_TIMER period. After
@@ -1724,9 +1738,19 @@ seed 1 on the RTL of the previous landing, from a build with the runner's option
 except that the run-often code was compiled at ``-O0``
 (``OPT_FAST=-O0``), with the binary started with the runner's arguments and a
 limit of 3,000 s of wall time.
-``quiesce_cross_count`` was also run with equal completion delays of 150
-cycles on both dies, before its stimulus was changed to the one described
-above.
+``retrain_far_once`` and ``quiesce_cross_count`` were run again with seed 1
+on the RTL of this landing, from a build with the runner's options, together
+with ``quiesce_cross_drained`` and ``quiesce_stopped_crc`` of
+``dv/tests/cases/top_tests_reconfig.txt``. Their rows below come from that
+run.
+
+The earlier stimulus of ``quiesce_cross_count`` (every host writing at full
+rate, host 2 also reading, the far function answering 600 or 150 cycles late)
+could not reach the crossing. A die sends DRAINED only with its ingress
+empty, and the answering function kept its die's ingress busy with
+completions until the last one, so that die's DRAINED always followed its
+last completion. The lane decoder was not at fault, because the same decoder
+counts the TLPs that follow a DRAINED under the stimulus described above.
 
 .. list-table:: Results of the added tests
    :header-rows: 1
@@ -1744,17 +1768,28 @@ above.
      - pass. Die B's link was up 1,528 cycles after the lost set, die A sent
        a second set, RETRAIN_COUNT moved by 2 on die A and by 1 on die B.
    * - ``retrain_far_once``
-     - pass. Each request moved RETRAIN_COUNT by 1 and gave one start-of-data
-       set on each die. No flit from die A carried the retrain bit.
+     - fail, see the known failures. Each of the 11 requests moved
+       RETRAIN_COUNT by 1 and gave one start-of-data set on each die, but no
+       DATA or NOP flit of either die carried the retrain bit. An earlier
+       version of the test wrote LINK_CTRL.RETRAIN on one die while the other
+       die's request trained the link, twice. No flit carried the bit then
+       either, and each pair of requests moved RETRAIN_COUNT by 1 on both
+       dies.
    * - ``np_2048_sizes``
      - pass. 512 reads outstanding on every host, 2,048 in all, with 32
        header entries and 192 slots of each ring left free.
    * - ``quiesce_cross_count``
-     - fail with both stimuli, see the known failures. With equal delays,
-       three quiesces of 1,603 to 1,963 cycles, and with die B answering
-       600 cycles late, 1,663 to 1,983 cycles. In neither run was a host 2
-       TLP seen after a DRAINED or while the far DRAINED was on the wire, and
-       no STOPPED was flagged.
+     - pass. Three quiesces of 1,430 to 1,450 cycles, each repeated once
+       after a flagged STOPPED, with two DRAINED from each die. In every
+       round the six writes crossed the answering die's DRAINED, all of them
+       launched after it and before it arrived, 7 or 8 completions followed
+       that DRAINED, and each write arrived once.
+   * - ``quiesce_cross_drained``
+     - pass. Three quiesces of 463 cycles. Three host 2 writes of each die
+       were on the wire with the far DRAINED, one of them launched after it
+       and before the die's own DRAINED.
+   * - ``quiesce_stopped_crc``
+     - RESULT_STOPPED_CRC
    * - ``nak_in_replay``
      - no verdict, see the known failures. The run was stopped after 3,000 s
        of wall time.

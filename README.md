@@ -134,7 +134,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | Issue | Reason |
 |---|---|
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (100 tails), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
-| `quiesce_cross_count` fails: no TLP of host 2 is seen on either die's lanes after that die's DRAINED | Not settled whether the stimulus cannot reach the crossing or the test's lane decoder misses it. `quiesce_cross_drained`, which passes, has no count that shows a crossing either. |
 | `nak_in_replay` fails: no replay of die A is restarted by a NAK that arrives during it | The test sends 12,000 writes from die A while die B acknowledges every 56 flits. `nak_mid_replay` passes but retrains both dies, so a NAK during a replay is not shown at the top level. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
@@ -146,6 +145,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | No top-level test sends a malformed NP or an NP with data across a far-host loss | The ingress answers such NPs with a Completer Abort, covered by `lbn_ingress_flush_tb` only. The ingress also reports itself busy while a cut-off NP's data beat is owed, so a controller that never sends that beat holds the far drain until the drain timer. |
-| The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
+| `retrain_far_once` fails: no flit of either die carries the far retrain request bit | Eleven LINK_CTRL.RETRAIN writes, three under traffic and eight on an idle link at stepped phases against the flit boundary, each gave exactly one retrain on both dies, and none put the bit on the lanes. A request written while the link trained gave neither the bit nor an extra retrain. The path through the flit header is exercised by `lbn_link_tx_tb` only, and whether any top-level event puts the bit on the lanes is not settled. |
 | Full-size `make synth` has not been repeated on the sources of this landing, and the cut-through units have not been synthesized | The figures above are from an earlier landing, without the cut-through data path, the tracker's two 256-deep scan-lane queues (about 22,500 flops in all) and the arbiter, egress and store changes since, among them the egress count of slots owed after a re-initialization, which puts a compare and a subtract in front of the store write adders. The egress pick path through the 640-entry dead-flag mux of `lbn_egress_track` may need a register at 533 MHz. `make pnr` has not been run on the full top. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
