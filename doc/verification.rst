@@ -1129,8 +1129,8 @@ with 150 to 300 requests per die and no loss allowed.
      - Three LINK_CTRL.RETRAIN writes, from die A, die B and die A, each with
        1,200 fresh writes per host queued both ways, which must still be
        sending 3,000 cycles after the write. Then eight writes on an idle
-       link, alternately from die A and die B, each 3 cycles later against
-       the flit boundary than the one before. For each write, RETRAIN_COUNT
+       link, alternately from die A and die B, with a wait before each write
+       that grows by 3 cycles from one write to the next. For each write, RETRAIN_COUNT
        must move by exactly 1 on both dies and each die must send exactly
        one start-of-data set. The DATA and NOP flits of both dies with the
        retrain bit set, and the rising edges of that bit, are counted from
@@ -1789,7 +1789,9 @@ counts the TLPs that follow a DRAINED under the stimulus described above.
        were on the wire with the far DRAINED, one of them launched after it
        and before the die's own DRAINED.
    * - ``quiesce_stopped_crc``
-     - RESULT_STOPPED_CRC
+     - pass. Three quiesces of 1,072 to 1,081 cycles, 6 STOPPED flits
+       corrupted each way. One host 2 write of die A and four of die B were on
+       the wire with the far DRAINED (the count is printed, not checked).
    * - ``nak_in_replay``
      - no verdict, see the known failures. The run was stopped after 3,000 s
        of wall time.
