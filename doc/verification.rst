@@ -1032,6 +1032,7 @@ with 150 to 300 requests per die and no loss allowed.
    * - ``quiesce_stopped_crc``
      - As ``quiesce_cross_drained``, with the first flit that carries a
        STOPPED for host 2 corrupted twice in each direction in every round.
+       The crossing count is printed but not checked.
    * - ``core_reset_after_hot_reset``
      - Die A host 1 goes through hot reset under random traffic and rejoins,
        then die B has a core reset in mid-traffic. Every tunnel must return
