@@ -135,7 +135,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | Issue | Reason |
 |---|---|
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (100 tails), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
-| `quiesce_cross_count` fails: no TLP of host 2 is seen on either die's lanes after that die's DRAINED | Not settled whether the stimulus cannot reach the crossing or the test's lane decoder misses it. `quiesce_cross_drained`, which passes, has no count that shows a crossing either. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on this landing's tracker, with the harness's deframer model judging a completion's beats by the host state of the cycle they reach the tracker and every request met by a far-host loss or link reset inside the end bound. The job takes about 31 minutes, nearly all of it in the at-most-one-end task. k-induction of that task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
@@ -145,6 +144,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | A request with data whose beat is still owed at a far-host loss holds the far drain until the beat arrives, and is answered only if the beat arrives before the drain timer ends | `farnp_data_owed` and `farnp_malformed` show the Completer Abort for requests whose beat came within the 400-cycle pause of the write in front of them, against a DRAIN_TIME of 4,096. A controller that sends the beat later, or never, holds the drain until DRAIN_TIME. The egress flush that follows is a discard in the sense of Host ingress and TLP stores (Credits to the controller), so the abort is dropped and that request gets no completion. No test sends the beat after DRAIN_TIME, and no top-level test loses the far host by a link-down without hot reset. |
-| The far retrain request bit was not seen on the lanes in `retrain_far_once` | Three software retrains each gave exactly one retrain on both dies, but no flit from die A carried the bit, so the path through the flit header is exercised by `lbn_link_tx_tb` only. |
+| `retrain_far_bit` fails: no flit of either die carries the far retrain request bit | Eleven LINK_CTRL.RETRAIN writes, three under traffic and eight on an idle link at stepped phases against the flit boundary, each gave exactly one retrain on both dies (`retrain_far_once` checks this and passes), and none put the bit on the lanes. A request written while the link trained gave neither the bit nor an extra retrain. The path through the flit header is exercised by `lbn_link_tx_tb` only, and whether any top-level event puts the bit on the lanes is not settled. |
 | The core clock misses 533 MHz after synthesis, by 966.2 ps in the full top and by 86.6 ps in `lbn_egress` alone, and the full-size run took 96 minutes | The worst full-top path (72 cells) runs from the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop`, which updates the ID-based ordering tables of all four ingress stores in the same cycle. `host_link_up` reaches the same tables without a register (-123.9 ps). 15,061 core endpoints fail in all, most of them in the class queues of the ingress stores, and the deframer's stage-0 parse reaches the tracker hosts' entry state in the same cycle (-300.0 ps, 2,036 endpoints). In `lbn_egress` the ordering check of a class queue decides the class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps in the unit run. `make pnr` has not been run on the full top. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 35 s, `make elab` 81 s, `make test` 2,334 s (113 passed, 3 listed known failures, the testbench builds about 24 minutes of it), `make mutants` 852 s (30 killed, 0 survived, 4 retired rows not run), 3,309 s in all. |
