@@ -75,8 +75,8 @@ by a reviewer who had only the specification and the change.
      - high
      - Two-sided exchange of DRAINED and STOPPED messages, both dies withhold P
        and NP credits, partitions change only after the exchange.
-     - Rumur quiesce model (``make model``); host state unit test; top-level quiesce test not
-       yet written
+     - Rumur quiesce model (``make model``); host state unit test; top-level tests
+       ``quiesce_partition``, ``quiesce_cross_drained`` and ``quiesce_cross_count``
    * - R8
      - Late or stray completions dropped at the requester never returned
        their credits, and 18 of them stopped a host's completions.
@@ -125,7 +125,10 @@ by a reviewer who had only the specification and the change.
      - After DRAINED both ways, each die sends STOPPED with a flag for any
        grant since its DRAINED and holds the host. Re-initialization happens
        only when both flags are clear, otherwise the drain repeats.
-     - Rumur quiesce model (``make model``); host state unit test
+     - Rumur quiesce model (``make model``); host state unit test; top-level
+       test ``quiesce_cross_count`` (six writes on credits from before the
+       quiesce cross the far DRAINED, the STOPPED is flagged and the drain
+       repeats)
    * - S3
      - A credit update in slot 0 is lost or arrives before the epoch flip, and
        nothing sends the unchanged limits again, so the host stops for good.
@@ -365,7 +368,8 @@ any of its RTL was written.
        discarded, and gives it back at once when it gets no completion.
      - ingress bound assertions ``a_promise_count`` and
        ``a_promise_backed``; ingress flush unit test (FetchAdds waiting for
-       their beats, discontinued or not, across the flush)
+       their beats, discontinued or not, across the flush); top-level test
+       ``farnp_data_owed``
    * - L3
      - A read that fails the firewall is in the write stage when a far-host
        flush cuts it off, before its UR is queued. The check table asks for a
@@ -377,7 +381,8 @@ any of its RTL was written.
        and is not logged. The interface, register reference and reference
        model state the exception.
      - ingress flush unit test (a malformed request cut off behind two
-       queued URs); scoreboard rule for the abort in place of a UR
+       queued URs); scoreboard rule for the abort in place of a UR; top-level
+       test ``farnp_malformed``
    * - L4
      - The last continuation segment of a completion that its tracker cuts
        runs from one beat into the next, and the next completion of the host
