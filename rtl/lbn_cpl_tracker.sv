@@ -65,10 +65,10 @@ module lbn_cpl_tracker
     output tlp_hdr_t                  trk_rg_log_hdr
 );
 
-  localparam int OffsetW = IdxW - 1;
+  localparam int OffsetW = IdxW - lbn_trk_pkg::ScanLaneW;
   localparam int ScanTsW = lbn_trk_pkg::ScanTsW;
 
-  // shared scan position within each lane, and time in half periods
+  // shared scan position within each lane, and time in passes of a quarter period
   logic [OffsetW-1:0] scan_ptr_q;
   logic [ScanTsW-1:0] scan_now_q;
   logic [ScanTsW-1:0] scan_next;
@@ -108,6 +108,7 @@ module lbn_cpl_tracker
         .far_lost         (hs_ctrl[h].far_lost),
         .local_down       (hs_ctrl[h].local_down),
         .cfg_timeout      (cfg_timeout[h]),
+        .cfg_test_time    (cfg_test_time),
         .cfg_expired_limit(cfg_expired_limit),
         .scan_ptr         (scan_ptr_q),
         .scan_now         (scan_now_q),

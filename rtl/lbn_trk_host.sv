@@ -4,7 +4,7 @@ module lbn_trk_host
 #(
     parameter  int ENTRIES = TrkEntries,
     localparam int IdxW    = $clog2(ENTRIES),
-    localparam int OffsetW = IdxW - 1
+    localparam int OffsetW = IdxW - ScanLaneW
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +13,7 @@ module lbn_trk_host
     input logic local_down,
 
     input logic [    TsW-1:0] cfg_timeout,
+    input logic               cfg_test_time,
     input logic [        9:0] cfg_expired_limit,
     input logic [OffsetW-1:0] scan_ptr,
     input logic [ScanTsW-1:0] scan_now,
@@ -64,8 +65,10 @@ module lbn_trk_host
 
   localparam int CaDepth = 4;
   localparam int LaneEntries = ENTRIES / ScanLanes;
-  // each lane queue holds every entry of its lane at once, so no timeout waits for room
-  localparam int OpDepth = LaneEntries;
+  // every queued word holds at least one owed operation and each entry owes at most one
+  localparam int QueueDepth = ENTRIES;
+  localparam int QueueW = $bits(trk_scan_op_t);
+  localparam int PrefetchDepth = 2;
   localparam int DiscardDepth = 8;
   localparam int StaticW = $bits(trk_static_t);
   localparam int GrantW = $bits(trk_grant_t);
@@ -102,7 +105,7 @@ module lbn_trk_host
   logic discard_wr_ready;
   logic ca_wr_ready;
   logic [$clog2(DiscardDepth+1)-1:0] discard_count;
-  logic [ScanLanes-1:0][$clog2(OpDepth+1)-1:0] scan_op_count;
+  logic [IdxW+1:0] scan_op_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_apply;
 
@@ -221,13 +224,15 @@ module lbn_trk_host
   logic discard_head_valid;
   logic discard_pop;
 
-  trk_scan_op_t [ScanLanes-1:0] scan_op_wr;
-  trk_scan_op_t [ScanLanes-1:0] scan_op_head;
+  trk_scan_op_t scan_op_wr;
+  trk_scan_op_t scan_op_head;
   logic [ScanLanes-1:0] scan_op_want;
-  logic [ScanLanes-1:0] scan_op_push;
-  logic [ScanLanes-1:0] scan_op_wr_ready;
-  logic [ScanLanes-1:0] scan_op_head_valid;
-  logic [ScanLanes-1:0] scan_op_pop;
+  logic [ScanLanes-1:0] lane_push;
+  logic [ScanLanes-1:0] lane_lost;
+  logic scan_op_push;
+  logic scan_op_wr_ready;
+  logic scan_op_head_valid;
+  logic scan_op_pop;
 
   trk_ca_t ca_wr;
   trk_ca_t ca_head;
@@ -254,22 +259,96 @@ module lbn_trk_host
       .count   (discard_count)
   );
 
-  for (genvar l = 0; l < ScanLanes; l++) begin : g_op_fifo
-    lbn_sync_fifo #(
-        .WIDTH($bits(trk_scan_op_t)),
-        .DEPTH(OpDepth)
-    ) u_scan_op_fifo (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .wr_valid(scan_op_push[l]),
-        .wr_ready(scan_op_wr_ready[l]),
-        .wr_data (scan_op_wr[l]),
-        .rd_valid(scan_op_head_valid[l]),
-        .rd_ready(scan_op_pop[l]),
-        .rd_data (scan_op_head[l]),
-        .count   (scan_op_count[l])
-    );
+  // decision queue, a ram with two prefetch registers, refilled in the order ram arrival, direct
+  // push, new ram read
+  logic [IdxW-1:0] queue_wr_ptr_q;
+  logic [IdxW-1:0] queue_rd_ptr_q;
+  logic [IdxW:0] queue_ram_count_q;
+  logic queue_inflight_q;
+  trk_scan_op_t queue_rd_data;
+  trk_scan_op_t [PrefetchDepth-1:0] queue_head_q;
+  trk_scan_op_t [PrefetchDepth-1:0] queue_head_next;
+  logic [1:0] queue_head_count_q;
+  logic [1:0] queue_head_count_next;
+  logic [1:0] queue_kept;
+  logic [1:0] queue_space;
+  logic queue_take_arrival;
+  logic queue_take_direct;
+  logic queue_read;
+  logic queue_ram_push;
+
+  assign scan_op_wr_ready = (queue_ram_count_q != (IdxW + 1)'(QueueDepth));
+  assign scan_op_head_valid = (queue_head_count_q != 2'd0);
+  assign scan_op_head = queue_head_q[0];
+  assign scan_op_count = (IdxW + 2)'(queue_ram_count_q) + (IdxW + 2)'(queue_inflight_q)
+      + (IdxW + 2)'(queue_head_count_q);
+
+  always_comb begin
+    queue_kept = queue_head_count_q - 2'(scan_op_pop);
+    queue_space = 2'(PrefetchDepth) - queue_kept;
+    queue_take_arrival = queue_inflight_q;
+    queue_take_direct = scan_op_push && (queue_ram_count_q == '0)
+        && (queue_space > 2'(queue_take_arrival));
+    queue_read = (queue_ram_count_q != '0)
+        && (queue_space > 2'(queue_take_arrival) + 2'(queue_take_direct));
+    queue_ram_push = scan_op_push && !queue_take_direct;
   end
+
+  always_comb begin
+    queue_head_next = queue_head_q;
+    queue_head_count_next = queue_kept;
+    if (scan_op_pop) begin
+      queue_head_next[0] = queue_head_q[1];
+    end
+    if (queue_take_arrival) begin
+      queue_head_next[queue_head_count_next[0]] = queue_rd_data;
+      queue_head_count_next = queue_head_count_next + 2'd1;
+    end
+    if (queue_take_direct) begin
+      queue_head_next[queue_head_count_next[0]] = scan_op_wr;
+      queue_head_count_next = queue_head_count_next + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_count_q <= '0;
+      queue_inflight_q <= 1'b0;
+      queue_wr_ptr_q <= '0;
+      queue_rd_ptr_q <= '0;
+      queue_ram_count_q <= '0;
+    end else begin
+      queue_head_count_q <= queue_head_count_next;
+      queue_inflight_q   <= queue_read;
+      if (queue_ram_push) begin
+        queue_wr_ptr_q <= queue_wr_ptr_q + 1'b1;
+      end
+      if (queue_read) begin
+        queue_rd_ptr_q <= queue_rd_ptr_q + 1'b1;
+      end
+      queue_ram_count_q <= queue_ram_count_q + (IdxW + 1)'(queue_ram_push)
+          - (IdxW + 1)'(queue_read);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    queue_head_q <= queue_head_next;
+  end
+
+  lbn_ram_1r1w #(
+      .DEPTH(QueueDepth),
+      .WIDTH(QueueW)
+  ) u_queue_ram (
+      .wr_clk (clk),
+      .wr_en  (queue_ram_push),
+      .wr_addr(queue_wr_ptr_q),
+      .wr_data(scan_op_wr),
+      .wr_mask({QueueW{1'b1}}),
+      .rd_clk (clk),
+      .rd_en  (queue_read),
+      .rd_addr(queue_rd_ptr_q),
+      .rd_data(queue_rd_data)
+  );
 
   // entries left over from before a clear carry the old generation and are dropped
   assign ca_valid = ca_head_valid && (ca_head.gen == gen_q);
@@ -304,11 +383,13 @@ module lbn_trk_host
 
   // pipeline stage 0, operation select
 
-  logic [ScanLanes-1:0] scan_lane_ok;
-  logic scan_lane;
-  logic scan_turn_q;
+  logic scan_head_ok;
+  logic [ScanLanes-1:0] scan_left;
+  logic [ScanLaneW-1:0] scan_lane;
+  logic scan_last_lane;
+  logic [ScanLanes-1:0] served_q;
   logic scan_sel_lost;
-  logic [TrkIdxW-1:0] scan_sel_idx;
+  logic [IdxW-1:0] scan_sel_idx;
 
   assign discard_ok = discard_head_valid && (discard_head.gen == gen_q);
   // a nullify never waits, so scan operations leave one abort slot free for it
@@ -316,15 +397,20 @@ module lbn_trk_host
       && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST) || (p1_op_q == OP_NULL));
   assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < (CaDepth - 1);
 
-  // the lanes take turns when both hold an operation
+  // operations leave in decision order, the lanes of one word lowest first
   always_comb begin
-    for (int l = 0; l < ScanLanes; l++) begin
-      scan_lane_ok[l] = scan_op_head_valid[l] && (scan_op_head[l].gen == gen_q);
+    scan_head_ok = scan_op_head_valid && (scan_op_head.gen == gen_q);
+    scan_left = scan_op_head.lanes & ~served_q;
+    scan_lane = '0;
+    for (int l = ScanLanes - 1; l >= 0; l--) begin
+      if (scan_left[l]) begin
+        scan_lane = ScanLaneW'(l);
+      end
     end
-    scan_op_ok = |scan_lane_ok;
-    scan_lane = scan_lane_ok[scan_turn_q] ? scan_turn_q : !scan_turn_q;
-    scan_sel_lost = scan_op_head[scan_lane].lost;
-    scan_sel_idx = scan_op_head[scan_lane].idx;
+    scan_op_ok = scan_head_ok && (scan_left != '0);
+    scan_last_lane = ((scan_left & ~(ScanLanes'(1) << scan_lane)) == '0);
+    scan_sel_lost = scan_op_head.lost[scan_lane];
+    scan_sel_idx = {scan_lane, OffsetW'(scan_op_head.offset)};
   end
 
   // completions and nullify markers never wait, discards come next, scan operations last
@@ -333,18 +419,16 @@ module lbn_trk_host
   assign select_scan_op = !lookup_valid && !null_valid && !discard_ok && scan_op_ok && ca_room;
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
 
-  always_comb begin
-    for (int l = 0; l < ScanLanes; l++) begin
-      scan_op_pop[l] = scan_op_head_valid[l]
-          && ((select_scan_op && (scan_lane == 1'(l))) || !scan_lane_ok[l]);
-    end
-  end
+  // a word left over from before a clear is dropped whole
+  assign scan_op_pop = scan_op_head_valid && ((select_scan_op && scan_last_lane) || !scan_head_ok);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_turn_q <= 1'b0;
+      served_q <= '0;
+    end else if (scan_op_pop) begin
+      served_q <= '0;
     end else if (select_scan_op) begin
-      scan_turn_q <= !scan_lane;
+      served_q <= served_q | (ScanLanes'(1) << scan_lane);
     end
   end
 
@@ -353,7 +437,7 @@ module lbn_trk_host
   logic lookup_tag_fits;
   logic p1_tag_fits_q;
 
-  assign lookup_tag_idx  = {lookup_hdr[23], lookup_hdr[79:72]};
+  assign lookup_tag_idx = {lookup_hdr[23], lookup_hdr[79:72]};
   assign lookup_tag_fits = (32'(lookup_tag_idx) < ENTRIES);
 
   // a completion opened by the lookup in stage 1 is the one a nullify marker ends
@@ -372,7 +456,7 @@ module lbn_trk_host
       p0_idx = IdxW'(discard_head.idx);
     end else begin
       p0_op  = scan_sel_lost ? OP_LOST : OP_EXPIRE;
-      p0_idx = IdxW'(scan_sel_idx);
+      p0_idx = scan_sel_idx;
     end
   end
 
@@ -380,7 +464,7 @@ module lbn_trk_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
-      p1_end_q <= 1'b0;
+      p1_end_q   <= 1'b0;
     end else begin
       // a leftover scan operation that meets a new allocation of its entry is dropped
       p1_valid_q <= p0_valid && (!clear || (p0_op == OP_LOOKUP))
@@ -481,17 +565,17 @@ module lbn_trk_host
   end
 
   always_comb begin
-    cur_state   = state_q[p1_idx_q];
+    cur_state = state_q[p1_idx_q];
     if (end_same && ((cur_state == TRK_CLOSING) || (cur_state == TRK_ENDING))) begin
       cur_state = TRK_ENDED;
     end
     // a timeout decided by the scan in this cycle already counts
-    cur_pending = pending_q[p1_idx_q] || (scan_set_pending[p1_idx_q[IdxW-1]]
+    cur_pending = pending_q[p1_idx_q] || (scan_set_pending[p1_idx_q[IdxW-1-:ScanLaneW]]
         && (s1_ptr_q == p1_idx_q[OffsetW-1:0]));
-    cur_doomed  = doomed_q[p1_idx_q];
-    cur_stale   = stale_q[p1_idx_q];
-    grant_now   = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
-    eff_state   = grant_now ? TRK_SENT : cur_state;
+    cur_doomed = doomed_q[p1_idx_q];
+    cur_stale = stale_q[p1_idx_q];
+    grant_now = grant_valid && (grant_idx == p1_idx_q) && (cur_state == TRK_QUEUED);
+    eff_state = grant_now ? TRK_SENT : cur_state;
     if (grant_now) begin
       grant_eff = {grant_hdr, grant_slots};
     end else if (p1_grant_fwd_q) begin
@@ -605,7 +689,7 @@ module lbn_trk_host
             if (open_take) begin
               // bytes are counted now and taken back if the completion dies, its own share of
               // the reservation waits for its last beat
-              rec_set = 1'b1;
+              rec_set   = 1'b1;
               dyn_write = 1'b1;
               if (cpl_last) begin
                 next_state = TRK_CLOSING;
@@ -687,7 +771,7 @@ module lbn_trk_host
           clear_pending = 1'b1;
           if (eff_state == TRK_ENDED) begin
             commit_state = 1'b1;
-            next_state = TRK_FREE;
+            next_state   = TRK_FREE;
           end else if (cur_pending && (eff_state == TRK_CLOSING) && rec_hit && rec_live_q
                        && !rec_split_q) begin
             // a last completion sent in one segment is all on the link, so it ends the request
@@ -765,7 +849,7 @@ module lbn_trk_host
     end_ends = end_apply
         && ((end_state == TRK_CLOSING) || ((end_state == TRK_ENDING) && !rec_cut_q));
     if (end_apply || rec_drop || rec_keep_share || (rec_set && rec_valid_q)) begin
-      unres_end_hdr = rec_hdr_q;
+      unres_end_hdr   = rec_hdr_q;
       unres_end_slots = rec_slots_q;
     end
 
@@ -905,12 +989,12 @@ module lbn_trk_host
 
         if (commit_hit && (clear_flags || clear_pending)) begin
           pending_q[i] <= 1'b0;
-        end else if (scan_set_pending[i / LaneEntries] && scan_hit) begin
+        end else if (scan_set_pending[i/LaneEntries] && scan_hit) begin
           pending_q[i] <= 1'b1;
         end
 
         // at most one scan operation per entry waits in its lane queue
-        if (scan_op_push[i / LaneEntries] && scan_hit) begin
+        if (lane_push[i/LaneEntries] && scan_hit) begin
           queued_q[i] <= 1'b1;
         end else if (select_scan_op && (p0_idx == IdxW'(i))) begin
           queued_q[i] <= 1'b0;
@@ -938,32 +1022,32 @@ module lbn_trk_host
   // or the end in stage 1 of this pipeline (deframer stage 2 and output, egress input register,
   // store counters). Releasing earlier would let the space be granted twice.
   logic [RingHdrW-1:0] release_hdr;
-  logic [RingSlotW:0] release_slots;
+  logic [ RingSlotW:0] release_slots;
 
   logic [RingHdrW-1:0] delay_sum_hdr;
-  logic [RingSlotW:0] delay_sum_slots;
+  logic [ RingSlotW:0] delay_sum_slots;
 
-  assign release_hdr = unres_add_hdr + unres_end_hdr;
+  assign release_hdr   = unres_add_hdr + unres_end_hdr;
   assign release_slots = unres_add_slots + unres_end_slots;
 
   always_comb begin
-    delay_sum_hdr = '0;
+    delay_sum_hdr   = '0;
     delay_sum_slots = '0;
     for (int k = 0; k < ReleaseDelay; k++) begin
-      delay_sum_hdr = delay_sum_hdr + delay_hdr_q[k];
+      delay_sum_hdr   = delay_sum_hdr + delay_hdr_q[k];
       delay_sum_slots = delay_sum_slots + delay_slots_q[k];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_hdr_q <= '0;
+      delay_hdr_q   <= '0;
       delay_slots_q <= '0;
     end else if (link_reset || down_edge) begin
-      delay_hdr_q <= '0;
+      delay_hdr_q   <= '0;
       delay_slots_q <= '0;
     end else begin
-      delay_hdr_q <= {delay_hdr_q[ReleaseDelay-2:0], release_hdr};
+      delay_hdr_q   <= {delay_hdr_q[ReleaseDelay-2:0], release_hdr};
       delay_slots_q <= {delay_slots_q[ReleaseDelay-2:0], release_slots};
     end
   end
@@ -983,10 +1067,8 @@ module lbn_trk_host
       quarantine_count_q <= '0;
       resv_total_hdr_q <= '0;
       resv_total_slots_q <= '0;
-      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + resv_total_hdr_q
-          + delay_sum_hdr;
-      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + resv_total_slots_q
-          + delay_sum_slots;
+      unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + resv_total_hdr_q + delay_sum_hdr;
+      unres_slots_q <= (unres_take ? '0 : unres_slots_q) + resv_total_slots_q + delay_sum_slots;
     end else begin
       sent_count_q <= sent_count_q + CountW'(grant_apply) - CountW'(sent_dec)
           - CountW'(sent_end_dec);
@@ -999,8 +1081,7 @@ module lbn_trk_host
       end else begin
         resv_total_hdr_q <= resv_total_hdr_q + RingHdrW'(alloc_valid)
             + (grant_apply ? grant_hdr : '0) - release_hdr;
-        resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0)
-            - release_slots;
+        resv_total_slots_q <= resv_total_slots_q + (grant_apply ? grant_slots : '0) - release_slots;
         unres_hdr_q <= (unres_take ? '0 : unres_hdr_q) + delay_hdr_q[ReleaseDelay-1];
         unres_slots_q <= (unres_take ? '0 : unres_slots_q) + delay_slots_q[ReleaseDelay-1];
       end
@@ -1043,14 +1124,17 @@ module lbn_trk_host
     rsp_hdr <= rsp_hdr_d;
   end
 
-  // timeout scan, two lanes of one entry per cycle, so every entry is visited every 256 cycles
+  // timeout scan, four lanes of one entry per cycle, so every entry is visited every 128 cycles
   logic [ScanTsW-1:0] alloc_ts;
   logic [ScanTsW-1:0] s1_now_q;
-  logic [ScanTsW-1:0] timeout_half;
+  logic [ScanTsW-1:0] timeout_span;
 
-  // an offset the scan has not passed yet, or reads in this cycle, counts from this half period
+  // an offset the scan has not passed yet, or reads in this cycle, counts from this pass
   assign alloc_ts = (alloc_idx[OffsetW-1:0] >= scan_ptr) ? scan_now : scan_next;
-  assign timeout_half = {cfg_timeout, 1'b0};
+
+  // The test time base steps 64 units a pass, so the timeout waits one step more. Without it the
+  // shortest test timeout could fall one pass after the allocation.
+  assign timeout_span = {cfg_timeout, ScanLaneW'(0)} + (cfg_test_time ? ScanTsW'(TestTimeStep) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1079,7 +1163,7 @@ module lbn_trk_host
         .WIDTH(ScanTsW)
     ) u_scan_ram (
         .wr_clk (clk),
-        .wr_en  (alloc_valid && (alloc_idx[IdxW-1] == 1'(l))),
+        .wr_en  (alloc_valid && (alloc_idx[IdxW-1-:ScanLaneW] == ScanLaneW'(l))),
         .wr_addr(alloc_idx[OffsetW-1:0]),
         .wr_data(alloc_ts),
         .wr_mask({ScanTsW{1'b1}}),
@@ -1093,19 +1177,19 @@ module lbn_trk_host
       if (!rst_n) begin
         s1_alloc_hit_q <= 1'b0;
       end else begin
-        s1_alloc_hit_q <= alloc_valid && (alloc_idx == {1'(l), scan_ptr});
+        s1_alloc_hit_q <= alloc_valid && (alloc_idx == {ScanLaneW'(l), scan_ptr});
       end
     end
 
     always_comb begin
-      s1_idx = {1'(l), s1_ptr_q};
+      s1_idx = {ScanLaneW'(l), s1_ptr_q};
       scan_state = state_q[s1_idx];
       scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
           || (scan_state == TRK_PARTIAL) || (scan_state == TRK_CLOSING)) && !s1_alloc_hit_q;
       scan_ended = (scan_state == TRK_ENDED);
       scan_age = s1_now_q - ts_rd;
       scan_lost = doomed_q[s1_idx];
-      scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && (scan_age >= timeout_half);
+      scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && (scan_age >= timeout_span);
       scan_owed = pending_q[s1_idx] && !scan_lost;
     end
 
@@ -1113,10 +1197,14 @@ module lbn_trk_host
     assign scan_set_pending[l] = scan_expire && !clear;
     assign scan_op_want[l] = (scan_expire || scan_owed || scan_ended || scan_lost)
         && !queued_q[s1_idx] && !clear;
-    assign scan_op_push[l] = scan_op_want[l] && scan_op_wr_ready[l];
-    assign scan_op_wr[l].gen = gen_q;
-    assign scan_op_wr[l].lost = scan_lost;
-    assign scan_op_wr[l].idx = TrkIdxW'(s1_idx);
+    assign lane_push[l] = scan_op_want[l] && scan_op_wr_ready;
+    assign lane_lost[l] = scan_lost && lane_push[l];
   end
+
+  assign scan_op_push = |lane_push;
+  assign scan_op_wr.gen = gen_q;
+  assign scan_op_wr.lost = lane_lost;
+  assign scan_op_wr.lanes = lane_push;
+  assign scan_op_wr.offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
 
 endmodule

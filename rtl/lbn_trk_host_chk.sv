@@ -5,46 +5,48 @@ module lbn_trk_host_chk
     parameter  int ENTRIES = TrkEntries,
     localparam int IdxW    = $clog2(ENTRIES)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     clear,
-    input logic                     alloc_valid,
-    input logic       [   IdxW-1:0] alloc_idx,
-    input logic                     alloc_head_valid,
-    input logic       [     IdxW:0] free_count,
-    input logic                     free_push,
-    input logic                     p1_valid_q,
-    input trk_op_e                  p1_op_q,
-    input logic       [   IdxW-1:0] p1_idx_q,
-    input logic                     rsp_match_d,
-    input logic                     cpl_last,
-    input logic                     open_take,
-    input logic                     end_ends,
-    input logic                     rec_valid_q,
-    input logic       [   IdxW-1:0] rec_idx_q,
-    input logic                     cut_d,
-    input logic                     rec_split_q,
-    input logic                     cur_pending,
-    input logic                     ca_push,
-    input logic                     ca_wr_ready,
-    input logic                     discard_valid,
-    input logic                     discard_wr_ready,
-    input logic [ScanLanes-1:0]     scan_op_want,
-    input logic [ScanLanes-1:0]     scan_op_wr_ready,
-    input trk_state_e [ENTRIES-1:0] state_q,
-    input logic                     link_reset,
-    input logic                     lost_edge,
-    input logic                     lookup_valid,
-    input logic                     select_null,
-    input logic                     select_discard,
-    input logic                     ca_ready,
-    input logic       [    TsW-1:0] cfg_timeout,
-    input logic       [ScanTsW-1:0] scan_now,
-    input logic       [ScanTsW-1:0] scan_next,
-    input logic       [   IdxW-2:0] s1_ptr_q,
-    input logic [ScanLanes-1:0]     scan_set_pending,
-    input logic       [ENTRIES-1:0] pending_q,
-    input logic       [ENTRIES-1:0] doomed_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            clear,
+    input logic                            alloc_valid,
+    input logic       [          IdxW-1:0] alloc_idx,
+    input logic                            alloc_head_valid,
+    input logic       [            IdxW:0] free_count,
+    input logic                            free_push,
+    input logic                            p1_valid_q,
+    input trk_op_e                         p1_op_q,
+    input logic       [          IdxW-1:0] p1_idx_q,
+    input logic                            rsp_match_d,
+    input logic                            cpl_last,
+    input logic                            open_take,
+    input logic                            end_ends,
+    input logic                            rec_valid_q,
+    input logic       [          IdxW-1:0] rec_idx_q,
+    input logic                            cut_d,
+    input logic                            rec_split_q,
+    input logic                            cur_pending,
+    input logic                            ca_push,
+    input logic                            ca_wr_ready,
+    input logic                            discard_valid,
+    input logic                            discard_wr_ready,
+    input logic       [     ScanLanes-1:0] scan_op_want,
+    input logic                            scan_op_wr_ready,
+    input logic                            scan_op_head_valid,
+    input logic                            select_scan_op,
+    input trk_state_e [       ENTRIES-1:0] state_q,
+    input logic                            link_reset,
+    input logic                            lost_edge,
+    input logic                            lookup_valid,
+    input logic                            select_null,
+    input logic                            select_discard,
+    input logic                            ca_ready,
+    input logic       [       ScanTsW-1:0] timeout_span,
+    input logic       [       ScanTsW-1:0] scan_now,
+    input logic       [       ScanTsW-1:0] scan_next,
+    input logic       [IdxW-ScanLaneW-1:0] s1_ptr_q,
+    input logic       [     ScanLanes-1:0] scan_set_pending,
+    input logic       [       ENTRIES-1:0] pending_q,
+    input logic       [       ENTRIES-1:0] doomed_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -152,10 +154,17 @@ module lbn_trk_host_chk
 
   a_scan_queue_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (scan_op_want & ~scan_op_wr_ready) == '0);
+      (scan_op_want != '0) |-> scan_op_wr_ready);
 
-  // timeout window and end bound, in cycles since the allocation, checked at each visit
+  a_scan_select_head :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      select_scan_op |-> scan_op_head_valid);
+
+  // timeout window and abort deadline, in cycles since the allocation
   localparam int Pass = ENTRIES / ScanLanes;
+  // The abort leaves the tracker by two passes and 32 cycles after the earliest timeout (288
+  // cycles in the full tracker) and is queued in stage 1 up to 4 cycles before it leaves.
+  localparam int AbortQueued = 2 * Pass + 32 - 4;
 
   logic [31:0] cycle_q;
   logic [31:0] busy_total_q;
@@ -164,22 +173,27 @@ module lbn_trk_host_chk
   logic [31:0] alloc_busy_q[ENTRIES];
   logic [31:0] alloc_sweep_q[ENTRIES];
   logic [31:0] alloc_passes_q[ENTRIES];
+  logic [31:0] step;
   logic [31:0] passes;
+  logic [31:0] window_start;
   logic [31:0] window_end;
-  logic [31:0] end_bound;
+  logic [31:0] abort_bound;
   logic busy;
+  logic side_op;
   logic [ScanLanes-1:0] window_miss;
   logic [ScanLanes-1:0] overdue;
   logic [ScanLanes-1:0] end_late;
+  logic abort_late;
 
-  // passes until now - stamp reaches 2 x cfg_timeout, at one step per pass
-  assign passes = (2 * 32'(cfg_timeout) + 32'(ScanTsW'(scan_next - scan_now)) - 1)
-      / 32'(ScanTsW'(scan_next - scan_now));
+  // passes until now - stamp reaches the span, at one step per pass
+  assign step = 32'(ScanTsW'(scan_next - scan_now));
+  assign passes = (32'(timeout_span) + step - 1) / step;
+  assign window_start = Pass * passes;
   assign window_end = Pass * (passes + 1);
-  // The operations of the other entries of both lanes can be queued ahead of the expire
-  // operation, which then needs a pipeline cycle to queue its abort.
-  assign end_bound = window_end + 2 * (Pass - 1) + 3;
-  assign busy = !ca_ready || lookup_valid || select_null || select_discard;
+  assign abort_bound = window_start + AbortQueued;
+  // sweep and end operations take pipeline cycles outside the count of timeouts
+  assign side_op = p1_valid_q && ((p1_op_q == OP_LOST) || ((p1_op_q == OP_EXPIRE) && !cur_pending));
+  assign busy = !ca_ready || lookup_valid || select_null || select_discard || side_op;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +214,7 @@ module lbn_trk_host_chk
   end
 
   // A request whose last completion is open on the link has its answer at the port, so only
-  // requests without one are held to the end bound.
+  // requests without one are held to the abort bound.
   always_comb begin
     for (int l = 0; l < ScanLanes; l++) begin
       logic [IdxW-1:0] idx;
@@ -208,21 +222,24 @@ module lbn_trk_host_chk
       logic same;
       logic live;
       logic answered;
-      idx = {1'(l), s1_ptr_q};
+      idx = {ScanLaneW'(l), s1_ptr_q};
       age = cycle_q - alloc_cycle_q[idx];
       same = (alloc_passes_q[idx] == passes);
       live = (state_q[idx] == TRK_QUEUED) || (state_q[idx] == TRK_SENT)
           || (state_q[idx] == TRK_PARTIAL) || (state_q[idx] == TRK_CLOSING);
       answered = (state_q[idx] == TRK_CLOSING) || (state_q[idx] == TRK_ENDING)
           || (state_q[idx] == TRK_ENDED);
-      window_miss[l] = scan_set_pending[l] && same
-          && ((age <= Pass * passes) || (age > window_end));
+      window_miss[l] = scan_set_pending[l] && same && ((age <= window_start) || (age > window_end));
       overdue[l] = live && !pending_q[idx] && !doomed_q[idx] && !scan_set_pending[l] && same
           && (age > window_end);
       end_late[l] = !in_free_q[idx] && !ended_q[idx] && !answered && same
           && (alloc_sweep_q[idx] == sweep_total_q)
-          && (age > end_bound + (busy_total_q - alloc_busy_q[idx]));
+          && (age > abort_bound + (busy_total_q - alloc_busy_q[idx]));
     end
+    abort_late = p1_valid_q && (p1_op_q == OP_EXPIRE) && ca_push
+        && (alloc_passes_q[p1_idx_q] == passes) && (alloc_sweep_q[p1_idx_q] == sweep_total_q)
+        && (cycle_q - alloc_cycle_q[p1_idx_q]
+        > abort_bound + (busy_total_q - alloc_busy_q[p1_idx_q]));
   end
 
   a_timeout_window :
@@ -235,6 +252,9 @@ module lbn_trk_host_chk
   // bound, stretched by the cycles its host spent on other work
   a_end_bound :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) end_late == '0);
+
+  a_abort_deadline :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) !abort_late);
 
 endmodule
 

@@ -1,9 +1,10 @@
 package lbn_trk_pkg;
   import lbn_pkg::*;
 
-  // two scan lanes visit every entry twice per 512 cycles, in half-period time units
-  localparam int ScanLanes = 2;
-  localparam int ScanTsW = TsW + 1;
+  // four scan lanes visit every entry four times per 512 cycles, in quarter-period time units
+  localparam int ScanLanes = 4;
+  localparam int ScanLaneW = $clog2(ScanLanes);
+  localparam int ScanTsW = TsW + ScanLaneW;
 
   typedef enum logic [3:0] {
     TRK_FREE       = 4'd0,
@@ -58,10 +59,12 @@ package lbn_trk_pkg;
     logic [RingHdrW+RingSlotW+1-ByteCountW-1:0] unused;
   } trk_dyn_owed_t;
 
+  // the operations one scan cycle wants, one per lane at the same offset
   typedef struct packed {
-    logic               gen;
-    logic               lost;
-    logic [TrkIdxW-1:0] idx;
+    logic                         gen;
+    logic [ScanLanes-1:0]         lanes;
+    logic [ScanLanes-1:0]         lost;
+    logic [TrkIdxW-ScanLaneW-1:0] offset;
   } trk_scan_op_t;
 
   typedef struct packed {
