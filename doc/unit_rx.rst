@@ -241,7 +241,8 @@ Completion tracker
 ------------------
 
 The tracker has one ``lbn_trk_host`` per host. Each has 512 entries, a free
-list, four RAMs with one writer each and a flop array of entry states.
+list, entry RAMs with one writer each, a decision queue and a flop array of
+entry states.
 
 .. list-table:: Entry storage per host
    :header-rows: 1
@@ -259,9 +260,13 @@ list, four RAMs with one writer each and a flop array of entry states.
      - Lookup pipeline
      - Remaining byte count and remaining reservation, valid in states
        PARTIAL, CLOSING and QUARANTINE
-   * - Scan RAMs, 2 x 256 x 19
+   * - Scan RAMs, 4 x 128 x 20
      - Allocation
      - Timestamp, read only by the scanner, one RAM per scan lane
+   * - Decision queue RAM, 512 x 16
+     - Scanner
+     - Operations wanted by one scan cycle: generation, lane mask, far-lost
+       mask, offset
    * - Flops, 512 x 8
      - All
      - State, timed out, sweep mark, link-reset mark, scan operation queued
@@ -456,13 +461,13 @@ entry is queued again at its next visit.
      - Arbiter, eight-entry queue
      - EXPIRED to FREE, otherwise nothing
    * - Expire
-     - Scanner, one 256-entry queue per lane, issued only with room for its
+     - Scanner, through the decision queue, issued only with room for its
        abort
      - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
        QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort.
        ENDED to FREE
    * - Far lost
-     - Scanner during a sweep, same queues
+     - Scanner during a sweep, same queue
      - Completer Abort for QUEUED, SENT, PARTIAL, CLOSING and LATE_OWED, then
        FREE for every state
 
@@ -512,35 +517,62 @@ data, or when it carries at least the remaining byte count.
 Timeout scan
 ~~~~~~~~~~~~
 
-The scanner has two lanes, for indices 0 to 255 and 256 to 511. A scan
-pointer common to all hosts and lanes visits offset ``cycle mod 256`` of both
-lanes of every host, so each entry is visited every 256 cycles. A time counter
-in half units advances when the pointer wraps, by 1, or by 64 with
-``cfg_test_time``. An entry allocated at an offset that the scanner has not
-passed in the current half period, or reads in the allocation cycle, gets the
-current time as its timestamp, and one allocated at an offset already passed
-gets the next one. The visit in the allocation cycle is skipped. An entry in
-QUEUED, SENT or PARTIAL times out at the first visit where ``now - timestamp
->= 2 x cfg_timeout``, which falls between ``512 x cfg_timeout + 1`` and
-``512 x cfg_timeout + 256`` cycles after the allocation. The time counter has
-19 bits, so the largest programmable timeout still compares correctly.
+The scanner has four lanes of 128 entries, lane ``i / 128`` at offset
+``i mod 128``. A scan pointer common to all hosts and lanes visits offset
+``cycle mod 128`` of the four lanes of every host, so each entry is visited
+once per pass of 128 cycles. A time counter of 20 bits, in quarter units of
+the timeout, advances at every wrap of the pointer, by 1, or by 64 with
+``cfg_test_time``. An entry allocated at an offset that the pointer has not
+passed in the current pass, or reads in the allocation cycle, gets the current
+time as its timestamp, and one allocated at an offset already passed gets the
+time of the next pass. The visit in the allocation cycle is skipped. An entry
+in QUEUED, SENT, PARTIAL or CLOSING times out at the first visit where
+``now - timestamp`` reaches ``4 x cfg_timeout``, plus 64 with
+``cfg_test_time``. When ``k`` passes are needed (``4 x cfg_timeout``, or
+``ceil(cfg_timeout / 16) + 1`` in test mode) the visit falls between
+``128 x k + 1`` and ``128 x k + 128`` cycles after the allocation.
+
+Every pass steps the counter, also in test mode, so the next pass's time is
+always the one the pointer meets at a passed offset. Without the extra step in
+test mode a timeout of 11 would be decided 129 to 256 cycles after the
+allocation, below the specified 480 ns.
 
 The timeout is decided at the visit itself, in the entry's flags, so neither
 lookups nor a port that holds aborts back can delay it. CLOSING entries time
-out like PARTIAL ones. From that cycle a
-lookup of the entry is late. A lookup in stage 1 in the same cycle as the
-visit also counts as late, so exactly one of the two wins. The visit queues an
-expire operation in its lane's queue. A flag per entry allows at most one
-queued operation per entry, so a lane queue of 256 always has room and no
-operation is left for a later visit. The pipeline takes the two lanes' queues
-in turn. The expire operation sends the Completer Abort and moves the entry out
-of its live state. A late completion that arrives before it takes the entry to
-LATE_OWED, which keeps the abort's byte count, and the expire operation then
-sends that count.
+out like PARTIAL ones. From that cycle a lookup of the entry is late. A lookup
+in stage 1 in the same cycle as the visit also counts as late, so exactly one
+of the two wins.
+
+The visits of one cycle that want an operation (a timeout, an owed timeout,
+an ENDED entry or a sweep mark) are written as one word into the host's
+decision queue, with a bit per lane and a bit per lane for a sweep. A flag per
+entry allows at most one queued operation per entry, and every word holds at
+least one, so the 512-word queue always has room and no operation is left for
+a later visit. The queue is a RAM with two prefetch registers, and a word
+written while the RAM is empty goes straight to them. Stage 0 takes the lanes
+of the head word lowest first and pops the word with its last lane, so
+operations are served in the order of their visits. A word written before a
+local-down clear carries the old generation and is dropped whole. The expire
+operation sends the Completer Abort and moves the entry out of its live state.
+A late completion that arrives before it takes the entry to LATE_OWED, which
+keeps the abort's byte count, and the expire operation then sends that count.
 
 Aborts leave the tracker at one per cycle while the egress takes an abort in
 every cycle and the host's pipeline has no lookups or discards. An abort with
 no other abort of its host owed leaves at most 4 cycles after its timeout.
+
+Since at most one request of a host is allocated per cycle, the timeouts
+decided in any span of ``n`` cycles belong to requests allocated in a span of
+``n + 127`` cycles. At most 127 operations are therefore queued ahead of a
+timeout beyond those the pipeline could have served in the meantime, and its
+abort is queued at most 129 cycles after its visit plus the cycles in which
+the host's pipeline was held (abort queue full, lookup, nullify, discard, or
+an ENDED or sweep operation). The tracker's target is the abort leaving within
+``512 x T + 288`` cycles of the allocation, which leaves 192 cycles of the
+port window and 32 cycles for the ingress and egress paths inside the
+specified bound of ``512 x (T + 1)``. ``a_abort_deadline`` checks it with the
+held cycles added, and the deadline case of ``lbn_cpl_tracker_tb`` checks it
+without them.
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -614,9 +646,21 @@ FAIL line.
        abort in every cycle, where an abort with none owed before it must
        leave within 4 cycles of its timeout. Every abort is checked against
        its timeout plus the cycles its host spent on lookups, discards, a
-       held egress and the aborts that left before it. Every timeout of every
-       test is checked against the window of 512 x T + 1 to 512 x T + 256
-       cycles. Timeouts of sent and unsent
+       held egress and the aborts that left before it. A deadline case
+       allocates all 2,048 entries with the four lanes of each host in turn
+       (entries 0, 128, 256, 384, 1, 129, and so on) from the start of a
+       pass, so four timeouts of a host are decided in the same cycles, holds
+       host 0's aborts for 64 cycles once 32 of them are owed and sends every
+       host a stray completion every 48 cycles. Every abort must leave within
+       512 x T + 288 cycles of its allocation, with no allowance for the
+       hold, and the case fails unless more than 100 aborts of host 0 were
+       owed at once. A test-mode case programs timeouts of 11, 16, 17 and 40
+       on the four hosts, allocates at every scan position on both sides of
+       the pointer, checks every timeout against 128 x n + 1 to 128 x n + 128
+       cycles (n = ceil(T / 16) + 1), a timeout of 11 against the 480 ns
+       minimum, and every abort against its deadline 128 x n + 288. Every
+       timeout of every other test is checked against the window of
+       512 x T + 1 to 512 x T + 128 cycles. Timeouts of sent and unsent
        entries, quarantine with entry reuse, discards, late completions. A
        completion sent at every offset across its own timeout window, each
        request allocated at the same scan position, exactly one outcome each,
