@@ -69,6 +69,8 @@ module lbn_trk_host
   localparam int QueueDepth = ENTRIES;
   localparam int QueueW = $bits(trk_scan_op_t);
   localparam int PrefetchDepth = 2;
+  // one pass pushes at most one word per cycle, and a side operation refused waits for its next visit
+  localparam int SideDepth = LaneEntries;
   localparam int DiscardDepth = 8;
   localparam int StaticW = $bits(trk_static_t);
   localparam int GrantW = $bits(trk_grant_t);
@@ -106,6 +108,8 @@ module lbn_trk_host
   logic ca_wr_ready;
   logic [$clog2(DiscardDepth+1)-1:0] discard_count;
   logic [IdxW+1:0] scan_op_count;
+  logic scan_op_wr_ready;
+  logic scan_op_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_apply;
 
@@ -224,15 +228,20 @@ module lbn_trk_host
   logic discard_head_valid;
   logic discard_pop;
 
-  trk_scan_op_t scan_op_wr;
-  trk_scan_op_t scan_op_head;
+  // queue 0 keeps the operations that may send an abort in visit order, queue 1 takes the ones
+  // that cannot (ended entries, sweeps of expired and quarantined ones) at the lowest priority
+  trk_scan_op_t [1:0] queue_wr;
+  trk_scan_op_t [1:0] queue_head;
+  logic [1:0] queue_push;
+  logic [1:0] queue_wr_ready;
+  logic [1:0] queue_head_valid;
+  logic [1:0] queue_pop;
+  logic [1:0] queue_select;
+  logic [1:0][ScanLanes-1:0] queue_lanes;
   logic [ScanLanes-1:0] scan_op_want;
+  logic [ScanLanes-1:0] side_want;
   logic [ScanLanes-1:0] lane_push;
   logic [ScanLanes-1:0] lane_lost;
-  logic scan_op_push;
-  logic scan_op_wr_ready;
-  logic scan_op_head_valid;
-  logic scan_op_pop;
 
   trk_ca_t ca_wr;
   trk_ca_t ca_head;
@@ -259,101 +268,107 @@ module lbn_trk_host
       .count   (discard_count)
   );
 
-  // decision queue, a ram with two prefetch registers, refilled in the order ram arrival, direct
+  // scan queues, each a ram with two prefetch registers, refilled in the order ram arrival, direct
   // push, new ram read
-  logic [IdxW-1:0] queue_wr_ptr_q;
-  logic [IdxW-1:0] queue_rd_ptr_q;
-  logic [IdxW:0] queue_ram_count_q;
-  logic queue_inflight_q;
-  trk_scan_op_t queue_rd_data;
-  trk_scan_op_t [PrefetchDepth-1:0] queue_head_q;
-  trk_scan_op_t [PrefetchDepth-1:0] queue_head_next;
-  logic [1:0] queue_head_count_q;
-  logic [1:0] queue_head_count_next;
-  logic [1:0] queue_kept;
-  logic [1:0] queue_space;
-  logic queue_take_arrival;
-  logic queue_take_direct;
-  logic queue_read;
-  logic queue_ram_push;
+  for (genvar q = 0; q < 2; q++) begin : g_queue
+    localparam int Depth = (q == 0) ? QueueDepth : SideDepth;
+    localparam int PtrW = $clog2(Depth);
 
-  assign scan_op_wr_ready = (queue_ram_count_q != (IdxW + 1)'(QueueDepth));
-  assign scan_op_head_valid = (queue_head_count_q != 2'd0);
-  assign scan_op_head = queue_head_q[0];
-  assign scan_op_count = (IdxW + 2)'(queue_ram_count_q) + (IdxW + 2)'(queue_inflight_q)
-      + (IdxW + 2)'(queue_head_count_q);
+    logic [PtrW-1:0] wr_ptr_q;
+    logic [PtrW-1:0] rd_ptr_q;
+    logic [PtrW:0] ram_count_q;
+    logic inflight_q;
+    trk_scan_op_t rd_data;
+    trk_scan_op_t [PrefetchDepth-1:0] head_q;
+    trk_scan_op_t [PrefetchDepth-1:0] head_next;
+    logic [1:0] head_count_q;
+    logic [1:0] head_count_next;
+    logic [1:0] kept;
+    logic [1:0] space;
+    logic take_arrival;
+    logic take_direct;
+    logic read;
+    logic ram_push;
 
-  always_comb begin
-    queue_kept = queue_head_count_q - 2'(scan_op_pop);
-    queue_space = 2'(PrefetchDepth) - queue_kept;
-    queue_take_arrival = queue_inflight_q;
-    queue_take_direct = scan_op_push && (queue_ram_count_q == '0)
-        && (queue_space > 2'(queue_take_arrival));
-    queue_read = (queue_ram_count_q != '0)
-        && (queue_space > 2'(queue_take_arrival) + 2'(queue_take_direct));
-    queue_ram_push = scan_op_push && !queue_take_direct;
-  end
+    assign queue_wr_ready[q] = (ram_count_q != (PtrW + 1)'(Depth));
+    assign queue_head_valid[q] = (head_count_q != 2'd0);
+    assign queue_head[q] = head_q[0];
 
-  always_comb begin
-    queue_head_next = queue_head_q;
-    queue_head_count_next = queue_kept;
-    if (scan_op_pop) begin
-      queue_head_next[0] = queue_head_q[1];
+    always_comb begin
+      kept = head_count_q - 2'(queue_pop[q]);
+      space = 2'(PrefetchDepth) - kept;
+      take_arrival = inflight_q;
+      take_direct = queue_push[q] && (ram_count_q == '0) && (space > 2'(take_arrival));
+      read = (ram_count_q != '0) && (space > 2'(take_arrival) + 2'(take_direct));
+      ram_push = queue_push[q] && !take_direct;
     end
-    if (queue_take_arrival) begin
-      queue_head_next[queue_head_count_next[0]] = queue_rd_data;
-      queue_head_count_next = queue_head_count_next + 2'd1;
-    end
-    if (queue_take_direct) begin
-      queue_head_next[queue_head_count_next[0]] = scan_op_wr;
-      queue_head_count_next = queue_head_count_next + 2'd1;
-    end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_head_count_q <= '0;
-      queue_inflight_q <= 1'b0;
-      queue_wr_ptr_q <= '0;
-      queue_rd_ptr_q <= '0;
-      queue_ram_count_q <= '0;
-    end else begin
-      queue_head_count_q <= queue_head_count_next;
-      queue_inflight_q   <= queue_read;
-      if (queue_ram_push) begin
-        queue_wr_ptr_q <= queue_wr_ptr_q + 1'b1;
+    always_comb begin
+      head_next = head_q;
+      head_count_next = kept;
+      if (queue_pop[q]) begin
+        head_next[0] = head_q[1];
       end
-      if (queue_read) begin
-        queue_rd_ptr_q <= queue_rd_ptr_q + 1'b1;
+      if (take_arrival) begin
+        head_next[head_count_next[0]] = rd_data;
+        head_count_next = head_count_next + 2'd1;
       end
-      queue_ram_count_q <= queue_ram_count_q + (IdxW + 1)'(queue_ram_push)
-          - (IdxW + 1)'(queue_read);
+      if (take_direct) begin
+        head_next[head_count_next[0]] = queue_wr[q];
+        head_count_next = head_count_next + 2'd1;
+      end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_count_q <= '0;
+        inflight_q <= 1'b0;
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+        ram_count_q <= '0;
+      end else begin
+        head_count_q <= head_count_next;
+        inflight_q   <= read;
+        if (ram_push) begin
+          wr_ptr_q <= wr_ptr_q + 1'b1;
+        end
+        if (read) begin
+          rd_ptr_q <= rd_ptr_q + 1'b1;
+        end
+        ram_count_q <= ram_count_q + (PtrW + 1)'(ram_push) - (PtrW + 1)'(read);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_q <= head_next;
+    end
+
+    lbn_ram_1r1w #(
+        .DEPTH(Depth),
+        .WIDTH(QueueW)
+    ) u_queue_ram (
+        .wr_clk (clk),
+        .wr_en  (ram_push),
+        .wr_addr(wr_ptr_q),
+        .wr_data(queue_wr[q]),
+        .wr_mask({QueueW{1'b1}}),
+        .rd_clk (clk),
+        .rd_en  (read),
+        .rd_addr(rd_ptr_q),
+        .rd_data(rd_data)
+    );
   end
 
-  always_ff @(posedge clk) begin
-    queue_head_q <= queue_head_next;
-  end
+  assign scan_op_wr_ready = queue_wr_ready[0];
+  assign scan_op_head_valid = queue_head_valid[0];
+  assign scan_op_count = (IdxW + 2)'(g_queue[0].ram_count_q) + (IdxW + 2)'(g_queue[0].inflight_q)
+      + (IdxW + 2)'(g_queue[0].head_count_q);
 
-  lbn_ram_1r1w #(
-      .DEPTH(QueueDepth),
-      .WIDTH(QueueW)
-  ) u_queue_ram (
-      .wr_clk (clk),
-      .wr_en  (queue_ram_push),
-      .wr_addr(queue_wr_ptr_q),
-      .wr_data(scan_op_wr),
-      .wr_mask({QueueW{1'b1}}),
-      .rd_clk (clk),
-      .rd_en  (queue_read),
-      .rd_addr(queue_rd_ptr_q),
-      .rd_data(queue_rd_data)
-  );
-
-  // entries left over from before a clear carry the old generation and are dropped
-  assign ca_valid = ca_head_valid && (ca_head.gen == gen_q);
-  assign ca_hdr   = ca_head.hdr;
-  assign ca_pop   = ca_head_valid && (ca_ready || (ca_head.gen != gen_q));
+  // Entries left over from before a clear carry the old generation and are dropped. No abort is
+  // offered in the local-down edge cycle either, because the host's entries are freed in it.
+  assign ca_valid = ca_head_valid && (ca_head.gen == gen_q) && !clear;
+  assign ca_hdr = ca_head.hdr;
+  assign ca_pop = ca_head_valid && ((ca_ready && !clear) || (ca_head.gen != gen_q));
 
   lbn_sync_fifo #(
       .WIDTH($bits(trk_ca_t)),
@@ -383,11 +398,14 @@ module lbn_trk_host
 
   // pipeline stage 0, operation select
 
-  logic scan_head_ok;
-  logic [ScanLanes-1:0] scan_left;
-  logic [ScanLaneW-1:0] scan_lane;
-  logic scan_last_lane;
-  logic [ScanLanes-1:0] served_q;
+  logic [1:0] scan_head_ok;
+  logic [1:0][ScanLanes-1:0] scan_left;
+  logic [1:0][ScanLaneW-1:0] scan_lane;
+  logic [1:0] scan_last_lane;
+  logic [1:0][ScanLanes-1:0] served_q;
+  logic [1:0] scan_queue_ok;
+  logic scan_from_side;
+  logic select_side_op;
   logic scan_sel_lost;
   logic [IdxW-1:0] scan_sel_idx;
 
@@ -399,36 +417,46 @@ module lbn_trk_host
 
   // operations leave in decision order, the lanes of one word lowest first
   always_comb begin
-    scan_head_ok = scan_op_head_valid && (scan_op_head.gen == gen_q);
-    scan_left = scan_op_head.lanes & ~served_q;
-    scan_lane = '0;
-    for (int l = ScanLanes - 1; l >= 0; l--) begin
-      if (scan_left[l]) begin
-        scan_lane = ScanLaneW'(l);
+    for (int q = 0; q < 2; q++) begin
+      scan_head_ok[q] = queue_head_valid[q] && (queue_head[q].gen == gen_q);
+      scan_left[q] = queue_head[q].lanes & ~served_q[q];
+      scan_lane[q] = '0;
+      for (int l = ScanLanes - 1; l >= 0; l--) begin
+        if (scan_left[q][l]) begin
+          scan_lane[q] = ScanLaneW'(l);
+        end
       end
+      scan_queue_ok[q]  = scan_head_ok[q] && (scan_left[q] != '0);
+      scan_last_lane[q] = ((scan_left[q] & ~(ScanLanes'(1) << scan_lane[q])) == '0);
     end
-    scan_op_ok = scan_head_ok && (scan_left != '0);
-    scan_last_lane = ((scan_left & ~(ScanLanes'(1) << scan_lane)) == '0);
-    scan_sel_lost = scan_op_head.lost[scan_lane];
-    scan_sel_idx = {scan_lane, OffsetW'(scan_op_head.offset)};
+    scan_op_ok = scan_queue_ok[0];
+    scan_from_side = !scan_queue_ok[0];
+    scan_sel_lost = queue_head[scan_from_side].lost[scan_lane[scan_from_side]];
+    scan_sel_idx = {scan_lane[scan_from_side], OffsetW'(queue_head[scan_from_side].offset)};
   end
 
   // completions and nullify markers never wait, discards come next, scan operations last
   assign select_null = !lookup_valid && null_valid;
   assign select_discard = !lookup_valid && !null_valid && discard_ok;
   assign select_scan_op = !lookup_valid && !null_valid && !discard_ok && scan_op_ok && ca_room;
+  assign select_side_op = !lookup_valid && !null_valid && !discard_ok && !scan_op_ok
+      && scan_queue_ok[1] && ca_room;
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
+  assign queue_select = {select_side_op, select_scan_op};
 
   // a word left over from before a clear is dropped whole
-  assign scan_op_pop = scan_op_head_valid && ((select_scan_op && scan_last_lane) || !scan_head_ok);
+  for (genvar q = 0; q < 2; q++) begin : g_serve
+    assign queue_pop[q] = queue_head_valid[q]
+        && ((queue_select[q] && scan_last_lane[q]) || !scan_head_ok[q]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      served_q <= '0;
-    end else if (scan_op_pop) begin
-      served_q <= '0;
-    end else if (select_scan_op) begin
-      served_q <= served_q | (ScanLanes'(1) << scan_lane);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        served_q[q] <= '0;
+      end else if (queue_pop[q]) begin
+        served_q[q] <= '0;
+      end else if (queue_select[q]) begin
+        served_q[q] <= served_q[q] | (ScanLanes'(1) << scan_lane[q]);
+      end
     end
   end
 
@@ -444,7 +472,7 @@ module lbn_trk_host
   assign null_idx = (p1_valid_q && (p1_op_q == OP_LOOKUP) && p1_open_q) ? p1_idx_q : rec_idx_q;
 
   always_comb begin
-    p0_valid = lookup_valid || select_null || select_discard || select_scan_op;
+    p0_valid = lookup_valid || select_null || select_discard || select_scan_op || select_side_op;
     if (lookup_valid) begin
       p0_op  = OP_LOOKUP;
       p0_idx = IdxW'(lookup_tag_idx);
@@ -996,7 +1024,7 @@ module lbn_trk_host
         // at most one scan operation per entry waits in its lane queue
         if (lane_push[i/LaneEntries] && scan_hit) begin
           queued_q[i] <= 1'b1;
-        end else if (select_scan_op && (p0_idx == IdxW'(i))) begin
+        end else if ((select_scan_op || select_side_op) && (p0_idx == IdxW'(i))) begin
           queued_q[i] <= 1'b0;
         end
 
@@ -1156,6 +1184,8 @@ module lbn_trk_host
     logic scan_owed;
     logic scan_ended;
     logic scan_lost;
+    logic scan_side;
+    logic scan_wants;
     logic [ScanTsW-1:0] scan_age;
 
     lbn_ram_1r1w #(
@@ -1189,22 +1219,32 @@ module lbn_trk_host
       scan_ended = (scan_state == TRK_ENDED);
       scan_age = s1_now_q - ts_rd;
       scan_lost = doomed_q[s1_idx];
-      scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && (scan_age >= timeout_span);
+      // an age with the top bit set is a stamp of the next pass after the test bit was cleared
+      scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && !scan_age[ScanTsW-1]
+          && (scan_age >= timeout_span);
       scan_owed = pending_q[s1_idx] && !scan_lost;
+      scan_side = scan_ended || (scan_lost && ((scan_state == TRK_EXPIRED)
+          || (scan_state == TRK_QUARANTINE) || (scan_state == TRK_FREE)));
     end
 
     // the timeout is decided at the visit, and its operation always finds room in the queue
     assign scan_set_pending[l] = scan_expire && !clear;
-    assign scan_op_want[l] = (scan_expire || scan_owed || scan_ended || scan_lost)
+    assign scan_wants = (scan_expire || scan_owed || scan_ended || scan_lost)
         && !queued_q[s1_idx] && !clear;
-    assign lane_push[l] = scan_op_want[l] && scan_op_wr_ready;
-    assign lane_lost[l] = scan_lost && lane_push[l];
+    assign scan_op_want[l] = scan_wants && !scan_side;
+    assign side_want[l] = scan_wants && scan_side;
+    assign queue_lanes[0][l] = scan_op_want[l] && queue_wr_ready[0];
+    assign queue_lanes[1][l] = side_want[l] && queue_wr_ready[1];
+    assign lane_push[l] = queue_lanes[0][l] || queue_lanes[1][l];
+    assign lane_lost[l] = scan_lost;
   end
 
-  assign scan_op_push = |lane_push;
-  assign scan_op_wr.gen = gen_q;
-  assign scan_op_wr.lost = lane_lost;
-  assign scan_op_wr.lanes = lane_push;
-  assign scan_op_wr.offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
+  for (genvar q = 0; q < 2; q++) begin : g_push
+    assign queue_push[q] = |queue_lanes[q];
+    assign queue_wr[q].gen = gen_q;
+    assign queue_wr[q].lost = lane_lost & queue_lanes[q];
+    assign queue_wr[q].lanes = queue_lanes[q];
+    assign queue_wr[q].offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
+  end
 
 endmodule

@@ -6,8 +6,16 @@ module lbn_cpl_tracker_tb;
   localparam int Watchdog = 6_000_000;
   localparam int Period = ScanPeriodCycles;
   localparam int Lanes = lbn_trk_pkg::ScanLanes;
-  // two scan lanes visit every entry twice per period
+  localparam int LaneEntries = TrkEntries / Lanes;
+  localparam int OffsetW = $clog2(LaneEntries);
+  // the scan lanes visit every entry once per pass of this many cycles
   localparam int Visit = Period / Lanes;
+  // the test time base steps 16 timeout units per pass and a request waits one step more
+  localparam int TestUnitsPerPass = 16;
+  // the port bound less its 192-cycle idle window and 32 cycles from the port to the store
+  // write and from the tracker to the port
+  localparam int PortWindow = 192;
+  localparam int PathAllowance = 32;
   localparam int WorstTimeout = 6;
   // timeout to abort at the tracker output, port open and pipeline idle
   localparam int AbortDelayMax = 4;
@@ -80,13 +88,13 @@ module lbn_cpl_tracker_tb;
 
   // the cycle a timeout is decided, read from the scan lanes, for the race and the worst case
   logic [NumHosts-1:0][Lanes-1:0] scan_decide;
-  logic [NumHosts-1:0][Lanes-1:0] scan_full;
+  logic [NumHosts-1:0] scan_full;
   logic [NumHosts-1:0][Lanes-1:0][TrkIdxW-1:0] scan_idx;
 
   for (genvar g = 0; g < NumHosts; g++) begin : g_scan
+    assign scan_full[g] = !dut.g_host[g].u_host.scan_op_wr_ready;
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
       assign scan_decide[g][l] = dut.g_host[g].u_host.scan_set_pending[l];
-      assign scan_full[g][l] = !dut.g_host[g].u_host.scan_op_wr_ready[l];
       assign scan_idx[g][l] = TrkIdxW'(l * (TrkEntries / Lanes))
           + TrkIdxW'(dut.g_host[g].u_host.s1_ptr_q);
     end
@@ -112,6 +120,7 @@ module lbn_cpl_tracker_tb;
   int m_ahead[NumHosts][TrkEntries];
   int m_ca_bc[NumHosts][TrkEntries];
   int m_timeout[NumHosts][TrkEntries];
+  bit m_test[NumHosts][TrkEntries];
   bit m_race[NumHosts][TrkEntries];
   bit m_doomed[NumHosts][TrkEntries];
   bit m_tag_used[NumHosts][1024];
@@ -169,6 +178,17 @@ module lbn_cpl_tracker_tb;
   int ca_delay_max = 0;
   bit ca_hold = 1'b0;
   bit ca_open = 1'b0;
+  // hosts whose port holds aborts back while the others take one every cycle
+  bit [NumHosts-1:0] ca_hold_hosts = '0;
+  // one host's port holds aborts for HoldCycles from hold_start
+  localparam int HoldCycles = 64;
+  longint hold_start = -1;
+  int hold_host = 0;
+  // every timeout abort is checked against its deadline
+  bit deadline_mode = 1'b0;
+  int deadline_checked = 0;
+  int deadline_late = 0;
+  longint deadline_spare_min = 0;
 
   function automatic void fail(input string reason);
     $display("FAIL lbn_cpl_tracker_tb: %s (cycle %0d)", reason, cycle);
@@ -292,6 +312,7 @@ module lbn_cpl_tracker_tb;
         m_ahead[h][i] = 0;
         m_ca_bc[h][i] = -1;
         m_timeout[h][i] = int'(cfg_timeout[h]);
+        m_test[h][i] = cfg_test_time;
         m_race[h][i] = 1'b0;
         reserved_hdr[h] += 1;
         idx[h] = i;
@@ -338,10 +359,22 @@ module lbn_cpl_tracker_tb;
     m_tag_used[h][m_tag[h][i]] = 1'b0;
   endfunction
 
+  // the earliest timeout in cycles after the allocation, from the specification; the timeout is
+  // decided in the Visit cycles after it
+  function automatic longint timeout_base(input int timeout, input bit test);
+    if (!test) return longint'(timeout) * Period;
+    return longint'((timeout + TestUnitsPerPass - 1) / TestUnitsPerPass + 1) * Visit;
+  endfunction
+
+  // the abort must leave the tracker by this many cycles after the allocation
+  function automatic longint abort_deadline(input int timeout, input bit test);
+    return timeout_base(timeout, test) + Period - PortWindow - PathAllowance;
+  endfunction
+
   // a timeout of the entry may be decided in this cycle or the next
   function automatic bit may_decide(input int h, input int i, input int timeout, input longint t);
     longint first;
-    first = m_alloc_cycle[h][i] + longint'(timeout) * Period + 1;
+    first = m_alloc_cycle[h][i] + timeout_base(timeout, m_test[h][i]) + 1;
     return (t + 1 >= first) && (t <= first + Visit - 1);
   endfunction
 
@@ -372,8 +405,8 @@ module lbn_cpl_tracker_tb;
         m_ca_bc[h][i] = m_bc[h][i] + o_bytes[h];
       end
       M_CLOSING: m_null[h][i] = 1'b1;
-      M_ENDING: free_entry(h, i);
-      default: ;
+      M_ENDING:  free_entry(h, i);
+      default:   ;
     endcase
     o_idx[h] = -1;
   endfunction
@@ -416,9 +449,8 @@ module lbn_cpl_tracker_tb;
     // the model cannot order a lookup against a timeout decided in this or the next cycle, so a
     // lookup that is not a race probe waits until the decision is known or cannot fall there
     if (!race && in_range && m_state[h][i] == M_SENT) begin
-      while (m_decided[h][i] < 0 && (may_decide(h, i, m_timeout[h][i], cycle)
-             || may_decide(h, i, int'(cfg_timeout[h]), cycle)))
-        step();
+      while (m_decided[h][i] < 0 && (may_decide(h, i, m_timeout[h][i], cycle) ||
+                                     may_decide(h, i, int'(cfg_timeout[h]), cycle))) step();
     end
     has_data = dw0.fmt[1];
     len = (dw0.length == 0) ? 1024 : int'(dw0.length);
@@ -450,13 +482,13 @@ module lbn_cpl_tracker_tb;
         e.hdr   = with_tag(hdr, m_tag[h][i]);
         if (open) begin
           if (o_idx[h] >= 0) fail("test opens a second completion on one host");
-          o_idx[h] = i;
+          o_idx[h]   = i;
           o_bytes[h] = room;
-          o_hdr[h] = (m_resv_hdr[h][i] > 0) ? 1 : 0;
+          o_hdr[h]   = (m_resv_hdr[h][i] > 0) ? 1 : 0;
           o_slots[h] = (own < m_resv_slots[h][i]) ? own : m_resv_slots[h][i];
-          o_last[h] = last;
+          o_last[h]  = last;
           o_split[h] = split;
-          o_cut[h] = 1'b0;
+          o_cut[h]   = 1'b0;
           if (last) begin
             // the rest of the reservation goes at once, the completion's own share at its end
             exp_unres_hdr[h] += m_resv_hdr[h][i] - o_hdr[h];
@@ -555,9 +587,14 @@ module lbn_cpl_tracker_tb;
           race_responses++;
         end else begin
           if (trk_dfr_rsp_match !== e.match)
-            fail($sformatf("match %0d expected %0d for host %0d entry %0d, decided in cycle %0d",
-                           trk_dfr_rsp_match, e.match, e.host, e.idx,
-                           (e.idx >= 0) ? m_decided[e.host][e.idx] : -1));
+            fail($sformatf(
+                 "match %0d expected %0d for host %0d entry %0d, decided in cycle %0d",
+                 trk_dfr_rsp_match,
+                 e.match,
+                 e.host,
+                 e.idx,
+                 (e.idx >= 0) ? m_decided[e.host][e.idx] : -1
+                 ));
           if (trk_dfr_rsp_hdr !== e.hdr) fail("response header differs");
         end
         checks++;
@@ -570,7 +607,7 @@ module lbn_cpl_tracker_tb;
         got_unres_hdr[trk_cm_unreserve_host] += trk_cm_unreserve_hdr;
         got_unres_slots[trk_cm_unreserve_host] += trk_cm_unreserve_slots;
         r.cycle = cycle;
-        r.hdr = int'(trk_cm_unreserve_hdr);
+        r.hdr   = int'(trk_cm_unreserve_hdr);
         r.slots = int'(trk_cm_unreserve_slots);
         releases[trk_cm_unreserve_host].push_back(r);
       end
@@ -601,21 +638,28 @@ module lbn_cpl_tracker_tb;
           if (scan_decide[h][l]) begin
             int k;
             longint age;
-            k = int'(scan_idx[h][l]);
+            k   = int'(scan_idx[h][l]);
             age = cycle - m_alloc_cycle[h][k];
             if (m_decided[h][k] >= 0) fail("second timeout decision for one entry");
             m_decided[h][k] = cycle;
             // the timeout may be reprogrammed while entries are live, those are not judged
-            if (m_timeout[h][k] == int'(cfg_timeout[h])
-                && (age <= longint'(m_timeout[h][k]) * Period
-                || age > longint'(m_timeout[h][k]) * Period + Visit))
+            if (m_timeout[h][k] == int'(cfg_timeout[h]) && m_test[h][k] == cfg_test_time
+                && (age <= timeout_base(
+                    m_timeout[h][k], m_test[h][k]
+                ) || age > timeout_base(
+                    m_timeout[h][k], m_test[h][k]
+                ) + Visit))
               fail($sformatf(
                    "host %0d entry %0d timed out after %0d cycles, outside %0d to %0d",
                    h,
                    k,
                    age,
-                   m_timeout[h][k] * Period + 1,
-                   m_timeout[h][k] * Period + Visit
+                   timeout_base(
+                       m_timeout[h][k], m_test[h][k]
+                   ) + 1,
+                   timeout_base(
+                       m_timeout[h][k], m_test[h][k]
+                   ) + Visit
                    ));
             decisions++;
           end
@@ -626,8 +670,7 @@ module lbn_cpl_tracker_tb;
         end
         // an abort owed waits for a free pipeline cycle and, if the queue was full, a later visit
         for (int l = 0; l < Lanes; l++)
-        if (scan_full[h][l] && m_decided[h][scan_idx[h][l]] >= 0
-            && m_ca_count[h][scan_idx[h][l]] == 0)
+        if (scan_full[h] && m_decided[h][scan_idx[h][l]] >= 0 && m_ca_count[h][scan_idx[h][l]] == 0)
           m_blocked[h][scan_idx[h][l]]++;
         if ((dfr_trk_req_valid && dfr_trk_req_host == HostW'(h))
             || (arb_trk_discard_valid && arb_trk_discard_host == HostW'(h))) begin
@@ -663,8 +706,20 @@ module lbn_cpl_tracker_tb;
           || m_state[h][k] == M_CLOSING))
         i = k;
     end
-    if (i < 0)
+    if (i < 0) begin
+      for (int k = 0; k < TrkEntries; k++)
+      if (m_tag[h][k] == tag)
+        $display(
+            "host %0d entry %0d tag %0d: state %0d, allocated in cycle %0d, decided in %0d",
+            h,
+            k,
+            tag,
+            m_state[h][k],
+            m_alloc_cycle[h][k],
+            m_decided[h][k]
+        );
       fail($sformatf("completer abort on host %0d for tag %0d with no live entry", h, tag));
+    end
     if (m_ca_count[h][i] != 0) fail("second completer abort for one entry");
     if (dw0.fmt != FmtNoData3Dw || dw0.tlp_type != TypeCpl || dw0.length != 0)
       fail("completer abort is not a Cpl without data");
@@ -675,8 +730,11 @@ module lbn_cpl_tracker_tb;
         && m_state[h][i] == M_SENT)
       m_ca_bc[h][i] = m_bc[h][i] + o_bytes[h];
     if (int'(dw1.byte_count) != (((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096))
-      fail($sformatf("completer abort byte count %0d, expected %0d", dw1.byte_count,
-                     ((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096));
+      fail($sformatf(
+           "completer abort byte count %0d, expected %0d",
+           dw1.byte_count,
+           ((m_ca_bc[h][i] >= 0) ? m_ca_bc[h][i] : m_bc[h][i]) % 4096
+           ));
     if (int'(dw2.requester_id) != m_rid[h][i] || int'(dw2.lower_addr) != m_la[h][i])
       fail("completer abort requester ID or lower address");
     if (int'(dw0.tc) != m_tc[h][i] || {dw0.attr_ido, dw0.attr_ro, dw0.attr_ns} != 3'(m_attr[h][i]))
@@ -712,8 +770,25 @@ module lbn_cpl_tracker_tb;
       if (!m_doomed[h][i]) fail("completer abort for an entry allocated after far_lost");
       free_entry(h, i);
     end else begin
-      if (age < longint'(cfg_timeout[h]) * Period)
-        fail($sformatf("timeout after %0d cycles, earlier than %0d", age, cfg_timeout[h] * Period));
+      if (age <= timeout_base(int'(cfg_timeout[h]), cfg_test_time))
+        fail($sformatf(
+             "timeout after %0d cycles, not later than %0d",
+             age,
+             timeout_base(
+                 int'(cfg_timeout[h]), cfg_test_time
+             )
+             ));
+      if (deadline_mode) begin
+        longint spare;
+        spare = abort_deadline(m_timeout[h][i], m_test[h][i]) - age;
+        if (deadline_checked == 0 || spare < deadline_spare_min) deadline_spare_min = spare;
+        deadline_checked++;
+        if (spare < 0) begin
+          deadline_late++;
+          $display("late abort: host %0d entry %0d %0d cycles after its allocation, %0d late", h,
+                   i, age, -spare);
+        end
+      end
       if (m_decided[h][i] < 0) fail("completer abort without a timeout decision");
       // an abort waits for the port, for lookups and discards, and for the aborts that left
       // before it
@@ -750,6 +825,7 @@ module lbn_cpl_tracker_tb;
 
   // quiet-point comparison of everything the model predicts
   task automatic checkpoint(input string where);
+    if ($test$plusargs("trace")) $display("checkpoint %s in cycle %0d", where, cycle);
     wait_cycles(24);
     // ended entries go back to the free list at their next scan visit
     for (int h = 0; h < NumHosts; h++) begin
@@ -901,8 +977,11 @@ module lbn_cpl_tracker_tb;
   // ca ready toggles at random
   always @(negedge clk) begin
     if (ca_hold) eg_trk_ca_ready <= '0;
-    else if (ca_open) eg_trk_ca_ready <= '1;
-    else eg_trk_ca_ready <= NumHosts'($urandom) | NumHosts'($urandom);
+    else if (ca_open) begin
+      eg_trk_ca_ready <= ~ca_hold_hosts;
+      if (hold_start >= 0 && cycle >= hold_start && cycle < hold_start + HoldCycles)
+        eg_trk_ca_ready[hold_host] <= 1'b0;
+    end else eg_trk_ca_ready <= NumHosts'($urandom) | NumHosts'($urandom);
   end
 
   // every entry of every host times out within one scan period; the port holds every abort
@@ -924,14 +1003,14 @@ module lbn_cpl_tracker_tb;
     ca_hold = hold_port;
     ca_open = !hold_port;
     for (int h = 0; h < NumHosts; h++)
-    foreach (order[h][k]) if (k % 4 != 3) grant(h, order[h][k], 3, 8);
+      foreach (order[h][k]) if (k % 4 != 3) grant(h, order[h][k], 3, 8);
     for (int k = 0; k < TrkEntries; k += 4) complete_part(1, order[1][k], 1'b1, last);
     if (cycle > last_alloc - TrkEntries + WorstTimeout * Period)
       fail("worst case set up too slowly");
     // completions that ended a request leave it out
     for (int h = 0; h < NumHosts; h++)
-    for (int k = order[h].size() - 1; k >= 0; k--)
-    if (m_state[h][order[h][k]] == M_FREE) order[h].delete(k);
+      for (int k = order[h].size() - 1; k >= 0; k--)
+        if (m_state[h][order[h][k]] == M_FREE) order[h].delete(k);
     late_before = exp_late[0];
     if (probe) begin
       foreach (order[0][k]) begin
@@ -939,15 +1018,22 @@ module lbn_cpl_tracker_tb;
         if (m_state[0][i] != M_SENT) continue;
         while (cycle <= m_alloc_cycle[0][i] + longint'(WorstTimeout) * Period + Visit) step();
         if (m_decided[0][i] < 0) fail("probe reached an entry with no timeout decided");
-        lookup(0, make_cpl(m_rid[0][i], TagBase + i, CplStatusSc, m_bc[0][i], m_addr[0][i],
-                           (m_bc[0][i] + 3) / 4, 1'b1), 1'b0);
+        lookup(0, make_cpl(
+               m_rid[0][i],
+               TagBase + i,
+               CplStatusSc,
+               m_bc[0][i],
+               m_addr[0][i],
+               (m_bc[0][i] + 3) / 4,
+               1'b1
+               ), 1'b0);
       end
     end
     while (cycle <= last_alloc + longint'(WorstTimeout) * Period + Visit + 2) step();
     for (int h = 0; h < NumHosts; h++)
-    foreach (order[h][k])
-    if (m_decided[h][order[h][k]] < 0)
-      fail($sformatf("host %0d entry %0d not timed out within the bound", h, order[h][k]));
+      foreach (order[h][k])
+        if (m_decided[h][order[h][k]] < 0)
+          fail($sformatf("host %0d entry %0d not timed out within the bound", h, order[h][k]));
     if (probe && exp_late[0] - late_before < TrkEntries / 2)
       fail("too few completions probed the timeout bound");
     // the port takes an abort in every cycle from now on
@@ -956,11 +1042,14 @@ module lbn_cpl_tracker_tb;
     wait_cycles(Period + 40);
     ca_open = 1'b0;
     for (int h = 0; h < NumHosts; h++)
-    foreach (order[h][k])
-    if (m_ca_count[h][order[h][k]] != 1)
-      fail($sformatf(
-           "host %0d entry %0d has %0d completer aborts", h, order[h][k], m_ca_count[h][order[h][k]]
-           ));
+      foreach (order[h][k])
+        if (m_ca_count[h][order[h][k]] != 1)
+          fail($sformatf(
+               "host %0d entry %0d has %0d completer aborts",
+               h,
+               order[h][k],
+               m_ca_count[h][order[h][k]]
+               ));
     $display("all expire, port %s: %0d timeouts, abort at most %0d cycles after its timeout",
              hold_port ? "held" : "open", NumHosts * TrkEntries, ca_delay_max);
     if (!hold_port && ca_delay_max > AbortDelayMax)
@@ -977,6 +1066,182 @@ module lbn_cpl_tracker_tb;
     checkpoint("all expired drained");
   endtask
 
+  function automatic int owed_aborts(input int h);
+    int n = 0;
+    for (int k = 0; k < TrkEntries; k++) if (m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) n++;
+    return n;
+  endfunction
+
+  // Every entry of every host is allocated in lane order 0, 128, 256, 384, 1, 129, ... from the
+  // first cycle of a pass, so the four lanes decide their timeouts in the same cycles and each
+  // host's queue builds up. Host 0's port holds aborts for 64 cycles while its queue is long,
+  // and every host gets a stray completion every 48 cycles. Every abort must leave the tracker
+  // by the deadline that the specification's port bound leaves for it.
+  task automatic deadline_burst();
+    int idx[NumHosts];
+    int order[NumHosts][$];
+    longint last_alloc;
+    longint next_stray;
+    int strays = 0;
+    int held = 0;
+    int peak = 0;
+    for (int h = 0; h < NumHosts; h++)
+      if (free_entries(h) != TrkEntries) fail("deadline burst needs an empty tracker");
+    // the free list hands entries out in the order they were freed
+    for (int n = 0; n < TrkEntries; n++) alloc_hosts('1, 64, idx);
+    for (int h = 0; h < NumHosts; h++) for (int k = 0; k < TrkEntries; k++) grant(h, k, 1, 4);
+    for (int o = 0; o < LaneEntries; o++)
+      for (int l = 0; l < Lanes; l++)
+        for (int h = 0; h < NumHosts; h++) complete_all(h, l * LaneEntries + o);
+    checkpoint("deadline burst set up");
+
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(WorstTimeout);
+    ca_open = 1'b1;
+    deadline_mode = 1'b1;
+    deadline_checked = 0;
+    deadline_late = 0;
+    hold_host = 0;
+    hold_start = -1;
+    while (dut.scan_ptr_q != '0) step();
+    for (int n = 0; n < TrkEntries; n++) begin
+      alloc_hosts('1, 256, idx);
+      for (int h = 0; h < NumHosts; h++) begin
+        if (idx[h] != (n % Lanes) * LaneEntries + n / Lanes)
+          fail($sformatf("deadline burst: host %0d got entry %0d at allocation %0d", h, idx[h], n));
+        order[h].push_back(idx[h]);
+      end
+    end
+    last_alloc = cycle - 1;
+    for (int k = 0; k < TrkEntries; k += 4) for (int h = 0; h < NumHosts; h++) grant(h, k, 2, 6);
+
+    next_stray = cycle;
+    while (cycle <= last_alloc + timeout_base(
+        WorstTimeout, 1'b0
+    ) + Period) begin
+      if (cycle >= next_stray) begin
+        for (int h = 0; h < NumHosts; h++) begin
+          lookup(h, make_cpl($urandom, $urandom_range(0, 255), CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+          strays++;
+        end
+        next_stray += 48;
+      end else begin
+        step();
+      end
+      if (owed_aborts(0) > peak) peak = owed_aborts(0);
+      if (hold_start < 0 && owed_aborts(0) >= 32) hold_start = cycle + 1;
+      if (hold_start >= 0 && cycle > hold_start && cycle <= hold_start + HoldCycles
+          && trk_eg_ca_valid[0])
+        held++;
+    end
+    wait_cycles(16);
+    deadline_mode = 1'b0;
+    hold_start = -1;
+    ca_open = 1'b0;
+    for (int h = 0; h < NumHosts; h++)
+      foreach (order[h][k])
+        if (m_ca_count[h][order[h][k]] != 1)
+          fail($sformatf(
+               "deadline burst: host %0d entry %0d has %0d completer aborts",
+               h,
+               order[h][k],
+               m_ca_count[h][order[h][k]]
+               ));
+    $display(
+        "deadline burst: %0d aborts checked, %0d late, least spare %0d cycles, %0d owed at the peak on host 0, held %0d cycles with an abort waiting, %0d strays",
+        deadline_checked, deadline_late, deadline_spare_min, peak, held, strays);
+    if (deadline_checked != NumHosts * TrkEntries)
+      fail("deadline burst: not every abort was checked against its deadline");
+    if (peak < 100 || held < HoldCycles / 2 || strays == 0)
+      fail("deadline burst: the queue, the hold or the strays did not happen");
+    if (deadline_late != 0) fail($sformatf("deadline burst: %0d aborts late", deadline_late));
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
+    checkpoint("deadline burst");
+    for (int h = 0; h < NumHosts; h++) begin
+      foreach (order[h][k]) begin
+        int i = order[h][k];
+        if (m_state[h][i] == M_EXPIRED) discard(h, i);
+        else if (m_state[h][i] == M_QUARANTINE) late_drain(h, i);
+      end
+    end
+    checkpoint("deadline burst drained");
+  endtask
+
+  // Test time base: a different timeout on every host, allocations at every scan position, each
+  // timeout checked against its window and the shortest against its 480 ns (256 cycle) minimum.
+  task automatic test_window();
+    int idx[NumHosts];
+    int tmo[NumHosts] = '{11, 16, 17, 40};
+    int entries[NumHosts][$];
+    longint age_min[NumHosts];
+    longint age_max[NumHosts];
+    int passed[NumHosts];
+    int ahead[NumHosts];
+    longint last_alloc;
+    cfg_test_time = 1'b1;
+    for (int h = 0; h < NumHosts; h++) begin
+      cfg_timeout[h] = TsW'(tmo[h]);
+      passed[h] = 0;
+      ahead[h] = 0;
+    end
+    ca_open = 1'b1;
+    deadline_mode = 1'b1;
+    deadline_checked = 0;
+    deadline_late = 0;
+    for (int n = 0; n < 2 * Visit; n++) begin
+      int ptr;
+      ptr = int'(dut.scan_ptr_q);
+      alloc_hosts('1, 32, idx);
+      for (int h = 0; h < NumHosts; h++) begin
+        entries[h].push_back(idx[h]);
+        if (idx[h] % LaneEntries < ptr) passed[h]++;
+        else ahead[h]++;
+      end
+      if (n % 2 == 0) grant(n / 2 % NumHosts, idx[n/2%NumHosts], 1, 2);
+    end
+    last_alloc = cycle - 1;
+    wait_cycles(int'(timeout_base(40, 1'b1)) + Period);
+    deadline_mode = 1'b0;
+    ca_open = 1'b0;
+    for (int h = 0; h < NumHosts; h++) begin
+      age_min[h] = -1;
+      age_max[h] = -1;
+      foreach (entries[h][k]) begin
+        int i = entries[h][k];
+        longint age;
+        if (m_decided[h][i] < 0 || m_ca_count[h][i] != 1)
+          fail($sformatf("test time base: host %0d entry %0d without its timeout", h, i));
+        age = m_decided[h][i] - m_alloc_cycle[h][i];
+        if (age <= timeout_base(tmo[h], 1'b1) || age > timeout_base(tmo[h], 1'b1) + Visit)
+          fail($sformatf(
+               "test time base: host %0d timeout %0d decided after %0d cycles", h, tmo[h], age));
+        if (tmo[h] == 11 && age <= 256)
+          fail($sformatf("test time base: timeout 11 after %0d cycles, before 480 ns", age));
+        if (age_min[h] < 0 || age < age_min[h]) age_min[h] = age;
+        if (age > age_max[h]) age_max[h] = age;
+      end
+      $display(
+          "test time base: timeout %0d, %0d timeouts after %0d to %0d cycles (window %0d to %0d), %0d at passed offsets",
+          tmo[h], entries[h].size(), age_min[h], age_max[h], timeout_base(tmo[h], 1'b1) + 1,
+          timeout_base(tmo[h], 1'b1) + Visit, passed[h]);
+      if (passed[h] == 0 || ahead[h] == 0)
+        fail("test time base: allocations did not fall on both sides of the scan");
+    end
+    if (deadline_checked != NumHosts * 2 * Visit || deadline_late != 0)
+      fail($sformatf("test time base: %0d aborts checked, %0d late", deadline_checked, deadline_late
+           ));
+    checkpoint("test time base");
+    for (int h = 0; h < NumHosts; h++) begin
+      foreach (entries[h][k]) begin
+        int i = entries[h][k];
+        if (m_state[h][i] == M_EXPIRED) discard(h, i);
+        else if (m_state[h][i] == M_QUARANTINE) late_drain(h, i);
+      end
+    end
+    cfg_test_time = 1'b0;
+    for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
+    checkpoint("test time base drained");
+  endtask
+
   // completion of some bytes of an entry at its current address
   function automatic tlp_hdr_t part_hdr(input int h, input int i, input int bytes);
     int a;
@@ -988,20 +1253,29 @@ module lbn_cpl_tracker_tb;
   endfunction
 
   // every release of a host since the list was cleared must come late enough and add up
-  task automatic check_releases(input int h, input longint earliest, input int hdr,
-                                input int slots, input string what);
+  task automatic check_releases(input int h, input longint earliest, input int hdr, input int slots,
+                                input string what);
     int got_hdr = 0;
     int got_slots = 0;
     foreach (releases[h][k]) begin
       if (releases[h][k].cycle < earliest)
-        fail($sformatf("%s: host %0d released %0d/%0d in cycle %0d, before cycle %0d", what, h,
-                       releases[h][k].hdr, releases[h][k].slots, releases[h][k].cycle, earliest));
+        fail($sformatf(
+             "%s: host %0d released %0d/%0d in cycle %0d, before cycle %0d",
+             what,
+             h,
+             releases[h][k].hdr,
+             releases[h][k].slots,
+             releases[h][k].cycle,
+             earliest
+             ));
       got_hdr += releases[h][k].hdr;
       got_slots += releases[h][k].slots;
     end
     if (got_hdr != hdr || got_slots != slots)
-      fail($sformatf("%s: host %0d released %0d/%0d, expected %0d/%0d", what, h, got_hdr,
-                     got_slots, hdr, slots));
+      fail(
+          $sformatf(
+          "%s: host %0d released %0d/%0d, expected %0d/%0d", what, h, got_hdr, got_slots, hdr, slots
+          ));
   endtask
 
   task automatic wait_decided(input int h, input int i);
@@ -1064,7 +1338,8 @@ module lbn_cpl_tracker_tb;
     lookup(1, make_cpl(m_rid[1][i], TagBase + i, CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
     wait_cycles(4);
     if (trk_hs_sent_empty[1]) fail("sent_empty while a last completion is open");
-    if (int'(trk_ing_free_count[1]) != free_entries(1)) fail("open last completion freed its entry");
+    if (int'(trk_ing_free_count[1]) != free_entries(1))
+      fail("open last completion freed its entry");
     end_cpl(1);
     checkpoint("open last completion");
 
@@ -1104,7 +1379,7 @@ module lbn_cpl_tracker_tb;
     grant(3, i, 8, 32);
     lookup(3, part_hdr(3, i, 64 - (m_addr[3][i] % 64)), 1'b0, 1'b1, 1'b1);
     cut_before = cuts[3];
-    ca_before = ca_seen[3];
+    ca_before  = ca_seen[3];
     while (ca_seen[3] == ca_before) step();
     if (cuts[3] != cut_before + 1) fail("timeout of an open completion without a cut");
     if (m_state[3][i] != M_QUARANTINE) fail("cut read not quarantined");
@@ -1119,7 +1394,7 @@ module lbn_cpl_tracker_tb;
       grant(3, i, 3, 16);
       lookup(3, part_hdr(3, i, 256), 1'b0, 1'b1, 1'b1);
       cut_before = cuts[3];
-      ca_before = ca_seen[3];
+      ca_before  = ca_seen[3];
       while (ca_seen[3] == ca_before) step();
       if (cuts[3] != cut_before + 1) fail("timeout of an open last completion without a cut");
       if (m_state[3][i] != M_ENDING) fail("cut last completion not waiting for its end");
@@ -1138,7 +1413,7 @@ module lbn_cpl_tracker_tb;
       grant(3, i, 3, 16);
       lookup(3, part_hdr(3, i, (n == 0) ? 256 : 64 - (m_addr[3][i] % 64)), 1'b0, 1'b1, 1'b0);
       cut_before = cuts[3];
-      ca_before = ca_seen[3];
+      ca_before  = ca_seen[3];
       wait_decided(3, i);
       wait_cycles(Period + 20);
       if (cuts[3] != cut_before) fail("completion in one segment cut");
@@ -1171,7 +1446,7 @@ module lbn_cpl_tracker_tb;
       bit is_last;
       int bytes;
       at_lookup = (n < 2);
-      is_last = (n % 2 == 1);
+      is_last   = (n % 2 == 1);
       alloc_one(2, 256, i);
       grant(2, i, 3, 16);
       wait_cycles(4);
@@ -1195,8 +1470,11 @@ module lbn_cpl_tracker_tb;
       if (m_state[2][i] != M_FREE)
         fail($sformatf("far host lost next to an open completion (case %0d): entry left", n));
       if (ca_seen[2] - ca_before != ((at_lookup || !is_last) ? 1 : 0))
-        fail($sformatf("far host lost next to an open completion (case %0d): %0d aborts", n,
-                       ca_seen[2] - ca_before));
+        fail($sformatf(
+             "far host lost next to an open completion (case %0d): %0d aborts",
+             n,
+             ca_seen[2] - ca_before
+             ));
       checkpoint("far host lost next to an open completion");
     end
   endtask
@@ -1229,6 +1507,8 @@ module lbn_cpl_tracker_tb;
     #0.5 rst_n = 1'b1;
     wait_cycles(4);
     checkpoint("after reset");
+    // the far-host loss cases can also run first, before any traffic
+    if ($test$plusargs("far_first")) lost_open_tests();
 
     // random traffic
     random_traffic(20000);
@@ -1260,6 +1540,8 @@ module lbn_cpl_tracker_tb;
 
     all_expire(1'b1, 1'b1);
     all_expire(1'b0, 1'b0);
+    deadline_burst();
+    test_window();
 
     open_tests();
 
@@ -1345,7 +1627,7 @@ module lbn_cpl_tracker_tb;
       longint p1;
       // every request is allocated when the scan reads its own offset, so its timeout falls at
       // the same age and one offset of the sweep meets it in the cycle of the timeout
-      while (dut.scan_ptr_q != trk_ing_alloc_idx[1][TrkIdxW-2:0]) step();
+      while (dut.scan_ptr_q != trk_ing_alloc_idx[1][OffsetW-1:0]) step();
       alloc_one(1, 8, i);
       start = cycle - 1;
       grant(1, i, 0, 1);
