@@ -263,7 +263,7 @@ entry states.
    * - Scan RAMs, 4 x 128 x 20
      - Allocation
      - Timestamp, read only by the scanner, one RAM per scan lane
-   * - Decision queue RAM, 512 x 16
+   * - Scan queue RAMs, 512 x 16 and 128 x 16
      - Scanner
      - Operations wanted by one scan cycle: generation, lane mask, far-lost
        mask, offset
@@ -461,13 +461,13 @@ entry is queued again at its next visit.
      - Arbiter, eight-entry queue
      - EXPIRED to FREE, otherwise nothing
    * - Expire
-     - Scanner, through the decision queue, issued only with room for its
-       abort
+     - Scanner, through the abort queue of the scan, issued only with room
+       for its abort
      - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
        QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort.
        ENDED to FREE
    * - Far lost
-     - Scanner during a sweep, same queue
+     - Scanner during a sweep, same queues
      - Completer Abort for QUEUED, SENT, PARTIAL, CLOSING and LATE_OWED, then
        FREE for every state
 
@@ -535,7 +535,10 @@ in QUEUED, SENT, PARTIAL or CLOSING times out at the first visit where
 Every pass steps the counter, also in test mode, so the next pass's time is
 always the one the pointer meets at a passed offset. Without the extra step in
 test mode a timeout of 11 would be decided 129 to 256 cycles after the
-allocation, below the specified 480 ns.
+allocation, below the specified 480 ns. An age with bit 19 set is never due.
+The largest threshold (4 x 66667 + 64) is below 2^19, and an entry stamped
+with the next pass's time just before ``cfg_test_time`` is cleared would
+otherwise time out at once.
 
 The timeout is decided at the visit itself, in the entry's flags, so neither
 lookups nor a port that holds aborts back can delay it. CLOSING entries time
@@ -543,19 +546,24 @@ out like PARTIAL ones. From that cycle a lookup of the entry is late. A lookup
 in stage 1 in the same cycle as the visit also counts as late, so exactly one
 of the two wins.
 
-The visits of one cycle that want an operation (a timeout, an owed timeout,
-an ENDED entry or a sweep mark) are written as one word into the host's
-decision queue, with a bit per lane and a bit per lane for a sweep. A flag per
-entry allows at most one queued operation per entry, and every word holds at
-least one, so the 512-word queue always has room and no operation is left for
-a later visit. The queue is a RAM with two prefetch registers, and a word
-written while the RAM is empty goes straight to them. Stage 0 takes the lanes
-of the head word lowest first and pops the word with its last lane, so
-operations are served in the order of their visits. A word written before a
-local-down clear carries the old generation and is dropped whole. The expire
-operation sends the Completer Abort and moves the entry out of its live state.
-A late completion that arrives before it takes the entry to LATE_OWED, which
-keeps the abort's byte count, and the expire operation then sends that count.
+The visits of one cycle that want an operation are written as one word into
+one of two scan queues of the host, with a bit per lane and a bit per lane for
+a sweep. Timeouts, owed timeouts and sweeps of QUEUED, SENT, PARTIAL,
+CLOSING, LATE_OWED and ENDING entries go to the abort queue of 512 words.
+ENDED entries and sweeps of EXPIRED and QUARANTINE entries send no abort and
+go to the side queue of 128 words, which stage 0 serves only when the abort
+queue has nothing to offer, so they never delay an abort. A flag per entry
+allows at most one queued operation per entry, and every word holds at least
+one, so the abort queue always has room and no timeout is left for a later
+visit. A side operation that finds the side queue full is queued at a later
+visit. Each queue is a RAM with two prefetch registers, and a word written
+while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
+head word lowest first and pops the word with its last lane, so aborts are
+sent in the order of their visits. A word written before a local-down clear
+carries the old generation and is dropped whole. The expire operation sends
+the Completer Abort and moves the entry out of its live state. A late
+completion that arrives before it takes the entry to LATE_OWED, which keeps
+the abort's byte count, and the expire operation then sends that count.
 
 Aborts leave the tracker at one per cycle while the egress takes an abort in
 every cycle and the host's pipeline has no lookups or discards. An abort with
@@ -567,12 +575,13 @@ decided in any span of ``n`` cycles belong to requests allocated in a span of
 timeout beyond those the pipeline could have served in the meantime, and its
 abort is queued at most 129 cycles after its visit plus the cycles in which
 the host's pipeline was held (abort queue full, lookup, nullify, discard, or
-an ENDED or sweep operation). The tracker's target is the abort leaving within
+a sweep operation). The tracker's target is the abort leaving within
 ``512 x T + 288`` cycles of the allocation, which leaves 192 cycles of the
 port window and 32 cycles for the ingress and egress paths inside the
 specified bound of ``512 x (T + 1)``. ``a_abort_deadline`` checks it with the
 held cycles added, and the deadline case of ``lbn_cpl_tracker_tb`` checks it
-without them.
+without them, with 64 held cycles and a stray lookup every 48 cycles. That
+case does not reach the worst backlog (see Known limits).
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -605,8 +614,8 @@ Host and link events
        while its host is up at the prefix.
    * - ``hs_ctrl.local_down`` rising
      - Every entry of the host is freed at once with no completion, queued
-       aborts are dropped, and the host's whole outstanding reservation is
-       released.
+       aborts are dropped, no abort is offered in the edge cycle, and the
+       host's whole outstanding reservation is released.
    * - ``link_reset``
      - Every entry of every host that is not FREE, and an entry allocated in
        the same cycle, is marked and swept as for ``far_lost``. QUEUED, SENT,
@@ -623,7 +632,7 @@ SENT, PARTIAL or CLOSING, no entry waiting for a far-lost or link-reset sweep, n
 timed-out entry whose abort is still owed, and no Completer Abort waiting for
 the egress. The host state manager therefore sees
 the host busy until every abort of a sweep has been handed to the egress,
-which takes up to one scan period.
+which takes up to 512 cycles after the last visit of the sweep's pass.
 
 Verification
 ------------
@@ -758,6 +767,18 @@ completion of the host can follow it in that second beat. If the cut arrives
 while the first of the two beats is written, the abort waits for that write
 and then for the commit of the following completion, which the checker
 reports. No test builds this sequence yet.
+
+The tracker's abort target of ``512 x T + 288`` cycles holds only with the
+host's held cycles added. When 255 timeouts of one host share a timestamp
+(requests allocated at passed offsets in one pass and at unpassed offsets in
+the next) and the pipeline is held for 64 cycles in their pass, the last abort
+is queued about ``512 x T + 321`` cycles after its allocation. This figure
+comes from a review model and was not simulated. The abort then reaches the
+egress store inside the last 192 cycles of the port bound, so the port
+condition of the specification no longer covers it. Lookups have priority over
+scan operations, so a host that receives a dropped completion in nearly every
+beat delays its aborts in the same way, which the two-lane tracker did as
+well.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight
