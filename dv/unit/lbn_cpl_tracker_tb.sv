@@ -155,6 +155,8 @@ module lbn_cpl_tracker_tb;
   int got_late[NumHosts];
   int got_stray[NumHosts];
   int got_timeout[NumHosts];
+  // timeouts whose abort a local-down clear may have dropped after they counted
+  int timeout_slack[NumHosts];
   int ca_seen[NumHosts];
   int race_ca[NumHosts];
   longint cycle = 0;
@@ -858,7 +860,7 @@ module lbn_cpl_tracker_tb;
              exp_unres_slots[h]
              ));
       if (got_late[h] != exp_late[h] || got_stray[h] != exp_stray[h]
-          || got_timeout[h] != exp_timeout[h])
+          || got_timeout[h] < exp_timeout[h] || got_timeout[h] > exp_timeout[h] + timeout_slack[h])
         fail($sformatf(
              "%s: host %0d events late %0d/%0d stray %0d/%0d timeout %0d/%0d",
              where,
@@ -870,6 +872,11 @@ module lbn_cpl_tracker_tb;
              got_timeout[h],
              exp_timeout[h]
              ));
+      // a timeout inside the slack counted before the clear dropped its abort
+      if (timeout_slack[h] != 0) begin
+        exp_timeout[h]   = got_timeout[h];
+        timeout_slack[h] = 0;
+      end
       for (int i = 0; i < TrkEntries; i++) begin
         if (trk_arb_expired[h][i] != (m_state[h][i] == M_EXPIRED))
           fail($sformatf("%s: host %0d entry %0d expired bit wrong", where, h, i));
@@ -1068,7 +1075,8 @@ module lbn_cpl_tracker_tb;
 
   function automatic int owed_aborts(input int h);
     int n = 0;
-    for (int k = 0; k < TrkEntries; k++) if (m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) n++;
+    for (int k = 0; k < TrkEntries; k++)
+    if (m_state[h][k] != M_FREE && m_decided[h][k] >= 0 && m_ca_count[h][k] == 0) n++;
     return n;
   endfunction
 
@@ -1481,6 +1489,7 @@ module lbn_cpl_tracker_tb;
 
   task automatic run_tests();
     int ca_count_before;
+    int owed_count_before;
     int idx[NumHosts];
     int i;
     int j;
@@ -1728,6 +1737,7 @@ module lbn_cpl_tracker_tb;
     lookup(3, part_hdr(3, i, 64), 1'b0, 1'b1, 1'b1);
     checkpoint("before local_down");
     ca_count_before = ca_seen[3];
+    owed_count_before = owed_aborts(3);
     o_idx[3] = -1;
     for (int k = 0; k < TrkEntries; k++) begin
       if (m_state[3][k] != M_FREE) begin
@@ -1736,6 +1746,8 @@ module lbn_cpl_tracker_tb;
         free_entry(3, k);
       end
     end
+    // an abort still owed is dropped by the clear, and its timeout may have counted already
+    timeout_slack[3] = owed_count_before;
     hs_ctrl[3].local_down = 1'b1;
     wait_cycles(3);
     hs_ctrl[3].local_down = 1'b0;
