@@ -150,12 +150,12 @@ package lbn_tb_ref;
     endfunction
 
     // completion timeout in core cycles from the entry of a request, and the deadline of its
-    // answer one scan period later; the test time base advances half of TestTimeStep units
-    // every half scan period
+    // answer one scan period later; the test time base advances a quarter of TestTimeStep units
+    // every quarter scan period and times out one step past the programmed value
     function longint timeout_min_cycles(input int units, input bit test_time);
-      int step = TestTimeStep / 2;
+      int step = TestTimeStep / 4;
       if (!test_time) return longint'(units) * ScanPeriodCycles;
-      return longint'((units + step - 1) / step) * (ScanPeriodCycles / 2);
+      return longint'((units + step - 1) / step + 1) * (ScanPeriodCycles / 4);
     endfunction
 
     function longint timeout_max_cycles(input int units, input bit test_time);

@@ -41,8 +41,8 @@ tracks 2,048 non-posted requests for completion timeout.
   sequence numbers, a 64-flit replay buffer, zlib-compatible CRC-32.
 - Word alignment, deskew up to 16 UI, spare-lane substitution and x8 degrade by
   in-band retrain.
-- Completion tracker with tag remap (tags 256 to 767), timeout scan every
-  960 ns and synthesized Completer Abort completions.
+- Completion tracker with tag remap (tags 256 to 767), a timeout scan that
+  visits every entry every 240 ns and synthesized Completer Abort completions.
 - Per-host bring-up, hot reset, quiesce and credit re-initialization, shadow
   configuration committed at a flit boundary, APB4 register file and remote
   register access through the flits.
@@ -136,7 +136,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 |---|---|
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (100 tails), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
-| The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
+| The completion deadline (timeout plus one scan period) can be missed when 255 timeouts of one host are decided in one scan pass while its tracker pipeline is held, or when the host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | The tracker scans four lanes of 128 entries and serves its aborts in the order their timeouts were decided, with the operations that send no abort in a queue of their own. The tracker unit case (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the tracker's abort target of 512 x T + 288 cycles with 80 cycles to spare. A review model of 255 timeouts of one host sharing a timestamp with a 64-cycle hold puts the last abort about 33 cycles past that target; it was not simulated. Lookups of dropped completions take priority over aborts, so a stray completion in nearly every beat delays them past the bound. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on this landing's tracker, with the harness's deframer model judging a completion's beats by the host state of the cycle they reach the tracker and every request met by a far-host loss or link reset inside the end bound. The job takes about 31 minutes, nearly all of it in the at-most-one-end task. k-induction of that task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
