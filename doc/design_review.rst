@@ -6,8 +6,9 @@ requirements and the plan, and again later from the same material. Each row is
 a case that broke the plan, the fix now in the design, and the test or run that
 covers it. A test named as not yet written does not exist in the repository.
 Rows L1 to L8 come from reviews of later changes to the specification (the
-far-host flush, the deframer's cut abort and its host-loss timing), each made
-by a reviewer who had only the specification and the change.
+far-host flush, the deframer's cut abort and its host-loss timing), and rows L9
+to L14 from the review of the tracker's four-lane timeout scan, each made by a
+reviewer who had only the specification and the change.
 
 .. list-table::
    :header-rows: 1
@@ -445,3 +446,57 @@ any of its RTL was written.
      - tracker unit test (far-loss edge in the cycle an open completion's
        lookup or end is in stage 1, last and not last); receive unit test (far host lost 0 to 3 cycles after
        the last beat of an open completion)
+   * - L9
+     - Scan operations that send no abort (entries that ended, sweeps of
+       expired or quarantined entries) share the ordered queue with the
+       aborts. A request decided last behind 127 timeouts and 63 ended
+       entries of its host has its abort queued at 512 x T + 320 with no
+       held cycle, past the tracker's target of 512 x T + 288.
+     - high
+     - Operations that send no abort go to a side queue of 128 words per
+       host, served only when the abort queue has nothing to offer.
+     - tracker checker ``a_abort_deadline`` in every tracker unit run; no
+       unit case mixes ended entries into a timeout backlog
+   * - L10
+     - Three ended entries at one offset in lanes 0 to 2 are served before a
+       timeout in lane 3 of the same cycle, so an abort with none owed before
+       it leaves 5 cycles after its timeout against the 4 the specification
+       gives.
+     - medium
+     - As L9, the ended entries go to the side queue.
+     - tracker checker ``a_abort_deadline``; no unit case builds the pattern
+   * - L11
+     - The planned deadline case (lane-interleaved allocation) builds almost
+       no backlog. 255 timeouts of one host sharing a timestamp with a
+       64-cycle hold queue the last abort about 512 x T + 321 cycles after
+       its allocation, which the unstretched target cannot meet.
+     - medium
+     - Not fixed. The tracker checker stretches the target by the host's
+       held cycles, and the receive-side notes and the README list the
+       pattern as a known limit.
+     - no test; the figure comes from the review model
+   * - L12
+     - A host that receives a dropped completion in nearly every beat holds
+       its aborts behind the lookups, and with 40 timeouts the last abort is
+       queued at 512 x T + 627 while the port is idle. The two-lane tracker
+       did the same.
+     - medium
+     - Not fixed. Listed as a known limit, the specification unchanged.
+     - no test
+   * - L13
+     - Clearing TEST_CTRL.TRK_TEST_TIME with a request outstanding leaves it
+       a timestamp up to 63 units ahead of the counter, and its age of -63
+       reads as 1,048,513 in 20 bits, so it times out about 10 ms early.
+     - low
+     - An age with bit 19 set is never due. The specification already asks
+       that the bit be changed only with no request outstanding.
+     - no test
+   * - L14
+     - A far-host loss sweeps 511 quarantined entries of a host, which send
+       no abort, ahead of a live request's abort, which is then queued 513
+       cycles after the loss against a bound of 512.
+     - medium
+     - As L9, sweeps of quarantined and expired entries go to the side
+       queue, and only sweeps of live entries stay in the ordered queue.
+     - tracker unit test far-loss cases and checker ``a_end_bound``; no case
+       quarantines 511 entries before a loss
