@@ -3,17 +3,19 @@ module trk_exactly_once
   import lbn_trk_pkg::*;
 #(
     parameter int TIMEOUT = 1,
-    parameter bit ABORT   = 1'b1,
-    parameter bit MATCH   = 1'b1,
-    parameter bit WINDOW  = 1'b1,
-    parameter bit BOUND   = 1'b1,
-    parameter bit COVER   = 1'b0
+    parameter bit ABORT = 1'b1,
+    parameter bit MATCH = 1'b1,
+    parameter bit WINDOW = 1'b1,
+    parameter bit BOUND = 1'b1,
+    parameter bit COVER = 1'b0,
+    parameter bit TEST_TIME = 1'b0
 ) (
     input logic           clk,
     input logic           rst_n,
     input logic           link_reset,
     input logic           far_lost,
     input logic           local_down,
+    input logic           test_time,
     input logic           alloc_valid,
     input logic           alloc_rid,
     input logic     [3:0] alloc_bytes,
@@ -40,18 +42,26 @@ module trk_exactly_once
   localparam int LaneEntries = Entries / ScanLanes;
   localparam int OffsetW = $clog2(LaneEntries);
 
-  // The time base counts scan passes, and its bits below the timeout unit give the passes per
-  // unit (two passes of 256 cycles in the full tracker).
-  localparam int UnitCycles = (1 << (ScanTsW - TsW)) * LaneEntries;
-  localparam int EarliestTimeout = TIMEOUT * UnitCycles + 1;
-  localparam int LatestTimeout = TIMEOUT * UnitCycles + LaneEntries;
-  // A request that times out on the last visit of a pass can find the operations of the other
-  // entries of its lane ahead of it while the lanes take turns, then needs a pipeline cycle and
-  // three places of the abort queue.
-  localparam int EndBound = LatestTimeout + 1 + 2 * (LaneEntries - 1) + 1 + 3 + 1;
-  // A far-lost edge or link reset marks the entry in the next cycle, the sweep visits it within
-  // one pass, and its operation and abort then wait as after a timeout.
-  localparam int LostBound = 1 + LaneEntries + 2 * (LaneEntries - 1) + 1 + 3 + 1;
+  // Passes until a timeout is due: the time base steps one quarter unit a pass, or the test step
+  // with the threshold raised by one test step in test mode.
+  localparam int UnitSteps = 1 << (ScanTsW - TsW);
+  localparam int NormalPasses = TIMEOUT * UnitSteps;
+  localparam int TestPasses = (TIMEOUT * UnitSteps + 2 * TestTimeStep - 1) / TestTimeStep;
+  localparam int NormalEarliest = NormalPasses * LaneEntries + 1;
+  localparam int NormalLatest = NormalPasses * LaneEntries + LaneEntries;
+  localparam int TestEarliest = TestPasses * LaneEntries + 1;
+  localparam int TestLatest = TestPasses * LaneEntries + LaneEntries;
+  // The decision queue holds at most one operation per entry, so a timeout finds at most the
+  // other entries' operations ahead of it. It reaches the head in the next cycle, then needs a
+  // pipeline cycle and three places of the abort queue.
+  localparam int QueueWait = 1 + (Entries - 1);
+  localparam int NormalEnd = NormalLatest + QueueWait + 1 + 3 + 1;
+  localparam int TestEnd = TestLatest + QueueWait + 1 + 3 + 1;
+  // A far-lost edge or link reset marks the entry in the next cycle. An operation queued before
+  // the edge can end without an abort (a closing entry whose completion died with the edge, or a
+  // repeat of an operation already taken), and the sweep then visits the entry within one pass
+  // and queues its operation behind the others once more.
+  localparam int LostBound = 1 + QueueWait + 1 + LaneEntries + QueueWait + 1 + 3 + 1;
   // an abort owed after an open completion dies leaves within this many quiet cycles
   localparam int DeathBound = 6;
   localparam int AgeW = 6;
@@ -60,9 +70,14 @@ module trk_exactly_once
   // lower address bits 1:0 of a completion header
   localparam tlp_hdr_t LookupFields = {32'd0, 32'h0001_0703, 32'h0000_E000, 32'h4088_0003};
 
-  // scan position within each lane and time in half periods, as the tracker drives them
+  // scan position within each lane and time in quarter units, as the tracker drives them
+  logic cfg_test_time;
   logic [OffsetW-1:0] scan_ptr_q;
   logic [ScanTsW-1:0] scan_now_q;
+  logic [ScanTsW-1:0] scan_next;
+
+  assign cfg_test_time = TEST_TIME && test_time;
+  assign scan_next = scan_now_q + (cfg_test_time ? ScanTsW'(TestTimeStep) : ScanTsW'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,7 +89,7 @@ module trk_exactly_once
     end else begin
       scan_ptr_q <= scan_ptr_q + 1'b1;
       if (scan_ptr_q == '1) begin
-        scan_now_q <= scan_now_q + 1'b1;
+        scan_now_q <= scan_next;
       end
     end
   end
@@ -113,6 +128,8 @@ module trk_exactly_once
   logic [Entries-1:0] timed_q;
   logic [Entries-1:0] queued_q;
   logic [Entries-1:0] queued_old_q;
+  logic [Entries-1:0] test_q;
+  logic test_time_q;
   logic far_lost_q;
   logic local_down_q;
   logic down_edge;
@@ -147,10 +164,11 @@ module trk_exactly_once
       .far_lost         (far_lost),
       .local_down       (local_down),
       .cfg_timeout      (TsW'(TIMEOUT)),
+      .cfg_test_time    (cfg_test_time),
       .cfg_expired_limit(10'd0),
       .scan_ptr         (scan_ptr_q),
       .scan_now         (scan_now_q),
-      .scan_next        (scan_now_q + 1'b1),
+      .scan_next        (scan_next),
       .alloc_valid      (alloc_valid),
       .alloc            (alloc),
       .alloc_idx        (alloc_idx),
@@ -203,6 +221,12 @@ module trk_exactly_once
     if (alloc_valid) begin
       assume (free_count != '0);
       assume (!open_q[alloc_idx][inc_q[alloc_idx]+1'b1]);
+    end
+    // The test bit changes only while no request is open, and not in the cycle of an allocation,
+    // because the age of an open request would grow at the new rate.
+    if (!init_q && (cfg_test_time != test_time_q)) begin
+      assume (open_q == '0);
+      assume (!alloc_valid);
     end
     // a host goes down again only after the aborts of its last clear have drained, since
     // the abort queue tells its entries apart by a one-bit generation
@@ -435,12 +459,14 @@ module trk_exactly_once
       lookup_pipe_q <= '0;
       open_pipe_q <= '0;
       gone_q <= 1'b0;
+      test_time_q <= cfg_test_time;
       clear_recent_q <= '0;
       down_gap_q <= '0;
     end else begin
       down_gap_q <= down_edge ? 4'd8 : ((down_gap_q != '0) ? down_gap_q - 1'b1 : down_gap_q);
       far_lost_q <= far_lost;
       local_down_q <= local_down;
+      test_time_q <= cfg_test_time;
       lookup_pipe_q <= {lookup_pipe_q[0], lookup_valid};
       open_pipe_q <= {open_pipe_q[0], lookup_open};
       gone_q <= (gone_q || lost_edge || link_reset) && !down_edge;
@@ -479,7 +505,8 @@ module trk_exactly_once
         rem_q[alloc_idx] <= ByteCountW'(alloc_bytes);
         age_q[alloc_idx] <= AgeW'(1);
         busy_q[alloc_idx] <= '0;
-        bound_q[alloc_idx] <= AgeW'(EndBound);
+        bound_q[alloc_idx] <= cfg_test_time ? AgeW'(TestEnd) : AgeW'(NormalEnd);
+        test_q[alloc_idx] <= cfg_test_time;
         answered_q[alloc_idx] <= 1'b0;
         timed_q[alloc_idx] <= 1'b0;
         queued_q[alloc_idx] <= !link_reset && !lost_edge;
@@ -535,10 +562,14 @@ module trk_exactly_once
         // the timeout is decided inside its window whatever the traffic
         if (WINDOW && times_out[i]) begin
           assert (open_now[i]);
-          assert ((age_q[i] >= AgeW'(EarliestTimeout)) && (age_q[i] <= AgeW'(LatestTimeout)));
+          if (test_q[i]) begin
+            assert ((age_q[i] >= AgeW'(TestEarliest)) && (age_q[i] <= AgeW'(TestLatest)));
+          end else begin
+            assert ((age_q[i] >= AgeW'(NormalEarliest)) && (age_q[i] <= AgeW'(NormalLatest)));
+          end
         end
         if (WINDOW && waiting[i]) begin
-          assert (age_q[i] <= AgeW'(LatestTimeout));
+          assert (age_q[i] <= (test_q[i] ? AgeW'(TestLatest) : AgeW'(NormalLatest)));
         end
 
         // every request ends within its bound, stretched by the cycles taken by other work
