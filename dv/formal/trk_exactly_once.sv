@@ -585,6 +585,15 @@ module trk_exactly_once
   logic [1:0] null_aborts_q;
   logic [Entries-1:0] swept_q;
   logic [1:0] lost_pipe_q;
+  logic [Entries-1:0] repeated;
+
+  // an operation queued again for a timeout whose operation was taken in the last cycle
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      repeated[i] = dut.lane_push[i/LaneEntries] && (dut.s1_ptr_q == OffsetW'(i % LaneEntries))
+          && dut.pending_q[i] && !dut.doomed_q[i] && !times_out[i];
+    end
+  end
 
   always_ff @(posedge clk) begin
     lost_pipe_q <= {lost_pipe_q[0], lost_edge};
@@ -616,6 +625,8 @@ module trk_exactly_once
           && !timed_q[ca_idx]);
       cover (delivered && fin_q[1].last && (lost_edge || lost_pipe_q[0]));
       cover (died && died_cpl.last && lost_edge);
+      cover ((times_out & test_q) != '0);
+      cover (repeated != '0);
     end
   end
 
