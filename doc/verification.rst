@@ -1290,12 +1290,16 @@ Completion tracker proof
 
 ``dv/formal/trk_exactly_once.sby`` checks one host of the completion tracker
 (``lbn_trk_host``) at 8 entries (parameter ``ENTRIES``, 512 by default) with
-the harness ``trk_exactly_once``. At 8 entries each scan lane holds 4 entries,
-so every entry is visited every 4 cycles. The harness drives the scan pointer
-and time base as ``lbn_cpl_tracker`` does with ``cfg_test_time`` clear, so a
-timeout unit is 8 cycles where it is 512 in the full tracker. The timeout is 1
-unit (harness parameter ``TIMEOUT``), so a request times out 9 to 12 cycles
-after its allocation.
+the harness ``trk_exactly_once``. At 8 entries each of the four scan lanes
+holds 2 entries, so every entry is visited every 2 cycles. The harness drives
+the scan pointer and time base as ``lbn_cpl_tracker`` does, so a timeout unit
+is 8 cycles where it is 512 in the full tracker. The timeout is 1 unit
+(harness parameter ``TIMEOUT``), so a request times out 9 to 10 cycles after
+its allocation. With ``cfg_test_time`` set the time base steps 64 quarter
+units a pass and the threshold is 68, so a request times out after two passes,
+5 to 6 cycles after its allocation. The test bit is free in the ``window``,
+``bound`` and ``cover`` tasks (harness parameter ``TEST_TIME``) and held clear
+in ``once``.
 
 The harness gives every allocation an original tag made of the entry index
 and an incarnation count. It keeps ghost state of the open requests, their
@@ -1324,6 +1328,9 @@ The harness assumes the following:
   and a discard only of a queued and expired entry,
 * a local-down edge at least 8 cycles after the previous one, because the
   queues tell their entries apart by a one-bit generation,
+* a change of the test bit only while no request is open and not in the cycle
+  of an allocation, because the age of an open request would grow at the new
+  rate,
 * requester IDs of one bit, byte counts below 16, grants of fewer than 4
   header entries and slots, and lookup headers with only the format, tag,
   length, status, requester ID and lower address bits free,
@@ -1364,30 +1371,46 @@ its status and tag, nor the reservation releases.
        the request's timeout, so a late completion is never delivered. The
        last beat of an open completion that counts finds its request open
    * - ``WINDOW``
-     - the scan decides a timeout 9 to 12 cycles after the allocation (8T + 1
-       to 8T + 4, and 512T + 1 to 512T + 256 in the full tracker), and no
-       request older than 12 cycles is still waiting for it
+     - the scan decides a timeout 9 to 10 cycles after the allocation (2k + 1
+       to 2k + 2 with k = 4T passes, and 128k + 1 to 128k + 128 in the full
+       tracker), or 5 to 6 cycles in test mode (k = ceil(T / 16) + 1), and no
+       request older than its latest timeout is still waiting for it
    * - ``BOUND``
      - every request whose last completion is not open on the link has ended
-       (a Completer Abort taken or its last completion counted) 24 cycles
-       after its allocation, plus one cycle for every cycle in which the abort
-       ready was low or the host's pipeline took a lookup, a nullify marker or
-       a discard. When an open completion of the request dies, the bound is at
-       least 6 cycles after that. At a far-lost edge or link reset the bound
-       of every request is at least 16 cycles after the edge
+       (a Completer Abort taken or its last completion counted) 23 cycles
+       after its allocation (19 in test mode), plus one cycle for every cycle
+       in which the abort ready was low or the host's pipeline took a lookup,
+       a nullify marker or a discard. When an open completion of the request
+       dies, the bound is at least 6 cycles after that. At a far-lost edge or
+       link reset the bound of every request is at least 25 cycles after the
+       edge
 
-The end bound lies 12 cycles after the latest timeout. A request that times
-out on the last visit of a pass can find the operations of the other 3 entries
-of its lane queued ahead of it while the lanes take turns, so its operation is
-taken up to 7 cycles after the visit, and the abort then needs one cycle in
-the pipeline and at most 3 in the abort queue. At 512 entries the same count
-gives up to about 2 x 255 + 5 cycles after the latest timeout, while the
-specification allows one scan period (256 cycles). This case was found by
-reading the design and was not simulated. After a far-lost edge or link reset
-the entry is marked in the next cycle and visited within one pass of 4
-cycles, and its operation and abort then take the same 12 cycles as after a
-timeout. Requests met by an edge, and those allocated while the host is down
-at the deframer, are all inside ``BOUND``.
+The end bound lies 13 cycles after the latest timeout. The operations that
+one visit wants are pushed as one word into the host's decision queue, which
+is served in visit order, and an entry never has more than one operation
+queued. A timeout therefore finds at most the operations of the other 7
+entries ahead of it, so its operation reaches the head in the next cycle and
+is taken up to 8 cycles after the visit. The abort then needs one cycle in the
+pipeline and at most 3 in the abort queue. Operations of the side queue are
+taken only in cycles in which the decision queue offers none, so they do not
+delay an abort.
+
+The count given in Receive side, Timeout scan (at most 127 operations ahead of
+a timeout in the full tracker, and 1 at 8 entries) is not used, because it
+leaves out repeated operations. An entry visited in the cycle after its
+operation was taken still has its pending flag set and its queued flag clear,
+so the scan queues a second operation for it, which takes a pipeline cycle
+later and does nothing. The covers reach such a repeat. ``lbn_trk_host_chk``
+counts the pipeline cycles of these operations as busy cycles.
+
+After a far-lost edge or link reset every live entry is marked in the next
+cycle. An operation queued before the edge may end without an abort, either a
+repeat or the expire operation of a CLOSING entry whose completion died with
+the edge. The sweep then visits the entry within one pass of 2 cycles and
+queues its operation behind the others once more. The sweep bound of 25
+cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
+the pipeline and the abort queue. Requests met by an edge, and those
+allocated while the host is down at the deframer, are all inside ``BOUND``.
 
 The job runs four tasks with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset, and ``cover``
@@ -1409,14 +1432,15 @@ must reach every cover statement of the harness within its depth.
    * - ``window``
      - ``WINDOW``
      - 13
-     - every timeout of requests allocated in the first 3 cycles after
-       reset
+     - every timeout of requests allocated in the first 2 cycles after
+       reset, or in the first 6 in test mode
    * - ``bound``
      - ``BOUND``
      - 28
-     - the end bound of requests allocated in the first 2 cycles after
-       reset, the sweep bound of edges up to 10 cycles after reset, and the
-       timeouts and aborts of requests allocated in the first 16
+     - the end bound of requests allocated in the first 3 cycles after
+       reset, or in the first 7 in test mode, the sweep bound of an edge in
+       the first cycle after reset, and the timeouts and aborts of requests
+       allocated in the first 12
    * - ``cover``
      - covers
      - 24
@@ -1424,26 +1448,32 @@ must reach every cover statement of the harness within its depth.
        aborts after nullify markers, a counted and a killed last completion
        open on the link, a match that reads a forwarded dynamic word, the
        abort of a request swept after an edge, a last completion counted with
-       a far-lost edge one or two cycles after its end, and a last completion
-       killed by a far-lost edge, all by step 14 and none in the cycle of a
+       a far-lost edge one or two cycles after its end, a last completion
+       killed by a far-lost edge, a timeout decided in test mode and a
+       repeated operation, all by step 10 and none in the cycle of a
        local-down edge
 
-Every task ended in ``PASS`` on the tracker of this landing. ``window``,
-``bound`` and ``cover`` took 116 s, 591 s and 410 s of wall time, run with
-``sby -j 2`` on the shared 8-core machine at a load average of 4 to 6.
-``window`` passed again in 155 s at a load average of 16 once the harness
-took its timeout unit from the time base.
-``once`` passed to depth 11 in 57 s in the same run, and every step up to
-step 13 (depth 14) in a run to depth 20 that started at that load and ended
-near a load average of 16. There step 11 took 2.4 minutes, step 12 6.6
-minutes and step 13 25 minutes, and the run was stopped by its time limit
-4 minutes into step 14, after 40 minutes. The job therefore takes about 36
-minutes, set by ``once``. ``make formal`` starts all four tasks at once. The
-harness reads only the package's ``ScanLanes``, ``ScanTsW`` and ``TsW`` for the
-scan geometry, but it also reads tracker signals inside ``lbn_trk_host``
-(``state_q``, ``pending_q``, ``doomed_q``, ``scan_set_pending``, ``s1_ptr_q``,
-``select_discard``, and ``rec_valid_q`` and ``p1_dyn_fwd_q`` for two covers), so
-a tracker that renames them needs the harness changed.
+``once``, ``window`` and ``cover`` ended in ``PASS`` on the four-lane tracker.
+``bound`` passed every step up to step 26 (depth 27), and step 27 had not
+ended after 45 minutes when the run was stopped, so depth 28 is not shown. At
+depth 27 the sweep bound is not reached at all, and the end bound only for
+requests allocated in the first 2 cycles after reset, or the first 6 in test
+mode. Each task was run on its own with ``sby -f -j 2 --prefix
+<build>/trk_exactly_once dv/formal/trk_exactly_once.sby <task>`` from the
+repository root, two at a time on the shared 8-core machine at a load average
+between 4 and 45. ``once`` took 1297 s of wall time, of which step 12 took 4.8
+minutes and step 13 13.5 minutes. ``window`` took 87 s and ``cover`` 193 s.
+In ``bound`` step 25 took 10 minutes and step 26 17 minutes. The covers of the
+test mode and of the repeated operation were added after ``once``,
+``window`` and ``bound`` had started, and the harness builds its covers only
+in ``cover``. ``make formal`` starts all four tasks at once. The
+harness reads only the packages' ``ScanLanes``, ``ScanTsW``, ``TsW`` and
+``TestTimeStep`` for the scan geometry, but it also reads tracker signals
+inside ``lbn_trk_host`` (``state_q``, ``pending_q``, ``doomed_q``,
+``scan_set_pending``, ``s1_ptr_q``, ``select_discard``, and ``rec_valid_q``,
+``p1_dyn_fwd_q`` and ``lane_push`` for three covers), so a tracker that renames
+them needs the harness changed. It takes the lane of entry i as i / P, the top
+bits of the index.
 
 No property of the tracker is proven without a bound. A k-induction run of
 ``once`` (``mode prove``, depth 6) failed in its induction step at the
@@ -1473,18 +1503,18 @@ job. The two faults are deliberate test bugs and never part of the product.
    * - A late last completion of a quarantined entry queues a second
        Completer Abort
      - ``once``
-     - FAIL at step 6 in 21 s, an abort given to a request that had already
+     - FAIL at step 6 in 10 s, an abort given to a request that had already
        ended
    * - The expire operation of a queued or sent entry queues no abort
      - ``bound``
-     - FAIL at step 26 in 510 s, a request still open past its end bound
+     - FAIL at step 21 in 148 s, a request allocated in test mode still open
+       past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
-table file), to keep the run time down. On the final harness the script took
-9 minutes at a load average of 16. An earlier run at a load average of 5
-caught both faults at the same steps in 14 s and 340 s. The script runs the
-faulty copies without writing traces, because a 27-step trace took longer to
-write than the search.
+table file), to keep the run time down. Both fault texts match the four-lane
+tracker exactly once unchanged, and the script took 161 s at a load average
+of 20 to 40. The script runs the faulty copies without writing traces, because a
+27-step trace took longer to write than the search.
 
 The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
 ``a_end_once``, ``a_end_once_open`` and ``a_one_abort_per_entry`` cover the
@@ -1493,12 +1523,14 @@ at-most-one end, and ``a_no_late_delivery`` the late completion.
 ``a_timeout_taken`` checks at every visit that no live entry past its window
 is still waiting. ``a_end_bound`` checks at every visit that a request with no
 sweep since its allocation, and not in CLOSING, ENDING or ENDED, has ended or
-has its abort queued 2 x (P - 1) + 3 cycles after its latest timeout, where P
-is the number of entries in a scan lane (256 in the full tracker), plus the
-cycles its host spent on other work as above. The checks skip a request
-allocated under another timeout or time step than the current one.
-``lbn_cpl_tracker_tb`` passes with them. The top-level testbench has not been
-run with them, because its build did not finish in the time available.
+has its abort queued P x (k + 2) + 28 cycles after its allocation, where P is
+the number of entries in a scan lane and k the passes of its timeout (512T +
+284 in the full tracker), plus the cycles its host spent on other work. These include, besides those
+counted above, the pipeline cycles of sweep operations and of expire
+operations that find no timeout. ``a_abort_deadline`` checks the same bound
+at the expire operation that queues the abort. The checks skip a request
+allocated under another timeout or time step than the current one. They
+were not simulated as part of the proof runs below.
 
 Running
 -------

@@ -138,7 +138,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `nak_in_replay` fails: no replay of die A is restarted by a NAK that arrives during it | The test sends 12,000 writes from die A while die B acknowledges every 56 flits. `nak_mid_replay` passes but retrains both dies, so a NAK during a replay is not shown at the top level. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | The completion deadline (timeout plus one scan period) is missed when every entry of a host times out in one scan pass and the host's tracker is also busy with stray completions or a held abort, even with the requester's port idle in the last 192 cycles | A tracker unit case written for this (all entries of four hosts timing out in one pass, a 64-cycle egress hold on one host and a stray completion every 48 cycles) found 158 aborts late on the tracker of this landing, 17 to 18 cycles on three hosts and up to 111 on the held one. A scan of four lanes of 128 entries, taken oldest first, met the bound in that case with 151 cycles to spare, but it is not in this tree: it decides every timeout within 128 cycles of the window's start, so `cpl_timeout_race` no longer meets its race and must be retuned, and a review of its test time base found two faults. The unit case is not in this tree either. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
-| `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | All four tasks passed on this landing's tracker, with the harness's deframer model judging a completion's beats by the host state of the cycle they reach the tracker and every request met by a far-host loss or link reset inside the end bound. The job takes about 36 minutes, nearly all of it in the at-most-one-end task. k-induction of that task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
+| `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound to depth 28 and the covers to depth 24 | On the four-lane tracker the at-most-one-end, window and cover tasks passed, with the test-mode bit free in the window, bound and cover tasks and held clear in the at-most-one-end task. The end-bound task passed every step to depth 27, and its last step had not ended after 45 minutes at a load average of 40, so depth 28 is not shown. A request can find the operation of every other entry ahead of it in the decision queue, so the end bound is counted by entries, and the sweep bound after a far-host loss or link reset (25 cycles) is reached at depth 28 only for an edge in the first cycle after reset. k-induction of the at-most-one-end task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | No coverage target, and `make formal` is not run by CI | Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | Seen by review, no test yet: the last continuation segment of a completion that its tracker cuts runs from one beat into the next, and the next completion of the host follows it in the second beat. The cut's abort then waits for that completion's commit and would end it instead | Deframer cut abort (design review L4). The deframer checker reports it if it occurs. |
