@@ -163,10 +163,11 @@ reviewer who had only the specification and the change.
      - The scan decides the timeout in the entry's flags at the visit, with
        no queue room needed, and a lookup meeting the decision is late. The
        abort follows through the queue, and a late completion that comes
-       first keeps the abort's byte count (state LATE_OWED). Two scan lanes
-       visit every entry every 256 cycles, and each lane's queue holds an
-       operation of every entry, so an abort never waits for a later visit
-       and at least half a scan period is left for it to reach the port.
+       first keeps the abort's byte count (state LATE_OWED). Four scan lanes
+       visit every entry every 128 cycles, and each host's decision queue
+       holds an operation of every entry, so an abort never waits for a later
+       visit and at least three quarters of a scan period are left for it to
+       reach the port (rows L9 to L14 give the limits).
      - tracker unit test (all 2,048 entries timing out in one period with
        the aborts held back and with the port open, every timeout checked
        against its window, a completion in the timeout's own cycle); formal
