@@ -567,8 +567,8 @@ queue has nothing to offer, so they never delay an abort. A flag per entry
 allows at most one queued operation per entry, and every word holds at least
 one, so the abort queue always has room and no timeout is left for a later
 visit. A side operation that finds the side queue full is queued at a later
-visit. Each queue is a RAM with two prefetch registers, and a word written
-while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
+visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
+in which a word written while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
 head word lowest first and pops the word with its last lane, so aborts are
 sent in the order of their visits. A word written before a local-down clear
 carries the old generation and is dropped whole. The expire operation sends

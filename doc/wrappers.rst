@@ -291,6 +291,20 @@ in the same cycle, so no path runs from ``rd_ready`` to ``wr_ready``.
      - ``CW``
      - words held, ``CW = $clog2(DEPTH+1)``
 
+RAM FIFO
+--------
+
+``lbn_ram_fifo`` keeps ``DEPTH`` words in an ``lbn_ram_1r1w`` and shows the
+oldest word from two prefetch registers. A word written while the RAM holds
+none goes straight to the prefetch registers when they have room, otherwise
+it is written to the RAM and read back in order, one cycle per read. The
+prefetch is refilled first from a RAM read that arrives, then from a direct
+write, then by a new RAM read. ``wr_ready`` is low only when the RAM holds
+``DEPTH`` words, so the FIFO holds up to ``DEPTH + 3`` words counting the read
+in flight. The ports are those of ``lbn_sync_fifo``, with ``count`` of
+``CW = $clog2(DEPTH) + 3`` bits. Its bound checker checks the count, the hold
+of the head word and that no word is shown while the FIFO is empty.
+
 Flit FIFO
 ---------
 

@@ -24,6 +24,7 @@ rtl/lbn_phy_rx.sv
 rtl/lbn_phy_rx_watch.sv
 rtl/lbn_phy_tx.sv
 rtl/lbn_ram_1r1w.sv
+rtl/lbn_ram_fifo.sv
 rtl/lbn_ram_1rw.sv
 rtl/lbn_regs.sv
 rtl/lbn_regs_events.sv

@@ -15,6 +15,7 @@ rtl/lbn_phy_rx_chk.sv
 rtl/lbn_phy_rx_watch_chk.sv
 rtl/lbn_phy_tx_chk.sv
 rtl/lbn_ram_1r1w_chk.sv
+rtl/lbn_ram_fifo_chk.sv
 rtl/lbn_ram_1rw_chk.sv
 rtl/lbn_regs_chk.sv
 rtl/lbn_regs_events_chk.sv

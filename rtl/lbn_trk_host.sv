@@ -68,7 +68,6 @@ module lbn_trk_host
   // every queued word holds at least one owed operation and each entry owes at most one
   localparam int QueueDepth = ENTRIES;
   localparam int QueueW = $bits(trk_scan_op_t);
-  localparam int PrefetchDepth = 2;
   // one pass pushes at most one word per cycle, and a side operation refused waits for its next visit
   localparam int SideDepth = LaneEntries;
   localparam int DiscardDepth = 8;
@@ -107,7 +106,6 @@ module lbn_trk_host
   logic discard_wr_ready;
   logic ca_wr_ready;
   logic [$clog2(DiscardDepth+1)-1:0] discard_count;
-  logic [IdxW+1:0] scan_op_count;
   logic scan_op_wr_ready;
   logic scan_op_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -268,101 +266,32 @@ module lbn_trk_host
       .count   (discard_count)
   );
 
-  // scan queues, each a ram with two prefetch registers, refilled in the order ram arrival, direct
-  // push, new ram read
+  // scan queues, each a ram with two prefetch registers
   for (genvar q = 0; q < 2; q++) begin : g_queue
     localparam int Depth = (q == 0) ? QueueDepth : SideDepth;
-    localparam int PtrW = $clog2(Depth);
 
-    logic [PtrW-1:0] wr_ptr_q;
-    logic [PtrW-1:0] rd_ptr_q;
-    logic [PtrW:0] ram_count_q;
-    logic inflight_q;
-    trk_scan_op_t rd_data;
-    trk_scan_op_t [PrefetchDepth-1:0] head_q;
-    trk_scan_op_t [PrefetchDepth-1:0] head_next;
-    logic [1:0] head_count_q;
-    logic [1:0] head_count_next;
-    logic [1:0] kept;
-    logic [1:0] space;
-    logic take_arrival;
-    logic take_direct;
-    logic read;
-    logic ram_push;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(Depth)+2:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign queue_wr_ready[q] = (ram_count_q != (PtrW + 1)'(Depth));
-    assign queue_head_valid[q] = (head_count_q != 2'd0);
-    assign queue_head[q] = head_q[0];
-
-    always_comb begin
-      kept = head_count_q - 2'(queue_pop[q]);
-      space = 2'(PrefetchDepth) - kept;
-      take_arrival = inflight_q;
-      take_direct = queue_push[q] && (ram_count_q == '0) && (space > 2'(take_arrival));
-      read = (ram_count_q != '0) && (space > 2'(take_arrival) + 2'(take_direct));
-      ram_push = queue_push[q] && !take_direct;
-    end
-
-    always_comb begin
-      head_next = head_q;
-      head_count_next = kept;
-      if (queue_pop[q]) begin
-        head_next[0] = head_q[1];
-      end
-      if (take_arrival) begin
-        head_next[head_count_next[0]] = rd_data;
-        head_count_next = head_count_next + 2'd1;
-      end
-      if (take_direct) begin
-        head_next[head_count_next[0]] = queue_wr[q];
-        head_count_next = head_count_next + 2'd1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_count_q <= '0;
-        inflight_q <= 1'b0;
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-        ram_count_q <= '0;
-      end else begin
-        head_count_q <= head_count_next;
-        inflight_q   <= read;
-        if (ram_push) begin
-          wr_ptr_q <= wr_ptr_q + 1'b1;
-        end
-        if (read) begin
-          rd_ptr_q <= rd_ptr_q + 1'b1;
-        end
-        ram_count_q <= ram_count_q + (PtrW + 1)'(ram_push) - (PtrW + 1)'(read);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      head_q <= head_next;
-    end
-
-    lbn_ram_1r1w #(
-        .DEPTH(Depth),
-        .WIDTH(QueueW)
-    ) u_queue_ram (
-        .wr_clk (clk),
-        .wr_en  (ram_push),
-        .wr_addr(wr_ptr_q),
-        .wr_data(queue_wr[q]),
-        .wr_mask({QueueW{1'b1}}),
-        .rd_clk (clk),
-        .rd_en  (read),
-        .rd_addr(rd_ptr_q),
-        .rd_data(rd_data)
+    lbn_ram_fifo #(
+        .WIDTH(QueueW),
+        .DEPTH(Depth)
+    ) u_queue (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .wr_valid(queue_push[q]),
+        .wr_ready(queue_wr_ready[q]),
+        .wr_data (queue_wr[q]),
+        .rd_valid(queue_head_valid[q]),
+        .rd_ready(queue_pop[q]),
+        .rd_data (queue_head[q]),
+        .count   (count)
     );
   end
 
   assign scan_op_wr_ready = queue_wr_ready[0];
   assign scan_op_head_valid = queue_head_valid[0];
-  assign scan_op_count = (IdxW + 2)'(g_queue[0].ram_count_q) + (IdxW + 2)'(g_queue[0].inflight_q)
-      + (IdxW + 2)'(g_queue[0].head_count_q);
 
   // Entries left over from before a clear carry the old generation and are dropped. No abort is
   // offered in the local-down edge cycle either, because the host's entries are freed in it.

@@ -19,10 +19,10 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-once: read_slang -G TIMEOUT=1 -G ABORT=1 -G MATCH=1 -G WINDOW=0 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
-window: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=1 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
-bound: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
-cover: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=0 -G COVER=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+once: read_slang -G TIMEOUT=1 -G ABORT=1 -G MATCH=1 -G WINDOW=0 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+window: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=1 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+bound: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+cover: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=0 -G COVER=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
 prep -top trk_exactly_once
 memory_map
 opt -full
@@ -31,6 +31,7 @@ opt -full
 rtl/lbn_pkg.sv
 rtl/lbn_trk_pkg.sv
 rtl/lbn_ram_1r1w.sv
+rtl/lbn_ram_fifo.sv
 rtl/lbn_sync_fifo.sv
 rtl/lbn_trk_free_list.sv
 rtl/lbn_trk_host.sv
