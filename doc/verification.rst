@@ -1574,7 +1574,10 @@ must reach every cover statement of the harness within its depth.
        repeated operation, all by step 10 and none in the cycle of a
        local-down edge
 
-``once``, ``window`` and ``cover`` ended in ``PASS`` on the four-lane tracker.
+``once``, ``window`` and ``cover`` ended in ``PASS`` on the four-lane tracker,
+and again after its scan queues were moved into ``lbn_ram_fifo`` (``once``
+1,121 s, ``window`` 355 s and ``cover`` 229 s, the last two side by side).
+``bound`` was not run again on that tree.
 ``bound`` passed every step up to step 26 (depth 27), and step 27 had not
 ended after 45 minutes when the run was stopped, so depth 28 is not shown
 and ``make formal`` fails on that task. At
