@@ -501,3 +501,48 @@ any of its RTL was written.
        queue, and only sweeps of live entries stay in the ordered queue.
      - tracker unit test far-loss cases and checker ``a_end_bound``; no case
        quarantines 511 entries before a loss
+
+Software retrain change
+-----------------------
+
+The announcement of a software retrain by the flit retrain bit, and the
+FAR_RETRAIN_COUNT register (link training, "Retrain"), were reviewed before
+their RTL from the specification and the change alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The far die kept the retrain bit of its last good flit through a
+       retrain. After a request that the far die took, both dies go down with
+       that bit set. A second request made as soon as the link is back puts the
+       bit in the requester's first flit, the far die sees no rising bit, and
+       it joins only from the training words, so FAR_RETRAIN_COUNT does not
+       move.
+     - medium
+     - The receiver clears the kept bit in every cycle in which its link is
+       down and takes requests only while its link is up. A sender that holds
+       the bit across a retrain now retrains once per link period, which a
+       conforming sender never does because its request closes when it leaves
+       the link.
+     - ``lbn_link_tx_tb`` (request at once after a retrain in which the far
+       die's last good flit carried the bit, and the held-bit phase, one
+       request per link period); ``retrain_far_bit``
+   * - R2
+     - A LINK_CTRL.RETRAIN write and another retrain trigger in the same
+       cycle. The change opened the request from LINK_UP at the write, so the
+       request could open after the link had gone down and leave in the first
+       flit of the next link, retraining both dies a second time.
+     - low
+     - A request is opened only when the link is up in the cycle the register
+       pulse reaches the link TX, and an open request is cleared in every
+       cycle in which the link is down. The RTL already behaved so, and the
+       specification now says it.
+     - link TX checker (``a_retrain_leave_with_bit``); no test writes the
+       register in the cycle of another trigger

@@ -33,7 +33,8 @@ Flit header (slot 0)
      - changes once per new NAK event
    * - 25
      - retrain_req
-     - the sender asks for a retrain
+     - the sender's software asked for a retrain, set until the sender leaves
+       the link (see "Retrain" under link training)
    * - 31:26
      - reserved
      - zero

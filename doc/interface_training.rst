@@ -239,8 +239,8 @@ A running link retrains when any of these happens:
      - link RX
    * - ``lrx_tc_far_retrain``, retrain bit in a far flit header
      - link RX
-   * - ``rg_tc_retrain_req``, software
-     - register file
+   * - ``ltx_tc_retrain_req``, software request announced to the far die
+     - link TX
    * - 16 parity errors on one used lane within 4,096 word clocks
      - receiver
    * - a used lane, or the parity spare, dropping ``phy_rx_valid``
@@ -254,14 +254,37 @@ A running link retrains when any of these happens:
      - core
 
 A retrain starts the sequence again. The far die joins when its receiver sees
-the training words. The link layer keeps its sequence numbers, replay buffer
-and credits, and replays when the link is back.
+the training words or, for a software request, the retrain bit. The link layer
+keeps its sequence numbers, replay buffer and credits, and replays when the
+link is back.
 
-A sender may keep the retrain bit set in any number of flits. A receiver takes
-a request only from a good flit whose retrain bit is set when the bit of the
-last good flit before it was clear. That last bit is kept while the link
-retrains and cleared by a link reset, so one request causes exactly one
-retrain.
+A software request (LINK_CTRL.RETRAIN) is announced to the far die before the
+requesting die leaves the link. The request is opened only if the link is up
+in the cycle it reaches the link TX, one cycle after the register write, and
+an open request is cleared in every cycle in which the link is down. A write
+while the link trains therefore has no effect, and so has a second write while
+a request is open. While the request is open, every DATA, replayed DATA and
+NOP flit the die launches carries the retrain bit, and a NOP is launched when
+no DATA flit is ready. The die leaves the link one cycle after the fourth
+flit with the bit starts into the TX FIFO. The TX FIFO holds three flits, so
+the first flit with the bit has then been sent on the lanes in full.
+The die leaves at most six flit times of its lanes (4 word clocks each in x16,
+8 in x8) plus 24 core cycles after the write. If another trigger takes the
+link down first, the request is dropped and the far die joins from the
+training words. The other triggers never set the bit.
+
+A receiver takes a request only while its link is up, from a good DATA or NOP
+flit whose retrain bit is set when the bit of the last good flit received since
+its link came up was clear. That last bit is cleared in every cycle in which
+the link is down and by a link reset, so the up to four flits of one request
+cause exactly one retrain, flits of that request that arrive after the
+receiver left the link are ignored, and a request made at once after the link
+is back is seen. The far die counts the retrains that a request caused in
+FAR_RETRAIN_COUNT. It normally leaves because of the bit, because the first
+flit with the bit arrives at least one flit time before the requesting die's
+training words, and recognising those words takes five words plus the receive
+status crossing. If both dies request at about the same time, each can leave
+on the far bit, and each still retrains once.
 
 Resets
 ------

@@ -112,7 +112,8 @@ Global registers
      - LINK_CTRL
      - WO
      - 0
-     - [0] RETRAIN: request a retrain of the link
+     - [0] RETRAIN: request a retrain of the link, announced to the far die
+       by the retrain bit and ignored while LINK_UP is 0
    * - 0x018
      - COMMIT
      - WO
@@ -133,6 +134,12 @@ Global registers
      - RW
      - 0
      - same bits as IRQ_STATUS
+   * - 0x028
+     - FAR_RETRAIN_COUNT
+     - RO
+     - 0
+     - [15:0] retrains started by the retrain bit of a far flit since reset,
+       stops at 0xFFFF
    * - 0x040 + 4 * n
      - LANE_ERR\ *n*
      - RO

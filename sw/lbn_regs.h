@@ -37,6 +37,9 @@
 #define LBN_IRQ_LINK_DOWN           (1u << 5)
 #define LBN_IRQ_MASK                0x3fu
 
+#define LBN_FAR_RETRAIN_COUNT       0x0028u
+#define LBN_FAR_RETRAIN_COUNT_MASK  0xffffu
+
 #define LBN_LANE_ERR(n)             (0x0040u + 4u * (n))
 #define LBN_LANE_ERR_MASK           0xffffu
 #define LBN_NUM_LANES               17
