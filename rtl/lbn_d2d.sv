@@ -135,7 +135,9 @@ module lbn_d2d
   logic          [NumHosts-1:0]               rg_hs_quiesce_req;
   logic          [NumHosts-1:0][1:0]          hs_rg_state;
   logic                                       rg_tc_retrain_req;
+  logic                                       ltx_tc_retrain_req;
   phy_status_t                                tc_rg_status;
+  logic          [15:0]                       tc_rg_far_retrain_count;
   ing_event_t    [NumHosts-1:0]               ing_rg_event;
   tlp_hdr_t      [NumHosts-1:0]               ing_rg_log_hdr;
   trk_event_t    [NumHosts-1:0]               trk_rg_event;
@@ -662,6 +664,7 @@ module lbn_d2d
       .tc_link_up         (tc_link_up),
       .tc_ltx_replay_req  (tc_ltx_replay_req),
       .rg_retrain_req     (rg_tc_retrain_req),
+      .ltx_tc_retrain_req (ltx_tc_retrain_req),
       .pk_ltx_valid       (pk_ltx_valid),
       .ltx_pk_ready       (ltx_pk_ready),
       .pk_ltx_sof         (pk_ltx_sof),
@@ -705,6 +708,7 @@ module lbn_d2d
       .clk                  (clk_core),
       .rst_n                (core_rst_n),
       .link_reset           (tc_link_reset),
+      .tc_link_up           (tc_link_up),
       .cfg_ack_coalesce     (cfg.ack_coalesce_count),
       .cfg_crc_retrain_limit(cfg.crc_retrain_limit),
       .fifo_lrx_valid       (fifo_lrx_valid),
@@ -790,11 +794,12 @@ module lbn_d2d
       .prx_tc_stat       (prx_tc_stat),
       .lrx_tc_retrain_req(lrx_tc_retrain_req),
       .lrx_tc_far_retrain(lrx_tc_far_retrain),
-      .rg_tc_retrain_req (rg_tc_retrain_req),
+      .ltx_tc_retrain_req(ltx_tc_retrain_req),
       .tc_link_up        (tc_link_up),
       .tc_link_reset     (tc_link_reset),
       .tc_ltx_replay_req (tc_ltx_replay_req),
-      .tc_rg_status      (tc_rg_status)
+      .tc_rg_status      (tc_rg_status),
+      .tc_rg_far_retrain_count(tc_rg_far_retrain_count)
   );
 
   // receive side
@@ -930,6 +935,7 @@ module lbn_d2d
       .hs_rg_state        (hs_rg_state),
       .rg_tc_retrain_req  (rg_tc_retrain_req),
       .tc_rg_status       (tc_rg_status),
+      .tc_rg_far_retrain_count(tc_rg_far_retrain_count),
       .ing_rg_event       (ing_rg_event),
       .ing_rg_log_hdr     (ing_rg_log_hdr),
       .trk_rg_event       (trk_rg_event),

@@ -4,6 +4,7 @@ module lbn_link_rx
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       link_reset,
+    input  logic                       tc_link_up,
     input  logic        [        15:0] cfg_ack_coalesce,
     input  logic        [         7:0] cfg_crc_retrain_limit,
     input  logic                       fifo_lrx_valid,
@@ -151,15 +152,16 @@ module lbn_link_rx
     end
   end
 
-  // The far die may hold the retrain bit over many flits and across the
-  // retrain itself. Only a rising bit is a new request, and the last bit is
-  // kept while the link retrains so that a held request retrains once.
+  // The far die holds the retrain bit over several flits, so only a rising bit
+  // is a new request. Flits with the bit can still arrive after this die left
+  // the link, so the last bit is cleared while the link is down and requests
+  // are taken only while it is up.
   logic far_retrain_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_retrain_held_q <= 1'b0;
-    end else if (link_reset) begin
+    end else if (link_reset || !tc_link_up) begin
       far_retrain_held_q <= 1'b0;
     end else if (flit_good) begin
       far_retrain_held_q <= header.retrain_req;
@@ -176,8 +178,9 @@ module lbn_link_rx
     end else begin
       far_ack_valid_q <= flit_good && !link_reset;
       far_nak_valid_q <= flit_good && header.nak && !link_reset;
-      far_retrain_q   <= flit_good && header.retrain_req && !far_retrain_held_q && !link_reset;
-      upd_valid_q     <= flit_good && !link_reset;
+      far_retrain_q   <= flit_good && header.retrain_req && !far_retrain_held_q && !link_reset &&
+          tc_link_up;
+      upd_valid_q <= flit_good && !link_reset;
     end
   end
 

@@ -4,6 +4,7 @@ module lbn_link_rx_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       link_reset,
+    input logic                       tc_link_up,
     input logic        [        15:0] cfg_ack_coalesce,
     input logic        [         7:0] cfg_crc_retrain_limit,
     input logic                       fifo_lrx_valid,
@@ -71,6 +72,10 @@ module lbn_link_rx_chk
       lrx_dfr_valid && (lrx_dfr_beat_idx == '0) |-> lrx_ltx.local_ack_seq == delivered_header.seq);
   a_nak_due_sets_nak :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_ltx.nak_due |-> lrx_ltx.local_nak);
+  a_far_retrain_while_up :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_tc_far_retrain |-> $past(
+      tc_link_up
+  ));
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
       {lrx_dfr_valid, lrx_ltx, lrx_cm_upd_valid, lrx_tc_retrain_req}

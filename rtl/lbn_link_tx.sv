@@ -13,6 +13,7 @@ module lbn_link_tx
     input  logic                    tc_link_up,
     input  logic                    tc_ltx_replay_req,
     input  logic                    rg_retrain_req,
+    output logic                    ltx_tc_retrain_req,
     input  logic                    pk_ltx_valid,
     output logic                    ltx_pk_ready,
     input  logic                    pk_ltx_sof,
@@ -40,6 +41,9 @@ module lbn_link_tx
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(FlitBeats - 1);
   localparam logic [OutstandingW-1:0] WindowFlits = OutstandingW'(REPLAY_FLITS);
   localparam logic [TimerW-1:0] TimerMax = '1;
+  localparam int TxFifoFlits = 3;
+  localparam int RetrainCountW = $clog2(TxFifoFlits + 2);
+  localparam logic [RetrainCountW-1:0] RetrainFlits = RetrainCountW'(TxFifoFlits + 1);
 
   typedef enum logic [1:0] {
     SRC_PACKER = 2'd0,
@@ -116,6 +120,14 @@ module lbn_link_tx
   // nop triggers
   logic                                    due_q;
   logic                                    retrain_q;
+  logic      [          RetrainCountW-1:0] retrain_sent_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the retrain bit of the outgoing header is read
+  flit_hdr_t                               out_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    retrain_out;
+  logic                                    retrain_leave;
+  logic                                    retrain_leave_q;
   logic                                    ack_many_q;
   logic      [                   SeqW-1:0] sent_ack_seq_q;
   logic      [                   SeqW-1:0] ack_unsent;
@@ -402,9 +414,9 @@ module lbn_link_tx
       idle_timer_q   <= '0;
     end else begin
       due_q <= !header_build && (due_q || lrx_ltx.ack_due || lrx_ltx.nak_due);
-      // drop the request once the link is down, since the far die then retrains
-      // from the patterns and a request left for the next link retrains both again
-      retrain_q <= tc_link_up && (rg_retrain_req || (retrain_q && !header_build));
+      // the request is dropped once the link is down, since the far die then
+      // joins from the training words
+      retrain_q <= tc_link_up && !retrain_leave && (retrain_q || rg_retrain_req);
       ack_many_q <= !header_build && (ack_unsent != '0) &&
           (TimerW'(ack_unsent) >= cfg_ack_coalesce);
       if (header_build) begin
@@ -483,6 +495,32 @@ module lbn_link_tx
       out_drop_q   <= out_drop_q || !fifo_ltx_ready;
     end
   end
+
+  // The link is left only after the fourth flit with the retrain bit starts into
+  // the tx fifo. The fifo holds three flits, so the first one is on the lanes.
+  assign out_header = flit_hdr_t'(beat_fifo_head[SlotW-1:0]);
+  assign retrain_out = out_start && !out_start_drop && out_header.retrain_req;
+  assign retrain_leave = retrain_q && retrain_out && (retrain_sent_q == RetrainFlits - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retrain_sent_q <= '0;
+    end else if (link_reset || !retrain_q || retrain_leave) begin
+      retrain_sent_q <= '0;
+    end else if (retrain_out) begin
+      retrain_sent_q <= retrain_sent_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retrain_leave_q <= 1'b0;
+    end else begin
+      retrain_leave_q <= retrain_leave;
+    end
+  end
+
+  assign ltx_tc_retrain_req = retrain_leave_q;
 
   // flits launched and not yet started at the output
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,7 @@ module lbn_link_tx_chk
     input logic                    tc_link_up,
     input logic                    tc_ltx_replay_req,
     input logic                    rg_retrain_req,
+    input logic                    ltx_tc_retrain_req,
     input logic                    pk_ltx_valid,
     input logic                    ltx_pk_ready,
     input logic                    pk_ltx_sof,
@@ -52,7 +53,9 @@ module lbn_link_tx_chk
     input logic [             1:0] crc_fifo_count,
     input logic [             1:0] ahead_q,
     input logic                    launch_replay,
-    input logic [       SEQ_W-1:0] replay_seq_q
+    input logic [       SEQ_W-1:0] replay_seq_q,
+    input logic                    retrain_q,
+    input logic [             2:0] retrain_sent_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -210,6 +213,24 @@ module lbn_link_tx_chk
       ltx_fifo_valid && !out_active_q |-> !$isunknown(
       ltx_fifo_beat[SlotW-1:0]
   ));
+  // a retrain request leaves the link only with the fourth flit that carries the bit
+  flit_hdr_t fifo_header;
+
+  assign fifo_header = flit_hdr_t'(ltx_fifo_beat[SlotW-1:0]);
+
+  a_retrain_leave_with_bit :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ltx_tc_retrain_req |-> $past(
+      tc_link_up && retrain_q && ltx_fifo_valid && !out_active_q &&
+      fifo_header.retrain_req && retrain_sent_q == 3'd3
+  ));
+  a_retrain_closes :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ltx_tc_retrain_req |-> !retrain_q && retrain_sent_q == '0);
+  a_retrain_closed_while_down :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !tc_link_up |=> !retrain_q);
+  a_retrain_count_bounded :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) retrain_sent_q <= 3'd3);
+
   a_nothing_sent_while_down :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !tc_link_up |-> !(pk_ltx_valid && ltx_pk_ready && !issue_active_q));

@@ -33,6 +33,7 @@ module lbn_regs
     input  logic        [NumHosts-1:0][1:0] hs_rg_state,
     output logic                            rg_tc_retrain_req,
     input  phy_status_t                     tc_rg_status,
+    input  logic        [             15:0] tc_rg_far_retrain_count,
 
     input ing_event_t  [NumHosts-1:0] ing_rg_event,
     input tlp_hdr_t    [NumHosts-1:0] ing_rg_log_hdr,
@@ -77,6 +78,7 @@ module lbn_regs
   localparam logic [7:0] OffCommitStatus = 8'h1c;
   localparam logic [7:0] OffIrqStatus = 8'h20;
   localparam logic [7:0] OffIrqEnable = 8'h24;
+  localparam logic [7:0] OffFarRetrainCount = 8'h28;
   localparam logic [7:0] OffLaneErr = 8'h40;
   localparam logic [7:0] OffLinkCount = 8'ha0;
   localparam logic [7:0] OffTrkLogInfo = 8'hc0;
@@ -407,6 +409,7 @@ module lbn_regs
           acc_rdata[IrqBits-1:0] = irq_enable;
           read_only              = 1'b0;
         end
+        OffFarRetrainCount: acc_rdata[15:0] = tc_rg_far_retrain_count;
         OffTrkLogInfo: begin
           acc_rdata[31]  = trk_log_valid;
           acc_rdata[5]   = trk_log_stray;

@@ -4,18 +4,19 @@ module lbn_train_ctrl
 #(
     parameter bit LANE_REPAIR_EN = LaneRepairEnDefault
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    output ptx_ctrl_t   tc_ptx_ctrl,
-    input  ptx_stat_t   ptx_tc_stat,
-    input  prx_stat_t   prx_tc_stat,
-    input  logic        lrx_tc_retrain_req,
-    input  logic        lrx_tc_far_retrain,
-    input  logic        rg_tc_retrain_req,
-    output logic        tc_link_up,
-    output logic        tc_link_reset,
-    output logic        tc_ltx_replay_req,
-    output phy_status_t tc_rg_status
+    input  logic               clk,
+    input  logic               rst_n,
+    output ptx_ctrl_t          tc_ptx_ctrl,
+    input  ptx_stat_t          ptx_tc_stat,
+    input  prx_stat_t          prx_tc_stat,
+    input  logic               lrx_tc_retrain_req,
+    input  logic               lrx_tc_far_retrain,
+    input  logic               ltx_tc_retrain_req,
+    output logic               tc_link_up,
+    output logic               tc_link_reset,
+    output logic               tc_ltx_replay_req,
+    output phy_status_t        tc_rg_status,
+    output logic        [15:0] tc_rg_far_retrain_count
 );
 
   localparam int TrainTimeout = 8192;
@@ -142,6 +143,7 @@ module lbn_train_ctrl
   logic                           replay_q;
   logic           [ NumLanes-1:0] lane_good_q;
   logic           [         15:0] retrain_count_q;
+  logic           [         15:0] far_retrain_count_q;
   lane_decision_t                 decision;
   logic                           far_ready;
   logic                           far_behind;
@@ -157,7 +159,7 @@ module lbn_train_ctrl
   assign timeout = (timer_q == TimerW'(TrainTimeout));
   assign sod_timeout = (sod_timer_q == SodTimerW'(SodTimeout));
 
-  assign link_fault = lrx_tc_retrain_req || lrx_tc_far_retrain || rg_tc_retrain_req ||
+  assign link_fault = lrx_tc_retrain_req || lrx_tc_far_retrain || ltx_tc_retrain_req ||
       !tx_stat_s.sending ||
       (!busy && (!snap_q.receiving || snap_q.train_seen || snap_q.lane_lost ||
                  snap_q.parity_excess));
@@ -200,16 +202,17 @@ module lbn_train_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= T_START;
-      timer_q         <= '0;
-      sod_timer_q     <= '0;
-      local_fresh_q   <= 1'b1;
-      far_fresh_q     <= 1'b0;
-      link_up_q       <= 1'b0;
-      link_reset_q    <= 1'b0;
-      replay_q        <= 1'b0;
-      lane_good_q     <= '0;
-      retrain_count_q <= '0;
+      state_q             <= T_START;
+      timer_q             <= '0;
+      sod_timer_q         <= '0;
+      local_fresh_q       <= 1'b1;
+      far_fresh_q         <= 1'b0;
+      link_up_q           <= 1'b0;
+      link_reset_q        <= 1'b0;
+      replay_q            <= 1'b0;
+      lane_good_q         <= '0;
+      retrain_count_q     <= '0;
+      far_retrain_count_q <= '0;
     end else begin
       link_reset_q <= 1'b0;
       replay_q     <= 1'b0;
@@ -284,15 +287,19 @@ module lbn_train_ctrl
             if (retrain_count_q != '1) begin
               retrain_count_q <= retrain_count_q + 1'b1;
             end
+            if (lrx_tc_far_retrain && far_retrain_count_q != '1) begin
+              far_retrain_count_q <= far_retrain_count_q + 1'b1;
+            end
           end
         end
       endcase
     end
   end
 
-  assign tc_link_up        = link_up_q;
-  assign tc_link_reset     = link_reset_q;
-  assign tc_ltx_replay_req = replay_q;
+  assign tc_link_up              = link_up_q;
+  assign tc_link_reset           = link_reset_q;
+  assign tc_ltx_replay_req       = replay_q;
+  assign tc_rg_far_retrain_count = far_retrain_count_q;
 
   always_comb begin
     tc_rg_status               = '0;

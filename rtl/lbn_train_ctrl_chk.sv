@@ -4,19 +4,20 @@ module lbn_train_ctrl_chk
 #(
     parameter bit LANE_REPAIR_EN = LaneRepairEnDefault
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input ptx_ctrl_t   tc_ptx_ctrl,
-    input ptx_stat_t   ptx_tc_stat,
-    input prx_stat_t   prx_tc_stat,
-    input logic        lrx_tc_retrain_req,
-    input logic        lrx_tc_far_retrain,
-    input logic        rg_tc_retrain_req,
-    input logic        tc_link_up,
-    input logic        tc_link_reset,
-    input logic        tc_ltx_replay_req,
-    input phy_status_t tc_rg_status,
-    input logic        busy
+    input logic               clk,
+    input logic               rst_n,
+    input ptx_ctrl_t          tc_ptx_ctrl,
+    input ptx_stat_t          ptx_tc_stat,
+    input prx_stat_t          prx_tc_stat,
+    input logic               lrx_tc_retrain_req,
+    input logic               lrx_tc_far_retrain,
+    input logic               ltx_tc_retrain_req,
+    input logic               tc_link_up,
+    input logic               tc_link_reset,
+    input logic               tc_ltx_replay_req,
+    input phy_status_t        tc_rg_status,
+    input logic        [15:0] tc_rg_far_retrain_count,
+    input logic               busy
 );
 
   // first edge skipped, flops still hold their random start values
@@ -72,6 +73,22 @@ module lbn_train_ctrl_chk
   ) |-> tc_ptx_ctrl.tx_data && tc_ptx_ctrl.rx_cmd == RX_DATA);
   a_status_link_up :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) tc_rg_status.link_up == tc_link_up);
+
+  // far retrain count moves by one, and only for a far request that took the link down
+  a_far_count_step :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $changed(
+      tc_rg_far_retrain_count
+  ) |-> $past(
+      lrx_tc_far_retrain && tc_link_up
+  ) && !tc_link_up && tc_rg_far_retrain_count == $past(
+      tc_rg_far_retrain_count
+  ) + 16'd1);
+  a_far_count_taken :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      lrx_tc_far_retrain && tc_link_up && tc_rg_far_retrain_count != '1 |=>
+      $changed(
+      tc_rg_far_retrain_count
+  ));
 
   // only decisions the build allows
   if (!LANE_REPAIR_EN) begin : g_no_repair
