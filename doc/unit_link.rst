@@ -47,9 +47,18 @@ multiplexer.
 
 Slot 0 takes ``local_ack_seq``, ``local_nak`` and ``local_nak_id`` from the link
 RX, both credit fields from ``cm_ltx_upd`` (``ltx_cm_upd_taken`` pulses in the
-same cycle) and the retrain bit, which is held from an ``rg_retrain_req`` pulse
-until a flit carries it. A NOP flit has kind NOP, the next DATA sequence number
-and zero payload. It is not numbered or stored.
+same cycle) and the retrain bit. A NOP flit has kind NOP, the next DATA
+sequence number and zero payload. It is not numbered or stored.
+
+An ``rg_retrain_req`` pulse that arrives while ``tc_link_up`` is high opens a
+retrain request, and an open request is cleared in every cycle in which
+``tc_link_up`` is low. Every flit built while the request is open carries the
+retrain bit. The bit of each flit that starts into the TX FIFO is counted.
+When the fourth one starts, the request closes and ``ltx_tc_retrain_req``
+pulses for one cycle in the next cycle, and the training control takes the
+link down on that pulse. The
+TX FIFO holds three flits, so by then the first flit with the bit has left it
+for the lanes.
 
 When no DATA flit can be launched, a NOP is launched if any of these holds:
 
@@ -121,10 +130,11 @@ A NAK event with no NAK outstanding sets ``local_nak``, increments
 flit with a good CRC and kind DATA or NOP (duplicates included) the link RX
 pulses ``lrx_ltx.ack_valid``, ``lrx_cm_upd_valid`` with both credit fields and,
 if the NAK bit is set, ``lrx_ltx.nak_valid``. ``ack_seq`` and ``nak_id`` hold
-their last values. A good flit pulses ``lrx_tc_far_retrain`` when its retrain
-bit is set and the bit of the last good flit was clear. The last bit is kept
-through a retrain and cleared by ``link_reset``, so a far die that holds the
-bit over many flits asks for one retrain. ``ack_due`` pulses each time
+their last values. While ``tc_link_up`` is high, a good flit pulses
+``lrx_tc_far_retrain`` when its retrain bit is set and the bit of the last good
+flit was clear. The last bit is cleared while ``tc_link_up`` is low and by
+``link_reset``, so a far die that holds the bit over several flits asks for one
+retrain each time the link is up. ``ack_due`` pulses each time
 ``cfg_ack_coalesce`` more flits have been accepted. ``cfg_crc_retrain_limit``
 consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The
 ``replay`` bit of ``lrx_rg_event`` is always zero.
@@ -181,8 +191,12 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
      - Checked
    * - clean traffic with random gaps
      - delivery, NOP flits while idle
-   * - retrain bit
-     - exactly one ``lrx_tc_far_retrain`` at the far die
+   * - retrain requests on an idle link, under full traffic, and at once
+       after a retrain in which the far die's last good flit carried the bit
+     - exactly one ``lrx_tc_far_retrain`` at the far die and exactly one
+       ``ltx_tc_retrain_req`` per request, a whole flit with the bit taken by
+       the PHY before that pulse, pulse within six flit times plus 24 core
+       cycles (50 cycles here)
    * - 1 % corrupted and 0.2 % dropped flits
      - CRC error count equals corrupted flits, NAK during a replay, duplicates
    * - one dropped flit
@@ -206,8 +220,8 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
    * - one DATA flit arriving with kind IDLE and a bad CRC
      - one CRC error and exactly one NAK replay
    * - retrain bit set by the testbench in every flit of one die, before and
-       after the retrain that the testbench runs on each far request
-     - exactly one ``lrx_tc_far_retrain``, no retrain loop
+       after the retrain that the testbench runs on the first far request
+     - exactly one ``lrx_tc_far_retrain`` in each link period
    * - ``link_reset`` on both dies in the cycle after a launch, link down
      - the first eight flits written to each TX FIFO afterwards number from
        0, so no flit launched before the reset is sent
@@ -225,9 +239,9 @@ Measured with seed ``0x1b5a0d2d``:
    * - 0
      - 200,016
      - 1.000
-   * - 1e-4 (15 corrupted flits)
-     - 200,008
-     - 0.997 (loss 0.28 %)
+   * - 1e-4 (22 corrupted flits)
+     - 200,022
+     - 0.996 (loss 0.42 %)
 
 Each error costs about 38 flits, one round trip of replayed flits. The
 shortest time from packer beat 0 to the TX FIFO write of beat 0 is 6 cycles.

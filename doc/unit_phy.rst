@@ -54,7 +54,10 @@ normal operation because the core reads faster than the link writes.
 Status
 ------
 
-``tc_rg_status`` reports the receive side of this die:
+``tc_rg_status`` reports the receive side of this die. A separate 16-bit
+output, ``tc_rg_far_retrain_count``, counts the times the link left the up
+state with ``lrx_tc_far_retrain`` among the triggers of that cycle, and stops
+at its maximum. No other trigger moves it.
 
 .. list-table::
    :header-rows: 1
@@ -115,6 +118,8 @@ lane-repair build and, in parallel, a build without lane repair.
      - retrain without link reset, replay
    * - core reset on one die
      - link reset on both dies
+   * - every case above, no far retrain request driven
+     - ``tc_rg_far_retrain_count`` stays 0 on both dies
    * - random bit errors
      - bad flits recovered in order, lane error counts move
    * - no lane repair, lane stuck then released

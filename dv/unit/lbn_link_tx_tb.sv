@@ -20,6 +20,8 @@ module lbn_link_tx_tb;
   localparam int GoodputFlits = 100000;
   localparam int TxLatencyCycles = 6;
   localparam int RenumberFlits = 8;
+  // six flit times of the phy model (4 word clocks of 2 ns) and 24 core cycles of 1.875 ns
+  localparam int RetrainLeaveCycles = (6 * 4 * 2000 + 1874) / 1875 + 24;
 
   typedef logic [FlitBeats-1:0][BeatW-1:0] flit_t;
 
@@ -44,6 +46,7 @@ module lbn_link_tx_tb;
   logic [Sides-1:0] link_reset;
   logic [Sides-1:0] replay_req;
   logic [Sides-1:0] retrain_req;
+  logic [Sides-1:0] retrain_leave;
 
   // configuration
   logic [15:0] cfg_ack_coalesce;
@@ -105,6 +108,7 @@ module lbn_link_tx_tb;
         .tc_link_up         (link_up),
         .tc_ltx_replay_req  (replay_req[s]),
         .rg_retrain_req     (retrain_req[s]),
+        .ltx_tc_retrain_req (retrain_leave[s]),
         .pk_ltx_valid       (pk_valid[s]),
         .ltx_pk_ready       (pk_ready[s]),
         .pk_ltx_sof         (pk_sof[s]),
@@ -172,6 +176,7 @@ module lbn_link_tx_tb;
         .clk                  (clk),
         .rst_n                (core_rst_n[s]),
         .link_reset           (link_reset[s]),
+        .tc_link_up           (link_up),
         .cfg_ack_coalesce     (cfg_ack_coalesce),
         .cfg_crc_retrain_limit(cfg_crc_retrain_limit),
         .fifo_lrx_valid       (lrx_valid[s]),
@@ -211,6 +216,11 @@ module lbn_link_tx_tb;
   longint corrupt_written[Sides];
   longint crc_events[Sides];
   longint far_retrain_seen[Sides];
+  longint retrain_leaves[Sides];
+  longint retrain_bit_taken[Sides];
+  longint retrain_bit_at_leave[Sides];
+  bit first_flit_watch[Sides];
+  bit first_flit_bit[Sides];
   longint crc_retrain_seen[Sides];
   longint replays[Sides];
   longint cov_nak_mid_replay;
@@ -354,6 +364,11 @@ module lbn_link_tx_tb;
           if (ptx_idx[s] == 2'd3) begin
             wire_flit_t sent;
             check_flit(s, ptx_flit[s]);
+            if (ptx_flit[s][0][25]) retrain_bit_taken[s]++;
+            if (first_flit_watch[s]) begin
+              first_flit_bit[s]   = ptx_flit[s][0][25];
+              first_flit_watch[s] = 1'b0;
+            end
             sent.flit = ptx_flit[s];
             if (hold_retrain[s]) begin
               // a far link layer that keeps the retrain bit set in every flit
@@ -566,6 +581,10 @@ module lbn_link_tx_tb;
       if (link_events[r].duplicate) cov_duplicate++;
       if (link_events[r].seq_error) seq_errors[r]++;
       if (far_retrain[r]) far_retrain_seen[r]++;
+      if (retrain_leave[r]) begin
+        retrain_leaves[r]++;
+        retrain_bit_at_leave[r] = retrain_bit_taken[r];
+      end
       if (crc_retrain[r]) crc_retrain_seen[r]++;
       if (replay_event[r]) replays[r]++;
     end
@@ -701,6 +720,41 @@ module lbn_link_tx_tb;
     tx_fifo_rst_n = '1;
     rx_fifo_rst_n = '1;
     wait_cycles(4);
+  endtask
+
+  // a software retrain request on one side, which must leave the link only after a whole flit
+  // with the bit has gone to the phy, and within its bound
+  task automatic request_retrain(input int side, input string phase);
+    longint leaves_before;
+    longint taken_before;
+    longint start;
+    leaves_before = retrain_leaves[side];
+    taken_before  = retrain_bit_taken[side];
+    @(negedge clk);
+    retrain_req[side] = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    retrain_req[side] = 1'b0;
+    while (retrain_leaves[side] == leaves_before && cycle - start < 4 * RetrainLeaveCycles) begin
+      wait_cycles(1);
+    end
+    if (retrain_leaves[side] != leaves_before + 1) begin
+      fail($sformatf("%s: retrain request never left the link", phase));
+    end
+    if (cycle - start > RetrainLeaveCycles) begin
+      fail($sformatf("%s: link left %0d cycles after the request, bound %0d", phase, cycle - start,
+                     RetrainLeaveCycles));
+    end
+    if (retrain_bit_at_leave[side] == taken_before) begin
+      fail($sformatf("%s: link left before a flit with the retrain bit reached the phy", phase));
+    end
+    $display("  %s: link left %0d cycles after the request, %0d flits with the bit sent", phase,
+             cycle - start, retrain_bit_at_leave[side] - taken_before);
+    wait_cycles(400);
+    if (retrain_leaves[side] != leaves_before + 1) begin
+      fail($sformatf("%s: one request left the link %0d times", phase,
+                     retrain_leaves[side] - leaves_before));
+    end
   endtask
 
   // in-band retrain, the link layer keeps its state and replays
@@ -870,14 +924,45 @@ module lbn_link_tx_tb;
     drain("clean traffic");
     if (nop_seen == 0) fail("no nop flit seen while idle");
 
-    // slot 0 retrain request reaches the far side
+    // slot 0 retrain request reaches the far side, on an idle link and under full traffic
+    request_retrain(0, "retrain bit, idle");
+    traffic_on = 1'b1;
+    gap_max = 0;
+    wait_cycles(600);
+    request_retrain(0, "retrain bit, traffic");
+    drain("retrain bit");
+    gap_max = 6;
+
+    // Both dies go down as soon as b takes the request, so the last good flit b saw carried the
+    // bit. A request made at once when the link is back, with no ack nop ahead of it, must still
+    // reach b.
+    cfg_ack_timer = 16'd0;
+    wait_cycles(200);
+    far_before = far_retrain_seen;
     @(negedge clk);
     retrain_req[0] = 1'b1;
     @(negedge clk);
     retrain_req[0] = 1'b0;
-    wait_cycles(400);
-    if (far_retrain_seen[1] != 1 || far_retrain_seen[0] != 0) begin
-      fail($sformatf("retrain request seen %0d times at b", far_retrain_seen[1]));
+    held_waited = 0;
+    while (far_retrain_seen[1] == far_before[1] && held_waited < 1000) begin
+      wait_cycles(1);
+      held_waited++;
+    end
+    if (!g_side[1].u_rx.far_retrain_held_q) fail("retrain bit: b holds no retrain bit");
+    first_flit_watch[0] = 1'b1;
+    retrain(1'b1, 40);
+    request_retrain(0, "retrain bit, at link up");
+    if (first_flit_watch[0] || !first_flit_bit[0]) begin
+      fail("retrain bit: the first flit after the retrain did not carry the bit");
+    end
+    if (far_retrain_seen[1] != far_before[1] + 2) begin
+      fail($sformatf("retrain bit: %0d requests seen at b across a retrain, expected 2",
+                     far_retrain_seen[1] - far_before[1]));
+    end
+    cfg_ack_timer = 16'd64;
+    drain("retrain bit at link up");
+    if (far_retrain_seen[1] != 4 || far_retrain_seen[0] != 0 || retrain_leaves[1] != 0) begin
+      fail($sformatf("four retrain requests seen %0d times at b", far_retrain_seen[1]));
     end
 
     // random corruption and loss in both directions
@@ -1052,28 +1137,31 @@ module lbn_link_tx_tb;
       fail("kind read as idle: not recovered by exactly one nak replay");
     end
 
-    // A retrain bit that a sends in every flit, before and after the retrain
-    // it causes, must be one request. The testbench retrains on every far
-    // request as the training control would, so a repeat would loop.
+    // A retrain bit that a sends in every flit is one request for each time
+    // the link is up. The testbench retrains on the first far request, and
+    // the bit still held after the retrain is exactly one more.
     traffic_on = 1'b1;
     wait_cycles(200);
     far_before = far_retrain_seen;
     hold_retrain[0] = 1'b1;
-    for (int r = 0; r < 4; r++) begin
+    for (int r = 0; r < 2; r++) begin
       held_waited = 0;
       while (far_retrain_seen[1] == far_before[1] + r && held_waited < 1000) begin
         wait_cycles(1);
         held_waited++;
       end
-      if (far_retrain_seen[1] == far_before[1] + r) break;
-      retrain(1'b0, 40);
+      wait_cycles(1000);
+      if (far_retrain_seen[1] != far_before[1] + r + 1) begin
+        fail($sformatf("held retrain bit: %0d requests seen at b in link period %0d, expected %0d",
+                       far_retrain_seen[1] - far_before[1], r, r + 1));
+      end
+      if (r == 0) retrain(1'b0, 40);
     end
-    wait_cycles(1000);
     hold_retrain[0] = 1'b0;
     wait_cycles(200);
-    if (far_retrain_seen[1] != far_before[1] + 1 || far_retrain_seen[0] != far_before[0]) begin
+    if (far_retrain_seen[1] != far_before[1] + 2 || far_retrain_seen[0] != far_before[0]) begin
       fail($sformatf(
-           "held retrain bit: %0d requests seen at b, expected 1",
+           "held retrain bit: %0d requests seen at b, expected 2",
            far_retrain_seen[1] - far_before[1]
            ));
     end

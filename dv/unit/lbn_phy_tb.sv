@@ -107,6 +107,7 @@ module lbn_phy_tb_end
   ptx_stat_t                ptx_tc_stat;
   prx_stat_t                prx_tc_stat;
   logic                     tc_link_up;
+  logic      [        15:0] far_retrain_count;
   logic                     tc_link_reset;
   logic                     tc_ltx_replay_req;
   logic                     ltx_fifo_valid;
@@ -216,16 +217,24 @@ module lbn_phy_tb_end
       .tc_ptx_ctrl       (tc_ptx_ctrl),
       .ptx_tc_stat       (ptx_tc_stat),
       .prx_tc_stat       (prx_tc_stat),
-      .lrx_tc_retrain_req(1'b0),
-      .lrx_tc_far_retrain(1'b0),
-      .rg_tc_retrain_req (1'b0),
-      .tc_link_up        (tc_link_up),
-      .tc_link_reset     (tc_link_reset),
-      .tc_ltx_replay_req (tc_ltx_replay_req),
-      .tc_rg_status      (status)
+      .lrx_tc_retrain_req     (1'b0),
+      .lrx_tc_far_retrain     (1'b0),
+      .ltx_tc_retrain_req     (1'b0),
+      .tc_link_up             (tc_link_up),
+      .tc_link_reset          (tc_link_reset),
+      .tc_ltx_replay_req      (tc_ltx_replay_req),
+      .tc_rg_status           (status),
+      .tc_rg_far_retrain_count(far_retrain_count)
   );
 
   assign link_up = tc_link_up;
+
+  // no flit here carries a far request, so none of the retrains may count as one
+  always @(posedge clk_core) begin
+    if (core_rst_n && far_retrain_count != '0) begin
+      fail($sformatf("far retrain count %0d without a far request", far_retrain_count));
+    end
+  end
 
   // flit content, a function of the sending side and a running flit id
   function automatic logic [31:0] mix(input int unsigned side, input int unsigned id,

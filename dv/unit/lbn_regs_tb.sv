@@ -61,6 +61,7 @@ module lbn_regs_tb;
   logic        [NumHosts-1:0][1:0] hs_state     [Dies];
   logic                            retrain_req  [Dies];
   phy_status_t                     tc_status    [Dies];
+  logic        [            15:0]  far_count    [Dies];
   ing_event_t  [NumHosts-1:0]      ing_event    [Dies];
   tlp_hdr_t    [NumHosts-1:0]      ing_log_hdr  [Dies];
   trk_event_t  [NumHosts-1:0]      trk_event    [Dies];
@@ -123,6 +124,7 @@ module lbn_regs_tb;
         .hs_rg_state        (hs_state[d]),
         .rg_tc_retrain_req  (retrain_req[d]),
         .tc_rg_status       (tc_status[d]),
+        .tc_rg_far_retrain_count(far_count[d]),
         .ing_rg_event       (ing_event[d]),
         .ing_rg_log_hdr     (ing_log_hdr[d]),
         .trk_rg_event       (trk_event[d]),
@@ -387,6 +389,7 @@ module lbn_regs_tb;
     add_reg(16'h01c, "COMMIT_STATUS", ACC_RO, 32'h0, '0);
     add_reg(16'h020, "IRQ_STATUS", ACC_W1C, 32'h0, 32'h3f);
     add_reg(16'h024, "IRQ_ENABLE", ACC_RW, 32'h0, 32'h3f);
+    add_reg(16'h028, "FAR_RETRAIN_COUNT", ACC_RO, 32'h0, '0);
     for (int n = 0; n < NumLanes; n++) add_reg(16'h040 + 4 * n, "LANE_ERR", ACC_RO, 32'h0, '0);
     for (int n = 0; n < 6; n++) add_reg(16'h0a0 + 4 * n, "LINK_COUNT", ACC_WC, 32'h0, '1);
     add_reg(16'h0c0, "TRK_LOG_INFO", ACC_RO, 32'h0, '0);
@@ -438,6 +441,7 @@ module lbn_regs_tb;
     end
     if (addr == 16'h00c) return 32'(s.lane_good);
     if (addr == 16'h010) return 32'(s.retrain_count);
+    if (addr == 16'h028) return 32'(far_count[0]);
     if (addr >= 16'h040 && addr < 16'h040 + 4 * NumLanes) return 32'(s.lane_err[(addr-16'h040)/4]);
     for (int h = 0; h < NumHosts; h++) begin
       if (addr == host_base(h)) begin
@@ -458,7 +462,7 @@ module lbn_regs_tb;
   endfunction
 
   function automatic bit is_status(input int addr);
-    if (addr == 16'h008 || addr == 16'h00c || addr == 16'h010) return 1'b1;
+    if (addr == 16'h008 || addr == 16'h00c || addr == 16'h010 || addr == 16'h028) return 1'b1;
     if (addr >= 16'h040 && addr < 16'h040 + 4 * NumLanes) return 1'b1;
     for (int h = 0; h < NumHosts; h++) if (addr == host_base(h)) return 1'b1;
     return 1'b0;
@@ -554,6 +558,7 @@ module lbn_regs_tb;
     s.retrain_count = 16'($urandom());
     for (int n = 0; n < NumLanes; n++) s.lane_err[n] = 16'($urandom());
     tc_status[0] <= s;
+    far_count[0] <= 16'($urandom());
     for (int h = 0; h < NumHosts; h++) begin
       hs_state[0][h]                 <= 2'($urandom());
       hs_ctrl[0][h].up               <= 1'($urandom());
@@ -1147,6 +1152,7 @@ module lbn_regs_tb;
       link_up[d] = 1'b1;
       tc_status[d] = '0;
       tc_status[d].link_up = 1'b1;
+      far_count[d] = '0;
       drop_req_pct[d] = 0;
       hold_mgmt[d] = 1'b0;
       drop_rsp_next[d] = 0;
