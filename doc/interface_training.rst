@@ -284,7 +284,10 @@ FAR_RETRAIN_COUNT. It normally leaves because of the bit, because the first
 flit with the bit arrives at least one flit time before the requesting die's
 training words, and recognising those words takes five words plus the receive
 status crossing. If both dies request at about the same time, each can leave
-on the far bit, and each still retrains once.
+on the far bit, and each still retrains once. The far die can come up a little
+after the requesting die. Flits with the bit that arrive before the far die's
+link is up are ignored, and the far die then takes a later one or joins from
+the training words.
 
 Resets
 ------
