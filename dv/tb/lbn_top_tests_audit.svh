@@ -331,13 +331,28 @@
     return (die == 0) ? g_die[0].u_mon.trainings : g_die[1].u_mon.trainings;
   endfunction
 
-  // Each software request retrains both dies once. A request written on one die while the link
-  // trains waits in its link layer and leaves in the retrain bit of that die's first flit, which
-  // must retrain the far die, and with it this one, exactly once more. With need_bit set the
-  // bit must also be seen on the lanes at least once.
+  localparam logic [ApbAddrW-1:0] RegFarRetrainCount = 16'h0028;
+
+  // the far die's FAR_RETRAIN_COUNT moves by one for the request, the requester's stays
+  task automatic retrain_far_count_check(input int requester,
+                                         input logic [ApbDataW-1:0] far_opening[NumDies]);
+    logic [ApbDataW-1:0] far_closing[NumDies];
+    for (int d = 0; d < NumDies; d++) begin
+      apb_read(d, RegFarRetrainCount, far_closing[d]);
+      if (far_closing[d][15:0] - far_opening[d][15:0] != ((d == requester) ? 16'd0 : 16'd1))
+        tb_error($sformatf("die %s FAR_RETRAIN_COUNT moved by %0d for one request from die %s",
+                           die_name(d), far_closing[d][15:0] - far_opening[d][15:0],
+                           die_name(requester)));
+    end
+  endtask
+
+  // Each software request retrains both dies once. A request written while the link trains has
+  // no effect. With need_bit set the bit must also be seen on the lanes, and the far die must
+  // count each request in FAR_RETRAIN_COUNT.
   task automatic test_retrain_far_once(input bit need_bit);
     logic [ApbDataW-1:0] opening[NumDies];
     logic [ApbDataW-1:0] closing[NumDies];
+    logic [ApbDataW-1:0] far_opening[NumDies];
     int trainings[NumDies];
     int flits[NumDies];
     int far_edges = 0;
@@ -352,6 +367,7 @@
       wait_core(0, 1000);
       for (int d = 0; d < NumDies; d++) begin
         apb_read(d, RegRetrainCount, opening[d]);
+        if (need_bit) apb_read(d, RegFarRetrainCount, far_opening[d]);
         trainings[d] = sets_sent(d);
         flits[d] = retrain_flits[d];
       end
@@ -374,6 +390,7 @@
           tb_error($sformatf("die %s sent %0d start-of-data sets for one retrain", die_name(d),
                              sets_sent(d) - trainings[d]));
       end
+      if (need_bit) retrain_far_count_check(requester, far_opening);
     end
 
     // On an idle link the flit that carries the bit meets an empty transmit FIFO. The request
@@ -385,6 +402,7 @@
       wait_core(0, 500 + 3 * round);
       for (int d = 0; d < NumDies; d++) begin
         apb_read(d, RegRetrainCount, opening[d]);
+        if (need_bit) apb_read(d, RegFarRetrainCount, far_opening[d]);
         trainings[d] = sets_sent(d);
         flits[d] = retrain_flits[d];
       end
@@ -410,6 +428,7 @@
           tb_error($sformatf("die %s sent %0d start-of-data sets for one retrain on an idle link",
                              die_name(d), sets_sent(d) - trainings[d]));
       end
+      if (need_bit) retrain_far_count_check(requester, far_opening);
     end
     if (need_bit && far_edges == 0) tb_error("no flit on the lanes carried the retrain bit");
     $display("retrain bit edges from die A %0d, die B %0d", retrain_edges[0], retrain_edges[1]);
