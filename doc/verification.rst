@@ -1242,7 +1242,8 @@ with 150 to 300 requests per die and no loss allowed.
        the lanes, and no request may raise the bit twice.
    * - ``retrain_far_bit``
      - As ``retrain_far_once``, and at least one flit must carry the
-       retrain bit.
+       retrain bit. For each request FAR_RETRAIN_COUNT must move by 1 on the
+       far die and stay on the requesting die.
    * - ``mgmt_link_down``
      - Die B held in core reset until die A's LINK_UP falls. A remote read
        from die A must end with PSLVERR within one REPLAY_TIMER period. After
@@ -1944,14 +1945,10 @@ counts the TLPs that follow a DRAINED under the stimulus described above.
      - pass. Die B's link was up 1,528 cycles after the lost set, die A sent
        a second set, RETRAIN_COUNT moved by 2 on die A and by 1 on die B.
    * - ``retrain_far_once``, ``retrain_far_bit``
-     - ``retrain_far_once`` passes and ``retrain_far_bit`` fails, see the
-       known failures. Each of the 11 requests moved
-       RETRAIN_COUNT by 1 and gave one start-of-data set on each die, but no
-       DATA or NOP flit of either die carried the retrain bit. An earlier
-       version of the test wrote LINK_CTRL.RETRAIN on one die while the other
-       die's request trained the link, twice. No flit carried the bit then
-       either, and each pair of requests moved RETRAIN_COUNT by 1 on both
-       dies.
+     - pass. Each of the 11 requests moved RETRAIN_COUNT by 1 and gave one
+       start-of-data set on each die, one rising edge of the retrain bit and
+       3 or 4 flits with the bit on the lanes of the requesting die, and
+       moved FAR_RETRAIN_COUNT by 1 on the far die only.
    * - ``np_2048_sizes``
      - pass. 512 reads outstanding on every host, 2,048 in all, with 32
        header entries and 192 slots of each ring left free.
