@@ -7,6 +7,7 @@ waivers=dv/mutants/waivers.tsv
 out=${BUILD:-build}/mutants
 jobs=${JOBS:-$(nproc)}
 limit=${TIMEOUT:-1200}
+passed=${BUILD:-build}/logs/results.txt
 record=0
 wanted=()
 
@@ -33,6 +34,12 @@ plusargs=$(sed -n 's/.*timeout [0-9]* "\$bin" \(.*\) "\$@".*/\1/p' dv/run_tests.
 if [ ${#flags[@]} -eq 0 ] || [ -z "$plusargs" ]; then
   echo "run.sh: cannot read the build flags and plusargs from dv/run_tests.sh"
   exit 1
+fi
+
+# the verilator runtime objects come from the cache of make test
+if command -v ccache >/dev/null; then
+  flags+=(-MAKEFLAGS OBJCACHE=ccache)
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
 fi
 
 # at most two waivers, each with a reason
@@ -90,6 +97,11 @@ build() {
 
 baseline() {
   local label=$1 list top extra dir
+  # a pass of make test on these same sources stands for the baseline
+  if [ -f "$passed" ] && grep -qx "$label PASS" "$passed" && [ -z "$(find rtl dv -newer "$passed" | head -1)" ]; then
+    echo PASS >"$out/results/base.$label"
+    return 0
+  fi
   IFS='|' read -r list top extra <<<"$(resolve "$label")"
   dir=$out/base/$label
   rm -rf "$dir"
