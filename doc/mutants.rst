@@ -133,7 +133,10 @@ calls it after ``make test``. Ids given on the command line run only those
 rows, and ``--record`` writes each result into the ``status`` column. The
 script takes one snapshot of ``rtl/`` and ``dv/``. For every test named in the
 table it builds and runs the unmutated copy, and for every row it builds a
-copy with the fault and runs the row's test alone. Builds use the Verilator
+copy with the fault and runs the row's test alone. A test that passed in the
+last ``make test`` of the same build folder is taken as its own baseline
+without a new build, as long as no file of ``rtl/`` or ``dv/`` is newer than
+that run's ``build/logs/results.txt``. Builds use the Verilator
 flags of ``dv/run_tests.sh`` and runs use its plusargs, with a wall-clock limit
 of 1200 s (``TIMEOUT``). Logs are kept in ``build/mutants/logs``.
 
@@ -142,7 +145,9 @@ Verilator step is single-threaded, so the step is fastest with many builds at
 once and few compile jobs each. ``JOBS`` (default ``nproc``) builds and runs go
 in parallel, each with ``VJOBS`` compile jobs (default 2 here, against 4 in
 ``make test``). Baselines and mutants share one queue, and every copy is
-removed once its result is written.
+removed once its result is written. When ``ccache`` is installed, the compiles
+go through it with the cache of ``make test`` (``build/ccache``), which serves
+the objects of the Verilator runtime that every build compiles.
 
 .. list-table:: Results
    :header-rows: 1

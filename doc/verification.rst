@@ -1662,7 +1662,8 @@ Running
 
 ``make test`` runs ``dv/run_tests.sh``, which builds every unit testbench and
 every top-level testbench needed by the lines of
-``dv/tests/cases/top_tests*.txt``, then runs them. A line holds a test name, a
+``dv/tests/cases/top_tests*.txt`` and runs each case as soon as its own
+testbench is built. A line holds a test name, a
 seed and optional plusargs. A line with ``build=<name>`` runs against a build
 with the defines of ``rtl/<name>.f``, and its label gets the option as a
 suffix (``top_order_pass_1_no_ro``). ``make perf`` runs only the lines whose
@@ -1686,11 +1687,25 @@ listed in ``dv/tests/cases/top_tests_audit.txt``.
    * - ``VJOBS``
      - 4
      - C++ compile jobs of one Verilator build
+   * - ``TOP_VJOBS``
+     - ``JOBS``
+     - C++ compile jobs of the default top-level build
    * - ``TESTS``
      - every case
      - regular expression on the labels
 
-The top-level builds are started first because they take longest. Every
+The default top-level build is started first with ``TOP_VJOBS`` compile jobs,
+because most cases wait for it, and the option builds and unit testbenches
+follow with ``VJOBS`` each. Builds take a free slot before cases do. Among the
+cases whose testbench is ready, those with the longest expected time in
+``dv/tests/durations.txt`` start first and the rest follow in list order. The
+table holds rough times of the long cases and is kept by hand. Every run writes
+the time of each case to ``build/logs/durations.txt``, from which the table can
+be refreshed, and the labels that passed to ``build/logs/results.txt``. A line
+whose ``build=`` names no file list fails. When ``ccache`` is installed, every
+compile goes through it with the cache in ``build/ccache``. Only the objects of
+the Verilator runtime are shared between builds, because every generated file
+includes the headers of all modules of its build. Every
 simulation, unit and top-level, starts from random state
 (``+verilator+rand+reset+2 +verilator+seed+7``) and has a wall-clock limit of
 1200 s. A case passes when it exits with 0, prints a ``PASS`` line and no

@@ -66,8 +66,9 @@ tracks 2,048 non-posted requests for completion timeout.
 
 The test command is `make lint elab test mutants`, which `.ci/run` calls after
 installing its packages. It needs Verilator 5.052, slang, Yosys with
-`read_slang` and zlib. `make test` also runs a subset of the top-level tests
-against each option build. `make perf` prints the throughput and latency
+`read_slang` and zlib, and compiles through ccache when it is installed.
+`make test` also runs a subset of the top-level tests against each option
+build. `make perf` prints the throughput and latency
 figures. `make formal` runs the SymbiYosys jobs in `dv/formal/`, `make model`
 runs the protocol models (Rumur), and `make synth` and `make pnr` run the
 OpenROAD flow. These four run outside CI.
