@@ -1703,9 +1703,9 @@ table holds rough times of the long cases and is kept by hand. Every run writes
 the time of each case to ``build/logs/durations.txt``, from which the table can
 be refreshed, and the labels that passed to ``build/logs/results.txt``. A line
 whose ``build=`` names no file list fails. When ``ccache`` is installed, every
-compile goes through it with the cache in ``build/ccache``. Only the objects of
-the Verilator runtime are shared between builds, because every generated file
-includes the headers of all modules of its build. Every
+compile goes through it with the cache in ``build/ccache``. Builds of
+different sources share only the objects of the Verilator runtime, because
+every generated file includes the headers of all modules of its build. Every
 simulation, unit and top-level, starts from random state
 (``+verilator+rand+reset+2 +verilator+seed+7``) and has a wall-clock limit of
 1200 s. A case passes when it exits with 0, prints a ``PASS`` line and no
