@@ -3,6 +3,7 @@ module lbn_arbiter
 (
     input logic clk,
     input logic rst_n,
+    input logic link_reset,
 
     input logic       [NumHosts-1:0][11:0] cfg_drr_quantum,
     input logic       [        15:0]       cfg_starve_bound,
@@ -13,8 +14,11 @@ module lbn_arbiter
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_complete,
     input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_head,
     input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid,
+    input  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_eligible,
     input  hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next,
     output logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop,
+    input  logic       [NumHosts-1:0]                 ing_arb_close,
+    input  logic       [NumHosts-1:0]                 ing_arb_nullify,
 
     input logic [NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail,
     input logic [NumHosts-1:0][NumClasses-1:0][CredDataW-1:0] cm_arb_data_avail,
@@ -38,16 +42,16 @@ module lbn_arbiter
     output logic [   HostW-1:0]                 arb_trk_discard_host,
     output logic [ TrkIdxW-1:0]                 arb_trk_discard_idx,
 
-    output logic                      arb_pk_valid,
-    input  logic                      pk_arb_ready,
-    output logic       [   HostW-1:0] arb_pk_host,
-    output hdr_entry_t                arb_pk_entry,
-    output logic                      arb_pk_discard,
-    output logic                      arb_pk_incomplete,
-    input  logic       [NumHosts-1:0] pk_arb_done,
+    output logic                           arb_pk_valid,
+    input  logic                           pk_arb_ready,
+    output logic       [   HostW-1:0]      arb_pk_host,
+    output hdr_entry_t                     arb_pk_entry,
+    output logic                           arb_pk_discard,
+    output logic                           arb_pk_incomplete,
+    input  logic       [NumHosts-1:0]      pk_arb_done,
     input  logic       [NumHosts-1:0][2:0] pk_arb_charge,
-    output logic       [NumHosts-1:0] arb_open,
-    output logic       [NumHosts-1:0] arb_hs_granted
+    output logic       [NumHosts-1:0]      arb_open,
+    output logic       [NumHosts-1:0]      arb_hs_granted
 );
 
   localparam int DeficitW = 14;
@@ -67,82 +71,83 @@ module lbn_arbiter
   localparam int NumViews = 2;
 
   // candidates, one cycle ahead of the decision
-  hdr_entry_t [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            view;
-  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            view_valid;
-  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            send_next;
-  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0][CostW-1:0] cost_next;
-  logic       [  NumHosts-1:0][  NumViews-1:0]                           discard_next;
-  logic       [  NumHosts-1:0][  NumViews-1:0]                           np_expired;
-  logic       [  NumHosts-1:0][  NumViews-1:0][ RingHdrW-1:0]            np_need_hdr;
-  logic       [  NumHosts-1:0][  NumViews-1:0][  RingSlotW:0]            np_need_slots;
-  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            send_q;
-  logic       [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0][CostW-1:0] cost_q;
-  deficit_t   [  NumHosts-1:0][NumClasses-1:0][ NumViews-1:0]            refill_cost_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0]                           discard_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0]                           expired_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0][  TrkIdxW-1:0]            np_idx_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0][ RingHdrW-1:0]            np_need_hdr_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0][  RingSlotW:0]            np_need_slots_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0][ NeedHdrW-1:0]            np_space_hdr_q;
-  logic       [  NumHosts-1:0][  NumViews-1:0][NeedSlotW-1:0]            np_space_slots_q;
+  hdr_entry_t [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0]            view;
+  logic       [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0]            view_valid;
+  logic       [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0]            send_next;
+  logic       [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0][CostW-1:0] cost_next;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                          discard_next;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                          np_expired;
+  logic       [  NumHosts-1:0][  NumViews-1:0][RingHdrW-1:0]            np_need_hdr;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ RingSlotW:0]            np_need_slots;
+  logic       [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0]            send_q;
+  logic       [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0][CostW-1:0] cost_q;
+  deficit_t   [  NumHosts-1:0][NumClasses-1:0][NumViews-1:0]            refill_cost_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0]                          discard_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ TrkIdxW-1:0]            np_idx_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][RingHdrW-1:0]            np_need_hdr_q;
+  logic       [  NumHosts-1:0][  NumViews-1:0][ RingSlotW:0]            np_need_slots_q;
 
-  // grant of the previous cycle, not yet in the credit and completion counts
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           popped_q;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           charged_q;
-  logic       [DataSlotsW-1:0]                                           charged_slots_q;
+  // grant two cycles back, the stores show it as popped from now on
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          popped_q;
+  // grant of the previous cycle, not yet in the credit counts
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          charged_q;
+  logic       [DataSlotsW-1:0]                                          charged_slots_q;
 
   // decision inputs, the view is the head when the ring was not popped last cycle
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           take_next;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           send_pick;
-  logic       [  NumHosts-1:0][NumClasses-1:0][    CostW-1:0]            cost_pick;
-  deficit_t   [  NumHosts-1:0][NumClasses-1:0]                           refill_cost_pick;
-  logic       [  NumHosts-1:0]                                           discard_pick;
-  logic       [  NumHosts-1:0]                                           expired_pick;
-  logic       [  NumHosts-1:0][   TrkIdxW-1:0]                           np_idx_pick;
-  logic       [  NumHosts-1:0][  RingHdrW-1:0]                           np_need_hdr_pick;
-  logic       [  NumHosts-1:0][   RingSlotW:0]                           np_need_slots_pick;
-  logic       [  NumHosts-1:0][  NeedHdrW-1:0]                           np_space_hdr_pick;
-  logic       [  NumHosts-1:0][ NeedSlotW-1:0]                           np_space_slots_pick;
-  logic       [  NumHosts-1:0]                                           np_space_ok;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           head_ok;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           can_go;
-  logic       [  NumHosts-1:0]                                           expired_now;
-  logic       [  NumHosts-1:0]                                           expiry_moved;
-  logic       [  NumHosts-1:0]                                           host_can;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           go_complete;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           go_incomplete;
-  logic       [  NumHosts-1:0][NumClasses-1:0]                           can_pick;
-  logic                                                                  any_complete;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          take_next;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          send_pick;
+  logic       [  NumHosts-1:0][NumClasses-1:0][   CostW-1:0]            cost_pick;
+  deficit_t   [  NumHosts-1:0][NumClasses-1:0]                          refill_cost_pick;
+  logic       [  NumHosts-1:0]                                          discard_pick;
+  logic       [  NumHosts-1:0][   TrkIdxW-1:0]                          np_idx_pick;
+  logic       [  NumHosts-1:0][  RingHdrW-1:0]                          np_need_hdr_pick;
+  logic       [  NumHosts-1:0][   RingSlotW:0]                          np_need_slots_pick;
+  logic       [  NumHosts-1:0]                                          np_space_ok;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          head_ok;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          can_go;
+  logic       [  NumHosts-1:0]                                          open_moving;
+  logic       [  NumHosts-1:0][TrkEntries-1:0]                          expired_seen_q;
+  logic       [  NumHosts-1:0]                                          expiry_rose;
+  logic       [  NumHosts-1:0]                                          host_can;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          go_complete;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          go_incomplete;
+  logic       [  NumHosts-1:0][NumClasses-1:0]                          can_pick;
+  logic                                                                 any_complete;
 
   // TLPs granted before their last beat was stored, at most one per host
-  logic       [  NumHosts-1:0]                                           open_q;
-  logic       [  NumHosts-1:0][    ClassW-1:0]                           open_class_q;
-  logic       [  NumHosts-1:0][           2:0]                           charge_q;
-  logic                                                                  pick_complete;
-  logic       [  NumHosts-1:0]                                           host_waiting;
-  logic       [  NumHosts-1:0][    ClassW-1:0]                           class_pick;
+  logic       [  NumHosts-1:0]                                          open_q;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                          open_class_q;
+  logic       [  NumHosts-1:0][           2:0]                          charge_q;
+  logic                                                                 pick_complete;
+  logic       [  NumHosts-1:0]                                          host_waiting;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                          class_pick;
 
   // drr and starvation state
-  deficit_t   [  NumHosts-1:0]                                           deficit_q;
-  deficit_t   [  NumHosts-1:0]                                           deficit_next;
-  logic       [  NumHosts-1:0][          15:0]                           wait_q;
-  logic       [  NumHosts-1:0][          15:0]                           wait_next;
-  logic       [  NumHosts-1:0]                                           starving_next;
-  logic       [  NumHosts-1:0]                                           starving_q;
-  logic       [  NumHosts-1:0][    ClassW-1:0]                           class_ptr_q;
-  logic       [     HostW-1:0]                                           host_ptr_q;
-  logic       [  NumHosts-1:0]                                           host_active;
+  deficit_t   [  NumHosts-1:0]                                          deficit_q;
+  deficit_t   [  NumHosts-1:0]                                          deficit_next;
+  logic       [  NumHosts-1:0][          15:0]                          wait_q;
+  logic       [  NumHosts-1:0][          15:0]                          wait_next;
+  logic       [  NumHosts-1:0]                                          starving_next;
+  logic       [  NumHosts-1:0]                                          starving_q;
+  logic       [  NumHosts-1:0][    ClassW-1:0]                          class_ptr_q;
+  logic       [     HostW-1:0]                                          host_ptr_q;
+  logic       [  NumHosts-1:0]                                          host_active;
 
   // decision
-  logic                                                                  out_free;
-  logic                                                                  decide;
-  logic                                                                  replenish;
-  logic       [  NumHosts-1:0]                                           tier_starve;
-  logic       [  NumHosts-1:0]                                           tier_credit;
-  logic       [     HostW-1:0]                                           host_pick;
-  logic       [    ClassW-1:0]                                           pick_class;
-  hdr_entry_t                                                            pick_entry;
-  logic                                                                  pick_discard;
+  logic                                                                 out_free;
+  logic                                                                 decide;
+  logic                                                                 replenish;
+  logic       [  NumHosts-1:0]                                          tier_starve;
+  logic       [  NumHosts-1:0]                                          tier_credit;
+  logic       [     HostW-1:0]                                          host_pick;
+  logic       [    ClassW-1:0]                                          pick_class;
+  hdr_entry_t                                                           pick_entry;
+  logic                                                                 pick_discard;
+
+  // discard, held once more ahead of the tracker
+  logic                                                                 discard_valid_q;
+  logic       [     HostW-1:0]                                          discard_host_q;
+  logic       [   TrkIdxW-1:0]                                          discard_idx_q;
 
   // worst-case completions of a non-posted request, split at 64-byte boundaries
   function automatic void cpl_need(input logic with_data, input logic [4:0] tlp_type,
@@ -203,26 +208,20 @@ module lbn_arbiter
   end
 
   // candidate checks
-  // The head is checked against the credits less the grant of the previous cycle, which the
-  // credit manager has not counted yet. The entry behind it is checked for the case that the
-  // head is granted in this cycle, so its cost is added as well. Either way the grant that
-  // follows never spends a credit or a completion slot twice.
+  // The store pops one cycle after the decision, so these checks see the grant of the previous
+  // cycle still as the head. A ring is not granted twice in a row, so only the grant of the
+  // previous cycle can be of this ring and not yet in the credit counts. It is taken as
+  // recorded, whatever the expired bit now says.
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
         logic [CredSumW-1:0] hdr_spent;
         logic [CredSumW-1:0] data_spent;
-        logic                head_charged;
-        hdr_spent = CredSumW'(charged_q[h][c]);
+        hdr_spent  = CredSumW'(charged_q[h][c]);
         data_spent = charged_q[h][c] ? CredSumW'(charged_slots_q) : '0;
-        head_charged = (ClassW'(c) != CLASS_NP) || !np_expired[h][Head];
         for (int v = 0; v < NumViews; v++) begin
           logic charged;
           charged = (ClassW'(c) != CLASS_NP) || !np_expired[h][v];
-          if (v == Next) begin
-            hdr_spent  = hdr_spent + CredSumW'(head_charged);
-            data_spent = data_spent + (head_charged ? CredSumW'(view[h][c][Head].data_slots) : '0);
-          end
           send_next[h][c][v] = view_valid[h][c][v] && charged &&
               (CredSumW'(cm_arb_hdr_avail[h][c]) > hdr_spent) &&
               (CredSumW'(cm_arb_data_avail[h][c]) >= data_spent +
@@ -231,6 +230,7 @@ module lbn_arbiter
               CostW'(view[h][c][v].data_slots) : '0;
         end
         send_next[h][c][Head] = send_next[h][c][Head] && st_arb_head_eligible[h][c];
+        send_next[h][c][Next] = send_next[h][c][Next] && st_arb_next_eligible[h][c];
       end
       for (int v = 0; v < NumViews; v++) begin
         discard_next[h][v] = view_valid[h][CLASS_NP][v] && np_expired[h][v];
@@ -249,8 +249,7 @@ module lbn_arbiter
   end
 
   always_ff @(posedge clk) begin
-    expired_q <= np_expired;
-    cost_q    <= cost_next;
+    cost_q <= cost_next;
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
         for (int v = 0; v < NumViews; v++) begin
@@ -261,23 +260,15 @@ module lbn_arbiter
     end
   end
 
-  // completion space for the decision, the entry behind the head adds the head's reservation
+  // completion need of the NP views
+  // The counts of the decision cycle hold every reservation but that of the previous cycle,
+  // which is never of the same ring, so the need of the view alone is compared.
   always_ff @(posedge clk) begin
     for (int h = 0; h < NumHosts; h++) begin
-      logic head_sent;
-      head_sent = !np_expired[h][Head];
       for (int v = 0; v < NumViews; v++) begin
-        np_idx_q[h][v]         <= view[h][CLASS_NP][v].trk_idx;
-        np_need_hdr_q[h][v]    <= np_need_hdr[h][v];
-        np_need_slots_q[h][v]  <= np_need_slots[h][v];
-        np_space_hdr_q[h][v]   <= NeedHdrW'(np_need_hdr[h][v]);
-        np_space_slots_q[h][v] <= NeedSlotW'(np_need_slots[h][v]);
-      end
-      if (head_sent) begin
-        np_space_hdr_q[h][Next] <= NeedHdrW'(np_need_hdr[h][Next]) +
-            NeedHdrW'(np_need_hdr[h][Head]) - 1'b1;
-        np_space_slots_q[h][Next] <= NeedSlotW'(np_need_slots[h][Next]) +
-            NeedSlotW'(np_need_slots[h][Head]);
+        np_idx_q[h][v]        <= view[h][CLASS_NP][v].trk_idx;
+        np_need_hdr_q[h][v]   <= np_need_hdr[h][v];
+        np_need_slots_q[h][v] <= np_need_slots[h][v];
       end
     end
   end
@@ -302,8 +293,26 @@ module lbn_arbiter
     end
   end
 
+  // expiries since the checks
+  // The expired bits were read one cycle ahead. An entry of the host that expired since then
+  // holds the host's NP sends for a cycle, because it may be the one about to go.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired_seen_q <= '0;
+    end else begin
+      expired_seen_q <= trk_arb_expired;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      expiry_rose[h] = |(trk_arb_expired[h] & ~expired_seen_q[h]);
+    end
+  end
+
   // which heads can go
-  // The expired bit of the NP head is read again and the decision waits a cycle when it moved.
+  // A ring popped two cycles back is judged on its entry behind the head, and a ring whose pop
+  // is on its way now waits a cycle.
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -313,31 +322,30 @@ module lbn_arbiter
         refill_cost_pick[h][c] = refill_cost_q[h][c][take_next[h][c]];
       end
       discard_pick[h] = discard_q[h][take_next[h][CLASS_NP]];
-      expired_pick[h] = expired_q[h][take_next[h][CLASS_NP]];
       np_idx_pick[h] = np_idx_q[h][take_next[h][CLASS_NP]];
       np_need_hdr_pick[h] = np_need_hdr_q[h][take_next[h][CLASS_NP]];
       np_need_slots_pick[h] = np_need_slots_q[h][take_next[h][CLASS_NP]];
-      np_space_hdr_pick[h] = np_space_hdr_q[h][take_next[h][CLASS_NP]];
-      np_space_slots_pick[h] = np_space_slots_q[h][take_next[h][CLASS_NP]];
 
-      expired_now[h] = trk_arb_expired[h][st_arb_head[h][CLASS_NP].trk_idx];
       np_space_ok[h] = (np_idx_pick[h] == st_arb_head[h][CLASS_NP].trk_idx) &&
-          (NeedHdrW'(cm_arb_cpl_hdr_avail[h]) + NeedHdrW'(1) >= np_space_hdr_pick[h]) &&
-          (NeedSlotW'(cm_arb_cpl_data_avail[h]) >= np_space_slots_pick[h]);
-      expiry_moved[h] = (send_pick[h][CLASS_NP] || discard_pick[h]) &&
-          (expired_now[h] != expired_pick[h]);
+          (NeedHdrW'(cm_arb_cpl_hdr_avail[h]) + NeedHdrW'(1) >= NeedHdrW'(np_need_hdr_pick[h])) &&
+          (NeedSlotW'(cm_arb_cpl_data_avail[h]) >= NeedSlotW'(np_need_slots_pick[h]));
       // a ring with an open TLP grants nothing behind it, so its segments stay in ring order
+      // A flush would empty the ring before the pop arrives, so a flushed host is not granted.
       for (int c = 0; c < NumClasses; c++) begin
         head_ok[h][c] = st_arb_head_valid[h][c] && hs_ctrl[h].up && !hs_ctrl[h].arb_hold[c]
+            && !hs_ctrl[h].ing_flush && !arb_st_pop[h][c]
             && !(open_q[h] && (open_class_q[h] == ClassW'(c)));
-        can_go[h][c] = head_ok[h][c] && st_arb_head_eligible[h][c] &&
-            (cm_arb_hdr_avail[h][c] != '0) && send_pick[h][c];
+        can_go[h][c] = head_ok[h][c] && (cm_arb_hdr_avail[h][c] != '0) && send_pick[h][c];
       end
-      can_go[h][CLASS_NP] = (can_go[h][CLASS_NP] && np_space_ok[h]) ||
+      can_go[h][CLASS_NP] = (can_go[h][CLASS_NP] && np_space_ok[h] && !expiry_rose[h]) ||
           (head_ok[h][CLASS_NP] && discard_pick[h] &&
            (np_idx_pick[h] == st_arb_head[h][CLASS_NP].trk_idx));
+      // The store settles an end of the open TLP before the pop arrives, so an incomplete head
+      // is not granted in the cycle of its close or nullify.
+      open_moving[h] = ing_arb_close[h] || ing_arb_nullify[h];
       go_complete[h] = can_go[h] & st_arb_head_complete[h];
-      go_incomplete[h] = (can_go[h] & ~st_arb_head_complete[h]) & {NumClasses{!open_q[h]}};
+      go_incomplete[h] = (can_go[h] & ~st_arb_head_complete[h])
+          & {NumClasses{!open_q[h] && !open_moving[h]}};
       host_waiting[h] = |(st_arb_head_valid[h] & st_arb_head_eligible[h] & st_arb_head_complete[h]);
     end
   end
@@ -384,7 +392,7 @@ module lbn_arbiter
       end
     end
     out_free = !arb_pk_valid || pk_arb_ready;
-    decide = out_free && (host_can != '0) && (expiry_moved == '0);
+    decide = out_free && (host_can != '0) && !link_reset;
     pick_class = class_pick[host_pick];
     pick_entry = st_arb_head[host_pick][pick_class];
     pick_discard = (pick_class == ClassW'(CLASS_NP)) && discard_pick[host_pick];
@@ -394,7 +402,7 @@ module lbn_arbiter
   // a host stays active while its next head is being fetched after a pop
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      host_active[h] = (|st_arb_head_valid[h]) || (|popped_q[h]);
+      host_active[h] = (|st_arb_head_valid[h]) || (|popped_q[h]) || (|arb_st_pop[h]);
     end
   end
 
@@ -531,26 +539,29 @@ module lbn_arbiter
     end
   end
 
-  // The pop leaves in the decision cycle so that the store shows the entry behind the head
-  // in the next cycle, when its checks are already registered.
-  always_comb begin
-    arb_st_pop = '0;
-    if (decide) begin
-      arb_st_pop[host_pick][pick_class] = 1'b1;
+  // the pop reaches the store with the grant outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_st_pop <= '0;
+    end else begin
+      arb_st_pop <= '0;
+      if (decide) begin
+        arb_st_pop[host_pick][pick_class] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_cm_grant_valid    <= 1'b0;
-      arb_trk_grant_valid   <= 1'b0;
-      arb_trk_discard_valid <= 1'b0;
-      arb_hs_granted        <= '0;
+      arb_cm_grant_valid  <= 1'b0;
+      arb_trk_grant_valid <= 1'b0;
+      discard_valid_q     <= 1'b0;
+      arb_hs_granted      <= '0;
     end else begin
-      arb_hs_granted        <= '0;
-      arb_cm_grant_valid    <= decide && !pick_discard;
-      arb_trk_grant_valid   <= decide && !pick_discard && (pick_class == ClassW'(CLASS_NP));
-      arb_trk_discard_valid <= decide && pick_discard;
+      arb_hs_granted      <= '0;
+      arb_cm_grant_valid  <= decide && !pick_discard;
+      arb_trk_grant_valid <= decide && !pick_discard && (pick_class == ClassW'(CLASS_NP));
+      discard_valid_q     <= decide && pick_discard;
       if (decide) begin
         arb_hs_granted[host_pick] <= !pick_discard;
       end
@@ -559,15 +570,15 @@ module lbn_arbiter
 
   always_ff @(posedge clk) begin
     if (decide) begin
-      arb_cm_grant_host    <= host_pick;
-      arb_cm_grant_class   <= pick_class;
-      arb_cm_grant_slots   <= pick_entry.data_slots;
-      arb_trk_grant_host   <= host_pick;
-      arb_trk_grant_idx    <= pick_entry.trk_idx;
-      arb_trk_grant_hdr    <= np_need_hdr_pick[host_pick] - 1'b1;
-      arb_trk_grant_slots  <= np_need_slots_pick[host_pick];
-      arb_trk_discard_host <= host_pick;
-      arb_trk_discard_idx  <= pick_entry.trk_idx;
+      arb_cm_grant_host   <= host_pick;
+      arb_cm_grant_class  <= pick_class;
+      arb_cm_grant_slots  <= pick_entry.data_slots;
+      arb_trk_grant_host  <= host_pick;
+      arb_trk_grant_idx   <= pick_entry.trk_idx;
+      arb_trk_grant_hdr   <= np_need_hdr_pick[host_pick] - 1'b1;
+      arb_trk_grant_slots <= np_need_slots_pick[host_pick];
+      discard_host_q      <= host_pick;
+      discard_idx_q       <= pick_entry.trk_idx;
       if ((pick_class == ClassW'(CLASS_NP)) && !pick_discard) begin
         arb_cm_resv_hdr   <= np_need_hdr_pick[host_pick] - 1'b1;
         arb_cm_resv_slots <= np_need_slots_pick[host_pick];
@@ -575,6 +586,23 @@ module lbn_arbiter
         arb_cm_resv_hdr   <= '0;
         arb_cm_resv_slots <= '0;
       end
+    end
+  end
+
+  // A discard held here while the tracker clears the host would reach it with the new
+  // generation, so it is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_trk_discard_valid <= 1'b0;
+    end else begin
+      arb_trk_discard_valid <= discard_valid_q && !hs_ctrl[discard_host_q].local_down;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (discard_valid_q) begin
+      arb_trk_discard_host <= discard_host_q;
+      arb_trk_discard_idx  <= discard_idx_q;
     end
   end
 
