@@ -53,6 +53,7 @@ module lbn_order_queue
     output logic       head_complete,
     output hdr_entry_t head,
     output logic       next_valid,
+    output logic       next_eligible,
     output hdr_entry_t next,
     input  logic       pop,
 
@@ -65,54 +66,58 @@ module lbn_order_queue
   localparam int PrefetchDepth = PREFETCH;
   localparam int CountW = $clog2(PREFETCH + 1);
 
-  logic       [RingSlotW-1:0] spec_tail_q;
-  logic       [RingSlotW-1:0] commit_tail_q;
-  logic       [  RingSlotW:0] spec_count_q;
-  logic       [  RingSlotW:0] data_used_q;
-  logic       [ RingHdrW-1:0] hdr_wr_q;
-  logic       [ RingHdrW-1:0] hdr_rd_q;
-  logic       [ RingHdrW-1:0] hdr_used_q;
-  logic       [ RingHdrW-1:0] unread_q;
-  hdr_entry_t                 buffer_q         [PrefetchDepth];
-  logic       [   CountW-1:0] buffer_count_q;
-  logic                       inflight_q;
-  logic                       ordered_q;
-  logic                       open_q;
-  logic                       open_popped_q;
+  logic       [ RingSlotW-1:0] spec_tail_q;
+  logic       [ RingSlotW-1:0] commit_tail_q;
+  logic       [   RingSlotW:0] spec_count_q;
+  logic       [   RingSlotW:0] data_used_q;
+  logic       [  RingHdrW-1:0] hdr_wr_q;
+  logic       [  RingHdrW-1:0] hdr_rd_q;
+  logic       [  RingHdrW-1:0] hdr_used_q;
+  logic       [  RingHdrW-1:0] unread_q;
+  hdr_entry_t                  buffer_q         [PrefetchDepth];
+  logic       [    CountW-1:0] buffer_count_q;
+  logic                        inflight_q;
+  logic                        ordered_q;
+  logic                        open_q;
+  logic                        open_popped_q;
   logic       [DataSlotsW-1:0] open_slots_q;
   logic       [DataSlotsW-1:0] open_written_q;
-  logic                       open_at_head;
-  logic                       pre_write;
+  logic                        open_at_head;
+  logic                        pre_write;
   logic       [   RingSlotW:0] uncommit_diff;
   logic       [ RingSlotW-1:0] uncommit_tail;
-  logic                       drop_push;
-  logic       [ RingHdrW-1:0] out_hdr_q;
-  logic       [  RingSlotW:0] out_slots_q;
-  logic       [ RingHdrW-1:0] pop_hdr_q;
-  logic       [RingSlotW-1:0] pop_data_q;
-  logic       [ RingHdrW-1:0] out_hdr_next;
-  logic       [  RingSlotW:0] out_slots_next;
-  logic       [ RingHdrW-1:0] pop_hdr_next;
-  logic       [RingSlotW-1:0] pop_data_next;
-  logic       [  RingSlotW:0] pop_data_sum;
+  logic                        drop_push;
+  logic       [  RingHdrW-1:0] out_hdr_q;
+  logic       [   RingSlotW:0] out_slots_q;
+  logic       [  RingHdrW-1:0] pop_hdr_q;
+  logic       [ RingSlotW-1:0] pop_data_q;
+  logic       [  RingHdrW-1:0] out_hdr_next;
+  logic       [   RingSlotW:0] out_slots_next;
+  logic       [  RingHdrW-1:0] pop_hdr_next;
+  logic       [ RingSlotW-1:0] pop_data_next;
+  logic       [   RingSlotW:0] pop_data_sum;
 
-  logic       [  RingSlotW:0] spec_sum;
-  logic       [  RingSlotW:0] commit_sum;
-  logic       [RingSlotW-1:0] spec_tail_next;
-  logic       [RingSlotW-1:0] commit_tail_next;
-  logic       [  RingSlotW:0] spec_added;
-  logic       [  RingSlotW:0] spec_committed;
-  logic       [  RingSlotW:0] spec_left;
-  logic                       issue;
-  logic                       prefetch_room;
-  logic                       bypass;
-  logic                       push;
-  hdr_entry_t                 push_entry;
-  logic       [   CountW-1:0] count_after_pop;
-  logic       [   StampW-1:0] stamp_distance;
-  logic                       order_ok;
-  logic                       ro_ok;
-  logic                       ido_ok;
+  logic       [   RingSlotW:0] spec_sum;
+  logic       [   RingSlotW:0] commit_sum;
+  logic       [ RingSlotW-1:0] spec_tail_next;
+  logic       [ RingSlotW-1:0] commit_tail_next;
+  logic       [   RingSlotW:0] spec_added;
+  logic       [   RingSlotW:0] spec_committed;
+  logic       [   RingSlotW:0] spec_left;
+  logic                        issue;
+  logic                        prefetch_room;
+  logic                        bypass;
+  logic                        push;
+  hdr_entry_t                  push_entry;
+  logic       [    CountW-1:0] count_after_pop;
+  logic       [    StampW-1:0] stamp_distance;
+  logic                        order_ok;
+  logic                        ro_ok;
+  logic                        ido_ok;
+  logic       [    StampW-1:0] next_distance;
+  logic                        next_order_ok;
+  logic                        next_ro_ok;
+  logic                        next_ido_ok;
 
   function automatic logic [RingHdrW-1:0] hdr_prev(input logic [RingHdrW-1:0] ptr,
                                                    input logic [RingHdrW-1:0] size);
@@ -189,8 +194,8 @@ module lbn_order_queue
       data_used_q   <= flush_all ? '0 : out_slots_next;
     end else if (open_discard) begin
       commit_tail_q <= uncommit_tail;
-      spec_tail_q   <= uncommit_tail;
-      spec_count_q  <= '0;
+      spec_tail_q <= uncommit_tail;
+      spec_count_q <= '0;
       data_used_q   <= data_used_q - (RingSlotW + 1)'(open_slots_q)
           - (RingSlotW + 1)'(release_valid ? release_slots : '0);
     end else if (data_write || commit || abort_write || release_valid || open_nullify) begin
@@ -355,5 +360,13 @@ module lbn_order_queue
 
   assign head_eligible = head_valid
       && ((TLP_CLASS == CLASS_P) || ordered_q || order_ok || ro_ok || ido_ok);
+
+  // the entry behind the head, without the ready flag of the head
+  assign next_distance = next.stamp - posted_popped;
+  assign next_order_ok = (next_distance == '0) || (next_distance > posted_pending);
+  assign next_ro_ok = RO_EN && next.ro && (TLP_CLASS == CLASS_CPL);
+  assign next_ido_ok = IDO_EN && next.ido && ido_clear[next.ido_hash];
+  assign next_eligible = next_valid
+      && ((TLP_CLASS == CLASS_P) || next_order_ok || next_ro_ok || next_ido_ok);
 
 endmodule

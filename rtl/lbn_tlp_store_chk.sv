@@ -4,7 +4,8 @@ module lbn_tlp_store_chk
     parameter int HDR_DEPTH = IngHdrDepth,
     parameter int DATA_SLOTS = IngDataSlots,
     parameter bit RO_EN = RoEnDefault,
-    parameter bit IDO_EN = IdoEnDefault
+    parameter bit IDO_EN = IdoEnDefault,
+    parameter bit POP_REGISTERED = 1'b0
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -29,6 +30,7 @@ module lbn_tlp_store_chk
     input logic       [NumClasses-1:0]               rd_head_eligible,
     input hdr_entry_t [NumClasses-1:0]               rd_head,
     input logic       [NumClasses-1:0]               rd_next_valid,
+    input logic       [NumClasses-1:0]               rd_next_eligible,
     input hdr_entry_t [NumClasses-1:0]               rd_next,
     input logic       [NumClasses-1:0]               rd_pop,
     input logic                                      rd_data_req,
@@ -67,6 +69,8 @@ module lbn_tlp_store_chk
   longint                  posted_committed;
   longint                  posted_popped;
   longint                  stamps           [NumClasses] [$];
+  logic   [  IdoHashW-1:0] posted_hashes    [         $];
+  logic   [NumClasses-1:0] ido_passed;
   int                      ido_pending      [ NumHashes];
   logic                    order_violation;
   logic   [NumClasses-1:0] release_over;
@@ -87,13 +91,27 @@ module lbn_tlp_store_chk
     end
   end
 
+  // an IDO entry may pass every posted TLP of another hash, and every younger one
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      ido_passed[c] = 1'b1;
+      if (stamps[c].size() != 0) begin
+        foreach (posted_hashes[i]) begin
+          if ((stamps[CLASS_P][i] < stamps[c][0]) && (posted_hashes[i] == rd_head[c].ido_hash)) begin
+            ido_passed[c] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     order_violation = 1'b0;
     for (int c = 1; c < NumClasses; c++) begin
       if (rd_pop[c] && rd_head_valid[c] && (stamps[c].size() != 0)) begin
         if ((stamps[c][0] > posted_popped)
             && !(RO_EN && (c == CLASS_CPL) && rd_head[c].ro)
-            && !(IDO_EN && rd_head[c].ido && (ido_pending[rd_head[c].ido_hash] == 0))) begin
+            && !(IDO_EN && rd_head[c].ido && ido_passed[c])) begin
           order_violation = 1'b1;
         end
       end
@@ -120,6 +138,7 @@ module lbn_tlp_store_chk
     if (!rst_n || clear) begin
       posted_committed <= 0;
       posted_popped <= 0;
+      posted_hashes.delete();
       for (int c = 0; c < NumClasses; c++) begin
         stamps[c].delete();
         hdr_used[c] <= (!rst_n || reload || flush_all) ? 0 : out_used[c] + int'(rd_pop[c])
@@ -133,6 +152,7 @@ module lbn_tlp_store_chk
         stamps[wr_hdr.tlp_class].push_back(posted_committed);
         if (wr_hdr.tlp_class == CLASS_P) begin
           posted_committed <= posted_committed + 1;
+          posted_hashes.push_back(wr_hdr.ido_hash);
         end
       end
 
@@ -143,6 +163,9 @@ module lbn_tlp_store_chk
         end
         if (open_class_q == CLASS_P) begin
           posted_committed <= posted_committed - 1;
+          if (posted_hashes.size() != 0) begin
+            void'(posted_hashes.pop_back());
+          end
         end
       end
       for (int c = 0; c < NumClasses; c++) begin
@@ -155,6 +178,9 @@ module lbn_tlp_store_chk
       end
       if (rd_pop[CLASS_P]) begin
         posted_popped <= posted_popped + 1;
+        if (posted_hashes.size() != 0) begin
+          void'(posted_hashes.pop_front());
+        end
       end
       for (int k = 0; k < NumHashes; k++) begin
         ido_pending[k] <= ido_pending[k] + int'(posted_commit && (wr_hdr.ido_hash == IdoHashW'(k)))
@@ -185,14 +211,12 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
       wr_data_valid && open_q |-> (wr_data_class == open_class_q));
   a_discard_on_nullify :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      wr_discarded |-> wr_nullify);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) wr_discarded |-> wr_nullify);
   a_open_state :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !(rd_open_writing && rd_open_nullified));
   a_one_incomplete_head :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      $onehot0(~rd_head_complete));
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(~rd_head_complete));
   a_incomplete_is_open :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (~rd_head_complete != '0) |-> open_q);
@@ -208,6 +232,30 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !order_violation);
   a_next_valid :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_next_valid & ~rd_head_valid) == '0);
+  a_next_eligible_valid :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_next_eligible & ~rd_next_valid) == '0);
+
+  // A registered pop was decided on the state of the cycle before. That ring was not popped
+  // then, and its head has not closed or been nullified since.
+  if (POP_REGISTERED) begin : g_registered_pop
+    a_pop_not_twice :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_pop & $past(
+        rd_pop
+    )) == '0);
+    a_pop_head_settled :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || $past(
+        clear
+    )) (rd_pop != '0) |-> ((rd_pop & rd_head_complete) == (rd_pop & $past(
+        rd_head_complete
+    ))));
+    a_pop_after_clear :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+        clear
+    ) |-> (rd_pop == '0));
+    a_open_pop_writing :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        ((rd_pop & ~rd_head_complete) != '0) |-> rd_open_writing && !rd_open_nullified);
+  end
   a_next_moves_up :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       (rd_next_valid[0] && rd_pop[0] && !clear
@@ -281,8 +329,9 @@ module lbn_tlp_store_chk
 endmodule
 
 bind lbn_tlp_store_core lbn_tlp_store_chk #(
-    .HDR_DEPTH (HDR_DEPTH),
-    .DATA_SLOTS(DATA_SLOTS),
-    .RO_EN     (RO_EN),
-    .IDO_EN    (IDO_EN)
+    .HDR_DEPTH     (HDR_DEPTH),
+    .DATA_SLOTS    (DATA_SLOTS),
+    .RO_EN         (RO_EN),
+    .IDO_EN        (IDO_EN),
+    .POP_REGISTERED(POP_REGISTERED)
 ) u_chk (.*);

@@ -5,7 +5,9 @@ module lbn_tlp_store_core
     parameter int DATA_SLOTS = IngDataSlots,
     parameter bit RO_EN = RoEnDefault,
     parameter bit IDO_EN = IdoEnDefault,
-    parameter int PREFETCH = 2
+    parameter int PREFETCH = 2,
+    // the pop comes from a register, so the eligibility shown counts the pop of this cycle
+    parameter bit POP_REGISTERED = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +42,7 @@ module lbn_tlp_store_core
     output logic       [NumClasses-1:0] rd_head_complete,
     output hdr_entry_t [NumClasses-1:0] rd_head,
     output logic       [NumClasses-1:0] rd_next_valid,
+    output logic       [NumClasses-1:0] rd_next_eligible,
     output hdr_entry_t [NumClasses-1:0] rd_next,
     input  logic       [NumClasses-1:0] rd_pop,
 
@@ -75,78 +78,79 @@ module lbn_tlp_store_core
   localparam int NumHashes = 1 << IdoHashW;
 
   // partition state
-  logic                                       load_pending_q;
-  logic                                       apply;
-  logic                                       clear;
-  logic       [NumClasses-1:0][ RingHdrW-1:0] hdr_size_q;
-  logic       [NumClasses-1:0][  RingSlotW:0] data_size_q;
-  logic       [NumClasses-1:0][ HdrAddrW-1:0] hdr_base_q;
-  logic       [NumClasses-1:0][     RowW-1:0] row_base_q;
-  logic       [NumClasses-1:0][  RingSlotW:0] data_size_cfg;
+  logic                                        load_pending_q;
+  logic                                        apply;
+  logic                                        clear;
+  logic       [NumClasses-1:0][  RingHdrW-1:0] hdr_size_q;
+  logic       [NumClasses-1:0][   RingSlotW:0] data_size_q;
+  logic       [NumClasses-1:0][  HdrAddrW-1:0] hdr_base_q;
+  logic       [NumClasses-1:0][      RowW-1:0] row_base_q;
+  logic       [NumClasses-1:0][   RingSlotW:0] data_size_cfg;
 
   // queues
-  logic       [NumClasses-1:0]                queue_write;
-  logic       [NumClasses-1:0]                queue_commit;
-  logic       [NumClasses-1:0]                queue_release;
-  logic       [NumClasses-1:0][RingSlotW-1:0] spec_tail;
-  logic       [NumClasses-1:0][RingSlotW-1:0] commit_tail;
-  logic       [NumClasses-1:0][ RingHdrW-1:0] hdr_wr_ptr;
-  logic       [NumClasses-1:0]                queue_busy;
-  logic       [NumClasses-1:0]                ram_rd_req;
-  logic       [NumClasses-1:0][ RingHdrW-1:0] ram_rd_ptr;
-  logic       [NumClasses-1:0]                ram_rd_grant;
-  hdr_entry_t                                 commit_entry;
-  hdr_entry_t                                 ram_rd_entry;
-  logic       [NumClasses-1:0]                read_turn_q;
+  logic       [NumClasses-1:0]                 queue_write;
+  logic       [NumClasses-1:0]                 queue_commit;
+  logic       [NumClasses-1:0]                 queue_release;
+  logic       [NumClasses-1:0][ RingSlotW-1:0] spec_tail;
+  logic       [NumClasses-1:0][ RingSlotW-1:0] commit_tail;
+  logic       [NumClasses-1:0][  RingHdrW-1:0] hdr_wr_ptr;
+  logic       [NumClasses-1:0]                 queue_busy;
+  logic       [NumClasses-1:0]                 ram_rd_req;
+  logic       [NumClasses-1:0][  RingHdrW-1:0] ram_rd_ptr;
+  logic       [NumClasses-1:0]                 ram_rd_grant;
+  hdr_entry_t                                  commit_entry;
+  hdr_entry_t                                  ram_rd_entry;
+  logic       [NumClasses-1:0]                 read_turn_q;
 
   // TLP still being written
-  logic       [NumClasses-1:0]                queue_open_pop;
-  logic       [NumClasses-1:0]                queue_open_discard;
+  logic       [NumClasses-1:0]                 queue_open_pop;
+  logic       [NumClasses-1:0]                 queue_open_discard;
   logic       [NumClasses-1:0][DataSlotsW-1:0] queue_open_written;
-  logic       [NumClasses-1:0]                queue_close;
-  logic       [NumClasses-1:0]                queue_nullify;
-  logic       [    ClassW-1:0]                open_class_q;
+  logic       [NumClasses-1:0]                 queue_close;
+  logic       [NumClasses-1:0]                 queue_nullify;
+  logic       [    ClassW-1:0]                 open_class_q;
   // read only by the ido filter
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  IdoHashW-1:0]                open_hash_q;
+  logic       [  IdoHashW-1:0]                 open_hash_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       open_writing_q;
-  logic                                       open_nullified_q;
-  logic                                       posted_discard;
+  logic                                        open_writing_q;
+  logic                                        open_nullified_q;
+  logic                                        posted_discard;
 
   // posted ordering state
-  logic       [    StampW-1:0]                posted_committed_q;
-  logic       [    StampW-1:0]                posted_popped_q;
-  logic       [    StampW-1:0]                posted_pending;
-  logic       [ NumHashes-1:0]                ido_clear;
-  logic                                       posted_commit;
-  logic                                       posted_pop;
+  logic       [    StampW-1:0]                 posted_committed_q;
+  logic       [    StampW-1:0]                 posted_popped_q;
+  logic       [    StampW-1:0]                 posted_pending;
+  logic       [    StampW-1:0]                 posted_popped_view;
+  logic       [ NumHashes-1:0]                 ido_clear;
+  logic                                        posted_commit;
+  logic                                        posted_pop;
 
   // header ram
-  logic                                       hdr_ram_wr_en;
-  logic       [  HdrAddrW-1:0]                hdr_ram_wr_addr;
-  logic                                       hdr_ram_rd_en;
-  logic       [  HdrAddrW-1:0]                hdr_ram_rd_addr;
-  logic       [    EntryW-1:0]                hdr_ram_rd_data;
+  logic                                        hdr_ram_wr_en;
+  logic       [  HdrAddrW-1:0]                 hdr_ram_wr_addr;
+  logic                                        hdr_ram_rd_en;
+  logic       [  HdrAddrW-1:0]                 hdr_ram_rd_addr;
+  logic       [    EntryW-1:0]                 hdr_ram_rd_data;
 
   // data banks
-  logic       [ BeatSlots-1:0]                bank_wr_en;
-  logic       [ BeatSlots-1:0][     RowW-1:0] bank_wr_row;
-  logic       [ BeatSlots-1:0][    SlotW-1:0] bank_wr_data;
-  logic       [ BeatSlots-1:0][     RowW-1:0] bank_rd_row;
-  logic       [ BeatSlots-1:0][    SlotW-1:0] bank_rd_data;
-  logic       [ BeatSlots-1:0][    SlotW-1:0] write_slots;
+  logic       [ BeatSlots-1:0]                 bank_wr_en;
+  logic       [ BeatSlots-1:0][      RowW-1:0] bank_wr_row;
+  logic       [ BeatSlots-1:0][     SlotW-1:0] bank_wr_data;
+  logic       [ BeatSlots-1:0][      RowW-1:0] bank_rd_row;
+  logic       [ BeatSlots-1:0][     SlotW-1:0] bank_rd_data;
+  logic       [ BeatSlots-1:0][     SlotW-1:0] write_slots;
 
   // data read pipeline
-  logic                                       read_s1_q;
-  logic       [    ClassW-1:0]                read_class_s1_q;
-  logic       [ RingSlotW-1:0]                read_ptr_s1_q;
-  logic       [           2:0]                read_count_s1_q;
-  logic                                       read_s2_q;
-  logic       [  BeatIdxW-1:0]                read_lane_s2_q;
-  logic       [           2:0]                read_count_s2_q;
-  logic       [   RingSlotW:0]                read_wrap_s1;
-  logic       [ RingSlotW-1:0]                read_index_s1;
+  logic                                        read_s1_q;
+  logic       [    ClassW-1:0]                 read_class_s1_q;
+  logic       [ RingSlotW-1:0]                 read_ptr_s1_q;
+  logic       [           2:0]                 read_count_s1_q;
+  logic                                        read_s2_q;
+  logic       [  BeatIdxW-1:0]                 read_lane_s2_q;
+  logic       [           2:0]                 read_count_s2_q;
+  logic       [   RingSlotW:0]                 read_wrap_s1;
+  logic       [ RingSlotW-1:0]                 read_index_s1;
 
   // partition, taken at reset and on cfg_apply
   // Data ring sizes are cut to whole rows of four slots so that every ring starts in bank 0
@@ -245,15 +249,16 @@ module lbn_tlp_store_core
         .head_complete (rd_head_complete[c]),
         .head          (rd_head[c]),
         .next_valid    (rd_next_valid[c]),
+        .next_eligible (rd_next_eligible[c]),
         .next          (rd_next[c]),
         .pop           (rd_pop[c]),
-        .posted_popped (posted_popped_q),
+        .posted_popped (posted_popped_view),
         .posted_pending(posted_pending),
         .ido_clear     (ido_clear)
     );
   end
 
-  assign empty          = !(|queue_busy);
+  assign empty = !(|queue_busy);
 
   // the TLP being written and the last one popped before its end
   // A pop and an end in the same cycle leave the popped TLP closed or nullified, never writing.
@@ -283,16 +288,25 @@ module lbn_tlp_store_core
     end
   end
 
-  assign rd_open_writing   = open_writing_q;
-  assign rd_open_nullified = open_nullified_q;
-  assign rd_open_written   = queue_open_written[open_class_q];
-  assign wr_discarded      = |queue_open_discard;
-  assign posted_discard    = queue_open_discard[CLASS_P];
+  // With a registered pop the reader sees the grant in the cycle of the pop, so an open pop
+  // shows as writing at once. The arbiter grants no open TLP in the cycle of its end.
+  if (POP_REGISTERED) begin : g_open_view
+    assign rd_open_writing   = open_writing_q || (queue_open_pop != '0);
+    assign rd_open_nullified = open_nullified_q && (queue_open_pop == '0);
+  end else begin : g_open_flags
+    assign rd_open_writing   = open_writing_q;
+    assign rd_open_nullified = open_nullified_q;
+  end
+  assign rd_open_written = queue_open_written[open_class_q];
+  assign wr_discarded = |queue_open_discard;
+  assign posted_discard = queue_open_discard[CLASS_P];
 
   // posted counts for stamps
-  assign posted_commit  = queue_commit[CLASS_P];
-  assign posted_pop     = rd_pop[CLASS_P];
-  assign posted_pending = posted_committed_q - posted_popped_q;
+  assign posted_commit = queue_commit[CLASS_P];
+  assign posted_pop = rd_pop[CLASS_P];
+  assign posted_popped_view = POP_REGISTERED ? posted_popped_q + StampW'(posted_pop) :
+                                               posted_popped_q;
+  assign posted_pending = posted_committed_q - posted_popped_view;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +351,11 @@ module lbn_tlp_store_core
         end
       end
 
-      assign ido_clear[k] = (pending_q[k] == '0);
+      if (POP_REGISTERED) begin : g_fold
+        assign ido_clear[k] = (pending_q[k] == RingHdrW'(down));
+      end else begin : g_plain
+        assign ido_clear[k] = (pending_q[k] == '0);
+      end
     end
   end else begin : g_no_ido
     assign ido_clear = '0;
