@@ -179,6 +179,7 @@ module lbn_d2d
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_valid;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_eligible;
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_head_complete;
+  logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_eligible;
   logic       [NumHosts-1:0]                 st_pk_open_writing;
   logic       [NumHosts-1:0]                 st_pk_open_nullified;
   logic       [NumHosts-1:0][DataSlotsW-1:0] st_pk_open_written;
@@ -424,7 +425,8 @@ module lbn_d2d
         .DATA_SLOTS(IngDataSlots),
         .RO_EN     (RO_EN),
         .IDO_EN    (IDO_EN),
-        .PREFETCH  (IngPrefetch)
+        .PREFETCH  (IngPrefetch),
+        .POP_REGISTERED(1'b1)
     ) u_ing_store (
         .clk               (clk_core),
         .rst_n             (core_rst_n),
@@ -453,6 +455,7 @@ module lbn_d2d
         .rd_open_written   (st_pk_open_written[h]),
         .rd_head           (st_arb_head[h]),
         .rd_next_valid     (st_arb_next_valid[h]),
+        .rd_next_eligible  (st_arb_next_eligible[h]),
         .rd_next           (st_arb_next[h]),
         .rd_pop            (arb_st_pop[h]),
         .rd_data_req       (pk_st_rd_req[h]),
@@ -572,6 +575,7 @@ module lbn_d2d
   lbn_arbiter u_arbiter (
       .clk                  (clk_core),
       .rst_n                (core_rst_n),
+      .link_reset           (tc_link_reset),
       .cfg_drr_quantum      (cfg.drr_quantum),
       .cfg_starve_bound     (cfg.starve_bound),
       .hs_ctrl              (hs_ctrl),
@@ -580,8 +584,11 @@ module lbn_d2d
       .st_arb_head_complete (st_arb_head_complete),
       .st_arb_head          (st_arb_head),
       .st_arb_next_valid    (st_arb_next_valid),
+      .st_arb_next_eligible (st_arb_next_eligible),
       .st_arb_next          (st_arb_next),
       .arb_st_pop           (arb_st_pop),
+      .ing_arb_close        (ing_st_close),
+      .ing_arb_nullify      (ing_st_nullify),
       .cm_arb_hdr_avail     (cm_arb_hdr_avail),
       .cm_arb_data_avail    (cm_arb_data_avail),
       .cm_arb_cpl_hdr_avail (cm_arb_cpl_hdr_avail),
