@@ -54,6 +54,9 @@ module lbn_arbiter_tb;
   logic        [  NumHosts-1:0]                                arb_open;
   hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_head;
   logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_next_valid;
+  logic        [  NumHosts-1:0][NumClasses-1:0]                st_arb_next_eligible;
+  logic        [  NumHosts-1:0]                                ing_arb_close;
+  logic        [  NumHosts-1:0]                                ing_arb_nullify;
   hdr_entry_t  [  NumHosts-1:0][NumClasses-1:0]                st_arb_next;
   logic        [  NumHosts-1:0][NumClasses-1:0]                arb_st_pop;
   logic        [  NumHosts-1:0][NumClasses-1:0][ CredHdrW-1:0] cm_arb_hdr_avail;
@@ -150,6 +153,7 @@ module lbn_arbiter_tb;
   lbn_arbiter u_arbiter (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .link_reset           (link_reset),
       .cfg_drr_quantum      (cfg_drr_quantum),
       .cfg_starve_bound     (cfg_starve_bound),
       .hs_ctrl              (hs_ctrl),
@@ -158,8 +162,11 @@ module lbn_arbiter_tb;
       .st_arb_head_complete (st_arb_head_complete),
       .st_arb_head          (st_arb_head),
       .st_arb_next_valid    (st_arb_next_valid),
+      .st_arb_next_eligible (st_arb_next_eligible),
       .st_arb_next          (st_arb_next),
       .arb_st_pop           (arb_st_pop),
+      .ing_arb_close        (ing_arb_close),
+      .ing_arb_nullify      (ing_arb_nullify),
       .cm_arb_hdr_avail     (cm_arb_hdr_avail),
       .cm_arb_data_avail    (cm_arb_data_avail),
       .cm_arb_cpl_hdr_avail (cm_arb_cpl_hdr_avail),
@@ -205,82 +212,90 @@ module lbn_arbiter_tb;
   bit                                    hold_cpl;
 
   // store heads
-  req_c                                  queue           [  NumHosts] [  NumClasses] [$];
-  int                                    head_delay      [  NumHosts] [  NumClasses];
-  int                                    next_delay      [  NumHosts] [  NumClasses];
-  req_c                                  just_popped     [  NumHosts] [  NumClasses];
-  longint                                last_pop        [  NumHosts] [  NumClasses];
+  req_c                                  queue             [  NumHosts] [  NumClasses] [$];
+  int                                    head_delay        [  NumHosts] [  NumClasses];
+  int                                    next_delay        [  NumHosts] [  NumClasses];
+  req_c                                  just_popped       [  NumHosts] [  NumClasses];
+  longint                                last_pop          [  NumHosts] [  NumClasses];
   longint                                pops_seen;
   bit                                    next_prompt;
   longint                                pops_back_to_back;
+  longint                                pops_second_cycle;
 
   // far receiver, cumulative counts per host and class
-  int                                    far_ring_hdr    [NumClasses];
-  int                                    far_ring_data   [NumClasses];
-  bit                                    far_epoch       [  NumHosts];
-  longint                                far_used_hdr    [  NumHosts] [  NumClasses];
-  longint                                far_used_data   [  NumHosts] [  NumClasses];
-  longint                                far_freed_hdr   [  NumHosts] [  NumClasses];
-  longint                                far_freed_data  [  NumHosts] [  NumClasses];
-  longint                                far_sent_hdr    [  NumHosts] [  NumClasses];
-  longint                                far_sent_data   [  NumHosts] [  NumClasses];
-  int                                    far_pending     [         $];
-  longint                                far_pending_at  [         $];
+  int                                    far_ring_hdr      [NumClasses];
+  int                                    far_ring_data     [NumClasses];
+  bit                                    far_epoch         [  NumHosts];
+  longint                                far_used_hdr      [  NumHosts] [  NumClasses];
+  longint                                far_used_data     [  NumHosts] [  NumClasses];
+  longint                                far_freed_hdr     [  NumHosts] [  NumClasses];
+  longint                                far_freed_data    [  NumHosts] [  NumClasses];
+  longint                                far_sent_hdr      [  NumHosts] [  NumClasses];
+  longint                                far_sent_data     [  NumHosts] [  NumClasses];
+  int                                    far_pending       [         $];
+  longint                                far_pending_at    [         $];
   longint                                mgmt_limit_sent;
   longint                                mgmt_used;
   longint                                mgmt_limit_seen;
-  bit                                    host_up         [  NumHosts];
-  bit                                    host_reinit     [  NumHosts];
+  bit                                    host_up           [  NumHosts];
+  bit                                    host_reinit       [  NumHosts];
   logic   [NumHosts-1:0][NumClasses-1:0] host_hold;
 
   // local advertisement model
-  int                                    adv_hdr         [  NumChans];
-  int                                    adv_data        [  NumChans];
-  bit                                    adv_epoch       [  NumHosts];
-  int                                    hist_hdr        [  NumChans] [HistoryDepth];
-  int                                    hist_data       [  NumChans] [HistoryDepth];
-  bit                                    hist_epoch      [  NumHosts] [HistoryDepth];
-  longint                                last_sent       [  NumChans];
+  int                                    adv_hdr           [  NumChans];
+  int                                    adv_data          [  NumChans];
+  bit                                    adv_epoch         [  NumHosts];
+  int                                    hist_hdr          [  NumChans] [HistoryDepth];
+  int                                    hist_data         [  NumChans] [HistoryDepth];
+  bit                                    hist_epoch        [  NumHosts] [HistoryDepth];
+  longint                                last_sent         [  NumChans];
   longint                                worst_gap;
   bit                                    gap_check_on;
 
   // completion space model
-  int                                    resv_hdr        [  NumHosts];
-  int                                    resv_slots      [  NumHosts];
-  int                                    occ_hdr         [  NumHosts];
-  int                                    occ_slots       [  NumHosts];
+  int                                    resv_hdr          [  NumHosts];
+  int                                    resv_slots        [  NumHosts];
+  int                                    occ_hdr           [  NumHosts];
+  int                                    occ_slots         [  NumHosts];
   int                                    cpl_ring_hdr;
   int                                    cpl_ring_slots;
-  int                                    promised        [  NumHosts];
-  bit                                    promise_last    [  NumHosts];
+  int                                    promised          [  NumHosts];
+  bit                                    promise_last      [  NumHosts];
   longint                                tight_promised;
-  cpl_c                                  cpl_queue       [         $];
-  longint                                cpl_due         [         $];
-  int                                    drain_hdr       [         $];
-  int                                    drain_slots     [         $];
-  int                                    drain_host      [         $];
-  longint                                drain_due       [         $];
+  cpl_c                                  cpl_queue         [         $];
+  longint                                cpl_due           [         $];
+  int                                    drain_hdr         [         $];
+  int                                    drain_slots       [         $];
+  int                                    drain_host        [         $];
+  longint                                drain_due         [         $];
 
   // packer sink and measurements
   int                                    sink_backlog;
-  longint                                granted_slots   [  NumHosts];
-  longint                                granted_count   [  NumHosts];
-  longint                                max_wait        [  NumHosts];
-  longint                                wait_start      [  NumHosts];
+  longint                                granted_slots     [  NumHosts];
+  longint                                granted_count     [  NumHosts];
+  longint                                max_wait          [  NumHosts];
+  longint                                wait_start        [  NumHosts];
   int                                    discards_seen;
   int                                    discards_made;
+  int                                    late_expiries;
+  bit                                    late_expire;
+  int                                    late_sends;
+  logic   [NumHosts-1:0][TrkEntries-1:0] expired_prev;
 
   // cut-through: the TLP each host's ingress is still writing, the packer's open TLPs
   int                                    incomplete_pct;
   int                                    traffic_pct;
   int                                    finish_odds;
-  req_c                                  inc_req         [  NumHosts];
-  bit                                    popped_open     [  NumHosts] [  NumClasses];
-  bit                                    pk_open         [  NumHosts];
-  int                                    pk_open_class   [  NumHosts];
-  longint                                pk_done_at      [  NumHosts];
+  req_c                                  inc_req           [  NumHosts];
+  req_c                                  closing           [  NumHosts];
+  bit                                    discard_due       [  NumHosts];
+  int                                    discard_due_idx   [  NumHosts];
+  bit                                    popped_open       [  NumHosts] [  NumClasses];
+  bit                                    pk_open           [  NumHosts];
+  int                                    pk_open_class     [  NumHosts];
+  longint                                pk_done_at        [  NumHosts];
   int                                    charge_period;
-  longint                                charged         [  NumHosts];
+  longint                                charged           [  NumHosts];
   int                                    open_grants;
   int                                    ring_waits;
 
@@ -429,20 +444,58 @@ module lbn_arbiter_tb;
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       for (int c = 0; c < NumClasses; c++) begin
-        st_arb_head_valid[h][c]    = (queue[h][c].size() != 0) && (head_delay[h][c] == 0);
+        st_arb_head_valid[h][c] = (queue[h][c].size() != 0) && (head_delay[h][c] == 0);
         st_arb_head_eligible[h][c] = st_arb_head_valid[h][c] && queue[h][c][0].eligible;
         st_arb_head_complete[h][c] = (queue[h][c].size() == 0) || !queue[h][c][0].incomplete;
-        st_arb_head[h][c]          = (queue[h][c].size() != 0) ? queue[h][c][0].entry : '0;
+        st_arb_head[h][c] = (queue[h][c].size() != 0) ? queue[h][c][0].entry : '0;
         st_arb_next_valid[h][c]    = st_arb_head_valid[h][c] && (queue[h][c].size() > 1) &&
             (next_delay[h][c] == 0);
-        st_arb_next[h][c]          = (queue[h][c].size() > 1) ? queue[h][c][1].entry : '0;
+        st_arb_next[h][c] = (queue[h][c].size() > 1) ? queue[h][c][1].entry : '0;
+        st_arb_next_eligible[h][c] = st_arb_next_valid[h][c] && queue[h][c][1].eligible;
       end
     end
   end
 
-  // grant side checks, the outputs follow a pop by one cycle
+  // grant side checks, the pop and the outputs come in the same cycle, the tracker's discard
+  // one cycle later
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (discard_due[h]) begin
+          discard_due[h] = 1'b0;
+          if (!arb_trk_discard_valid || arb_trk_discard_host != HostW'(h) ||
+              arb_trk_discard_idx != TrkIdxW'(discard_due_idx[h])) begin
+            fail("discard not reported to the tracker");
+          end
+        end else if (arb_trk_discard_valid && arb_trk_discard_host == HostW'(h)) begin
+          fail("tracker discard without a discarded grant");
+        end
+      end
+      for (int h = 0; h < NumHosts; h++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (arb_st_pop[h][c]) begin
+            bit shown;
+            if (queue[h][c].size() == 0 || !st_arb_head_valid[h][c]) begin
+              fail("pop of an empty queue");
+            end
+            shown = st_arb_next_valid[h][c];
+            popped_open[h][c] = !st_arb_head_complete[h][c];
+            just_popped[h][c] = queue[h][c].pop_front();
+            head_delay[h][c] = shown ? 0 : $urandom_range(1);
+            next_delay[h][c] = next_prompt ? 0 : $urandom_range(2);
+            pops_seen++;
+            if (last_pop[h][c] == cycle - 1) begin
+              pops_back_to_back++;
+            end
+            if (last_pop[h][c] == cycle - 2) begin
+              pops_second_cycle++;
+            end
+            last_pop[h][c] = cycle;
+          end else if (next_delay[h][c] > 0) begin
+            next_delay[h][c]--;
+          end
+        end
+      end
       for (int h = 0; h < NumHosts; h++) begin
         for (int c = 0; c < NumClasses; c++) begin
           if (just_popped[h][c] != null) begin
@@ -456,10 +509,11 @@ module lbn_arbiter_tb;
               if (!trk_arb_expired[h][r.entry.trk_idx] || c != CLASS_NP) begin
                 fail("discard of a live request");
               end
-              if (!arb_trk_discard_valid || arb_trk_discard_host != HostW'(h) ||
-                  arb_trk_discard_idx != r.entry.trk_idx) begin
-                fail("discard not reported to the tracker");
+              if (arb_trk_discard_valid && arb_trk_discard_host == HostW'(h)) begin
+                fail("tracker discard ahead of its register");
               end
+              discard_due[h] = 1'b1;
+              discard_due_idx[h] = int'(r.entry.trk_idx);
               trk_arb_expired[h][r.entry.trk_idx] = 1'b0;
               schedule_discard(h);
               discards_seen++;
@@ -487,8 +541,14 @@ module lbn_arbiter_tb;
               if (!arb_hs_granted[h]) begin
                 fail("granted pulse missing");
               end
-              if (trk_arb_expired[h][r.entry.trk_idx] && c == CLASS_NP) begin
+              // an expiry after the decision meets the grant in the tracker, which keeps it
+              if (expired_prev[h][r.entry.trk_idx] && c == CLASS_NP) begin
                 fail("expired request sent");
+              end
+              if (trk_arb_expired[h][r.entry.trk_idx] && c == CLASS_NP) begin
+                trk_arb_expired[h][r.entry.trk_idx] = 1'b0;
+                discards_made--;
+                late_sends++;
               end
 
               // far credits, against what was advertised with the right epoch
@@ -531,28 +591,6 @@ module lbn_arbiter_tb;
           end
         end
       end
-      for (int h = 0; h < NumHosts; h++) begin
-        for (int c = 0; c < NumClasses; c++) begin
-          if (arb_st_pop[h][c]) begin
-            bit shown;
-            if (queue[h][c].size() == 0 || !st_arb_head_valid[h][c]) begin
-              fail("pop of an empty queue");
-            end
-            shown = st_arb_next_valid[h][c];
-            popped_open[h][c] = !st_arb_head_complete[h][c];
-            just_popped[h][c] = queue[h][c].pop_front();
-            head_delay[h][c] = shown ? 0 : $urandom_range(1);
-            next_delay[h][c] = next_prompt ? 0 : $urandom_range(2);
-            pops_seen++;
-            if (last_pop[h][c] == cycle - 1) begin
-              pops_back_to_back++;
-            end
-            last_pop[h][c] = cycle;
-          end else if (next_delay[h][c] > 0) begin
-            next_delay[h][c]--;
-          end
-        end
-      end
       if (arb_pk_valid && pk_arb_ready) begin
         sink_backlog += (arb_pk_entry.hdr_4dw ? 2 : 1) + int'(arb_pk_entry.data_slots);
       end
@@ -576,6 +614,7 @@ module lbn_arbiter_tb;
           end
         end
       end
+      expired_prev = trk_arb_expired;
     end
   end
 
@@ -618,7 +657,17 @@ module lbn_arbiter_tb;
   endtask
 
   // tracker, egress and far side models
+  // The ingress close of a TLP is seen by the arbiter one cycle before the head turns complete,
+  // as the store shows it.
   always @(negedge clk) begin
+    ing_arb_nullify <= '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_arb_close[h] <= 1'b0;
+      if (closing[h] != null) begin
+        closing[h].incomplete = 1'b0;
+        closing[h] = null;
+      end
+    end
     trk_cm_unreserve_valid <= 1'b0;
     ing_cm_np_write        <= '0;
     eg_cm_rel_valid        <= '0;
@@ -663,8 +712,8 @@ module lbn_arbiter_tb;
           fail($sformatf("host %0d completion ring overbooked", h));
         end
         if (resv_hdr[h] + occ_hdr[h] + promised[h] > cpl_ring_hdr) begin
-          fail($sformatf("host %0d completion ring overbooked with %0d headers promised", h,
-                         promised[h]));
+          fail($sformatf(
+               "host %0d completion ring overbooked with %0d headers promised", h, promised[h]));
         end
         if (promised[h] != 0 && resv_hdr[h] + occ_hdr[h] + promised[h] + CplGuard >= cpl_ring_hdr) begin
           tight_promised++;
@@ -686,13 +735,15 @@ module lbn_arbiter_tb;
               r.enq_cycle = cycle;
               // a new TLP of the host means the ingress finished the one before
               if (inc_req[h] != null) begin
-                inc_req[h].incomplete = 1'b0;
+                closing[h] = inc_req[h];
+                ing_arb_close[h] <= 1'b1;
                 inc_req[h] = null;
               end
-              if (c != CLASS_NP && r.entry.data_slots >= 3 &&
-                  $urandom_range(99) < incomplete_pct) begin
+              if (c != CLASS_NP && r.entry.data_slots >= 3 && $urandom_range(
+                      99
+                  ) < incomplete_pct) begin
                 r.incomplete = 1'b1;
-                inc_req[h] = r;
+                inc_req[h]   = r;
               end
               queue[h][c].push_back(r);
               if (c == CLASS_NP) begin
@@ -712,12 +763,28 @@ module lbn_arbiter_tb;
         end
       end
 
+      // an NP times out while it waits, often at the head
+      if (random_expire && late_expire && $urandom_range(63) == 0) begin
+        int h;
+        int k;
+        h = $urandom_range(NumHosts - 1);
+        if (queue[h][CLASS_NP].size() != 0) begin
+          k = $urandom_range(1) ? 0 : $urandom_range(queue[h][CLASS_NP].size() - 1);
+          if (!trk_arb_expired[h][queue[h][CLASS_NP][k].entry.trk_idx]) begin
+            trk_arb_expired[h][queue[h][CLASS_NP][k].entry.trk_idx] = 1'b1;
+            discards_made++;
+            late_expiries++;
+          end
+        end
+      end
+
       // the ingress writes the last beat of an incomplete TLP, the packer ends open TLPs
-      pk_arb_done <= '0;
+      pk_arb_done   <= '0;
       pk_arb_charge <= '0;
       for (int h = 0; h < NumHosts; h++) begin
         if (inc_req[h] != null && $urandom_range(finish_odds) == 0) begin
-          inc_req[h].incomplete = 1'b0;
+          closing[h] = inc_req[h];
+          ing_arb_close[h] <= 1'b1;
           inc_req[h] = null;
         end
         if (pk_open[h] && cycle >= pk_done_at[h]) begin
@@ -954,6 +1021,8 @@ module lbn_arbiter_tb;
       max_wait[h]      = 0;
       wait_start[h]    = -1;
       inc_req[h]       = null;
+      closing[h]       = null;
+      discard_due[h]   = 1'b0;
       pk_open[h]       = 1'b0;
       charged[h]       = 0;
       for (int c = 0; c < NumClasses; c++) begin
@@ -1049,6 +1118,10 @@ module lbn_arbiter_tb;
     next_prompt        = 1'b0;
     discards_seen      = 0;
     discards_made      = 0;
+    late_expiries      = 0;
+    late_expire        = 1'b1;
+    late_sends         = 0;
+    expired_prev       = '0;
     incomplete_pct     = 0;
     traffic_pct        = 25;
     finish_odds        = 63;
@@ -1120,6 +1193,10 @@ module lbn_arbiter_tb;
       fail($sformatf("%0d of %0d expired requests discarded", discards_seen, discards_made));
     end
     $display("mixed traffic: %0d np requests, %0d discarded after expiry", np_made, discards_seen);
+    $display("mixed traffic: %0d expiries of queued requests, %0d met a grant in flight",
+             late_expiries, late_sends);
+    if (late_expiries == 0) fail("no request expired while queued");
+    late_expire = 1'b0;
     check_space_returned("mixed traffic");
     $display("credit refresh: every channel repeated within %0d cycles (bound %0d)", worst_gap,
              RefreshCycles);
@@ -1252,12 +1329,17 @@ module lbn_arbiter_tb;
     quiet = 1'b0;
     pops_seen = 0;
     pops_back_to_back = 0;
+    pops_second_cycle = 0;
     stream_small(0, 4000);
     wait_idle("last credits");
-    $display("last credits: %0d grants, %0d on the cycle after a grant of the same ring",
-             pops_seen, pops_back_to_back);
-    if (pops_back_to_back == 0) begin
-      fail("no back-to-back grant of one ring at its last credits");
+    $display(
+        "last credits: %0d grants, %0d on the cycle after and %0d two cycles after a grant of the same ring",
+        pops_seen, pops_back_to_back, pops_second_cycle);
+    if (pops_back_to_back != 0) begin
+      fail("one ring granted in consecutive cycles");
+    end
+    if (pops_second_cycle == 0) begin
+      fail("no grant of one ring two cycles after the last at its last credits");
     end
 
     // the same ring with ample credits takes a grant nearly every cycle, with the entry behind
@@ -1268,14 +1350,19 @@ module lbn_arbiter_tb;
     repeat (200) @(negedge clk);
     pops_seen = 0;
     pops_back_to_back = 0;
+    pops_second_cycle = 0;
     stream_small(0, 2000);
-    wait_idle("back-to-back");
-    $display("back-to-back: %0d grants in 2000 cycles, %0d on the cycle after the last",
-             pops_seen, pops_back_to_back);
-    if (pops_seen < 1800) begin
-      fail("one ring of small writes granted less than nine cycles in ten");
+    wait_idle("every other cycle");
+    $display(
+        "every other cycle: %0d grants in 2000 cycles, %0d on the cycle after the last, %0d two cycles after",
+        pops_seen, pops_back_to_back, pops_second_cycle);
+    if (pops_back_to_back != 0) begin
+      fail("one ring granted in consecutive cycles");
     end
-    next_prompt = 1'b0;
+    if (pops_seen < 900) begin
+      fail("one ring of small writes granted in less than nine of ten possible cycles");
+    end
+    next_prompt    = 1'b0;
 
     // heads granted before their last beat is stored, under mixed traffic with expiries
     far_ring_hdr   = '{64, 8, 64};
@@ -1286,8 +1373,8 @@ module lbn_arbiter_tb;
     random_expire  = 1'b1;
     traffic_on     = 1'b1;
     repeat (20000) @(negedge clk);
-    traffic_on     = 1'b0;
-    random_expire  = 1'b0;
+    traffic_on    = 1'b0;
+    random_expire = 1'b0;
     wait_idle("cut-through");
     incomplete_pct = 0;
     traffic_pct    = 25;
@@ -1372,8 +1459,8 @@ module lbn_arbiter_tb;
       promised[h] = 0;
     end
     repeat (4) @(negedge clk);
-    $display("promised headers: %0d np requests, %0d cycles near full with credits out",
-             np_made, tight_promised);
+    $display("promised headers: %0d np requests, %0d cycles near full with credits out", np_made,
+             tight_promised);
     check_space_returned("promised headers");
 
     $display("PASS lbn_arbiter_tb");

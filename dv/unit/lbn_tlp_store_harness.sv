@@ -8,6 +8,7 @@ module lbn_tlp_store_harness
     parameter bit IDO_EN = 1'b1,
     parameter int unsigned SEED = 1,
     parameter int PREFETCH = 2,
+    parameter bit POP_REGISTERED = 1'b0,
     parameter int CYCLES = 50000,
     parameter int HOLD_CYCLES = 14000
 ) (
@@ -52,6 +53,7 @@ module lbn_tlp_store_harness
   logic       [NumClasses-1:0]               rd_head_eligible;
   hdr_entry_t [NumClasses-1:0]               rd_head;
   logic       [NumClasses-1:0]               rd_next_valid;
+  logic       [NumClasses-1:0]               rd_next_eligible;
   hdr_entry_t [NumClasses-1:0]               rd_next;
   logic       [NumClasses-1:0]               rd_pop;
   logic                                      rd_data_req;
@@ -109,8 +111,9 @@ module lbn_tlp_store_harness
         .empty           (empty)
     );
 
-    assign rd_next_valid = '0;
-    assign rd_next       = '0;
+    assign rd_next_valid    = '0;
+    assign rd_next_eligible = '0;
+    assign rd_next          = '0;
   end else begin : g_core
     // the cut-through ports are driven by the ingress, here every TLP is committed whole
     /* verilator lint_off UNUSEDSIGNAL */
@@ -123,83 +126,86 @@ module lbn_tlp_store_harness
     /* verilator lint_on UNUSEDSIGNAL */
 
     lbn_tlp_store_core #(
-        .HDR_DEPTH (HDR_DEPTH),
-        .DATA_SLOTS(DATA_SLOTS),
-        .RO_EN     (RO_EN),
-        .IDO_EN    (IDO_EN),
-        .PREFETCH  (PREFETCH)
+        .HDR_DEPTH     (HDR_DEPTH),
+        .DATA_SLOTS    (DATA_SLOTS),
+        .RO_EN         (RO_EN),
+        .IDO_EN        (IDO_EN),
+        .PREFETCH      (PREFETCH),
+        .POP_REGISTERED(POP_REGISTERED)
     ) u_dut (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .cfg_ring        (cfg_ring),
-        .cfg_apply       (cfg_apply),
-        .flush           (flush),
-        .flush_all       (flush_all),
-        .wr_data_valid   (wr_data_valid),
-        .wr_data_class   (wr_data_class),
-        .wr_data_count   (wr_data_count),
-        .wr_data         (wr_data),
-        .wr_hdr_valid    (wr_hdr_valid),
-        .wr_hdr          (wr_hdr),
-        .wr_abort        (wr_abort),
-        .wr_hdr_open     (1'b0),
-        .wr_close        (1'b0),
-        .wr_nullify      (1'b0),
-        .wr_discarded    (discarded),
-        .free_hdr        (free_hdr),
-        .free_data       (free_data),
-        .rd_head_valid   (rd_head_valid),
-        .rd_head_eligible(rd_head_eligible),
-        .rd_head_complete(head_complete),
-        .rd_open_writing (open_writing),
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_ring         (cfg_ring),
+        .cfg_apply        (cfg_apply),
+        .flush            (flush),
+        .flush_all        (flush_all),
+        .wr_data_valid    (wr_data_valid),
+        .wr_data_class    (wr_data_class),
+        .wr_data_count    (wr_data_count),
+        .wr_data          (wr_data),
+        .wr_hdr_valid     (wr_hdr_valid),
+        .wr_hdr           (wr_hdr),
+        .wr_abort         (wr_abort),
+        .wr_hdr_open      (1'b0),
+        .wr_close         (1'b0),
+        .wr_nullify       (1'b0),
+        .wr_discarded     (discarded),
+        .free_hdr         (free_hdr),
+        .free_data        (free_data),
+        .rd_head_valid    (rd_head_valid),
+        .rd_head_eligible (rd_head_eligible),
+        .rd_head_complete (head_complete),
+        .rd_open_writing  (open_writing),
         .rd_open_nullified(open_nullified),
-        .rd_open_written (open_written),
-        .rd_head         (rd_head),
-        .rd_next_valid   (rd_next_valid),
-        .rd_next         (rd_next),
-        .rd_pop          (rd_pop),
-        .rd_data_req     (rd_data_req),
-        .rd_data_class   (rd_data_class),
-        .rd_data_ptr     (rd_data_ptr),
-        .rd_data_count   (rd_data_count),
-        .rd_data_valid   (rd_data_valid),
-        .rd_data         (rd_data),
-        .rd_release      (rd_release),
-        .rd_release_hdrs (2'd1),
-        .rd_release_class(rd_release_class),
-        .rd_release_slots(rd_release_slots),
-        .rel_valid       (rel_valid),
-        .rel_hdrs        (rel_hdrs),
-        .rel_class       (rel_class),
-        .rel_slots       (rel_slots),
-        .empty           (empty)
+        .rd_open_written  (open_written),
+        .rd_head          (rd_head),
+        .rd_next_valid    (rd_next_valid),
+        .rd_next_eligible (rd_next_eligible),
+        .rd_next          (rd_next),
+        .rd_pop           (rd_pop),
+        .rd_data_req      (rd_data_req),
+        .rd_data_class    (rd_data_class),
+        .rd_data_ptr      (rd_data_ptr),
+        .rd_data_count    (rd_data_count),
+        .rd_data_valid    (rd_data_valid),
+        .rd_data          (rd_data),
+        .rd_release       (rd_release),
+        .rd_release_hdrs  (2'd1),
+        .rd_release_class (rd_release_class),
+        .rd_release_slots (rd_release_slots),
+        .rel_valid        (rel_valid),
+        .rel_hdrs         (rel_hdrs),
+        .rel_class        (rel_class),
+        .rel_slots        (rel_slots),
+        .empty            (empty)
     );
   end
 
   // reference model, written from the store rules
-  int                 hdr_size         [NumClasses];
-  int                 data_size        [NumClasses];
-  int                 hdr_used         [NumClasses];
-  int                 data_used        [NumClasses];
-  int                 spec_slots       [NumClasses];
-  int                 commit_tail      [NumClasses];
-  int                 spec_tail        [NumClasses];
-  int                 pop_tail         [NumClasses];
-  tlp_c               committed        [NumClasses] [$];
-  tlp_c               popped           [NumClasses] [$];
+  int                 hdr_size                     [NumClasses];
+  int                 data_size                    [NumClasses];
+  int                 hdr_used                     [NumClasses];
+  int                 data_used                    [NumClasses];
+  int                 spec_slots                   [NumClasses];
+  int                 commit_tail                  [NumClasses];
+  int                 spec_tail                    [NumClasses];
+  int                 pop_tail                     [NumClasses];
+  tlp_c               committed                    [NumClasses] [$];
+  tlp_c               popped                       [NumClasses] [$];
   longint             posted_committed;
   longint             posted_popped;
-  int                 ido_pending      [ NumHashes];
-  read_expect_t       reads            [         $];
+  int                 ido_pending                  [ NumHashes];
+  read_expect_t       reads                        [         $];
   longint             cycle;
   longint             quiet_until;
   bit                 expect_rel;
   logic         [1:0] expect_rel_class;
   int                 expect_rel_slots;
-  bit                 expect_head      [NumClasses];
-  int                 head_lag         [NumClasses];
+  bit                 expect_head                  [NumClasses];
+  int                 head_lag                     [NumClasses];
   int                 max_head_lag;
   longint             last_pop_cycle;
+  int                 last_pop_class;
 
   // writer
   tlp_c               current;
@@ -208,11 +214,13 @@ module lbn_tlp_store_harness
   int                 abort_at;
 
   // statistics
-  int                 pops             [NumClasses];
+  int                 pops                         [NumClasses];
   int                 commits;
   int                 aborts;
   int                 data_checks;
   int                 next_checks;
+  int                 fold_checks;
+  int                 fold_passes;
   int                 alias_waits;
   longint             max_behind;
   int                 ro_passes;
@@ -224,7 +232,7 @@ module lbn_tlp_store_harness
   int                 full_flushes;
   int                 full_flushes_with_popped = 0;
   int                 applies;
-  int                 lane_seen        [         4];
+  int                 lane_seen                    [         4];
   bit                 hold_ordered;
 
   task automatic fail(input string reason);
@@ -297,12 +305,12 @@ module lbn_tlp_store_harness
   function automatic void model_flush();
     if (popped[0].size() + popped[1].size() + popped[2].size() != 0) flushes_with_popped++;
     for (int c = 0; c < NumClasses; c++) begin
-      hdr_used[c] = popped[c].size();
+      hdr_used[c]  = popped[c].size();
       data_used[c] = 0;
       foreach (popped[c][i]) data_used[c] += popped[c][i].slots.size();
-      spec_slots[c] = 0;
+      spec_slots[c]  = 0;
       commit_tail[c] = pop_tail[c];
-      spec_tail[c] = pop_tail[c];
+      spec_tail[c]   = pop_tail[c];
       committed[c].delete();
       expect_head[c] = 0;
       head_lag[c] = 0;
@@ -362,6 +370,54 @@ module lbn_tlp_store_harness
     rd_release_slots <= '0;
   endtask
 
+  // eligibility shown for an entry against the model, a stamp a full window behind may look
+  // pending
+  task automatic check_eligible(input int c, input tlp_c t, input logic shown, input string what);
+    bit by_attr;
+    bit model_ok;
+    model_ok = model_eligible(c, t, by_attr);
+    if (shown && !model_ok) begin
+      fail($sformatf(
+           "class %0d %s eligible ahead of posted stamp %0d popped %0d",
+           c,
+           what,
+           t.stamp,
+           posted_popped
+           ));
+    end
+    if (!shown && model_ok && (by_attr || (posted_popped - t.stamp < 1024))) begin
+      fail($sformatf(
+           "class %0d %s not eligible, stamp %0d popped %0d", c, what, t.stamp, posted_popped));
+    end
+  endtask
+
+  // With a registered pop the store shows the eligibility after the pop in the cycle of the pop.
+  // The model has popped already, so the popped class shows its new head as the entry behind.
+  task automatic check_fold(input int popped_class);
+    bit young;
+    // a posted commit of this cycle is younger than every entry shown and not in the store yet
+    young = wr_hdr_valid && (wr_hdr.tlp_class == CLASS_P);
+    if (young) ido_pending[wr_hdr.ido_hash]--;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (c == popped_class) begin
+        if (rd_next_valid[c] && committed[c].size() != 0) begin
+          check_eligible(c, committed[c][0], rd_next_eligible[c], "entry behind a popped head");
+          fold_checks++;
+        end
+      end else if (rd_head_valid[c] && committed[c].size() != 0) begin
+        bit by_attr;
+        if (model_eligible(
+                c, committed[c][0], by_attr
+            ) && !by_attr && (committed[c][0].stamp == posted_popped)) begin
+          fold_passes++;
+        end
+        check_eligible(c, committed[c][0], rd_head_eligible[c], "head beside a pop");
+        fold_checks++;
+      end
+    end
+    if (young) ido_pending[wr_hdr.ido_hash]++;
+  endtask
+
   // outputs after the last edge against the model
   task automatic check_outputs();
     bit due_found;
@@ -387,9 +443,12 @@ module lbn_tlp_store_harness
         end
         if (rd_next_valid[c]) begin
           next_checks++;
-          if (committed[c].size() < 2) fail($sformatf("class %0d next valid behind a lone head", c));
+          if (committed[c].size() < 2)
+            fail($sformatf("class %0d next valid behind a lone head", c));
           else if (rd_next[c] !== committed[c][1].entry) begin
             fail($sformatf("class %0d next %h, expected %h", c, rd_next[c], committed[c][1].entry));
+          end else begin
+            check_eligible(c, committed[c][1], rd_next_eligible[c], "next");
           end
         end
         model_ok = model_eligible(c, t, by_attr);
@@ -559,6 +618,8 @@ module lbn_tlp_store_harness
     for (int c = 0; c < NumClasses; c++) begin
       if (rd_head_valid[c] && rd_head_eligible[c]) begin
         if (phase == 1 && hold_ordered && c != CLASS_P) continue;
+        // a registered pop leaves the ring alone in the next cycle, as the arbiter does
+        if (POP_REGISTERED && (last_pop_class == c) && (last_pop_cycle == cycle - 1)) continue;
         candidates.push_back(c);
       end
     end
@@ -582,6 +643,7 @@ module lbn_tlp_store_harness
       end
       pops[c]++;
       last_pop_cycle = cycle;
+      last_pop_class = c;
     end
 
     // data read of a popped tlp, in chunks or at a random offset
@@ -664,6 +726,8 @@ module lbn_tlp_store_harness
       @(negedge clk);
       cycle++;
       drive_idle();
+      // a registered pop is still on its port until the idle values land
+      if (POP_REGISTERED) #1;
       check_outputs();
 
       // phase 1 holds NP and Cpl back while posted traffic wraps the stamps
@@ -710,6 +774,12 @@ module lbn_tlp_store_harness
 
       writer_step(phase);
       reader_step(phase);
+      if (POP_REGISTERED) begin
+        #1;
+        for (int c = 0; c < NumClasses; c++) begin
+          if (rd_pop[c]) check_fold(c);
+        end
+      end
     end
 
     if (data_checks < 1000 || commits < 2000 || aborts < 20) fail("too little traffic");
@@ -725,14 +795,20 @@ module lbn_tlp_store_harness
     if (flushes_with_popped == 0) fail("no flush met a popped entry still to be released");
     for (int k = 0; k < 4; k++) if (lane_seen[k] == 0) fail("a write alignment never seen");
     if (PREFETCH > 2 && next_checks < 1000) fail("the entry behind the head was rarely shown");
+    if (POP_REGISTERED && (fold_checks < 1000 || fold_passes == 0)) begin
+      fail("the eligibility after a pop was rarely checked");
+    end
     $display("%s: commits %0d aborts %0d pops %0d/%0d/%0d reads %0d ro %0d ido %0d", NAME, commits,
              aborts, pops[0], pops[1], pops[2], data_checks, ro_passes, ido_passes);
     $display("%s: resets %0d flushes %0d applies %0d head lag max %0d alias waits %0d behind %0d",
              NAME, resets, flushes, applies, max_head_lag, alias_waits, max_behind);
     $display("%s: prefetch %0d, entry behind the head checked %0d times", NAME, PREFETCH,
              next_checks);
-    $display("%s: %0d flushes with popped entries still to be released", NAME,
-             flushes_with_popped);
+    if (POP_REGISTERED) begin
+      $display("%s: registered pop, %0d checks beside a pop, %0d heads released by it", NAME,
+               fold_checks, fold_passes);
+    end
+    $display("%s: %0d flushes with popped entries still to be released", NAME, flushes_with_popped);
     $display("%s: %0d full flushes, %0d with popped entries", NAME, full_flushes,
              full_flushes_with_popped);
     done = 1'b1;

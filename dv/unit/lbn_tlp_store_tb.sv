@@ -8,7 +8,7 @@ module lbn_tlp_store_tb;
   localparam int WatchdogCycles = 400000;
 
   logic       clk;
-  logic [4:0] done;
+  logic [5:0] done;
   int         cycles;
 
   initial begin
@@ -69,6 +69,18 @@ module lbn_tlp_store_tb;
   ) u_ingress_prefetch (
       .clk (clk),
       .done(done[4])
+  );
+
+  lbn_tlp_store_harness #(
+      .NAME          ("ingress_registered_pop"),
+      .HDR_DEPTH     (IngHdrDepth),
+      .DATA_SLOTS    (IngDataSlots),
+      .PREFETCH      (IngPrefetch),
+      .POP_REGISTERED(1'b1),
+      .SEED          (32'd67)
+  ) u_ingress_registered (
+      .clk (clk),
+      .done(done[5])
   );
 
   initial begin
