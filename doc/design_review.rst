@@ -501,3 +501,46 @@ any of its RTL was written.
        queue, and only sweeps of live entries stay in the ordered queue.
      - tracker unit test far-loss cases and checker ``a_end_bound``; no case
        quarantines 511 entries before a loss
+
+Registered grant loop
+---------------------
+
+The change that registers the arbiter's pop and reads the eligibility of every
+ring's head and next entry one cycle ahead of the decision was reviewed before
+its RTL from the specification and the change alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A cut-through write granted while open is popped one cycle after the
+       decision, and the packer builds its first segment in that cycle. The
+       review held that ``rd_open_written`` would still describe the open
+       entry popped before, so the segment would carry slots never written.
+     - high
+     - Not changed. ``rd_open_written`` is the written count of the open
+       entry itself, loaded at its open commit and advanced by its writes,
+       and never follows a pop. Only the two flags followed the pop, and in
+       the cycle of an open pop the store now shows writing high and
+       nullified low.
+     - store checker ``a_open_pop_writing``; top-level tests
+       ``cut_last_credits`` and ``perf_cut``
+   * - G2
+     - With the expired bit read only one cycle ahead, an NP whose entry
+       the tracker moves to EXPIRED in the cycle before the decision is
+       granted as a send. The tracker ignores a grant of an EXPIRED entry,
+       so the entry and its completion reservation leak.
+     - high
+     - The arbiter keeps a copy of every expired bit from the previous
+       cycle. When an entry of a host turned expired since the checks, no
+       NP of that host is sent in the decision cycle. The window is one
+       cycle again, as before the change.
+     - arbiter checker ``a_np_sent_live`` (bit clear in the checks and in
+       the decision cycle); arbiter unit test with NPs that expire while
+       queued, most at the head

@@ -62,12 +62,15 @@ Arbiter
 
 A head is granted when all of these hold:
 
-* the store shows it valid and eligible,
-* ``hs_ctrl[h].up`` is high and ``hs_ctrl[h].arb_hold[c]`` is low for its class c,
+* the store shows it valid, and it was shown eligible in the cycle before,
+* ``hs_ctrl[h].up`` is high, ``hs_ctrl[h].ing_flush`` is low and
+  ``hs_ctrl[h].arb_hold[c]`` is low for its class c,
+* its ring was not granted in the previous cycle,
 * at least one header credit and ``data_slots`` data credits are available after
-  the grant of the previous cycle,
+  the grants not yet counted,
 * for an NP, the completion space covers its worst-case completions less the
-  header taken at ingress, after the reservation of the previous cycle.
+  header taken at ingress, after the reservations not yet counted,
+* no ``link_reset`` in the decision cycle.
 
 Hosts are served by deficit round robin. A host with a positive deficit is served
 in turn, one TLP per turn, and is charged its header and data slots. When every
@@ -81,41 +84,85 @@ far credits gets less than its share. A host whose eligible head has
 waited ``cfg_starve_bound`` cycles is served ahead of the round (0 disables the
 bound). Classes within a host are served round robin.
 
-The arbiter is pipelined in two stages. Each ingress store shows the head of
-every ring and the entry behind it (``st_arb_next``). The first stage checks both
-entries of every ring and registers the outcome with their cost in slots, their
-expired bits and the completion need of each NP. The head is checked against the
-link credits less the grant of the previous cycle, because the credit manager
-counts a grant only from the second cycle after the decision. The entry behind
-the head is checked for the case that the head is granted in this cycle, so the
-cost of the head is subtracted as well. The same holds for the completion space of
-an NP, where the entry behind the head must fit together with the head's
-reservation. Two grants therefore never pass the same stale credit count.
+The arbiter is pipelined in two stages, and its decision reads flops only.
 
-The second stage picks the class and host and updates the deficits. For every
-ring it takes the registered outcome of the head, or that of the entry behind
-the head when the ring was popped in the previous cycle. The pop
-(``arb_st_pop``) leaves in the decision cycle, so the store shows the entry
-behind the head as the new head in the next cycle, and one ring can be granted
-in consecutive cycles. The other outputs are registered. The second stage also
-requires the head to be valid and eligible, ``hs_ctrl[h].up`` high,
-``arb_hold`` low and a header credit available in the same cycle, so a credit
-cleared by re-initialization or a hold is honoured at once. A head that was not
-checked in the previous cycle, such as the first commit to an empty ring or a
-head that follows a pop before the entry behind it was shown, can be granted one
-cycle after it appears. The pop is the one combinational output and drives the
-head flops and posted counts of the store, so the path from the decision
-through the store's head multiplexer must meet 533 MHz. The packer sees the grant in the cycle after the decision, and the output register
-holds the next grant while the packer works on the current TLP.
+.. list-table:: Arbiter pipeline, decision in cycle t
+   :header-rows: 1
 
-The expired bit of the NP head is read again in the decision cycle. When it
-differs from the registered copy for a host with an NP candidate, no grant is
-made in that cycle and the decision is taken again on the new value.
+   * - Cycle
+     - Stage
+     - Reads
+     - Result
+   * - t-1
+     - checks
+     - head and next entry of every ring with their eligibility, link credits,
+       expired bits of the NP head and next, grant of cycle t-2
+     - per ring and entry: send, discard, cost, refill cost, completion need
+   * - t
+     - decision
+     - registered checks, pop register, store head flops, ``hs_ctrl``,
+       ``cm_arb_hdr_avail``, ``cm_arb_cpl_*_avail``, deficits, pointers, open
+       flags, ``ing_arb_close``, ``ing_arb_nullify``, ``link_reset``
+     - grant outputs and the pop register
+   * - t+1
+     - outputs
+     - \-
+     - ``arb_st_pop``, ``arb_pk_*``, ``arb_cm_*``, ``arb_trk_grant_*``
+   * - t+2
+     - discard
+     - \-
+     - ``arb_trk_discard_*``
+
+Each ingress store shows the head of every ring and the entry behind it
+(``st_arb_next``) with the eligibility of both. The store pops in the cycle
+after the decision, so in cycle t-1 it still shows a TLP granted in t-2 as the
+head of its ring. A ring granted in cycle t-1 is not granted in t, so a ring
+can be granted every second cycle while one grant per cycle across all rings
+stays. In cycle t the decision takes the registered outcome of the entry behind
+the head for a ring granted in t-2, and that of the head otherwise. Either way
+the entry is the store's head in cycle t, and the granted entry, its
+completeness and its validity are read from the head flops of the store.
+
+The credit manager counts a grant from the second cycle after the decision, so
+the checks of cycle t-1 see credits that hold every grant up to t-3. The grant
+of t-2 is subtracted with its class and slots as recorded, whatever the expired
+bit of its entry says by then. The grant of t-1 is never of the same ring. The
+completion space is compared in the decision cycle, where it holds every
+reservation up to t-2, so the need of the candidate alone is compared. The
+decision also requires a header credit in cycle t, so a credit cleared by
+re-initialization or a mute is honoured at once.
+
+The store shows eligibility with the P pop of the same cycle counted, so an NP
+or Cpl that waited only for a P granted in t-2 is granted in t at the earliest,
+two cycles after the P. Eligibility never goes back before the pop, so a
+registered eligibility is never too optimistic.
+
+A head that was not checked in the previous cycle, such as the first commit to
+an empty ring or a head that follows a pop before the entry behind it was shown,
+can be granted one cycle after it appears. The packer sees the grant in the
+cycle after the decision, together with the pop, and the output register holds
+the next grant while the packer works on the current TLP.
+
+The expired bit of the NP head and of the entry behind it is read in the checks
+through the NP index and registered with them. The decision also compares the
+expired bits of every tracker entry with their copy of the previous cycle. When
+an entry of a host turned expired since the checks, no NP of that host is sent
+in that cycle, so a grant never reaches the tracker for an entry that was
+expired in the decision cycle. The decision still compares the NP index of the
+chosen entry with the store's NP head.
+
+A flush would empty a ring before the pop arrives, so no grant is made to a
+host in a cycle of its ``hs_ctrl.ing_flush``, and none at all in a cycle of
+``link_reset``. The pop of the previous decision then arrives together with the
+flush, which the store handles as a pop before the flush.
 
 A head that the ingress is still writing (``st_arb_head_complete`` low) is
 checked like any other and its grant spends credits for the whole TLP, but it
-goes only when no complete head of any host can go in that cycle and its host
-has no open TLP. Its grant sets the host's open flag (``arb_open``) with its
+goes only when no complete head of any host can go in that cycle, its host
+has no open TLP and the ingress neither closes nor nullifies the host's open TLP
+in that cycle (``ing_arb_close``, ``ing_arb_nullify``). The store settles such
+an end before the pop arrives, and the grant would otherwise reach the packer
+for an entry that the store no longer shows as open. Its grant sets the host's open flag (``arb_open``) with its
 class and carries ``arb_pk_incomplete``. While the flag is set, nothing more of
 that ring is granted, so segments of one ring leave in ring order, and no
 second incomplete head of the host is granted. The packer clears the flag with
@@ -127,7 +174,10 @@ of a host from its deficit.
 
 An NP whose ``trk_arb_expired`` bit is set is popped without credits and passed
 to the packer with ``arb_pk_discard``. ``arb_trk_discard_*`` reports it to the
-tracker and ``arb_hs_granted`` stays low.
+tracker one cycle later, from a register of its own, and ``arb_hs_granted``
+stays low. A discard held in that register in a cycle of
+``hs_ctrl[h].local_down`` is dropped, because the tracker clears the host in
+that cycle and a later discard would carry its new generation.
 
 Worst-case completion reservation
 ---------------------------------
@@ -230,7 +280,7 @@ reach the link rate.
 
 The transmit side carries more than one host needs. The ingress port takes one
 256-bit beat per cycle, that is a 256-byte write every eight cycles (136 Gb/s).
-One ring can be granted in every cycle, and the packer fills 100 % of the slots
+One ring can be granted in every second cycle, and the packer fills 100 % of the slots
 with back-to-back 256-byte writes. The ingress P ring frees a TLP's credits when
 the packer has read it, which does not wait for the far die.
 
@@ -265,18 +315,20 @@ in the packer together, and the marker must leave first.
    * - packing efficiency, same with 3 DW headers
      - 99.853 % (6800 slots in 454 flits, the loss is the last flit)
    * - DRR shares, quanta 18, 36, 54 and 72 slots
-     - 10.1 %, 20.1 %, 30.0 % and 39.8 % of granted slots
+     - 10.1 %, 20.0 %, 30.0 % and 39.9 % of granted slots
    * - longest wait against a quantum of 4095, bound 40 cycles
      - 44 cycles
    * - one ring of posted writes of 1 to 8 DW, ample credits, entry behind the head always shown
-     - 2006 grants in 2000 cycles, every grant on the cycle after the previous one
+     - 1007 grants in 2000 cycles, 1006 of them two cycles after the previous one, none on the next cycle
    * - the same ring on 5 header and 20 data credits, released 5 to 60 cycles after use
-     - 273 grants, 121 of them back to back, no credit overrun
+     - 287 grants, 164 of them two cycles after the previous one, no credit overrun
+   * - mixed traffic with NPs that expire while queued, often at the head
+     - 421 such expiries, 6 of them met a grant already decided, no NP sent that was expired in its decision cycle
    * - completions held on rings of 96 headers, NP header credits given as the ingress gives them
      - no ring booked beyond its size, a ring within two headers of full with credits out for 5834 host cycles
    * - longest interval between updates of one channel, header taken every 4 cycles
      - 52 cycles (bound 64)
    * - incomplete heads among slow mixed traffic with expiries
-     - 288 open grants, no grant of a ring behind its open TLP and no second open TLP of a host
+     - 300 open grants, no grant of a ring behind its open TLP and no second open TLP of a host
    * - DRR with host 0 charged one slot every 4 cycles, equal quanta
      - host 0 granted 16344 and charged 4999 slots, the other hosts 21318 each

@@ -287,6 +287,13 @@ it. ``rd_head_complete`` is low while the head is the open entry.
 last entry popped while open: still being written with that many data slots
 stored, ended by a nullify (or by a flush while it was being written), or
 neither once it closed. They hold until the next open entry is popped.
+With ``POP_REGISTERED`` set (the ingress store) the reader sees a grant in the
+cycle of its pop, so in the cycle that pops an open entry ``rd_open_writing``
+is already high and ``rd_open_nullified`` low. ``rd_open_written`` always
+belongs to the open entry, because it is loaded at the open commit and
+advanced by each write of that entry. The pop of an open entry never comes in
+the cycle after its ``wr_close`` or ``wr_nullify``, because the arbiter grants
+no incomplete head in the cycle of its end.
 
 Read side
 ~~~~~~~~~
@@ -294,8 +301,8 @@ Read side
 Each ring prefetches up to ``PREFETCH`` entries into flops, four in the
 ingress store and two in the egress store. ``rd_head`` is the oldest, with
 ``rd_head_valid`` and ``rd_head_eligible``. ``rd_next`` is the entry behind it,
-valid with ``rd_next_valid`` when both are in flops, and it is the head in the
-cycle after ``rd_pop``. A refill reaches the flops three cycles after the pop
+valid with ``rd_next_valid`` when both are in flops and eligible with
+``rd_next_eligible``, and it is the head in the cycle after ``rd_pop``. A refill reaches the flops three cycles after the pop
 that made room for it, so four entries let a ring with a backlog be popped in
 every cycle. ``lbn_tlp_store_core`` has the ``rd_next`` outputs, and
 ``lbn_tlp_store`` is the two-entry wrapper without them that the egress uses.
@@ -327,7 +334,17 @@ or larger than the number of P entries still queued. It is also eligible when
 ``RO_EN`` and ``ro`` are set on a completion, or when ``IDO_EN`` and ``ido``
 are set and the IDO filter counter at ``ido_hash`` is zero. The filter has 16
 counters of queued P entries, indexed by the P entry's ``ido_hash``. P heads
-are always eligible and each ring is FIFO.
+are always eligible and each ring is FIFO. The entry behind the head is judged
+by the same rules.
+
+The ingress store is built with ``POP_REGISTERED``, because its pop comes from
+the arbiter's pop register. The eligibility it shows then counts the P pop of
+the same cycle, both in the P pop count and in the IDO counter of the popped
+entry's hash, so an NP or Cpl that waited only for that P is shown eligible in
+the cycle of the pop. A P commit of the same cycle is not counted, because it
+is younger than every queued entry. A ring is then never popped in two
+consecutive cycles, and a pop never comes in the cycle after a partition
+change, a flush or a ``flush_all``.
 
 Once a head has been found in order, it stays eligible until popped. If more
 than about a thousand P TLPs pass an entry that is still behind the head of its
@@ -338,9 +355,12 @@ never violated by this, only delayed.
 Verification
 ------------
 
-The store testbench (``dv/unit/lbn_tlp_store_tb.sv``) runs five stores at once:
-ingress sizes with two and with four prefetched entries, egress sizes (640 and
-1024) with two seeds, and a build without RO and IDO. A reference model written
+The store testbench (``dv/unit/lbn_tlp_store_tb.sv``) runs six stores at once:
+ingress sizes with two and with four prefetched entries, the ingress store with
+``POP_REGISTERED``, egress sizes (640 and 1024) with two seeds, and a build
+without RO and IDO. For the registered pop it also checks, in the cycle of each
+pop, the eligibility of the other heads and of the entry behind the popped one
+against the model after the pop. A reference model written
 from the rules above checks every head, the entry behind it, its eligibility,
 the free counts, the empty flag, every data read and every release report.
 Traffic has random classes and sizes, aborts (alone and with a write), commits
