@@ -202,6 +202,11 @@ flits, NOP flits and bubbles may cost at most 3.9%.
    * - total
      - 43.2 (45.2 for completions)
 
+The queue head of a TLP committed in cycle c is visible in c+1. The arbiter
+checks it in c+1, decides in c+2 and presents it to the packer in c+3. The pop
+to the store and the discard to the tracker leave from registers beside that
+path and add no cycle to it.
+
 At a flit error rate of 1e-4 each error costs about one round trip of replayed
 flits, about 35 flits at a 200 ns round trip, a goodput loss near 0.35%.
 
@@ -280,12 +285,15 @@ complete head of any host is eligible and its host has no open TLP in the
 packer, so each host has at most one incomplete TLP open at a time. No later
 TLP of a ring is granted while that ring has an open TLP, so the segments of
 one ring reach the far die in allocation order. An NP or Cpl stamped behind
-an open P becomes eligible at that P's grant. The starvation bound applies to
+an open P becomes eligible when that P is popped, one cycle after its grant,
+and can be granted one cycle later. The starvation bound applies to
 complete heads. Ordering, credits and completion
 space are checked at grant exactly as for a complete TLP, and the grant
 consumes the far die's header and data credits for the whole TLP. Grants still
 in flight count against the credit and completion-space checks of the next
-grant, so one ring can be granted on consecutive cycles.
+grant. The pop reaches the store from a register, so a ring granted in one
+cycle is not granted in the next, while one grant per cycle across all rings
+stays.
 
 Packer and flit format
 ~~~~~~~~~~~~~~~~~~~~~~
