@@ -703,6 +703,77 @@ and the mux to ``out_slots_q``, keeps 18.1 ps at WC, and the worst path from a
 ``lbn_tlp_store`` at its header tile write data is -10.0 ps in the unit run,
 at a port with the 40 ps minimum input delay, and is left to hold repair.
 
+Registered grant loop
+~~~~~~~~~~~~~~~~~~~~~
+
+After the arbiter's pop was registered and the eligibility of every ring's
+head and next entry moved into the arbiter's first stage, the arbiter and the
+ingress store were synthesized again on the sources of that change on
+21 December 2026, one run at a time on two cores while the machine's load
+average stayed between 27 and 35. ``lbn_tlp_store_core`` was built with the
+ingress parameters (``make synth UNIT=lbn_tlp_store_core NUM_CORES=2
+VERILOG_TOP_PARAMS="PREFETCH 4 POP_REGISTERED 1"``), and the arbiter with
+``make synth UNIT=lbn_arbiter NUM_CORES=2``. The synthesis check reported no
+problem in either run. The full top was not synthesized again.
+
+.. list-table:: Post-synthesis timing after the registered grant loop (``make synth UNIT=<module>``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``lbn_arbiter``
+     - 26,547
+     - 0
+     - 3,506
+     - 441.8
+     - -0.0
+     - 1184.5
+     - 694.0
+   * - ``lbn_tlp_store_core`` (ingress parameters)
+     - 31,720
+     - 11
+     - 6,933
+     - 575.9
+     - -105.6
+     - 1253.9
+     - 347.6
+
+The arbiter's worst internal path runs from ``popped_q`` through the decision
+to ``deficit_q`` and keeps 441.8 ps. The earlier port failure from
+``cm_arb_cpl_hdr_avail`` to ``arb_st_pop`` (-401.3 ps) is gone, because the pop
+now leaves from a register. The worst port path (six ``deficit_q`` endpoints
+at -0.0 ps) starts at ``trk_arb_expired`` and runs through the 512-input
+reduction that finds an expiry since the checks, then through the decision.
+In the unit run the port carries 560 ps of input delay. In the full top the
+bits are decodes of the tracker's state flops, which arrive a few gates after
+the clock.
+
+The store's four failing port paths (-105.6 to -86.2 ps) run from ``rd_pop``
+to ``rd_head_eligible`` and ``rd_next_eligible``, the posted pop folded into
+the order and IDO checks. In the unit run both ends carry the 560 ps port
+budget, which leaves 755 ps for the logic. In the full top ``rd_pop`` comes
+from the arbiter's pop register and the eligibility ends in one gate of the
+arbiter's first-stage check before ``send_q``. Every path from ``rd_pop`` into
+the store's own flops keeps more than 87 ps with the port budget.
+
+The loop of the full top (the ingress store's ordering check through the class
+and host round robin back into the ordering tables, -966.2 ps in 72 cells)
+is cut in three places: the eligibility ends in the arbiter's first-stage
+registers, the decision reads flops only, and the pop reaches the stores from
+a register. No store's state depends on another host's head in the same cycle.
+This is reasoned from the unit runs above, which cut the loop at their ports.
+It was not measured in the full top. The discard index now reaches the
+tracker from a register of its own, one cycle after the grant, and no longer
+shares its flops with the grant index and the packer entry. Whether the
+tracker's own path from that register (-149.6 ps before) now meets was not
+measured either.
+
 The other units were not synthesized again, among them ``lbn_cpl_tracker``
 and ``lbn_trk_host``, which have changed since. Their figures below are from an
 earlier landing, before the cut-through data path, and are kept for reference.
