@@ -518,7 +518,7 @@ their RTL from the specification and the change alone.
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - T1
      - The far die kept the retrain bit of its last good flit through a
        retrain. After a request that the far die took, both dies go down with
        that bit set. A second request made as soon as the link is back puts the
@@ -534,7 +534,7 @@ their RTL from the specification and the change alone.
      - ``lbn_link_tx_tb`` (request at once after a retrain in which the far
        die's last good flit carried the bit, and the held-bit phase, one
        request per link period); ``retrain_far_bit``
-   * - R2
+   * - T2
      - A LINK_CTRL.RETRAIN write and another retrain trigger in the same
        cycle. The change opened the request from LINK_UP at the write, so the
        request could open after the link had gone down and leave in the first
