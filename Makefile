@@ -8,7 +8,7 @@ TOP       := lbn_d2d
 BUILDS    := lbn_d2d lbn_d2d_no_lane_repair lbn_d2d_no_firewall lbn_d2d_no_ido lbn_d2d_no_ro lbn_d2d_minimal
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all lint elab test perf model mutants formal coverage synth pnr clean
+.PHONY: all lint elab test perf model mutants formal coverage synth pnr gls clean
 
 all: lint elab test
 
@@ -72,7 +72,16 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/pnr finish >$(BUILD)/pnr/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/pnr/$(UNIT).log; exit 1; }
 	@$(ORFS) WORK_HOME=$(abspath $(BUILD))/pnr LBN_STAGE=6_final $(ORFS_REPORT) >>$(BUILD)/pnr/$(UNIT).log 2>&1 || { tail -30 $(BUILD)/pnr/$(UNIT).log; exit 1; }
-	@cat $(BUILD)/pnr/reports/asap7/$(UNIT)/base/lbn_timing_6_final.rpt
+	@python3 syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+# reset check of the synthesized netlist of make synth or make pnr, outside ci
+GLS_NETLIST ?= $(firstword $(wildcard $(BUILD)/syn/results/asap7/$(UNIT)/base/1_2_yosys.v \
+                 $(BUILD)/pnr/results/asap7/$(UNIT)/base/1_2_yosys.v) \
+                 $(BUILD)/syn/results/asap7/$(UNIT)/base/1_2_yosys.v)
+
+gls:
+	@python3 syn/gls_reset.py $(GLS_NETLIST) $(UNIT) $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+	  $(BUILD)/gls/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -136,10 +136,11 @@ Both clock ports of ``lbn_ram_1r1w`` are given ``clk_core``. Every other unit
 runs on ``clk_core``.
 
 Every input and output port has a maximum and a minimum delay relative to the
-clock of its domain. On the top, ports named ``phy_tx_*`` belong to
-``clk_tx``, ports named ``phy_rx_*`` belong to ``clk_rx``, and all other ports
-belong to ``clk_core``. In a two-clock unit, ports named ``rd_*`` or ``dst_*``
-belong to the second clock.
+clock of its domain, taken from the port budgets of the interface
+specification (Clocks and resets, Port timing). On the top, ports named
+``phy_tx_*`` belong to ``clk_tx``, ports named ``phy_rx_*`` belong to
+``clk_rx``, and all other ports belong to ``clk_core``. In a two-clock unit,
+ports named ``rd_*`` or ``dst_*`` belong to the second clock.
 
 .. list-table:: Port delays (ps)
    :header-rows: 1
@@ -946,13 +947,92 @@ run gives its inputs only the 40 ps minimum delay.
 Detailed routing had started when these figures were written down, so no
 routed figure, router DRC count or sign-off slack is given for it.
 
+Layout
+------
+
+The full top is about 1.08 million cells after synthesis, far above what the
+stock flow places and routes on these machines, so ``make pnr`` takes the
+design one unit module at a time, from the same ``syn/config.mk`` and
+constraint file. Each unit module of ``lbn_d2d`` is run at the parameters of
+its instances in the top, which are the module defaults except where the
+table says otherwise.
+
+``make pnr UNIT=<module>`` ends with ``syn/pnr_report.py``, which reads the
+flow's metrics of the final and routing steps and the timing report of the
+routed design. It prints the cell and macro counts, the area and utilization,
+the routed and unrouted signal nets, the router DRC count and the worst setup
+and hold slack per clock, corner and path kind. It fails when a report, a
+metric or a slack line is missing or a line cannot be parsed, and exits with
+status 2 when sign-off is not met (an unrouted net, a DRC violation or a
+negative slack). A signal net with two or more pins and no wire counts as
+unrouted.
+
+.. list-table:: Unit layouts at 533 MHz core and 500 MHz word clocks
+   :header-rows: 1
+
+   * - Unit
+     - Cells (with fill and tap)
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Nets, unrouted
+     - DRC
+     - WC setup, internal and port (ps)
+     - WC hold
+     - BC setup
+     - BC hold
+     - Sign-off
+   * - ``lbn_phy_tx``
+     - 13,398
+     - 0
+     - 721.6
+     - 45.6%
+     - 5,962, 0
+     - 0
+     - 991.8, 635.8
+     - 66.8, 24.6
+     - 1,520.6, 840.6
+     - 30.9, 27.0
+     - met
+
+These runs were made with ``make pnr UNIT=<module> NUM_CORES=3`` on the
+sources of this landing's base, before its RTL changes. ``lbn_phy_tx`` is not
+changed by them.
+
+Gate-level reset check
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls UNIT=<module>`` simulates the synthesized netlist of ``make
+synth`` or ``make pnr`` (``1_2_yosys.v``) in Icarus with the ASAP7 cell
+models (the ``*RVT*.v`` files and ``empty.v`` of the platform) and the
+project's macro models. A testbench written by ``syn/gls_reset.py`` for the
+module's ports starts every flop at X, holds the inputs at 0 and the resets
+low for 16 cycles, releases the resets and checks, from the 8th cycle after
+release for 56 cycles, that no control output (a port whose name contains
+``valid``, ``ready``, ``cred``, ``release``, ``irq``, ``pready``,
+``pslverr``, ``prdata``, ``link_up`` or ``hot_reset``) carries an X. Other
+outputs that carry an X are listed. The check fails when the netlist, a
+clock or reset port or a control output is missing.
+
+.. list-table:: Gate-level reset check
+   :header-rows: 1
+
+   * - Netlist
+     - Control outputs checked
+     - Result
+   * - ``lbn_phy_tx``
+     - 2 of 4
+     - pass, no output at X
+
 Not run
 -------
 
 The following were not run, and nothing here is claimed for them:
 
-* the gate-level test of the synthesized netlist in Icarus
-* layout of any unit other than ``lbn_link_tx``, and its detailed routing
+* the gate-level reset check of the full top's netlist and the ``smoke``
+  top-level test on that netlist, because no full-top netlist was synthesized
+  from these sources
+* layout of the units not in the layout table
 * synthesis of the small wrappers on their own
 * layout of the full top, which ``make pnr`` refuses
 * recovery and removal checks, which wait for the buffered reset nets of a

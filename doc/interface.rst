@@ -54,6 +54,43 @@ normally.
    * - ``rst_rx_n``
      - In-band retrain, with the same outcome as ``rst_tx_n``.
 
+Port timing
+~~~~~~~~~~~
+
+Every port is timed against the clock of its domain. Host ports, status ports
+and the APB port belong to ``clk_core``, ``phy_tx_*`` to ``clk_tx`` and
+``phy_rx_*`` to ``clk_rx``. The reset inputs are asynchronous and carry no
+budget. The logic outside the block may use the budgets below, in ps.
+
+.. list-table:: Port budgets (ps)
+   :header-rows: 1
+
+   * - Domain
+     - Input stable after the clock edge (latest)
+     - Input held after the clock edge (at least)
+     - Output needed before the next clock edge
+     - Output held after the clock edge (at least)
+   * - ``clk_core``
+     - 560
+     - 40
+     - 560
+     - 20
+   * - ``clk_tx``
+     - 600
+     - 40
+     - 400
+     - 20
+   * - ``clk_rx``
+     - 500
+     - 40
+     - 600
+     - 20
+
+A core input launched from a flop of the host controller or the APB master
+can therefore spend 30% of the 1,875 ps cycle outside the block, and a core
+output leaves the receiving logic 30% of the cycle. The PHY budgets cover the
+PHY's clock-to-output and setup and the route to the PHY edge.
+
 Host ports
 ----------
 

@@ -33,6 +33,28 @@ foreach name [lsort [array names macro_count]] {
   puts $out "macro $name $macro_count($name)"
 }
 
+# routed nets
+# A signal net with two or more pins and no wire is counted as unrouted.
+# Before detailed routing every such net is unrouted, so the line is written
+# for the final stage only.
+if {$stage eq "6_final"} {
+  set nets 0
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr nets
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $out "nets $nets unrouted $unrouted"
+}
+
 # worst slack per corner, clock and path kind
 # Port paths carry the port budgets of the constraints, so they are kept apart
 # from the paths between registers and macros.
