@@ -451,9 +451,10 @@
         cycles += 10;
       end
       wait_core(0, 200);
-      $display("round %0d: %s taken %0d cycles before the far host loss, answered %0d and its beat taken %0d cycles after it",
+      $display("round %0d: %s taken %0d cycles before the far host loss, %0d completions (the last %0d cycles after the loss), its beat taken %0d cycles after it",
                round, farnp_tlp[index].describe(), fall - farnp_taken[index],
-               farnp_answer_cycle[index] - fall, farnp_last_cycle[index] - fall);
+               farnp_answers[index], farnp_answer_cycle[index] - fall,
+               farnp_last_cycle[index] - fall);
       if (farnp_last_cycle[index] < 0) tb_error($sformatf("round %0d: the late beat was never taken", round));
       if (farnp_check_abandoned(index, fall)) begin
         abandoned++;
@@ -505,9 +506,9 @@
         cycles += 10;
       end
       wait_core(0, 500);
-      $display("round %0d: %s taken %0d cycles before the far host loss, answered %0d cycles after it, beat withheld",
+      $display("round %0d: %s taken %0d cycles before the far host loss, %0d completions (the last %0d cycles after the loss), beat withheld",
                round, farnp_tlp[index].describe(), fall - farnp_taken[index],
-               farnp_answer_cycle[index] - fall);
+               farnp_answers[index], farnp_answer_cycle[index] - fall);
       if (farnp_last_cycle[index] >= 0) tb_error($sformatf("round %0d: the withheld beat was taken", round));
       if (farnp_check_abandoned(index, fall)) abandoned++;
       edge_credits_home(0, FarnpHost);
@@ -525,7 +526,7 @@
       drain(50_000);
     end
     farnp_check_once();
-    $display("die A host %0d: %0d requests answered at the drain timer with their beat never sent",
+    $display("die A host %0d: %0d requests owed their beat at the drain timer and never sent it",
              FarnpHost, abandoned);
     if (abandoned == 0) tb_error("no request with data owed its beat at the drain timer");
     farnp_strict(100);
@@ -600,9 +601,10 @@
     wait_core(0, 200);
     drain(100_000);
 
-    $display("die B core reset with %0d reads of die A outstanding, %s taken %0d cycles before die A host 2's far host loss, answered %0d and its beat taken %0d cycles after it",
+    $display("die B core reset with %0d requests of die A outstanding, %s taken %0d cycles before die A host 2's far host loss, %0d completions (the last %0d cycles after the loss), its beat taken %0d cycles after it",
              total, farnp_tlp[index].describe(), fall - farnp_taken[index],
-             farnp_answer_cycle[index] - fall, farnp_last_cycle[index] - fall);
+             farnp_answers[index], farnp_answer_cycle[index] - fall,
+             farnp_last_cycle[index] - fall);
     for (int h = 0; h < NumHosts; h++) begin
       int seen = sb.ca_count[0][h] - aborts[h];
       $display("die A host %0d: %0d requests outstanding at the reset, %0d completer aborts", h,
