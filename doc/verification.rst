@@ -956,6 +956,9 @@ exactly one Completer Abort, built as its UR would be (byte count from the
 reference model), by those 64 cycles and before its beat. The beats of such
 requests taken later must equal LATE_BEAT_COUNT, and the ingress credits of
 the host, NP header credits included, must return to their initial values.
+The abandon at the drain timer and LATE_BEAT_COUNT (host offset 0x08) are a
+change of the far-host loss rules that is not in the specification of this
+tree, so the three tests fail on its design.
 
 .. list-table::
    :header-rows: 1
@@ -1008,6 +1011,17 @@ are not in the list, also passed.
        owed beat, and 2 good and 2 failing requests owed their beat and got
        one. 622 malformed requests and 101 MRdLk got their UR, and the
        counters read the same. 49 s of wall time.
+   * - ``farnp_late_beat``
+     - fail on the RTL of this tree, see the known failures. Each of the six
+       losses came 40 to 49 cycles after the request with data was taken,
+       and its beat was taken 5,563 to 5,572 cycles after the loss, so all
+       six owed their beat at the timer. None got a completion, the final
+       drains timed out with them pending, and LATE_BEAT_COUNT gave PSLVERR.
+   * - ``farnp_beat_never``
+     - fail on the RTL of this tree, see the known failures. All three
+       requests owed their beat at the timer and got no completion, the NP
+       header credits of die A host 2 stayed at 31 of 32 while the beat was
+       withheld, and LATE_BEAT_COUNT gave PSLVERR.
 
 Cut-through tests
 -----------------
