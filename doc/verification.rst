@@ -1022,6 +1022,13 @@ are not in the list, also passed.
        requests owed their beat at the timer and got no completion, the NP
        header credits of die A host 2 stayed at 31 of 32 while the beat was
        withheld, and LATE_BEAT_COUNT gave PSLVERR.
+   * - ``farnp_far_core_reset``
+     - fail on the RTL of this tree, see the known failures. 49 requests of
+       die A were outstanding at die B's core reset (12 reads per host and
+       the IOWr of host 2). Every read got one Completer Abort, but the IOWr,
+       whose beat was taken 9,678 cycles after die A host 2's far host loss,
+       got no completion, LATE_BEAT_COUNT gave PSLVERR, and the test ended at
+       the watchdog in its final drains.
 
 Cut-through tests
 -----------------
