@@ -1030,6 +1030,19 @@ are not in the list, also passed.
        got no completion, LATE_BEAT_COUNT gave PSLVERR, and the test ended at
        the watchdog in its final drains.
 
+The three tests added for the abandon were also run, with ``farnp_data_owed``
+and ``farnp_malformed``, on a copy of this tree to which the RTL, documents and
+register header of the abandon change had been applied, as that change stood
+while it was still being revised. All five passed there. In
+``farnp_late_beat`` and ``farnp_beat_never`` every owed request got one
+Completer Abort 4,102 cycles after die A's far host loss, and in
+``farnp_late_beat`` the six late beats came 5,563 to 5,572 cycles after it and
+LATE_BEAT_COUNT read 6. In ``farnp_far_core_reset`` the 49 requests
+outstanding at die B's core reset got 49 Completer Aborts, the IOWr's abort
+coming 4,102 cycles after the loss and its beat 9,678 cycles after it, and
+LATE_BEAT_COUNT read 1. The ingress credits of every host of die A returned
+in all three.
+
 Cut-through tests
 -----------------
 
