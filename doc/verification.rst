@@ -793,8 +793,8 @@ about one core cycle at the receiver.
        before it.
 
    * - ``partition_popped_down``
-     - Die A host 2 writes 150 writes of 64 bytes into die B host 2's port,
-       which takes nothing, and must have exactly as many taken as die B's
+     - Die A host 2 sends 150 writes of 64 bytes to die B host 2, whose port
+       takes nothing. Die A's port must take exactly as many as die B's
        egress P ring and die A's ingress P ring hold, plus one whose header
        die B's port offers. This is measured on the reset partition (48
        headers, 256 slots) and after each of two link-downs of die A host 2,
@@ -1040,8 +1040,8 @@ Completer Abort 4,102 cycles after die A's far host loss, and in
 LATE_BEAT_COUNT read 6. In ``farnp_far_core_reset`` the 49 requests
 outstanding at die B's core reset got 49 Completer Aborts, the IOWr's abort
 coming 4,102 cycles after the loss and its beat 9,678 cycles after it, and
-LATE_BEAT_COUNT read 1. The ingress credits of every host of die A returned
-in all three.
+LATE_BEAT_COUNT read 1. The ingress credits of die A host 2 returned in all
+three, and those of every host of die A in ``farnp_far_core_reset``.
 
 Cut-through tests
 -----------------
