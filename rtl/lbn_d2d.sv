@@ -137,6 +137,9 @@ module lbn_d2d
   logic                                       rg_tc_retrain_req;
   phy_status_t                                tc_rg_status;
   ing_event_t    [NumHosts-1:0]               ing_rg_event;
+  logic          [NumHosts-1:0]               ing_rg_late_beat;
+  logic          [NumHosts-1:0]               ing_hs_np_owed;
+  logic          [NumHosts-1:0]               hs_ing_abandon;
   tlp_hdr_t      [NumHosts-1:0]               ing_rg_log_hdr;
   trk_event_t    [NumHosts-1:0]               trk_rg_event;
   tlp_hdr_t                                   trk_rg_log_hdr;
@@ -414,9 +417,12 @@ module lbn_d2d
         .ing_eg_ur_valid        (ing_eg_ur_valid[h]),
         .eg_ing_ur_ready        (eg_ing_ur_ready[h]),
         .ing_eg_ur_hdr          (ing_eg_ur_hdr[h]),
+        .hs_ing_abandon         (hs_ing_abandon[h]),
+        .ing_hs_np_owed         (ing_hs_np_owed[h]),
         .ing_hs_empty           (hs_stat[h].ing_empty),
         .ing_rg_event           (ing_rg_event[h]),
-        .ing_rg_log_hdr         (ing_rg_log_hdr[h])
+        .ing_rg_log_hdr         (ing_rg_log_hdr[h]),
+        .ing_rg_late_beat       (ing_rg_late_beat[h])
     );
 
     lbn_tlp_store_core #(
@@ -897,6 +903,8 @@ module lbn_d2d
       .host_far_hot_reset(host_far_hot_reset),
       .hs_ctrl           (hs_ctrl),
       .hs_stat           (hs_stat),
+      .ing_hs_np_owed    (ing_hs_np_owed),
+      .hs_ing_abandon    (hs_ing_abandon),
       .dfr_hs_ctrl_valid (dfr_hs_ctrl_valid),
       .dfr_hs_ctrl       (dfr_hs_ctrl),
       .hs_pk_ctrl_valid  (hs_pk_ctrl_valid),
@@ -932,6 +940,7 @@ module lbn_d2d
       .tc_rg_status       (tc_rg_status),
       .ing_rg_event       (ing_rg_event),
       .ing_rg_log_hdr     (ing_rg_log_hdr),
+      .ing_rg_late_beat   (ing_rg_late_beat),
       .trk_rg_event       (trk_rg_event),
       .trk_rg_log_hdr     (trk_rg_log_hdr),
       .lrx_rg_event       (lrx_rg_event),

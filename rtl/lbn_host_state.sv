@@ -15,6 +15,8 @@ module lbn_host_state
 
     output host_ctrl_t [NumHosts-1:0] hs_ctrl,
     input  host_stat_t [NumHosts-1:0] hs_stat,
+    input  logic       [NumHosts-1:0] ing_hs_np_owed,
+    output logic       [NumHosts-1:0] hs_ing_abandon,
 
     input  logic      dfr_hs_ctrl_valid,
     input  ctrl_msg_t dfr_hs_ctrl,
@@ -50,6 +52,9 @@ module lbn_host_state
   localparam int HoldSettleCycles = 4;
   localparam int GrantHistoryW = 4;
   localparam int SettleW = 3;
+  // an np owed this recently may still have its abort on the way to the port
+  localparam int OwedWindowCycles = 16;
+  localparam int OwedWindowW = 5;
 
   // message sent and received this cycle
   logic                         sent_valid;
@@ -86,6 +91,10 @@ module lbn_host_state
     logic          [      SettleW-1:0] settle_q;
     logic          [             15:0] drain_timer_q;
     logic                              drain_expired_q;
+    logic                              drain_extended_q;
+    logic                              abandon_q;
+    logic          [  OwedWindowW-1:0] owed_window_q;
+    logic                              drain_extend;
     logic                              far_hot_reset_q;
     logic                              expired_over_q;
     logic          [              1:0] reinit_owed_q;
@@ -164,11 +173,16 @@ module lbn_host_state
         && !hs_stat[h].open_tlp;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
 
+    // A request whose data beat was owed at the timer is abandoned, and the timer runs once more
+    // instead of flushing the egress, so that its abort can reach the port.
+    assign drain_extend = (state_q == HS_FAR_DRAIN) && drain_timeout && !(far_settled && far_empty)
+        && !drain_extended_q && (ing_hs_np_owed[h] || (owed_window_q != '0));
+
     // The timer ends the wait for the egress only. An open TLP was nullified by the far host
     // loss that started the drain, or closed by its link reset, and its marker is already on
     // the way, so the drain waits for it.
     assign far_done = (state_q == HS_FAR_DRAIN) && !hs_stat[h].open_tlp
-        && ((far_settled && far_empty) || drain_timeout);
+        && ((far_settled && far_empty) || (drain_timeout && !drain_extend));
 
     // late completions may never come, so a quiesce left with only quarantined
     // entries declares the far host lost instead of waiting for them
@@ -492,11 +506,33 @@ module lbn_host_state
           drain_expired_q <= 1'b0;
         end
       end else begin
-        if (drain_timer_q != 16'hffff) begin
+        if (drain_extend) begin
+          drain_timer_q <= '0;
+        end else if (drain_timer_q != 16'hffff) begin
           drain_timer_q <= drain_timer_q + 1'b1;
         end
-        if (drain_timeout && !(far_settled && far_empty)) begin
+        if (drain_timeout && !(far_settled && far_empty) && !drain_extend) begin
           drain_expired_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_extended_q <= 1'b0;
+        abandon_q        <= 1'b0;
+        owed_window_q    <= '0;
+      end else begin
+        if (link_reset || (state_q != HS_FAR_DRAIN)) begin
+          drain_extended_q <= 1'b0;
+        end else if (drain_extend) begin
+          drain_extended_q <= 1'b1;
+        end
+        abandon_q <= drain_extend && !link_reset;
+        if (ing_hs_np_owed[h]) begin
+          owed_window_q <= OwedWindowW'(OwedWindowCycles);
+        end else if (owed_window_q != '0) begin
+          owed_window_q <= owed_window_q - 1'b1;
         end
       end
     end
@@ -627,6 +663,7 @@ module lbn_host_state
     assign hs_ctrl[h].credit_mute = mute_q || mute_up_q;
     assign hs_ctrl[h].far_lost = far_lost_q;
     assign hs_ctrl[h].local_down = local_down_q;
+    assign hs_ing_abandon[h] = abandon_q;
 
     assign host_far_link_up[h] = is_up;
     assign host_far_hot_reset[h] = far_hot_reset_q;

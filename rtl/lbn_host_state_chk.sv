@@ -15,6 +15,8 @@ module lbn_host_state_chk
 
     input host_ctrl_t [NumHosts-1:0] hs_ctrl,
     input host_stat_t [NumHosts-1:0] hs_stat,
+    input logic       [NumHosts-1:0] ing_hs_np_owed,
+    input logic       [NumHosts-1:0] hs_ing_abandon,
 
     input logic      dfr_hs_ctrl_valid,
     input ctrl_msg_t dfr_hs_ctrl,
@@ -108,6 +110,27 @@ module lbn_host_state_chk
     a_local_down_flushes :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         !host_link_up[h] || host_hot_reset[h] |-> hs_ctrl[h].ing_flush && hs_ctrl[h].egr_flush);
+    // the abandon comes once per drain and only while the ingress is flushed
+    a_abandon_pulse :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ing_abandon[h] |=> !hs_ing_abandon[h]);
+    a_abandon_in_drain :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ing_abandon[h] |-> (hs_rg_state[h] == 2'd3) && hs_ctrl[h].ing_flush);
+    // a new far host loss may start a new drain
+    logic abandon_seen_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abandon_seen_q <= 1'b0;
+      end else if (hs_ctrl[h].far_lost || (hs_rg_state[h] != 2'd3)) begin
+        abandon_seen_q <= 1'b0;
+      end else if (hs_ing_abandon[h]) begin
+        abandon_seen_q <= 1'b1;
+      end
+    end
+    a_abandon_once :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ing_abandon[h] |-> !abandon_seen_q);
   end
 
 endmodule

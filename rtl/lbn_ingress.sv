@@ -69,10 +69,15 @@ module lbn_ingress
     input  logic     eg_ing_ur_ready,
     output tlp_hdr_t ing_eg_ur_hdr,
 
+    // drain timer
+    input  logic hs_ing_abandon,
+    output logic ing_hs_np_owed,
+
     // status and events
     output logic       ing_hs_empty,
     output ing_event_t ing_rg_event,
-    output tlp_hdr_t   ing_rg_log_hdr
+    output tlp_hdr_t   ing_rg_log_hdr,
+    output logic       ing_rg_late_beat
 );
 
   localparam int BeatCountW = 8;
@@ -335,6 +340,18 @@ module lbn_ingress
   logic                                              abort_from_decode;
   logic         [            1:0]                    promise_back;
 
+  // nps abandoned at the drain timer
+  logic                                              abandon_write;
+  logic                                              abandon_decode;
+  logic                                              late_write_q;
+  logic                                              late_decode_q;
+  logic                                              late_abort_write_q;
+  logic                                              late_abort_decode_q;
+  logic                                              late_push;
+  logic                                              late_push_decode;
+  logic                                              late_beat;
+  logic                                              late_beat_q;
+
   // credits
   logic         [ NumClasses-1:0][     PendHdrW-1:0] pend_hdr_q;
   logic         [ NumClasses-1:0][    PendDataW-1:0] pend_data_q;
@@ -544,6 +561,60 @@ module lbn_ingress
   assign tail_stale = tail_stale_q || ur_discard;
   assign tail_disc = tail_np_end && (host_ing_data_discontinue || tail_stale);
 
+  // An owed np that the drain timer abandons is answered at once, and its beats that still come
+  // are dropped and counted. A tail that ends in the cycle of the abandon is answered as usual.
+  assign ing_hs_np_owed = (tail_write_np_q || tail_decode_np) && !tail_stale_q;
+  assign abandon_write = hs_ing_abandon && tail_write_np_q && !tail_stale
+      && !(tail_end && tail_write_q);
+  assign abandon_decode = hs_ing_abandon && tail_decode_np && !tail_stale
+      && !(tail_end && !tail_write_q);
+  assign late_beat = tail_drop && data_fire && (tail_write_q ? late_write_q : late_decode_q);
+
+  // the abort of a tail that ended goes first, then the write stage ahead of the decode register
+  assign late_push = (late_abort_write_q || late_abort_decode_q)
+      && !(abort_write || abort_decode || abort_tail_q);
+  assign late_push_decode = !late_abort_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_write_q        <= 1'b0;
+      late_decode_q       <= 1'b0;
+      late_abort_write_q  <= 1'b0;
+      late_abort_decode_q <= 1'b0;
+      late_beat_q         <= 1'b0;
+    end else if (!host_link_up) begin
+      late_write_q        <= 1'b0;
+      late_decode_q       <= 1'b0;
+      late_abort_write_q  <= 1'b0;
+      late_abort_decode_q <= 1'b0;
+      late_beat_q         <= 1'b0;
+    end else begin
+      if (abandon_write) begin
+        late_write_q <= 1'b1;
+      end else if (tail_end && tail_write_q) begin
+        late_write_q <= 1'b0;
+      end
+      if (abandon_decode) begin
+        late_decode_q <= 1'b1;
+      end else if (tail_end && !tail_write_q) begin
+        late_decode_q <= 1'b0;
+      end
+      if (abandon_write) begin
+        late_abort_write_q <= 1'b1;
+      end else if (late_push) begin
+        late_abort_write_q <= 1'b0;
+      end
+      if (abandon_decode) begin
+        late_abort_decode_q <= 1'b1;
+      end else if (late_push && late_push_decode) begin
+        late_abort_decode_q <= 1'b0;
+      end
+      late_beat_q <= late_beat;
+    end
+  end
+
+  assign ing_rg_late_beat = late_beat_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_decode_q        <= 1'b0;
@@ -569,8 +640,10 @@ module lbn_ingress
       end else if (tail_end && tail_write_q) begin
         tail_write_q    <= 1'b0;
         tail_write_np_q <= 1'b0;
+      end else if (abandon_write) begin
+        tail_write_np_q <= 1'b0;
       end
-      tail_decode_np_q    <= tail_decode_np && !(tail_end && !tail_write_q);
+      tail_decode_np_q    <= tail_decode_np && !(tail_end && !tail_write_q) && !abandon_decode;
       abort_tail_q        <= tail_np_end && !host_ing_data_discontinue && !tail_stale;
       abort_tail_decode_q <= !tail_write_q;
       tail_stale_q        <= tail_stale && (tails_next != '0);
@@ -733,8 +806,9 @@ module lbn_ingress
   assign ing_rg_log_hdr      = log_hdr_q;
 
   // local completion, status UR for a dropped np and CA for one cut off by a flush
-  assign abort_push = host_link_up && (abort_write || abort_decode || abort_tail_q);
-  assign abort_from_decode = abort_decode || (abort_tail_q && abort_tail_decode_q);
+  assign abort_push = host_link_up && (abort_write || abort_decode || abort_tail_q || late_push);
+  assign abort_from_decode = abort_decode || (abort_tail_q && abort_tail_decode_q)
+      || (late_push && late_push_decode);
 
   always_comb begin
     // only the request fields of the completion are read
@@ -974,6 +1048,7 @@ module lbn_ingress
 
   assign ing_hs_empty = !decode_valid_q && (state_q == W_IDLE) && !st_data_valid_q
       && !st_hdr_valid_q && !st_nullify_q && !discard_credit_q && (ur_count == '0) && st_ing_empty
-      && !cut_decode_q && !tail_write_np_q && !tail_decode_np_q && !abort_tail_q;
+      && !cut_decode_q && !tail_write_np_q && !tail_decode_np_q && !abort_tail_q
+      && !late_abort_write_q && !late_abort_decode_q;
 
 endmodule

@@ -50,9 +50,12 @@ module lbn_ingress_chk
     input logic                                           ing_eg_ur_valid,
     input logic                                           eg_ing_ur_ready,
     input tlp_hdr_t                                       ing_eg_ur_hdr,
+    input logic                                           hs_ing_abandon,
+    input logic                                           ing_hs_np_owed,
     input logic                                           ing_hs_empty,
     input ing_event_t                                     ing_rg_event,
     input tlp_hdr_t                                       ing_rg_log_hdr,
+    input logic                                           ing_rg_late_beat,
 
     // write stage and local completions
     input logic                                           tail_drop,
@@ -66,7 +69,12 @@ module lbn_ingress_chk
     input logic                                           abort_tail_q,
     input logic                                           ur_discard,
     input logic                                           ur_drop,
-    input logic       [           1:0]                    promise_back
+    input logic       [           1:0]                    promise_back,
+    input logic                                           late_push,
+    input logic                                           late_write_q,
+    input logic                                           late_decode_q,
+    input logic                                           late_abort_write_q,
+    input logic                                           late_abort_decode_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -196,8 +204,26 @@ module lbn_ingress_chk
   )));
   a_cpl_one_source :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(
-      {ur_push, abort_write, abort_decode, abort_tail_q}
+      {ur_push, abort_write, abort_decode, abort_tail_q, late_push}
   ));
+  // an abandoned np keeps its tail until the last beat, and its abort leaves within two cycles
+  a_late_tail_owed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      late_write_q || late_decode_q |-> tails_q != '0);
+  a_late_beat_owed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_rg_late_beat |-> $past(
+      tail_drop && host_ing_data_valid && host_ing_data_ready
+  ));
+  a_late_abort_soon :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || !host_link_up)
+      late_abort_write_q || late_abort_decode_q |-> ##[0:2] late_push);
+  a_abandon_flushed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      hs_ing_abandon |-> hs_ctrl.ing_flush && !hs_ctrl.ing_accept);
+  a_owed_not_empty :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_hs_np_owed |-> !ing_hs_empty);
   // a completion is never refused, since the aborts of a flush are not held back
   a_cpl_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) cpl_push |-> ur_push_ready);

@@ -36,6 +36,7 @@ module lbn_regs
 
     input ing_event_t  [NumHosts-1:0] ing_rg_event,
     input tlp_hdr_t    [NumHosts-1:0] ing_rg_log_hdr,
+    input logic        [NumHosts-1:0] ing_rg_late_beat,
     input trk_event_t  [NumHosts-1:0] trk_rg_event,
     input tlp_hdr_t                   trk_rg_log_hdr,
     input link_event_t                lrx_rg_event,
@@ -85,6 +86,7 @@ module lbn_regs
   // per-host registers, block at 0x400 + 0x100 * host
   localparam logic [7:0] OffHostState = 8'h00;
   localparam logic [7:0] OffHostCtrl = 8'h04;
+  localparam logic [7:0] OffLateBeatCount = 8'h08;
   localparam logic [1:0] HostStateUp = 2'd1;
   localparam logic [7:0] OffHostCount = 8'h10;
   localparam logic [7:0] OffIngLogInfo = 8'h2c;
@@ -346,6 +348,7 @@ module lbn_regs
   logic          [     IrqBits-1:0]                                   irq_enable;
   logic          [LinkCounters-1:0][  LinkCountW-1:0]                 link_count;
   logic          [    NumHosts-1:0][HostCounters-1:0][HostCountW-1:0] host_count;
+  logic          [    NumHosts-1:0][  HostCountW-1:0]                 late_count;
   logic          [    NumHosts-1:0]                                   ing_log_valid;
   ing_event_t    [    NumHosts-1:0]                                   ing_log_event;
   tlp_hdr_t      [    NumHosts-1:0]                                   ing_log_hdr;
@@ -448,6 +451,9 @@ module lbn_regs
         acc_rdata[11:9] = hs_ctrl[dec_host_idx].arb_hold;
       end else if (dec_off == OffHostCtrl) begin
         read_only = 1'b0;
+      end else if (dec_off == OffLateBeatCount) begin
+        acc_rdata[HostCountW-1:0] = late_count[dec_host_idx];
+        read_only = 1'b0;
       end else if ((dec_off >= OffHostCount) &&
                    (dec_off < OffHostCount + 8'(4 * HostCounters))) begin
         acc_rdata[HostCountW-1:0] = host_count[dec_host_idx][3'(dec_off[7:2]-OffHostCount[7:2])];
@@ -484,6 +490,7 @@ module lbn_regs
   logic [    NumHosts-1:0]                   wr_host_ctrl;
   logic [    NumHosts-1:0][   HostWords-1:0] wr_host_word;
   logic [    NumHosts-1:0][HostCounters-1:0] wr_host_count;
+  logic [    NumHosts-1:0]                   wr_late_count;
 
   assign wr_ok         = wr && !acc_err;
   assign wr_link_ctrl  = wr_ok && dec_global && (dec_off == OffLinkCtrl);
@@ -500,6 +507,8 @@ module lbn_regs
     end
     for (int h = 0; h < NumHosts; h++) begin
       wr_host_ctrl[h] = wr_ok && dec_host && (dec_host_idx == 2'(h)) && (dec_off == OffHostCtrl);
+      wr_late_count[h] = wr_ok && dec_host && (dec_host_idx == 2'(h)) &&
+                         (dec_off == OffLateBeatCount);
       for (int i = 0; i < HostWords; i++) begin
         wr_host_word[h][i] = wr_ok && dec_host && (dec_host_idx == 2'(h)) &&
                              host_word_hit && (host_word_idx == 5'(i));
@@ -632,6 +641,7 @@ module lbn_regs
       .link_up       (tc_rg_status.link_up),
       .ing_rg_event  (ing_rg_event),
       .ing_rg_log_hdr(ing_rg_log_hdr),
+      .ing_rg_late_beat(ing_rg_late_beat),
       .trk_rg_event  (trk_rg_event),
       .trk_rg_log_hdr(trk_rg_log_hdr),
       .lrx_rg_event  (lrx_rg_event),
@@ -639,12 +649,14 @@ module lbn_regs
       .dfr_rg_proto_err(dfr_rg_proto_err),
       .wr_link_count (wr_link_count),
       .wr_host_count (wr_host_count),
+      .wr_late_count (wr_late_count),
       .wr_irq_status (wr_irq_status),
       .wr_irq_enable (wr_irq_enable),
       .wr_data       (acc_wdata[IrqBits-1:0]),
       .wr_mask       (byte_mask[IrqBits-1:0]),
       .link_count    (link_count),
       .host_count    (host_count),
+      .late_count    (late_count),
       .ing_log_valid (ing_log_valid),
       .ing_log_event (ing_log_event),
       .ing_log_hdr   (ing_log_hdr),

@@ -13,6 +13,7 @@ module lbn_regs_events
     input logic                       link_up,
     input ing_event_t  [NumHosts-1:0] ing_rg_event,
     input tlp_hdr_t    [NumHosts-1:0] ing_rg_log_hdr,
+    input logic        [NumHosts-1:0] ing_rg_late_beat,
     input trk_event_t  [NumHosts-1:0] trk_rg_event,
     input tlp_hdr_t                   trk_rg_log_hdr,
     input link_event_t                lrx_rg_event,
@@ -21,6 +22,7 @@ module lbn_regs_events
 
     input logic [LINK_COUNTERS-1:0]                    wr_link_count,
     input logic [     NumHosts-1:0][HOST_COUNTERS-1:0] wr_host_count,
+    input logic [     NumHosts-1:0]                    wr_late_count,
     input logic                                        wr_irq_status,
     input logic                                        wr_irq_enable,
     input logic [     IRQ_BITS-1:0]                    wr_data,
@@ -28,6 +30,7 @@ module lbn_regs_events
 
     output logic       [LINK_COUNTERS-1:0][ LINK_COUNT_W-1:0]                   link_count,
     output logic       [     NumHosts-1:0][HOST_COUNTERS-1:0][HOST_COUNT_W-1:0] host_count,
+    output logic       [     NumHosts-1:0][ HOST_COUNT_W-1:0]                   late_count,
     output logic       [     NumHosts-1:0]                                      ing_log_valid,
     output ing_event_t [     NumHosts-1:0]                                      ing_log_event,
     output tlp_hdr_t   [     NumHosts-1:0]                                      ing_log_hdr,
@@ -49,6 +52,7 @@ module lbn_regs_events
   logic       [     IRQ_BITS-1:0]                                      irq_enable_q;
   logic       [LINK_COUNTERS-1:0][ LINK_COUNT_W-1:0]                   link_count_q;
   logic       [     NumHosts-1:0][HOST_COUNTERS-1:0][HOST_COUNT_W-1:0] host_count_q;
+  logic       [     NumHosts-1:0][ HOST_COUNT_W-1:0]                   late_count_q;
   logic       [     NumHosts-1:0]                                      ing_log_valid_q;
   ing_event_t [     NumHosts-1:0]                                      ing_log_event_q;
   tlp_hdr_t   [     NumHosts-1:0]                                      ing_log_hdr_q;
@@ -154,6 +158,21 @@ module lbn_regs_events
     end
   end
 
+  // late beats are no error of the host, so they stay out of the interrupt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_count_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (wr_late_count[h]) begin
+          late_count_q[h] <= HOST_COUNT_W'(ing_rg_late_beat[h]);
+        end else if (ing_rg_late_beat[h] && (late_count_q[h] != '1)) begin
+          late_count_q[h] <= late_count_q[h] + 1'b1;
+        end
+      end
+    end
+  end
+
   // error header logs keep the last event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,6 +222,7 @@ module lbn_regs_events
 
   assign link_count    = link_count_q;
   assign host_count    = host_count_q;
+  assign late_count    = late_count_q;
   assign ing_log_valid = ing_log_valid_q;
   assign ing_log_event = ing_log_event_q;
   assign ing_log_hdr   = ing_log_hdr_q;

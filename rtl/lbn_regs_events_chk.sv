@@ -20,6 +20,8 @@ module lbn_regs_events_chk
 
     input logic [LINK_COUNTERS-1:0]                    wr_link_count,
     input logic [     NumHosts-1:0][HOST_COUNTERS-1:0] wr_host_count,
+    input logic [     NumHosts-1:0]                    ing_rg_late_beat,
+    input logic [     NumHosts-1:0]                    wr_late_count,
     input logic                                        wr_irq_status,
     input logic                                        wr_irq_enable,
     input logic [     IRQ_BITS-1:0]                    wr_data,
@@ -27,6 +29,7 @@ module lbn_regs_events_chk
 
     input logic       [LINK_COUNTERS-1:0][ LINK_COUNT_W-1:0]                   link_count,
     input logic       [     NumHosts-1:0][HOST_COUNTERS-1:0][HOST_COUNT_W-1:0] host_count,
+    input logic       [     NumHosts-1:0][ HOST_COUNT_W-1:0]                   late_count,
     input logic       [     NumHosts-1:0]                                      ing_log_valid,
     input ing_event_t [     NumHosts-1:0]                                      ing_log_event,
     input tlp_hdr_t   [     NumHosts-1:0]                                      ing_log_hdr,
@@ -69,6 +72,16 @@ module lbn_regs_events_chk
           host_count[h][i]
       ) <= 1);
     end
+    a_late_step :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
+        wr_late_count[h]
+    ) |-> late_count[h] - $past(
+        late_count[h]
+    ) == HOST_COUNT_W'($past(
+        ing_rg_late_beat[h]
+    ) && ($past(
+        late_count[h]
+    ) != '1)));
   end
 
   a_irq :

@@ -95,6 +95,8 @@
 #define LBN_HOST_CTRL(h)            (LBN_HOST_BASE(h) + 0x04u)
 #define LBN_HOST_CTRL_QUIESCE       (1u << 0)
 
+#define LBN_LATE_BEAT_COUNT(h)      (LBN_HOST_BASE(h) + 0x08u)
+
 #define LBN_MALFORMED_COUNT(h)      (LBN_HOST_BASE(h) + 0x10u)
 #define LBN_POISONED_COUNT(h)       (LBN_HOST_BASE(h) + 0x14u)
 #define LBN_FIREWALL_COUNT(h)       (LBN_HOST_BASE(h) + 0x18u)

@@ -40,6 +40,8 @@ module lbn_host_state_tb;
   ctrl_msg_t                      pk_msg        [Dies];
   logic       [NumHosts-1:0]      quiesce_req   [Dies];
   logic       [NumHosts-1:0][1:0] rg_state      [Dies];
+  logic       [NumHosts-1:0]      np_owed       [Dies];
+  logic       [NumHosts-1:0]      abandon       [Dies];
 
   for (genvar d = 0; d < Dies; d++) begin : g_die
     lbn_host_state u_dut (
@@ -54,6 +56,8 @@ module lbn_host_state_tb;
         .host_far_hot_reset(far_hot_reset[d]),
         .hs_ctrl           (hs_ctrl[d]),
         .hs_stat           (hs_stat[d]),
+        .ing_hs_np_owed    (np_owed[d]),
+        .hs_ing_abandon    (abandon[d]),
         .dfr_hs_ctrl_valid (dfr_valid[d]),
         .dfr_hs_ctrl       (dfr_msg[d]),
         .hs_pk_ctrl_valid  (pk_valid[d]),
@@ -101,6 +105,10 @@ module lbn_host_state_tb;
   int    max_latency;
   bit    strict_quiesce;
   int    inject_after_drained[Dies][NumHosts];
+  int    owed_nps            [Dies][NumHosts];
+  int    abandons            [Dies][NumHosts];
+  int    late_aborts         [Dies][NumHosts];
+  int    egr_flush_cycles    [Dies][NumHosts];
 
   task automatic fail(input string reason);
     $display("FAIL lbn_host_state_tb: %s (cycle %0d)", reason, cycle);
@@ -129,7 +137,8 @@ module lbn_host_state_tb;
     for (int d = 0; d < Dies; d++) begin
       for (int h = 0; h < NumHosts; h++) begin
         hs_stat[d][h].open_tlp         = open_tlp[d][h];
-        hs_stat[d][h].ing_empty        = (ing_q[d][h] == 0);
+        hs_stat[d][h].ing_empty        = (ing_q[d][h] == 0) && (owed_nps[d][h] == 0);
+        np_owed[d][h]                  = (owed_nps[d][h] != 0);
         hs_stat[d][h].egr_empty        = (egr_tlp[d][h] == 0) && (egr_ca[d][h] == 0);
         hs_stat[d][h].trk_sent_empty   = (trk_out[d][h] == 0) && (ca_pending[d][h] == 0);
         hs_stat[d][h].granted          = granted[d][h];
@@ -212,6 +221,15 @@ module lbn_host_state_tb;
             flushed[d][h] += ing_q[d][h];
             ing_q[d][h] = 0;
           end
+
+          // the ingress answers its owed requests when the drain abandons them
+          if (abandon[d][h]) begin
+            abandons[d][h]++;
+            late_aborts[d][h] += owed_nps[d][h];
+            egr_ca[d][h] += owed_nps[d][h];
+            owed_nps[d][h] = 0;
+          end
+          if (hs_ctrl[d][h].egr_flush) egr_flush_cycles[d][h]++;
 
           // egress toward the local host
           if (hs_ctrl[d][h].egr_flush) begin
@@ -384,6 +402,10 @@ module lbn_host_state_tb;
         far_losts[d][h] = 0;
         local_downs[d][h] = 0;
         inject_after_drained[d][h] = 0;
+        owed_nps[d][h] = 0;
+        abandons[d][h] = 0;
+        late_aborts[d][h] = 0;
+        egr_flush_cycles[d][h] = 0;
         for (int t = 0; t < 8; t++) begin
           sent_count[d][h][t] = 0;
           last_sent_flag[d][h][t] = 1'b0;
@@ -605,6 +627,88 @@ module lbn_host_state_tb;
     settle();
     check_epochs("drain with an open TLP");
     $display("drain with an open TLP: far hot reset %0d cycles after the TLP ended", n);
+  endtask
+
+  // Die 0's host goes down while die 1 owes requests whose beats never come. At the timer die 1
+  // abandons them instead of flushing its egress, and the drain ends once their aborts left.
+  // With the egress stuck the drain ends at the second timer, which flushes the egress.
+  task automatic test_drain_abandon(input int host, input bit stuck);
+    string what = stuck ? "abandon with a stuck egress" : "abandon";
+    longint lost_cycle;
+    longint abandon_cycle;
+    clear_model();
+    drain_on[1][host] = !stuck;
+    host_link_up[0][host] <= 1'b0;
+    while (far_losts[1][host] == 0) @(posedge clk);
+    lost_cycle = cycle;
+    owed_nps[1][host] = 2;
+    while (abandons[1][host] == 0) begin
+      @(posedge clk);
+      if (cycle > lost_cycle + 2 * DRAIN_TIME) fail($sformatf("%s: no abandon", what));
+    end
+    abandon_cycle = cycle;
+    if (abandon_cycle - lost_cycle < DRAIN_TIME || abandon_cycle - lost_cycle > DRAIN_TIME + 4)
+      fail($sformatf("%s: abandon %0d cycles after far_lost", what, abandon_cycle - lost_cycle));
+    if (egr_flush_cycles[1][host] != 0) fail($sformatf("%s: egress flushed at the timer", what));
+    while (!far_hot_reset[1][host]) begin
+      @(posedge clk);
+      if (cycle > lost_cycle + 3 * DRAIN_TIME) fail($sformatf("%s: drain did not end", what));
+    end
+    if (!stuck && cycle - abandon_cycle > 60)
+      fail($sformatf("%s: drain ended %0d cycles after the abandon", what, cycle - abandon_cycle));
+    if (stuck && (cycle - abandon_cycle < DRAIN_TIME || cycle - abandon_cycle > DRAIN_TIME + 20))
+      fail($sformatf("%s: drain ended %0d cycles after the abandon", what, cycle - abandon_cycle));
+    wait_cycles(5);
+    if (stuck && egr_flush_cycles[1][host] == 0)
+      fail($sformatf("%s: egress not flushed at the second timer", what));
+    if (abandons[1][host] != 1 || late_aborts[1][host] != 2)
+      fail($sformatf("%s: %0d abandons and %0d aborts", what, abandons[1][host],
+                     late_aborts[1][host]));
+    drain_on[1][host] = 1'b1;
+    host_link_up[0][host] <= 1'b1;
+    wait_all_up(host, what);
+    settle();
+    check_epochs(what);
+    if (!stuck && egr_flush_cycles[1][host] != 0)
+      fail($sformatf("%s: egress of die 1 flushed", what));
+    $display("%s: two owed requests answered, drain ended %0d cycles after the timer", what,
+             cycle - abandon_cycle);
+  endtask
+
+  // The owed beat comes shortly before the timer while the egress holds its abort. Within
+  // 16 cycles the timer restarts instead of flushing the abort, earlier it flushes as before.
+  task automatic test_drain_owed_window(input int host, input int lead);
+    string what = $sformatf("beat %0d cycles ahead of the timer", lead);
+    bit extend = (lead <= 12);
+    longint lost_cycle;
+    clear_model();
+    drain_on[1][host] = 1'b0;
+    host_link_up[0][host] <= 1'b0;
+    while (far_losts[1][host] == 0) @(posedge clk);
+    lost_cycle = cycle;
+    owed_nps[1][host] = 1;
+    while (cycle < lost_cycle + DRAIN_TIME - lead) @(posedge clk);
+    owed_nps[1][host] = 0;
+    egr_ca[1][host]++;
+    while (cycle < lost_cycle + DRAIN_TIME + 30) @(posedge clk);
+    if (extend && (egr_flush_cycles[1][host] != 0 || far_hot_reset[1][host] ||
+                   abandons[1][host] != 1))
+      fail($sformatf("%s: drain not extended", what));
+    if (!extend && (egr_flush_cycles[1][host] == 0 || !far_hot_reset[1][host] ||
+                    abandons[1][host] != 0))
+      fail($sformatf("%s: drain extended", what));
+    drain_on[1][host] = 1'b1;
+    while (!far_hot_reset[1][host]) begin
+      @(posedge clk);
+      if (cycle > lost_cycle + 3 * DRAIN_TIME) fail($sformatf("%s: drain did not end", what));
+    end
+    if (extend && egr_flush_cycles[1][host] != 0) fail($sformatf("%s: abort flushed", what));
+    host_link_up[0][host] <= 1'b1;
+    wait_all_up(host, what);
+    settle();
+    check_epochs(what);
+    if (extend) $display("%s: abort kept", what);
+    else $display("%s: egress flushed at the timer", what);
   endtask
 
   task automatic quiesce_once(input int die, input int host, input string what);
@@ -1047,6 +1151,43 @@ module lbn_host_state_tb;
     $display("link reset: four tunnels drained and back up");
   endtask
 
+  // every host of die 0 owes a request when the link resets without a hot reset of any host
+  task automatic test_link_reset_abandon();
+    longint reset_cycle;
+    clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, "link reset with owed requests setup");
+    link_up[0]    <= 1'b0;
+    link_up[1]    <= 1'b0;
+    link_reset[0] <= 1'b1;
+    link_reset[1] <= 1'b1;
+    @(posedge clk);
+    reset_cycle = cycle;
+    link_reset[0] <= 1'b0;
+    link_reset[1] <= 1'b0;
+    chan[0].delete();
+    chan[1].delete();
+    wait_cycles(2);
+    for (int h = 0; h < NumHosts; h++) owed_nps[0][h] = 1 + h % 2;
+    for (int h = 0; h < NumHosts; h++) begin
+      while (!far_hot_reset[0][h]) begin
+        @(posedge clk);
+        if (cycle > reset_cycle + 2 * DRAIN_TIME)
+          fail($sformatf("link reset with owed requests: host %0d drain did not end", h));
+      end
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      if (abandons[0][h] != 1 || late_aborts[0][h] != 1 + h % 2 || egr_flush_cycles[0][h] != 0)
+        fail($sformatf("link reset with owed requests: host %0d %0d abandons, %0d aborts, %0d flush cycles",
+                       h, abandons[0][h], late_aborts[0][h], egr_flush_cycles[0][h]));
+    end
+    wait_cycles(50);
+    link_up[0] <= 1'b1;
+    link_up[1] <= 1'b1;
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, "link reset with owed requests");
+    settle();
+    $display("link reset with owed requests: every host abandoned them once at the timer");
+  endtask
+
   initial begin
     $display("lbn_host_state_tb seed %0d", SEED);
     void'($urandom(SEED));
@@ -1079,6 +1220,12 @@ module lbn_host_state_tb;
     test_crossed_unequal();
     test_quiesce_back_to_back();
     test_link_reset();
+    test_drain_abandon(3, 0);
+    test_drain_abandon(0, 1);
+    test_drain_owed_window(1, 6);
+    test_drain_owed_window(1, 10);
+    test_drain_owed_window(2, 40);
+    test_link_reset_abandon();
 
     $display("PASS lbn_host_state_tb");
     $finish;

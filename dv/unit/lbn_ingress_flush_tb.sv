@@ -61,6 +61,9 @@ module lbn_ingress_flush_tb;
   logic                                           hs_empty;
   ing_event_t                                     event_pulse;
   tlp_hdr_t                                       log_hdr;
+  logic                                           abandon;
+  logic                                           np_owed;
+  logic                                           late_beat;
 
   lbn_ingress #(
       .FIREWALL_EN(1'b0)
@@ -113,9 +116,12 @@ module lbn_ingress_flush_tb;
       .ing_eg_ur_valid          (ur_valid),
       .eg_ing_ur_ready          (ur_ready),
       .ing_eg_ur_hdr            (ur_hdr),
+      .hs_ing_abandon           (abandon),
+      .ing_hs_np_owed           (np_owed),
       .ing_hs_empty             (hs_empty),
       .ing_rg_event             (event_pulse),
-      .ing_rg_log_hdr           (log_hdr)
+      .ing_rg_log_hdr           (log_hdr),
+      .ing_rg_late_beat         (late_beat)
   );
 
   // controller model: headers in order, the beats of a TLP once its header is taken, after a
@@ -134,6 +140,8 @@ module lbn_ingress_flush_tb;
     int   entries;
     int   aborts;
     int   urs;
+    int   beats;
+    bit   abort_first;
   } np_seen_t;
 
   tlp_t   hdr_q     [$];
@@ -156,6 +164,10 @@ module lbn_ingress_flush_tb;
   int     np_credits;
   int     strange_cpl;
   bit     down_flush;
+  int     abandon_after;
+  int     abandon_left;
+  int     late_beats;
+  int     owed_cycles;
 
   // a memory write whose tag also marks every data word
   function automatic tlp_t mwr(input int length_dw, input logic [7:0] tag);
@@ -173,6 +185,14 @@ module lbn_ingress_flush_tb;
     t.np         = 1'b0;
     t.disc       = 1'b0;
     t.gap        = 0;
+    return t;
+  endfunction
+
+  // a write whose beats wait that many cycles after its header
+  function automatic tlp_t mwr_paused(input int length_dw, input logic [7:0] tag, input int gap);
+    tlp_t t;
+    t     = mwr(length_dw, tag);
+    t.gap = gap;
     return t;
   endfunction
 
@@ -277,7 +297,8 @@ module lbn_ingress_flush_tb;
         tlp_t t;
         t = hdr_q.pop_front();
         if (t.np) begin
-          np_seen[t.hdr[47:40]] = '{hdr_tlp: t, entries: 0, aborts: 0, urs: 0};
+          np_seen[t.hdr[47:40]] = '{hdr_tlp: t, entries: 0, aborts: 0, urs: 0, beats: 0,
+                                    abort_first: 0};
           np_credits--;
         end
         if (t.gap != 0) data_hold = t.gap;
@@ -306,6 +327,12 @@ module lbn_ingress_flush_tb;
         end
       end
       if (data_valid && data_ready) begin
+        logic [7:0] tag;
+        tag = beat_q[0].hdr[47:40];
+        if (beat_q[0].np && np_seen.exists(tag)) begin
+          if (np_seen[tag].beats == 0) np_seen[tag].abort_first = (np_seen[tag].aborts != 0);
+          np_seen[tag].beats++;
+        end
         beats_taken++;
         beat_idx++;
         if (beat_idx == beat_q[0].beats) begin
@@ -316,6 +343,8 @@ module lbn_ingress_flush_tb;
       if (st_hdr_valid) stored_tag.push_back(st_hdr.hdr[47:40]);
       if (st_data_valid) beat_tag.push_back(st_data[31:24]);
       if (event_pulse.malformed) malformed_seen++;
+      if (late_beat) late_beats++;
+      if (np_owed) owed_cycles++;
     end
   end
 
@@ -338,8 +367,20 @@ module lbn_ingress_flush_tb;
               && beats_taken == arm_count)
           || (arm_point == AT_OFFSET && taken == arm_hdrs && cycle == taken_at + arm_count)) begin
         armed = 1'b0;
-        flush_left = FlushCycles;
+        flush_left = (abandon_after > 0) ? abandon_after + 4 :
+            (abandon_after < 0) ? 3 * FlushCycles : FlushCycles;
+        abandon_left = abandon_after;
       end
+    end
+    abandon <= 1'b0;
+    if (abandon_left > 0) begin
+      abandon_left--;
+      abandon <= (abandon_left == 0);
+    end else if (abandon_after < 0 && flush_left > 0 && beat_on && data_ready
+                 && (beat_idx + 1 == beat_q[0].beats)) begin
+      // abandon in the cycle that the owed last beat is taken
+      abandon <= 1'b1;
+      abandon_after = 0;
     end
     if (flush_left > 0) begin
       flush_left--;
@@ -359,6 +400,19 @@ module lbn_ingress_flush_tb;
   task automatic run_case(input string name, input tlp_t cut[$], input flush_point_e point,
                           input int count, input np_end_e ends[$], input bit hold_cpl,
                           input bit local_down);
+    run_abandon_case(name, cut, point, count, ends, hold_cpl, local_down, 0, 0);
+  endtask
+
+  // With abandon_at above 0 the drain timer abandons the owed requests that many cycles after
+  // the flush starts, and below 0 in the cycle that an owed last beat is taken. The flush then
+  // lasts until a few cycles after it, as in a drain. Every request must end as listed, the
+  // abandoned ones with their abort before their first beat, and the beats taken after the
+  // abandon must be counted as late.
+  task automatic run_abandon_case(input string name, input tlp_t cut[$],
+                                  input flush_point_e point, input int count,
+                                  input np_end_e ends[$], input bit hold_cpl,
+                                  input bit local_down, input int abandon_at,
+                                  input int want_late);
     int guard;
     rst_n <= 1'b0;
     hdr_q.delete();
@@ -376,6 +430,10 @@ module lbn_ingress_flush_tb;
     strange_cpl    = 0;
     down_flush     = local_down;
     ur_ready       = !hold_cpl;
+    abandon_after  = abandon_at;
+    abandon_left   = 0;
+    late_beats     = 0;
+    owed_cycles    = 0;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
@@ -395,6 +453,7 @@ module lbn_ingress_flush_tb;
       if (++guard == CaseCycles) fail($sformatf("%s: flush point never reached", name));
     end
     repeat (FlushCycles + 2) @(negedge clk);
+    while (flush_left > 0) @(negedge clk);
     ur_ready = 1'b1;
     stored_tag.delete();
     beat_tag.delete();
@@ -434,6 +493,19 @@ module lbn_ingress_flush_tb;
                        ends[i].name()));
       end
     end
+    foreach (cut[i]) begin
+      if (!cut[i].np || cut[i].beats == 0 || abandon_at <= 0 || ends[i] != END_ABORT) continue;
+      if (!np_seen[cut[i].hdr[47:40]].abort_first)
+        fail($sformatf("%s: request %h got its abort after its first beat", name,
+                       cut[i].hdr[47:40]));
+    end
+    if (abandon_after < 0) fail($sformatf("%s: the owed beat was never taken in a flush", name));
+    if (late_beats != want_late)
+      fail($sformatf("%s: %0d late beats counted, expected %0d", name, late_beats, want_late));
+    if (abandon_at != 0 && !local_down && owed_cycles == 0)
+      fail($sformatf("%s: no owed request was reported to the drain", name));
+    if (local_down && owed_cycles != 0)
+      fail($sformatf("%s: a request of a reset controller was reported as owed", name));
     if (np_credits != int'(promised)) begin
       fail($sformatf("%s: the controller holds %0d NP header credits, the promise is %0d", name,
                      np_credits, promised));
@@ -451,6 +523,9 @@ module lbn_ingress_flush_tb;
     flush_left = 0;
     down_flush = 1'b0;
     rst_n      = 1'b0;
+    abandon    = 1'b0;
+    abandon_after = 0;
+    abandon_left = 0;
     hdr_valid  = 1'b0;
     hdr        = '0;
     data_valid = 1'b0;
@@ -536,6 +611,27 @@ module lbn_ingress_flush_tb;
              '{END_NONE, END_NONE, END_NONE}, 1, 1);
     run_case("FetchAdd waiting for its beat past the local host down", '{fetch_add(8'hc2, 14, 0)},
              AT_BEAT, 0, '{END_NONE}, 0, 1);
+
+    // the drain timer abandons requests whose beat is still owed
+    run_abandon_case("FetchAdd abandoned before its beat", '{fetch_add(8'hc2, 40, 0)}, AT_BEAT,
+                     0, '{END_ABORT}, 0, 0, 6, 1);
+    run_abandon_case("discontinued FetchAdd abandoned before its beat",
+                     '{fetch_add(8'hc2, 40, 1)}, AT_BEAT, 0, '{END_ABORT}, 0, 0, 6, 1);
+    run_abandon_case("two FetchAdds abandoned before their beats",
+                     '{fetch_add(8'hc2, 40, 0), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+                     '{END_ABORT, END_ABORT}, 0, 0, 6, 2);
+    run_abandon_case("two FetchAdds abandoned with both aborts held by the egress",
+                     '{fetch_add(8'hc2, 40, 0), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+                     '{END_ABORT, END_ABORT}, 1, 0, 6, 2);
+    run_abandon_case("write with a paused beat and a FetchAdd behind it abandoned",
+                     '{mwr_paused(32, 8'ha0, 30), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+                     '{END_NONE, END_ABORT}, 0, 0, 6, 1);
+    run_abandon_case("FetchAdd whose beat is taken in the abandon cycle",
+                     '{fetch_add(8'hc2, 12, 0)}, AT_BEAT, 0, '{END_ABORT}, 0, 0, -1, 0);
+    run_abandon_case("discontinued FetchAdd whose beat is taken in the abandon cycle",
+                     '{fetch_add(8'hc2, 12, 1)}, AT_BEAT, 0, '{END_NONE}, 0, 0, -1, 0);
+    run_abandon_case("FetchAdd past the local host down is not abandoned",
+                     '{fetch_add(8'hc2, 40, 0)}, AT_BEAT, 0, '{END_NONE}, 0, 1, 6, 0);
     $display("PASS lbn_ingress_flush_tb");
     $finish;
   end

@@ -201,9 +201,12 @@ module lbn_ingress_harness
       .ing_eg_ur_valid        (ing_eg_ur_valid),
       .eg_ing_ur_ready        (eg_ing_ur_ready),
       .ing_eg_ur_hdr          (ing_eg_ur_hdr),
+      .hs_ing_abandon         (1'b0),
+      .ing_hs_np_owed         (),
       .ing_hs_empty           (ing_hs_empty),
       .ing_rg_event           (ing_rg_event),
-      .ing_rg_log_hdr         (ing_rg_log_hdr)
+      .ing_rg_log_hdr         (ing_rg_log_hdr),
+      .ing_rg_late_beat       ()
   );
 
   lbn_tlp_store_core #(

@@ -125,6 +125,7 @@ module lbn_regs_tb;
         .tc_rg_status       (tc_status[d]),
         .ing_rg_event       (ing_event[d]),
         .ing_rg_log_hdr     (ing_log_hdr[d]),
+        .ing_rg_late_beat   ('0),
         .trk_rg_event       (trk_event[d]),
         .trk_rg_log_hdr     (trk_log_hdr[d]),
         .lrx_rg_event       (lrx_event[d]),
@@ -405,6 +406,7 @@ module lbn_regs_tb;
       int b = host_base(h);
       add_reg(b + 16'h00, "HOST_STATE", ACC_RO, 32'h0, '0);
       add_reg(b + 16'h04, "HOST_CTRL", ACC_WO, 32'h0, 32'h1);
+      add_reg(b + 16'h08, "LATE_BEAT_COUNT", ACC_WC, 32'h0, 32'hffff);
       for (int n = 0; n < 7; n++)
       add_reg(b + 16'h10 + 4 * n, "HOST_COUNT", ACC_WC, 32'h0, 32'hffff);
       add_reg(b + 16'h2c, "ING_LOG_INFO", ACC_RO, 32'h0, '0);
