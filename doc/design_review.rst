@@ -501,3 +501,39 @@ any of its RTL was written.
        queue, and only sweeps of live entries stay in the ordered queue.
      - tracker unit test far-loss cases and checker ``a_end_bound``; no case
        quarantines 511 entries before a loss
+
+Drain abandon change
+--------------------
+
+The abandon of requests whose data beat is still owed at the far drain timer
+(control plane, "Host down", and host ingress, "Credits to the controller")
+was reviewed before its RTL by a reviewer who had only the specification and
+the change. The top-level tests for it are written separately from the
+specification and are not listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A FetchAdd abandoned at the drain timer has its Completer Abort
+       queued. Its controller then sends the owed beat with discontinue,
+       treats the tag as free and presents an MRd with the same tag, which
+       waits at the port until the host is up. The abort ends the MRd, or is
+       seen as unexpected, and the MRd's real completion arrives later.
+     - high
+     - The abort at the timer stays, because an owed beat may never come. A
+       discontinue on a beat taken from the second cycle after the timer is
+       ignored and the beat counted as late. The host port rules now state
+       that a controller which discontinues an NP after
+       ``host_far_link_up`` fell must not reuse its tag before
+       ``host_far_link_up`` rises again, and no abort of an abandoned NP can
+       arrive after that rise.
+     - ingress flush unit test (discontinued FetchAdd abandoned before its
+       beat gets one abort, discontinued FetchAdd whose beat is taken in the
+       abandon cycle gets none)

@@ -170,7 +170,13 @@ last beat carries ``host_ing_data_discontinue`` is abandoned by the
 controller, which never sends it again. It may carry fewer data beats than its
 Length implies, never more. The adapter discards it whole, header included,
 never counts it as malformed, and returns its credits. A discontinued NP
-takes no tracker entry and gets no completion.
+takes no tracker entry and gets no completion, except an NP that the adapter
+has already abandoned at the drain timer of a far host loss (see the
+completion rules). A controller that discontinues, after
+``host_far_link_up`` has fallen, an NP whose header was taken before the fall
+must therefore not reuse that NP's tag before ``host_far_link_up`` rises
+again or its own link goes down. No Completer Abort of such an NP arrives
+after that.
 
 On egress the adapter presents each header on the header channel and its
 payload beats on the data channel, in the same order. It may offer a TLP's
@@ -486,6 +492,25 @@ nor a UR completion yet, unless that NP was discontinued.
 Every NP therefore gets exactly one completion, real or synthesized, and under
 the port condition above no completion that ends a request is offered after its
 timeout plus one scan period.
+
+An NP with data whose last beat had not been taken at the loss is answered
+one cycle after that beat is taken. If the beat has not been taken when the
+die's drain timer ends (DRAIN_TIME cycles after the loss), the request is
+abandoned instead. Its Completer Abort is then queued 2 or 3 cycles after the
+timer ends and leaves through the egress of the requester's port like any
+local completion, and the egress is not flushed until it has left, within a
+second DRAIN_TIME. With the port idle and a completion header credit
+available it is offered within 24 cycles of the timer end. The abort has no
+data, status CA, completer ID 0, and the requester ID, tag, traffic class,
+attributes, lower address and byte count of the request's UR completion. The
+beats of an abandoned request that still arrive are taken up to its last
+marker and dropped, each is counted in LATE_BEAT_COUNT of the host, and a
+discontinue on them is ignored. The request's data credits were returned
+when the loss flushed the ingress, and its header credit returns once its
+abort has entered the egress. A controller that takes no completion for
+DRAIN_TIME cycles after the timer loses the abort to the egress flush, as it
+loses every other completion held for it then. A last beat taken in the cycle
+after the timer ends, or earlier, is answered at that beat as before.
 
 A request that timed out after it was sent is quarantined. Its tag stays out of
 use until its late completions have all arrived, so that a late completion

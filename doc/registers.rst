@@ -221,6 +221,12 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - 0
      - [0] QUIESCE: start a quiesce of the host, refused with PSLVERR
        outside UP
+   * - 0x08
+     - LATE_BEAT_COUNT
+     - WC
+     - 0
+     - [15:0] data beats of requests abandoned at the drain timer, dropped
+       at ingress
    * - 0x10
      - MALFORMED_COUNT
      - WC
@@ -339,6 +345,11 @@ ingress flush cuts off before then is neither counted nor logged, even when it
 failed a check. An NP cut off this way by a far host loss gets a Completer
 Abort instead of its UR.
 
+LATE_BEAT_COUNT counts every data beat taken at the host port for a request
+that was abandoned at the drain timer, its last beat included, from the
+second cycle after the timer ends. It saturates like the other counters and
+does not set HOST_ERR.
+
 Shadow configuration
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -393,7 +404,8 @@ Shadow configuration
      - RW
      - 4096
      - [15:0] longest wait in core cycles for a host's egress to drain after
-       the far host went down
+       the far host went down, run a second time when a request was still
+       owed its data beat (values below 8 leave no time for that check)
    * - 0x120
      - EXPIRED_LIMIT
      - RW

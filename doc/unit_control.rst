@@ -58,6 +58,10 @@ it.
      - one cycle on HOST_DOWN received, on the far host declared lost, on a
        flagged DOWN_ACK received in UP or QUIESCE, and in the cycle after a
        link reset for every host that was up or draining
+   * - ``hs_ing_abandon``
+     - one cycle after the drain timer ends with the ingress owing the
+       Completer Abort of an NP whose data beat has not arrived, at most
+       once per drain
    * - ``local_down``
      - one cycle on a DOWN_ACK received without the flag
    * - ``host_far_hot_reset``
@@ -143,6 +147,20 @@ The ingress flush of a drain discards TLPs whose credits the local controller
 has spent while its link stays up. The ingress returns those credits, as
 described in the ingress unit.
 
+An NP with data whose last beat the controller has not delivered when the
+flush cuts it off keeps the ingress from reporting empty, because its
+Completer Abort is built only at that beat. The ingress shows such an NP on
+``ing_hs_np_owed``. When the drain timer ends and this flag is high in that
+cycle or was high in any of the 16 cycles before it, the egress is not
+flushed. The manager pulses ``hs_ing_abandon`` in the next cycle, on which the
+ingress answers the NP at once, and restarts the timer. The drain then ends
+when the empty flags are set, sampled again from 8 cycles after the restart,
+or when the timer ends a second time, which flushes the egress as above. The
+window of 16 cycles keeps the flush away from an abort whose beat came just
+before the timer and which has not reached the port yet. The timer restarts
+at most once per drain, so a drain lasts at most 2 x DRAIN_TIME + 1 cycles
+plus the wait for an open TLP.
+
 Link reset
 ~~~~~~~~~~
 
@@ -153,8 +171,9 @@ far die restarted, and enters DRAIN with ``far_lost`` pulsed in the next
 cycle. This pulse covers a request allocated in the tracker just after the
 reset. The tracker has already started its own sweep on ``link_reset``. The
 drain then runs as for a received HOST_DOWN, with the same empty flags, the
-same 8 settling cycles and the same DRAIN_TIME limit, so the Completer Aborts
-of every outstanding request reach the local port. The die raises
+same 8 settling cycles, the same DRAIN_TIME limit and the same restart for an
+owed NP, so the Completer Aborts of every outstanding request reach the local
+port. The die raises
 ``host_far_hot_reset`` and returns to DOWN without DOWN_ACK and without
 ``reinit``, since the far die has no tunnel state left to answer it. HOST_UP is
 sent again once the link is up. A HOST_DOWN received during this drain turns
@@ -260,7 +279,14 @@ FAIL line.
        limit and quarantine tests have requests outstanding on the receiving
        die. A crossed host down that starts in unequal epochs, checked for
        equal epochs and traffic after the rejoin. A second quiesce started by
-       die 0 while die 1 waits for its egress, which must finish. Against
+       die 0 while die 1 waits for its egress, which must finish. A drain
+       with two NPs owed at the timer, once with the egress draining (no
+       flush, the drain ends within 60 cycles of the abandon) and once with
+       it stuck (flush and end at the second timer). Beats that arrive 6 and
+       10 cycles before the timer while the egress holds their abort (timer
+       restarted, abort not flushed) and 40 cycles before it (flushed at the
+       timer). A link reset with NPs owed on all four hosts, each abandoned
+       once without an egress flush. Against
        copies of the RTL with each of the three fixes taken out, the bound
        checker ``a_flagged_ack_not_local`` fires, the crossed test fails on
        unequal epochs and the back-to-back quiesce does not finish.

@@ -177,7 +177,8 @@ cuts off, keeps it until its UR or Completer Abort enters the egress, which
 then holds the egress Cpl header, or until that completion is discarded. An NP
 that gets no completion gives its promise back at once. This is a discontinued
 NP, and a cut-off NP whose owed beat carries discontinue or ends after a
-discard. At most
+discard. An abandoned NP (below) keeps its promise until its abort enters the
+egress or is discarded, whatever its later beats carry. At most
 one NP header credit leaves every other cycle, so a free count that the tracker
 or credit manager registers one cycle late cannot be spent twice. No NP header
 credit leaves while ``hs_ctrl.ing_accept`` is low. The initial promise assumes
@@ -224,6 +225,25 @@ one cycle after its last beat is taken, unless that beat carries discontinue or
 a discard came in the meantime. The completion queue holds four entries. A UR
 is queued only while fewer than two wait and a header is taken only while at
 most two wait, so the two NPs that one flush can cut off never wait for room.
+
+Such an NP whose owed beat has not been taken can hold the far drain, so the
+ingress reports it on ``ing_hs_np_owed``. The flag is high while a cut-off NP
+of the write stage or the decode register still owes its last beat and no
+discard has come since the flush. When the drain timer ends with the flag
+high or recently high, the host state manager pulses ``hs_ing_abandon`` (see
+the control plane). In that cycle every such NP whose last beat is not taken
+in the same cycle is abandoned. Its Completer Abort, built as above, is
+queued in the next cycle, or one cycle later for the second of two abandoned
+NPs or behind the abort of a beat taken in the pulse cycle, so it is queued
+two or three cycles after the timer ends. The NP's owed beats are still
+taken and dropped up to its last marker, as for every tail, and from the
+cycle after the pulse each of them raises ``ing_rg_late_beat`` for one cycle
+(counted in LATE_BEAT_COUNT). A discontinue on such a beat is ignored,
+because the abort has already been queued. Late beats write nothing to the
+store and release no credit, because the recovery after the flush cycle
+already returned the data credits of the NP's whole Length. A link-down of
+the host forgets the abandoned tails like any other, and a tail that ends in
+the pulse cycle is answered at its beat as before.
 
 TLP store
 ---------
@@ -414,6 +434,17 @@ tracker entry, Completer Abort, UR or nothing, exactly once, and the
 controller's NP header credits must then equal the promise count. On the RTL
 without the aborts 13 of these cases fail, and without the discard of a late
 tail the last one fails.
+
+Eight cases pulse ``hs_ing_abandon`` during a longer flush, six cycles after
+its start or in the cycle the owed last beat is taken. FetchAdds whose beat
+comes 40 cycles after the header are abandoned alone, discontinued, in pairs,
+in a pair whose aborts the egress holds until after the flush, and behind a
+write whose beats are paused, and each must get exactly one abort before its
+first beat and count each of its beats as late. A FetchAdd whose beat is
+taken in the pulse cycle gets its abort, or nothing when discontinued, and
+counts no late beat. A FetchAdd whose controller went down in the flush is
+neither reported as owed nor answered. On the RTL with the abandon taken out
+the first of these cases fails.
 
 .. list-table::
    :header-rows: 1
