@@ -82,6 +82,7 @@ module lbn_trk_host
   logic [ENTRIES-1:0] pending_q;
   logic [ENTRIES-1:0] doomed_q;
   logic [ENTRIES-1:0] stale_q;
+  logic [ENTRIES-1:0] queued_q;
   logic sent_empty_q;
 
   logic far_lost_q;
@@ -152,6 +153,8 @@ module lbn_trk_host
   logic select_null;
   logic select_discard;
   logic select_scan_op;
+  logic p1_scan_op;
+  logic p1_op_owed;
   logic [ScanLanes-1:0] scan_set_pending;
   logic [OffsetW-1:0] s1_ptr_q;
   logic free_push;
@@ -509,6 +512,10 @@ module lbn_trk_host
   logic rec_keep_share;
   logic cut_d;
 
+  assign p1_scan_op = p1_valid_q && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST));
+  assign p1_op_owed = queued_q[p1_idx_q]
+      || (lane_push[p1_idx_q[IdxW-1-:ScanLaneW]] && (s1_ptr_q == p1_idx_q[OffsetW-1:0]));
+
   // the open completion that ends good in this cycle, seen before the operation of stage 1
   always_comb begin
     end_apply  = p1_end_q && rec_valid_q && rec_live_q;
@@ -810,9 +817,16 @@ module lbn_trk_host
       unres_end_slots = rec_slots_q;
     end
 
+    // An entry that still has a scan operation queued, or gets one from the visit of this cycle,
+    // waits in ENDED until that operation frees it. Its index can then never meet an operation
+    // of its previous use.
     if (commit_state && (next_state == TRK_FREE)) begin
-      free_push   = 1'b1;
-      clear_flags = 1'b1;
+      if (p1_op_owed) begin
+        next_state = TRK_ENDED;
+      end else begin
+        free_push   = 1'b1;
+        clear_flags = 1'b1;
+      end
     end
     // the credit manager dropped every reservation made before the link reset
     if (cur_stale) begin
@@ -908,8 +922,6 @@ module lbn_trk_host
   );
 
   // per-entry state
-  logic [ENTRIES-1:0] queued_q;
-
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic commit_hit;
     logic live;
@@ -1115,6 +1127,7 @@ module lbn_trk_host
     logic scan_lost;
     logic scan_side;
     logic scan_wants;
+    logic scan_taken;
     logic [ScanTsW-1:0] scan_age;
 
     lbn_ram_1r1w #(
@@ -1156,10 +1169,14 @@ module lbn_trk_host
           || (scan_state == TRK_QUARANTINE) || (scan_state == TRK_FREE)));
     end
 
+    // The queued flag clears at the select, but the flags the operation settles change only at
+    // its commit a cycle later, so the visit in that cycle wants nothing.
+    assign scan_taken = p1_scan_op && (p1_idx_q == s1_idx);
+
     // the timeout is decided at the visit, and its operation always finds room in the queue
     assign scan_set_pending[l] = scan_expire && !clear;
     assign scan_wants = (scan_expire || scan_owed || scan_ended || scan_lost)
-        && !queued_q[s1_idx] && !clear;
+        && !queued_q[s1_idx] && !scan_taken && !clear;
     assign scan_op_want[l] = scan_wants && !scan_side;
     assign side_want[l] = scan_wants && scan_side;
     assign queue_lanes[0][l] = scan_op_want[l] && queue_wr_ready[0];

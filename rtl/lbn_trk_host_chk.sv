@@ -33,6 +33,10 @@ module lbn_trk_host_chk
     input logic                            scan_op_wr_ready,
     input logic                            scan_op_head_valid,
     input logic                            select_scan_op,
+    input logic                            select_side_op,
+    input logic       [          IdxW-1:0] p0_idx,
+    input logic       [     ScanLanes-1:0] lane_push,
+    input logic       [       ENTRIES-1:0] queued_q,
     input trk_state_e [       ENTRIES-1:0] state_q,
     input logic                            link_reset,
     input logic                            lost_edge,
@@ -160,8 +164,66 @@ module lbn_trk_host_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       select_scan_op |-> scan_op_head_valid);
 
-  // timeout window and abort deadline, in cycles since the allocation
   localparam int Pass = ENTRIES / ScanLanes;
+
+  // scan operations owed per entry, from the push until the commit in the cycle after the select
+  logic [ENTRIES-1:0] op_owed_q;
+  logic [ENTRIES-1:0] op_push;
+  logic op_taken_q;
+  logic [IdxW-1:0] op_taken_idx_q;
+  logic free_owed;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      op_push[i] = lane_push[i/Pass] && (s1_ptr_q == (IdxW - ScanLaneW)'(i % Pass));
+    end
+    free_owed = op_push[p1_idx_q]
+        || (op_owed_q[p1_idx_q] && !(op_taken_q && (op_taken_idx_q == p1_idx_q)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_owed_q <= '0;
+      op_taken_q <= 1'b0;
+      op_taken_idx_q <= '0;
+    end else if (clear) begin
+      // words of the old generation leave the queues unselected
+      op_owed_q  <= '0;
+      op_taken_q <= 1'b0;
+    end else begin
+      op_taken_q <= select_scan_op || select_side_op;
+      op_taken_idx_q <= p0_idx;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (op_push[i]) begin
+          op_owed_q[i] <= 1'b1;
+        end else if (op_taken_q && (op_taken_idx_q == IdxW'(i))) begin
+          op_owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_scan_op_once :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      (op_push & op_owed_q) == '0);
+
+  a_scan_select_owed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      (select_scan_op || select_side_op) |-> op_owed_q[p0_idx] && queued_q[p0_idx]);
+
+  a_free_not_owed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) free_push |-> !free_owed);
+
+  a_alloc_not_owed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      alloc_valid |-> !op_owed_q[alloc_idx] && !queued_q[alloc_idx]);
+
+  // a timeout decided at a visit always has its operation queued at that visit
+  a_timeout_queued :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      (scan_set_pending & ~lane_push) == '0);
+
+  // timeout window and abort deadline, in cycles since the allocation
   // The abort leaves the tracker by two passes and 32 cycles after the earliest timeout (288
   // cycles in the full tracker) and is queued in stage 1 up to 4 cycles before it leaves.
   localparam int AbortQueued = 2 * Pass + 32 - 4;
