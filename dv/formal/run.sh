@@ -35,6 +35,27 @@ for job in "${jobs[@]}"; do
     label=${dir#"$out"/}
     status=$(awk 'NR == 1 { print $1 }' "$dir/status" 2>/dev/null)
     if [ "$rc" -eq 124 ]; then status="TIMEOUT after $limit s"; fi
+    # A task named unreached holds covers that must never be reached. It passes only when the
+    # engine finished and listed every one of them as unreached.
+    if [ "${label##*_}" = unreached ]; then
+      log=$dir/logfile.txt
+      reached=$(grep -c 'summary: *reached cover statement' "$log" 2>/dev/null)
+      unreached=$(sed -n '/summary: unreached cover statements:/,$p' "$log" 2>/dev/null \
+        | grep -c 'summary: *[^ ].* at ')
+      steps=$(grep -o 'Checking cover reachability in step [0-9]*' "$log" 2>/dev/null \
+        | awk 'END { print $NF }')
+      if [ "$status" = FAIL ] && [ "${reached:-0}" -eq 0 ] && [ "${unreached:-0}" -gt 0 ]; then
+        echo "PASS  $label: $unreached covers unreached in steps 0 to ${steps:-?}"
+        pass=$((pass + 1))
+      elif [ "$status" = PASS ] || [ "${reached:-0}" -gt 0 ]; then
+        echo "FAIL  $label: ${reached:-0} covers that must stay unreached were reached (see $log)"
+        fail=$((fail + 1))
+      else
+        echo "FAIL  $label: undecided, ${status:-no status} (see $out/$name.log)"
+        fail=$((fail + 1))
+      fi
+      continue
+    fi
     if [ "$status" = PASS ]; then
       echo "PASS  $label"
       pass=$((pass + 1))

@@ -3,6 +3,7 @@ once
 window
 bound
 cover
+unreached
 
 [options]
 once: mode bmc
@@ -13,6 +14,8 @@ bound: mode bmc
 bound: depth 28
 cover: mode cover
 cover: depth 24
+unreached: mode cover
+unreached: depth 15
 multiclock off
 
 [engines]
@@ -23,6 +26,7 @@ once: read_slang -G TIMEOUT=1 -G ABORT=1 -G MATCH=1 -G WINDOW=0 -G BOUND=0 lbn_p
 window: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=1 -G BOUND=0 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
 bound: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
 cover: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=0 -G COVER=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
+unreached: read_slang -G TIMEOUT=1 -G TEST_TIME=1 -G ABORT=0 -G MATCH=0 -G WINDOW=0 -G BOUND=0 -G UNREACHED=1 lbn_pkg.sv lbn_trk_pkg.sv lbn_ram_1r1w.sv lbn_ram_fifo.sv lbn_sync_fifo.sv lbn_trk_free_list.sv lbn_trk_host.sv trk_exactly_once.sv --top trk_exactly_once
 prep -top trk_exactly_once
 memory_map
 opt -full

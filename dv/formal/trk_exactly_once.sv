@@ -8,6 +8,7 @@ module trk_exactly_once
     parameter bit WINDOW = 1'b1,
     parameter bit BOUND = 1'b1,
     parameter bit COVER = 1'b0,
+    parameter bit UNREACHED = 1'b0,
     parameter bit TEST_TIME = 1'b0
 ) (
     input logic           clk,
@@ -58,9 +59,9 @@ module trk_exactly_once
   localparam int NormalEnd = NormalLatest + QueueWait + 1 + 3 + 1;
   localparam int TestEnd = TestLatest + QueueWait + 1 + 3 + 1;
   // A far-lost edge or link reset marks the entry in the next cycle. An operation queued before
-  // the edge can end without an abort (a closing entry whose completion died with the edge, or a
-  // repeat of an operation already taken), and the sweep then visits the entry within one pass
-  // and queues its operation behind the others once more.
+  // the edge can end without an abort (a closing entry whose completion died with the edge), and
+  // the sweep then visits the entry within one pass and queues its operation behind the others
+  // once more.
   localparam int LostBound = 1 + QueueWait + 1 + LaneEntries + QueueWait + 1 + 3 + 1;
   // an abort owed after an open completion dies leaves within this many quiet cycles
   localparam int DeathBound = 6;
@@ -586,12 +587,17 @@ module trk_exactly_once
   logic [Entries-1:0] swept_q;
   logic [1:0] lost_pipe_q;
   logic [Entries-1:0] repeated;
+  logic [Entries-1:0] freed_owing;
 
-  // an operation queued again for a timeout whose operation was taken in the last cycle
+  // An operation queued again for a timeout whose operation was taken in the last cycle, and an
+  // operation queued for an entry freed in the same cycle. Both must stay unreached.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       repeated[i] = dut.lane_push[i/LaneEntries] && (dut.s1_ptr_q == OffsetW'(i % LaneEntries))
           && dut.pending_q[i] && !dut.doomed_q[i] && !times_out[i];
+      freed_owing[i] = dut.free_push && (dut.p1_idx_q == IdxW'(i))
+          && (dut.queued_q[i] || (dut.lane_push[i/LaneEntries]
+          && (dut.s1_ptr_q == OffsetW'(i % LaneEntries))));
     end
   end
 
@@ -626,7 +632,10 @@ module trk_exactly_once
       cover (delivered && fin_q[1].last && (lost_edge || lost_pipe_q[0]));
       cover (died && died_cpl.last && lost_edge);
       cover ((times_out & test_q) != '0);
+    end
+    if (UNREACHED && rst_n && !init_q && !down_edge) begin
       cover (repeated != '0);
+      cover (freed_owing != '0);
     end
   end
 
