@@ -313,7 +313,8 @@ entry states.
        aborted, or which is last and sent in one segment. Waits for the end
        or nullify segment of that completion
    * - ENDED
-     - Ended, waits for its next scan visit to return to the free list
+     - Ended, waits for its next scan visit, or for the scan operation it
+       still has queued, to return to the free list
 
 The free list hands out indices 0 to 511 from a counter after reset, so it
 needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
@@ -452,9 +453,11 @@ the state, pushes the free list and the Completer Abort queue, and registers
 the lookup answer, which reaches the deframer two cycles after its request.
 The dynamic RAM word written in stage 1 and a grant of the same or the
 previous cycle are forwarded to the next operation. An allocation is not
-forwarded. A scan operation left over from an entry's previous use that meets
-its new allocation in stage 0 is dropped instead, and a sweep mark on the new
-entry is queued again at its next visit.
+forwarded. An entry goes back to the free list only when no scan operation of
+it is queued. An operation that would free an entry whose scan operation is
+still queued, or is queued by the visit in the same cycle, leaves it in ENDED
+instead, and the queued operation frees it. A scan operation therefore never
+meets a later use of its entry.
 
 .. list-table:: Pipeline operations, in priority order
    :header-rows: 1
@@ -566,8 +569,10 @@ go to the side queue of 128 words, which stage 0 serves only when the abort
 queue has nothing to offer, so they never delay an abort. A flag per entry
 allows at most one queued operation per entry, and every word holds at least
 one, so the abort queue always has room and no timeout is left for a later
-visit. A side operation that finds the side queue full is queued at a later
-visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
+visit. The flag is cleared when stage 0 takes the operation. The entry's
+timeout and sweep flags change only in stage 1 a cycle later, so a visit of
+the entry in that cycle queues nothing. A side operation that finds the side
+queue full is queued at a later visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
 in which a word written while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
 head word lowest first and pops the word with its last lane, so aborts are
 sent in the order of their visits. A word written before a local-down clear

@@ -1517,25 +1517,31 @@ taken only in cycles in which the decision queue offers none, so they do not
 delay an abort.
 
 The count given in Receive side, Timeout scan (at most 127 operations ahead of
-a timeout in the full tracker, and 1 at 8 entries) is not used, because it
-leaves out repeated operations. An entry visited in the cycle after its
-operation was taken still has its pending flag set and its queued flag clear,
-so the scan queues a second operation for it, which takes a pipeline cycle
-later and does nothing. The covers reach such a repeat. ``lbn_trk_host_chk``
-counts the pipeline cycles of these operations as busy cycles.
+a timeout in the full tracker, and 1 at 8 entries) is not used. An entry
+visited in the cycle after its operation was taken queues nothing, because
+that operation is then in stage 1 on the entry, and an entry is freed only
+when none of its operations is queued. The ``unreached`` task holds two covers
+that must never be reached: a second operation queued for a timeout whose
+operation was taken in the cycle before, and an operation queued, or still
+queued, for an entry freed in the same cycle. On the tracker before this rule
+the first was reached at step 8.
 
 After a far-lost edge or link reset every live entry is marked in the next
-cycle. An operation queued before the edge may end without an abort, either a
-repeat or the expire operation of a CLOSING entry whose completion died with
-the edge. The sweep then visits the entry within one pass of 2 cycles and
+cycle. An operation queued before the edge may end without an abort, for
+example the expire operation of a CLOSING entry whose completion died with the
+edge. The sweep then visits the entry within one pass of 2 cycles and
 queues its operation behind the others once more. The sweep bound of 25
 cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
 the pipeline and the abort queue. Requests met by an edge, and those
 allocated while the host is down at the deframer, are all inside ``BOUND``.
 
-The job runs four tasks with ``smtbmc bitwuzla``. Three are bounded checks,
-where a depth of N checks every trace of N cycles from reset, and ``cover``
-must reach every cover statement of the harness within its depth.
+The job runs five tasks with ``smtbmc bitwuzla``. Three are bounded checks,
+where a depth of N checks every trace of N cycles from reset. ``cover`` must
+reach every cover statement of its group within its depth, and ``unreached``
+must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
+when the engine ends with every one of its covers listed as unreached, and
+reports how many covers and steps that was. A reached cover, an error or a
+timeout fails it.
 
 .. list-table::
    :header-rows: 1
@@ -1570,9 +1576,14 @@ must reach every cover statement of the harness within its depth.
        open on the link, a match that reads a forwarded dynamic word, the
        abort of a request swept after an edge, a last completion counted with
        a far-lost edge one or two cycles after its end, a last completion
-       killed by a far-lost edge, a timeout decided in test mode and a
-       repeated operation, all by step 10 and none in the cycle of a
-       local-down edge
+       killed by a far-lost edge and a timeout decided in test mode, all by
+       step 10 and none in the cycle of a local-down edge
+   * - ``unreached``
+     - covers that must stay unreached
+     - 15
+     - no second operation queued for an entry whose operation was taken
+       in the cycle before, and no operation queued for an entry in the
+       cycle it is freed
 
 ``once``, ``window`` and ``cover`` ended in ``PASS`` on the four-lane tracker,
 and again after its scan queues were moved into ``lbn_ram_fifo`` (``once``
@@ -1596,7 +1607,8 @@ harness reads only the packages' ``ScanLanes``, ``ScanTsW``, ``TsW`` and
 ``TestTimeStep`` for the scan geometry, but it also reads tracker signals
 inside ``lbn_trk_host`` (``state_q``, ``pending_q``, ``doomed_q``,
 ``scan_set_pending``, ``s1_ptr_q``, ``select_discard``, and ``rec_valid_q``,
-``p1_dyn_fwd_q`` and ``lane_push`` for three covers), so a tracker that renames
+``p1_dyn_fwd_q``, ``lane_push``, ``queued_q``, ``free_push`` and ``p1_idx_q``
+for the covers), so a tracker that renames
 them needs the harness changed. It takes the lane of entry i as i / P, the top
 bits of the index.
 
@@ -1653,7 +1665,12 @@ the number of entries in a scan lane and k the passes of its timeout (512T +
 284 in the full tracker), plus the cycles its host spent on other work. These include, besides those
 counted above, the pipeline cycles of sweep operations and of expire
 operations that find no timeout. ``a_abort_deadline`` checks the same bound
-at the expire operation that queues the abort. The checks skip a request
+at the expire operation that queues the abort. ``a_scan_op_once`` keeps a
+shadow of the operations owed by every entry, from the push to the cycle after
+the select, and fails when a second one is pushed. ``a_free_not_owed`` and
+``a_alloc_not_owed`` fail when an entry with an operation owed is freed or
+allocated, and ``a_timeout_queued`` when a timeout decided at a visit does not
+have its operation queued at that visit. The checks skip a request
 allocated under another timeout or time step than the current one. They
 were not simulated as part of the proof runs below.
 

@@ -147,5 +147,4 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `retrain_far_bit` fails: no flit of either die carries the far retrain request bit | Eleven LINK_CTRL.RETRAIN writes, three under traffic and eight on an idle link at stepped phases against the flit boundary, each gave exactly one retrain on both dies (`retrain_far_once` checks this and passes), and none put the bit on the lanes. A request written while the link trained gave neither the bit nor an extra retrain. The path through the flit header is exercised by `lbn_link_tx_tb` only, and whether any top-level event puts the bit on the lanes is not settled. |
 | The core clock misses 533 MHz after synthesis, by 966.2 ps in the full top and by 86.6 ps in `lbn_egress` alone, and the full-size run took 96 minutes | The worst full-top path (72 cells) runs from the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop`, which updates the ID-based ordering tables of all four ingress stores in the same cycle. `host_link_up` reaches the same tables without a register (-123.9 ps). 15,061 core endpoints fail in all, most of them in the class queues of the ingress stores, and the deframer's stage-0 parse reaches the tracker hosts' entry state in the same cycle (-300.0 ps, 2,036 endpoints). In `lbn_egress` the ordering check of a class queue decides the class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps in the unit run. `make pnr` has not been run on the full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| A scan visit in the cycle after the tracker selects an entry's operation can queue a second operation for it, which does nothing but take a pipeline cycle | The queued flag clears at the select and the pending flag only at the commit a cycle later. The bound argument of the receive-side notes leaves these cycles out, and the tracker checker counts them as held cycles. The queued flag is also not cleared when the entry is freed, so such a repeat can meet the entry's next use. The proof's at-most-one-end task passes with it, and it was not analysed further. Found by the proof harness's cover. |
 | The full CI run is above the half-hour aim on 8 cores | Measured in a clean clone of these sources with an empty HOME before landing: `make lint` 69 s, `make elab` 769 s (on a machine also running a proof), `make test` 2,561 s (117 passed, 2 listed known failures), `make mutants` 851 s (30 killed, 0 survived, 4 retired rows not run), about 4,250 s in all. |
