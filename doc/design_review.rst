@@ -501,3 +501,43 @@ any of its RTL was written.
        queue, and only sweeps of live entries stay in the ordered queue.
      - tracker unit test far-loss cases and checker ``a_end_bound``; no case
        quarantines 511 entries before a loss
+
+Tracker deadline change
+-----------------------
+
+A change to the completion tracker was reviewed from the specification and the
+change alone. It orders the Completer Aborts of a host by the 64-cycle half
+pass in which their requests were allocated, in four decision queues per host,
+and answers lookups that cannot match beside the pipeline. Neither part is
+built. The two deadline cases written for it run in
+``lbn_cpl_tracker_deadline_tb`` and fail on the tracker as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Two requests of a host allocated one cycle apart, the first in the
+       earlier half pass, time out in adjacent cycles in reverse order. The
+       newer one's abort is taken first because nothing older is waiting,
+       which a rule of oldest allocation first forbids.
+     - low
+     - The rule is stated as the choice that stage 0 makes among the
+       operations waiting, and an operation already taken is never
+       overtaken.
+     - no test, the change is not built
+   * - T2
+     - Whether a lookup can match is read from the entry state through a
+       512-to-1 multiplexer in the lookup cycle, and stage 0 uses it to choose
+       the operation that addresses the entry RAMs. The path starts at the
+       deframer and already misses 533 MHz in the full top.
+     - medium
+     - Not fixed. The verdict must come from a flop, which needs the deframer
+       to present the tag one cycle ahead of its registered lookup. The
+       lookup bypass waits for that interface.
+     - no test, the change is not built

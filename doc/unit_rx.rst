@@ -597,7 +597,8 @@ port window and 32 cycles for the ingress and egress paths inside the
 specified bound of ``512 x (T + 1)``. ``a_abort_deadline`` checks it with the
 held cycles added, and the deadline case of ``lbn_cpl_tracker_tb`` checks it
 without them, with 64 held cycles and a stray lookup every 48 cycles. That
-case does not reach the worst backlog (see Known limits).
+case does not reach the worst backlog. The two cases that do are in
+``lbn_cpl_tracker_deadline_tb`` and fail (see Known limits).
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -653,7 +654,7 @@ which takes up to 512 cycles after the last visit of the sweep's pass.
 Verification
 ------------
 
-``make test`` runs both testbenches below. Each prints its seed and a PASS or
+``make test`` runs the testbenches below. Each prints its seed and a PASS or
 FAIL line.
 
 .. list-table:: Unit tests
@@ -712,6 +713,16 @@ FAIL line.
        end in that cycle must count. Free counts, events,
        expired bits and reservation totals are compared with the model at
        quiet points.
+   * - ``lbn_cpl_tracker_deadline_tb``
+     - The tracker testbench with only its two deadline cases, which the
+       tracker does not meet yet. Host 0 allocates one request per cycle for
+       two passes, to the offset just passed in the first and to the
+       pointer's offset in the second, so 255 requests share a timestamp,
+       and its abort port is held for 64 cycles from the start of their
+       timeout pass. Then host 0 gets a stray completion in every beat,
+       alternately with a tag below 256 and with the tag of a free entry,
+       while 128 of its requests time out. In both every abort must leave
+       within ``512 x T + 288`` cycles of its allocation with no allowance.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and
@@ -793,14 +804,18 @@ Known limits
 The tracker's abort target of ``512 x T + 288`` cycles holds only with the
 host's held cycles added. When 255 timeouts of one host share a timestamp
 (requests allocated at passed offsets in one pass and at unpassed offsets in
-the next) and the pipeline is held for 64 cycles in their pass, the last abort
-is queued about ``512 x T + 321`` cycles after its allocation. This figure
-comes from a review model and was not simulated. The abort then reaches the
-egress store inside the last 192 cycles of the port bound, so the port
-condition of the specification no longer covers it. Lookups have priority over
-scan operations, so a host that receives a dropped completion in nearly every
-beat delays its aborts in the same way, which the two-lane tracker did as
-well.
+the next) and the abort port is held for 64 cycles in their pass, 29 aborts
+leave late, by up to 29 cycles. The last of them then reaches the egress store
+inside the last 192 cycles of the port bound, so the port condition of the
+specification no longer covers it. Lookups have
+priority over scan operations, so a host that receives a dropped completion
+in every beat sends no abort until the flood ends. With 3,584 strays in a row
+all 128 aborts of the case left late, by up to 354 cycles. The two-lane
+tracker did the same. Both cases run in ``lbn_cpl_tracker_deadline_tb``,
+which is listed as a known failure. A change that orders the aborts by the
+half pass of their allocation and answers lookups that cannot match beside
+the pipeline was reviewed (Design review, Tracker deadline change) and is not
+built.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

@@ -1,6 +1,11 @@
-module lbn_cpl_tracker_tb;
+module lbn_cpl_tracker_tb #(
+    // run only the deadline cases that the tracker does not meet yet
+    parameter bit DEADLINE_CASES = 1'b0
+);
   import lbn_pkg::*;
   timeunit 1ns; timeprecision 1ps;
+
+  localparam string Name = DEADLINE_CASES ? "lbn_cpl_tracker_deadline_tb" : "lbn_cpl_tracker_tb";
 
   localparam int Seed = 5150;
   localparam int Watchdog = 6_000_000;
@@ -193,7 +198,7 @@ module lbn_cpl_tracker_tb;
   longint deadline_spare_min = 0;
 
   function automatic void fail(input string reason);
-    $display("FAIL lbn_cpl_tracker_tb: %s (cycle %0d)", reason, cycle);
+    $display("FAIL %s: %s (cycle %0d)", Name, reason, cycle);
     $fatal(1, reason);
   endfunction
 
@@ -1174,6 +1179,137 @@ module lbn_cpl_tracker_tb;
     checkpoint("deadline burst drained");
   endtask
 
+  // Host 0 allocates one request per cycle over two passes, in the first to the offset the
+  // pointer has just passed and in the second to the offset the pointer is at. All 255 share one
+  // timestamp and time out in one pass, and host 0's port holds aborts for 64 cycles from the
+  // start of that pass. Every abort must leave by its deadline with no allowance for the hold.
+  // cases whose aborts missed the deadline, reported once both have run
+  string late_cases[$];
+
+  task automatic shared_stamp_burst();
+    int order[$];
+    int i;
+    longint last_alloc;
+    int held = 0;
+    int peak = 0;
+    if (free_entries(0) != TrkEntries) fail("shared timestamp burst needs an empty host 0");
+    // the free list hands entries out in the order they were freed
+    for (int n = 0; n < TrkEntries; n++) alloc_one(0, 64, i);
+    for (int k = 0; k < TrkEntries; k++) grant(0, k, 1, 4);
+    for (int k = 0; k < LaneEntries - 1; k++) order.push_back(k);
+    for (int k = 0; k < LaneEntries; k++) order.push_back(LaneEntries + k);
+    foreach (order[k]) complete_all(0, order[k]);
+    for (int k = 0; k < TrkEntries; k++) if (m_state[0][k] == M_SENT) complete_all(0, k);
+    checkpoint("shared timestamp burst set up");
+
+    cfg_timeout[0] = TsW'(WorstTimeout);
+    ca_open = 1'b1;
+    deadline_mode = 1'b1;
+    deadline_checked = 0;
+    deadline_late = 0;
+    hold_host = 0;
+    hold_start = -1;
+    while (dut.scan_ptr_q != OffsetW'(1)) step();
+    foreach (order[n]) begin
+      if (n == LaneEntries - 1) hold_start = cycle + longint'(WorstTimeout) * Period;
+      alloc_one(0, 256, i);
+      if (i != order[n])
+        fail($sformatf("shared timestamp burst: entry %0d at allocation %0d", i, n));
+    end
+    last_alloc = cycle - 1;
+
+    while (cycle <= last_alloc + timeout_base(
+        WorstTimeout, 1'b0
+    ) + Period) begin
+      step();
+      if (owed_aborts(0) > peak) peak = owed_aborts(0);
+      if (cycle >= hold_start && cycle < hold_start + HoldCycles && trk_eg_ca_valid[0]) held++;
+    end
+    wait_cycles(16);
+    deadline_mode = 1'b0;
+    hold_start = -1;
+    ca_open = 1'b0;
+    foreach (order[k])
+      if (m_ca_count[0][order[k]] != 1)
+        fail($sformatf(
+             "shared timestamp burst: entry %0d has %0d completer aborts",
+             order[k],
+             m_ca_count[0][order[k]]
+             ));
+    $display(
+        "shared timestamp burst: %0d aborts checked, %0d late, least spare %0d cycles, %0d owed at the peak, held %0d cycles with an abort waiting",
+        deadline_checked, deadline_late, deadline_spare_min, peak, held);
+    if (deadline_checked != order.size())
+      fail("shared timestamp burst: not every abort was checked against its deadline");
+    if (peak < 100 || held < HoldCycles / 2)
+      fail("shared timestamp burst: the queue or the hold did not happen");
+    if (deadline_late != 0) late_cases.push_back("shared timestamp burst");
+    cfg_timeout[0] = TsW'(100000);
+    checkpoint("shared timestamp burst");
+    foreach (order[k]) if (m_state[0][order[k]] == M_EXPIRED) discard(0, order[k]);
+    checkpoint("shared timestamp burst drained");
+  endtask
+
+  // Host 0 gets a stray completion in every beat, alternately with a tag below the tracker's
+  // range and with the tag of a free entry, while 128 of its requests time out. Every abort must
+  // leave by its deadline.
+  task automatic stray_flood();
+    int order[$];
+    int free_tags[$];
+    int i;
+    int tag;
+    int strays = 0;
+    int stray_before;
+    longint last_alloc;
+    if (free_entries(0) != TrkEntries) fail("stray flood needs an empty host 0");
+    cfg_timeout[0] = TsW'(WorstTimeout);
+    ca_open = 1'b1;
+    deadline_mode = 1'b1;
+    deadline_checked = 0;
+    deadline_late = 0;
+    for (int n = 0; n < LaneEntries; n++) begin
+      alloc_one(0, 256, i);
+      order.push_back(i);
+    end
+    last_alloc = cycle - 1;
+    for (int k = 0; k < TrkEntries; k++)
+      if (m_state[0][k] == M_FREE) free_tags.push_back(TagBase + k);
+    stray_before = exp_stray[0];
+
+    while (cycle <= last_alloc + timeout_base(
+        WorstTimeout, 1'b0
+    ) + Period) begin
+      if (strays % 2 == 0) tag = $urandom_range(0, TagBase - 1);
+      else tag = free_tags[$urandom_range(0, free_tags.size()-1)];
+      lookup(0, make_cpl($urandom, tag, CplStatusSc, 4, 0, 1, 1'b1), 1'b0);
+      strays++;
+    end
+    // aborts held back by the flood still leave, late
+    while (owed_aborts(
+        0
+    ) != 0 && cycle <= last_alloc + timeout_base(
+        WorstTimeout, 1'b0
+    ) + 2 * Period)
+      step();
+    wait_cycles(16);
+    deadline_mode = 1'b0;
+    ca_open = 1'b0;
+    foreach (order[k])
+      if (m_ca_count[0][order[k]] != 1)
+        fail($sformatf(
+             "stray flood: entry %0d has %0d completer aborts", order[k], m_ca_count[0][order[k]]));
+    $display("stray flood: %0d strays, %0d aborts checked, %0d late, least spare %0d cycles",
+             strays, deadline_checked, deadline_late, deadline_spare_min);
+    if (exp_stray[0] - stray_before != strays) fail("stray flood: a lookup was not modelled stray");
+    if (deadline_checked != order.size())
+      fail("stray flood: not every abort was checked against its deadline");
+    if (deadline_late != 0) late_cases.push_back("stray flood");
+    cfg_timeout[0] = TsW'(100000);
+    checkpoint("stray flood");
+    foreach (order[k]) if (m_state[0][order[k]] == M_EXPIRED) discard(0, order[k]);
+    checkpoint("stray flood drained");
+  endtask
+
   // Test time base: a different timeout on every host, allocations at every scan position, each
   // timeout checked against its window and the shortest against its 480 ns (256 cycle) minimum.
   task automatic test_window();
@@ -1496,7 +1632,7 @@ module lbn_cpl_tracker_tb;
     int entries[$];
     bit last;
     void'($urandom(Seed));
-    $display("lbn_cpl_tracker_tb seed %0d", Seed);
+    $display("%s seed %0d", Name, Seed);
     idle_inputs();
     hs_ctrl = '0;
     for (int h = 0; h < NumHosts; h++) cfg_timeout[h] = TsW'(100000);
@@ -1516,6 +1652,13 @@ module lbn_cpl_tracker_tb;
     #0.5 rst_n = 1'b1;
     wait_cycles(4);
     checkpoint("after reset");
+    if (DEADLINE_CASES) begin
+      shared_stamp_burst();
+      stray_flood();
+      foreach (late_cases[k]) $display("%s: aborts late", late_cases[k]);
+      if (late_cases.size() != 0) fail($sformatf("%0d deadline cases late", late_cases.size()));
+      return;
+    end
     // the far-host loss cases can also run first, before any traffic
     if ($test$plusargs("far_first")) lost_open_tests();
 
@@ -1843,7 +1986,7 @@ module lbn_cpl_tracker_tb;
 
   initial begin
     run_tests();
-    $display("PASS lbn_cpl_tracker_tb");
+    $display("PASS %s", Name);
     $finish;
   end
 
