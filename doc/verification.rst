@@ -1585,10 +1585,21 @@ timeout fails it.
        in the cycle before, and no operation queued for an entry in the
        cycle it is freed
 
-``once``, ``window`` and ``cover`` ended in ``PASS`` on the four-lane tracker,
-and again after its scan queues were moved into ``lbn_ram_fifo`` (``once``
-1,121 s, ``window`` 355 s and ``cover`` 229 s, the last two side by side).
-``bound`` was not run again on that tree.
+After the rule of one scan operation per entry, each task was run on its own
+with ``sby -f`` at a load average of 23 to 44. ``cover`` passed (10 covers by
+step 10, 1,022 s of wall time and 192 s of solver time). ``unreached`` ended
+with both covers listed as unreached in steps 0 to 14, which
+``dv/formal/run.sh`` reports as a pass (1,446 s, 228 s of solver time).
+``window`` passed (1,589 s, 406 s of solver time). ``once`` passed every step up to step 12, and step 13 had not ended after 60
+minutes when this text was written, so depth 14 is not shown on this tree. On a copy of the tracker before the rule, ``unreached`` at depth 12
+reached the cover of an operation queued for an entry freed in the same cycle
+at step 4 and the repeated operation at step 8. ``bound`` was not run on this
+tree.
+
+Before that rule, ``once``, ``window`` and ``cover`` ended in ``PASS`` on the
+four-lane tracker, and again after its scan queues were moved into
+``lbn_ram_fifo`` (``once`` 1,121 s, ``window`` 355 s and ``cover`` 229 s, the
+last two side by side).
 ``bound`` passed every step up to step 26 (depth 27), and step 27 had not
 ended after 45 minutes when the run was stopped, so depth 28 is not shown
 and ``make formal`` fails on that task. At
