@@ -1590,12 +1590,11 @@ with ``sby -f`` at a load average of 23 to 44. ``cover`` passed (10 covers by
 step 10, 1,022 s of wall time and 192 s of solver time). ``unreached`` ended
 with both covers listed as unreached in steps 0 to 14, which
 ``dv/formal/run.sh`` reports as a pass (1,446 s, 228 s of solver time).
-``window`` passed (1,589 s, 406 s of solver time). ``once`` passed every step
-up to step 12, and step 13 had not ended after 60 minutes when this text was
-written, so depth 14 is not shown on this tree. On a copy of the tracker
-before the rule, ``unreached`` at depth 12 reached the cover of an operation
-queued for an entry freed in the same cycle at step 4 and the repeated
-operation at step 8. ``bound`` was not run on this tree.
+``window`` passed (1,589 s, 406 s of solver time). ``once`` passed (6,102 s,
+1,505 s of solver time, of which step 13 took 61 minutes of wall time). On a
+copy of the tracker before the rule, ``unreached`` at depth 12 reached the
+cover of an operation queued for an entry freed in the same cycle at step 4
+and the repeated operation at step 8. ``bound`` was not run on this tree.
 
 Before that rule, ``once``, ``window`` and ``cover`` ended in ``PASS`` on the
 four-lane tracker, and again after its scan queues were moved into
