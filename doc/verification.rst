@@ -1613,7 +1613,7 @@ minutes and step 13 13.5 minutes. ``window`` took 87 s and ``cover`` 193 s.
 In ``bound`` step 25 took 10 minutes and step 26 17 minutes. The covers of the
 test mode and of the repeated operation were added after ``once``,
 ``window`` and ``bound`` had started, and the harness builds its covers only
-in ``cover``. ``make formal`` starts all four tasks at once. The
+in ``cover``. ``make formal`` starts all five tasks at once. The
 harness reads only the packages' ``ScanLanes``, ``ScanTsW``, ``TsW`` and
 ``TestTimeStep`` for the scan geometry, but it also reads tracker signals
 inside ``lbn_trk_host`` (``state_q``, ``pending_q``, ``doomed_q``,
