@@ -313,7 +313,8 @@ entry states.
        aborted, or which is last and sent in one segment. Waits for the end
        or nullify segment of that completion
    * - ENDED
-     - Ended, waits for its next scan visit to return to the free list
+     - Ended, waits for its next scan visit, or for the scan operation it
+       still has queued, to return to the free list
 
 The free list hands out indices 0 to 511 from a counter after reset, so it
 needs no fill. Freed indices go to a 512-entry RAM FIFO, and two prefetch
@@ -452,9 +453,11 @@ the state, pushes the free list and the Completer Abort queue, and registers
 the lookup answer, which reaches the deframer two cycles after its request.
 The dynamic RAM word written in stage 1 and a grant of the same or the
 previous cycle are forwarded to the next operation. An allocation is not
-forwarded. A scan operation left over from an entry's previous use that meets
-its new allocation in stage 0 is dropped instead, and a sweep mark on the new
-entry is queued again at its next visit.
+forwarded. An entry goes back to the free list only when no scan operation of
+it is queued. An operation that would free an entry whose scan operation is
+still queued, or is queued by the visit in the same cycle, leaves it in ENDED
+instead, and the queued operation frees it. A scan operation therefore never
+meets a later use of its entry.
 
 .. list-table:: Pipeline operations, in priority order
    :header-rows: 1
@@ -566,8 +569,10 @@ go to the side queue of 128 words, which stage 0 serves only when the abort
 queue has nothing to offer, so they never delay an abort. A flag per entry
 allows at most one queued operation per entry, and every word holds at least
 one, so the abort queue always has room and no timeout is left for a later
-visit. A side operation that finds the side queue full is queued at a later
-visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
+visit. The flag is cleared when stage 0 takes the operation. The entry's
+timeout and sweep flags change only in stage 1 a cycle later, so a visit of
+the entry in that cycle queues nothing. A side operation that finds the side
+queue full is queued at a later visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
 in which a word written while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
 head word lowest first and pops the word with its last lane, so aborts are
 sent in the order of their visits. A word written before a local-down clear
@@ -592,7 +597,8 @@ port window and 32 cycles for the ingress and egress paths inside the
 specified bound of ``512 x (T + 1)``. ``a_abort_deadline`` checks it with the
 held cycles added, and the deadline case of ``lbn_cpl_tracker_tb`` checks it
 without them, with 64 held cycles and a stray lookup every 48 cycles. That
-case does not reach the worst backlog (see Known limits).
+case does not reach the worst backlog. The two cases that do are in
+``lbn_cpl_tracker_deadline_tb`` and fail (see Known limits).
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -648,7 +654,7 @@ which takes up to 512 cycles after the last visit of the sweep's pass.
 Verification
 ------------
 
-``make test`` runs both testbenches below. Each prints its seed and a PASS or
+``make test`` runs the testbenches below. Each prints its seed and a PASS or
 FAIL line.
 
 .. list-table:: Unit tests
@@ -707,6 +713,16 @@ FAIL line.
        end in that cycle must count. Free counts, events,
        expired bits and reservation totals are compared with the model at
        quiet points.
+   * - ``lbn_cpl_tracker_deadline_tb``
+     - The tracker testbench with only its two deadline cases, which the
+       tracker does not meet yet. Host 0 allocates one request per cycle for
+       two passes, to the offset just passed in the first and to the
+       pointer's offset in the second, so 255 requests share a timestamp,
+       and its abort port is held for 64 cycles from the start of their
+       timeout pass. Then host 0 gets a stray completion in every beat,
+       alternately with a tag below 256 and with the tag of a free entry,
+       while 128 of its requests time out. In both every abort must leave
+       within ``512 x T + 288`` cycles of its allocation with no allowance.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and
@@ -788,14 +804,18 @@ Known limits
 The tracker's abort target of ``512 x T + 288`` cycles holds only with the
 host's held cycles added. When 255 timeouts of one host share a timestamp
 (requests allocated at passed offsets in one pass and at unpassed offsets in
-the next) and the pipeline is held for 64 cycles in their pass, the last abort
-is queued about ``512 x T + 321`` cycles after its allocation. This figure
-comes from a review model and was not simulated. The abort then reaches the
-egress store inside the last 192 cycles of the port bound, so the port
-condition of the specification no longer covers it. Lookups have priority over
-scan operations, so a host that receives a dropped completion in nearly every
-beat delays its aborts in the same way, which the two-lane tracker did as
-well.
+the next) and the abort port is held for 64 cycles in their pass, 29 aborts
+leave late, by up to 29 cycles. The last of them then reaches the egress store
+inside the last 192 cycles of the port bound, so the port condition of the
+specification no longer covers it. Lookups have
+priority over scan operations, so a host that receives a dropped completion
+in every beat sends no abort until the flood ends. With 3,584 strays in a row
+all 128 aborts of the case left late, by up to 354 cycles. The two-lane
+tracker did the same. Both cases run in ``lbn_cpl_tracker_deadline_tb``,
+which is listed as a known failure. A change that orders the aborts by the
+half pass of their allocation and answers lookups that cannot match beside
+the pipeline was reviewed (Design review, Tracker deadline change) and is not
+built.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight
