@@ -142,8 +142,7 @@ module lbn_deframer
     parse.new_end = !new_hdr3 && (new_left == '0);
     parse.host_down = !hs_ctrl[parse.prefix.host].up && !(host_up_seen_q[parse.prefix.host]
         && hs_ctrl[parse.prefix.host].up_armed && (parse.prefix.tlp_class != CLASS_CPL));
-    parse.lookup = lrx_dfr_valid && parse.new_tlp && !parse.prefix.cont && !parse.host_down
-        && (parse.prefix.tlp_class == CLASS_CPL);
+    parse.lookup = parse.new_tlp && !parse.prefix.cont && (parse.prefix.tlp_class == CLASS_CPL);
 
     // first slot that must be padding
     if (active_q && !parse.cont_end) begin
@@ -209,25 +208,19 @@ module lbn_deframer
   /* verilator lint_off UNUSEDSIGNAL */
 
   logic [PosW-1:0] pad_from;
+  logic lookup_s0;
 
   /* verilator lint_on UNUSEDSIGNAL */
-  assign pad_from = parse.end_pos;
-
-  // completions are looked up at once, the answer meets the beat in stage 2
-  assign dfr_trk_req_valid = parse.lookup && !link_reset;
-  assign dfr_trk_req_host = parse.prefix.host;
-  assign dfr_trk_req_hdr = new_hdr;
-  assign dfr_trk_req_open = !(parse.new_end && parse.prefix.seg_end);
-  assign dfr_trk_req_split = !parse.prefix.seg_end;
+  assign pad_from  = parse.end_pos;
+  assign lookup_s0 = parse.lookup;
 
   // The tracker sees a completion's last data and its nullify marker in beat order with the
   // lookups, so a later completion of the same request meets the settled entry.
   logic act_cpl_q;
   logic act_tlp_end_q;
   logic [HostW-1:0] act_host_q;
-  logic beat_ok;
-
-  assign beat_ok = lrx_dfr_valid && !link_reset;
+  logic [NumHosts-1:0] trk_end_s0;
+  logic trk_null_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,44 +238,79 @@ module lbn_deframer
 
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
-      dfr_trk_end[h] = beat_ok && ((parse.cont_end && act_cpl_q && act_tlp_end_q
+      trk_end_s0[h] = (parse.cont_end && act_cpl_q && act_tlp_end_q
           && (act_host_q == HostW'(h))) || (parse.new_tlp && parse.prefix.cont
           && !parse.prefix.nullify && parse.prefix.seg_end && parse.new_end
-          && (parse.prefix.tlp_class == CLASS_CPL) && (parse.prefix.host == HostW'(h))));
+          && (parse.prefix.tlp_class == CLASS_CPL) && (parse.prefix.host == HostW'(h)));
     end
   end
 
-  assign dfr_trk_null_valid = beat_ok && parse.new_tlp && parse.prefix.cont
-      && parse.prefix.nullify && (parse.prefix.tlp_class == CLASS_CPL);
-  assign dfr_trk_null_host = parse.prefix.host;
+  assign trk_null_s0 = parse.new_tlp && parse.prefix.cont && parse.prefix.nullify
+      && (parse.prefix.tlp_class == CLASS_CPL);
 
-  // stages 1 and 2
+  // stages 1 to 3
   logic d1_valid_q;
   logic d2_valid_q;
+  logic d3_valid_q;
   parse_t d1_parse_q;
   parse_t d2_parse_q;
+  parse_t d3_parse_q;
+  parse_t d1_parse;
   logic [BeatW-1:0] d1_beat_q;
   logic [BeatW-1:0] d2_beat_q;
+  logic [BeatW-1:0] d3_beat_q;
   tlp_hdr_t d1_hdr_q;
   tlp_hdr_t d2_hdr_q;
+  tlp_hdr_t d3_hdr_q;
+  logic [NumHosts-1:0] d1_trk_end_q;
+  logic d1_trk_null_q;
   logic d1_reset_q;
   logic d2_reset_q;
   logic old_link;
+  logic d1_host_up;
 
-  // beats already looked up finish, the beat of the reset cycle is dropped
+  // The tracker operations of a beat leave from stage 1 registers, the parse is too deep to meet
+  // the tracker's entry state in its own cycle. A link reset drops the beats of stages 0 and 1,
+  // and the beats in stages 2 and 3 were looked up already, so they finish.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
+      d1_trk_end_q <= '0;
+      d1_trk_null_q <= 1'b0;
       d1_reset_q <= 1'b0;
       d2_reset_q <= 1'b0;
     end else begin
       d1_valid_q <= lrx_dfr_valid && !link_reset;
-      d2_valid_q <= d1_valid_q;
+      d2_valid_q <= d1_valid_q && !link_reset;
+      d3_valid_q <= d2_valid_q;
+      d1_trk_end_q <= (lrx_dfr_valid && !link_reset) ? trk_end_s0 : '0;
+      d1_trk_null_q <= lrx_dfr_valid && !link_reset && trk_null_s0;
       d1_reset_q <= link_reset;
       d2_reset_q <= d1_reset_q;
     end
   end
+
+  // a completion is looked up, and otherwise dropped, by the host state of its lookup cycle
+  assign d1_host_up = hs_ctrl[d1_parse_q.prefix.host].up;
+
+  always_comb begin
+    d1_parse = d1_parse_q;
+    if (d1_parse_q.prefix.tlp_class == CLASS_CPL) begin
+      d1_parse.host_down = !d1_host_up;
+      d1_parse.lookup = d1_parse_q.lookup && d1_host_up;
+    end
+  end
+
+  assign dfr_trk_req_valid = d1_valid_q && d1_parse.lookup && !link_reset;
+  assign dfr_trk_req_host = d1_parse_q.prefix.host;
+  assign dfr_trk_req_hdr = d1_hdr_q;
+  assign dfr_trk_req_open = !(d1_parse_q.new_end && d1_parse_q.prefix.seg_end);
+  assign dfr_trk_req_split = !d1_parse_q.prefix.seg_end;
+  assign dfr_trk_end = link_reset ? '0 : d1_trk_end_q;
+  assign dfr_trk_null_valid = d1_trk_null_q && !link_reset;
+  assign dfr_trk_null_host = d1_parse_q.prefix.host;
 
   // credit returns and messages of the old link are dropped
   assign old_link = link_reset || d1_reset_q;
@@ -294,13 +322,18 @@ module lbn_deframer
       d1_hdr_q   <= new_hdr;
     end
     if (d1_valid_q) begin
-      d2_parse_q <= d1_parse_q;
+      d2_parse_q <= d1_parse;
       d2_beat_q  <= d1_beat_q;
       d2_hdr_q   <= d1_hdr_q;
     end
+    if (d2_valid_q) begin
+      d3_parse_q <= d2_parse_q;
+      d3_beat_q  <= d2_beat_q;
+      d3_hdr_q   <= d2_hdr_q;
+    end
   end
 
-  // stage 2, segments against the open tlp of each host
+  // stage 3, segments against the open tlp of each host
   localparam int RelHdrW = 4;
   localparam int RelSlotW = DataSlotsW + RelHdrW - 1;
   localparam int NumRel = NumHosts * NumClasses;
@@ -366,29 +399,29 @@ module lbn_deframer
   // a killed tlp frees its space at once; the reset cycles are left to the link reset itself
   assign kill_ok = !old_link && !d2_reset_q;
 
-  // A loss is applied to the beats decoded from its cycle on, as the tracker applies it to the
-  // lookups and ends it sees from then. A completion whose lookup or end reached the tracker
+  // A loss is applied to the beats in stage 1 from its cycle on, as the tracker applies it to
+  // the lookups and ends it sees from then. A completion whose lookup or end reached the tracker
   // before the loss is settled there, so its beat must still be written in full.
-  logic [NumHosts-1:0] host_lost_s0;
-  logic [NumHosts-1:0] host_lost_s1_q;
+  logic [NumHosts-1:0] host_lost_s1;
   logic [NumHosts-1:0] host_lost_s2_q;
+  logic [NumHosts-1:0] host_lost_s3_q;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_kill
     // a host armed by a received HOST_UP keeps the TLPs behind it until its own up rises
-    assign host_lost_s0[h] = (!hs_ctrl[h].up && !(host_up_seen_q[h] && hs_ctrl[h].up_armed))
+    assign host_lost_s1[h] = (!hs_ctrl[h].up && !(host_up_seen_q[h] && hs_ctrl[h].up_armed))
         || hs_ctrl[h].far_lost;
-    assign kill[h] = kill_ok && host_lost_s2_q[h]
+    assign kill[h] = kill_ok && host_lost_s3_q[h]
         && ((open_q[h] && !open_drop_q[h])
         || (seg_active_q && seg_write_q && (seg_host_q == HostW'(h))));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_lost_s1_q <= '0;
       host_lost_s2_q <= '0;
+      host_lost_s3_q <= '0;
     end else begin
-      host_lost_s1_q <= host_lost_s0;
-      host_lost_s2_q <= host_lost_s1_q;
+      host_lost_s2_q <= host_lost_s1;
+      host_lost_s3_q <= host_lost_s2_q;
     end
   end
 
@@ -429,11 +462,11 @@ module lbn_deframer
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t dw0;
     /* verilator lint_on UNUSEDSIGNAL */
-    w = d2_parse_q;
+    w = d3_parse_q;
 
     // continuing segment
-    cont_valid = d2_valid_q && seg_active_q;
-    cont_dw3_word = DwW'(slot_of(d2_beat_q, w.cont_pos - PosW'(1)));
+    cont_valid = d3_valid_q && seg_active_q;
+    cont_dw3_word = DwW'(slot_of(d3_beat_q, w.cont_pos - PosW'(1)));
     cont_entry = seg_entry_q;
     if (w.cont_dw3) begin
       cont_entry.hdr[127:96] = cont_dw3_word;
@@ -451,7 +484,7 @@ module lbn_deframer
     end
 
     // segment starting in this beat
-    new_valid = d2_valid_q && w.new_tlp;
+    new_valid = d3_valid_q && w.new_tlp;
     new_host = w.prefix.host;
     new_class = w.prefix.tlp_class;
     is_first = !w.prefix.cont;
@@ -459,7 +492,7 @@ module lbn_deframer
     is_cont = w.prefix.cont && !w.prefix.nullify;
 
     new_entry = '0;
-    new_entry.hdr = d2_hdr_q;
+    new_entry.hdr = d3_hdr_q;
     if (w.lookup) begin
       new_entry.hdr[95:0] = trk_dfr_rsp_hdr[95:0];
     end
@@ -481,8 +514,7 @@ module lbn_deframer
     cont_ok = new_valid && is_cont && mid_open[new_host] && (open_class_q[new_host] == new_class)
         && (LeftW'(w.prefix.seg_slots) <= open_left_q[new_host]);
     null_ok = new_valid && is_null && mid_open[new_host] && (open_class_q[new_host] == new_class);
-    proto_err = new_valid && !first_ok && !cont_ok && !null_ok
-        && !(is_null && !mid_open[new_host]);
+    proto_err = new_valid && !first_ok && !cont_ok && !null_ok && !(is_null && !mid_open[new_host]);
 
     new_write = (first_ok && !first_drop) || (cont_ok && !mid_drop[new_host]);
     new_tlp_end = (first_opens || cont_ok) && w.new_end && w.prefix.seg_end;
@@ -490,8 +522,8 @@ module lbn_deframer
     new_commit = first_ok && !first_drop && !new_split;
     new_commit_entry = new_entry;
 
-    cont_data = d2_beat_q >> (SlotW * w.cont_pos[BeatIdxW-1:0]);
-    new_data = d2_beat_q >> (SlotW * w.data_pos[BeatIdxW-1:0]);
+    cont_data = d3_beat_q >> (SlotW * w.cont_pos[BeatIdxW-1:0]);
+    new_data = d3_beat_q >> (SlotW * w.data_pos[BeatIdxW-1:0]);
     cont_mask = '0;
     for (int k = 0; k < BeatSlots; k++) begin
       if (PosW'(k) < w.cont_n) begin
@@ -507,7 +539,14 @@ module lbn_deframer
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cont_count = w.cont_n;
-  assign new_count = w.new_n;
+  assign new_count  = w.new_n;
+
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lookup_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lookup_s3 = new_valid && w.lookup;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,9 +559,9 @@ module lbn_deframer
       seg_class_q <= '0;
     end else if (d2_reset_q) begin
       seg_active_q <= 1'b0;
-      seg_write_q <= 1'b0;
-      seg_split_q <= 1'b0;
-    end else if (d2_valid_q) begin
+      seg_write_q  <= 1'b0;
+      seg_split_q  <= 1'b0;
+    end else if (d3_valid_q) begin
       if (seg_active_q && !w.cont_end) begin
         seg_write_q <= cont_write;
         seg_split_q <= 1'b0;
@@ -536,8 +575,8 @@ module lbn_deframer
         seg_class_q <= new_class;
       end else begin
         seg_active_q <= 1'b0;
-        seg_write_q <= 1'b0;
-        seg_split_q <= 1'b0;
+        seg_write_q  <= 1'b0;
+        seg_split_q  <= 1'b0;
       end
     end else if (seg_active_q && (kill[seg_host_q]
         || (cut_hit[seg_host_q] && (seg_class_q == CLASS_CPL)))) begin
@@ -547,7 +586,7 @@ module lbn_deframer
   end
 
   always_ff @(posedge clk) begin
-    if (d2_valid_q && new_valid && !w.new_end && !(seg_active_q && !w.cont_end)) begin
+    if (d3_valid_q && new_valid && !w.new_end && !(seg_active_q && !w.cont_end)) begin
       seg_entry_q <= new_entry;
     end
   end
@@ -707,22 +746,22 @@ module lbn_deframer
       end
     end
 
-    rel_pick = 1'b0;
-    rel_idx = '0;
-    rel_host = '0;
+    rel_pick  = 1'b0;
+    rel_idx   = '0;
+    rel_host  = '0;
     rel_class = '0;
     for (int i = NumRel - 1; i >= 0; i--) begin
       if (rel_hdrs_q[i] != '0) begin
-        rel_pick = 1'b1;
-        rel_idx = RelIdxW'(i);
-        rel_host = HostW'(i / NumClasses);
+        rel_pick  = 1'b1;
+        rel_idx   = RelIdxW'(i);
+        rel_host  = HostW'(i / NumClasses);
         rel_class = ClassW'(i % NumClasses);
       end
     end
     for (int i = NumRel - 1; i >= 0; i--) begin
       if ((rel_hdrs_q[i] != '0) && (RelIdxW'(i) >= rel_turn_q)) begin
-        rel_idx = RelIdxW'(i);
-        rel_host = HostW'(i / NumClasses);
+        rel_idx   = RelIdxW'(i);
+        rel_host  = HostW'(i / NumClasses);
         rel_class = ClassW'(i % NumClasses);
       end
     end
@@ -778,24 +817,24 @@ module lbn_deframer
   // control and management slots, kept in order with the tlps around them
   logic [SlotPayloadW-1:0] message_payload;
 
-  assign message_payload = SlotPayloadW'(slot_of(d2_beat_q, w.prefix_pos) >> PrefixW);
+  assign message_payload = SlotPayloadW'(slot_of(d3_beat_q, w.prefix_pos) >> PrefixW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dfr_hs_ctrl_valid <= 1'b0;
       dfr_mg_valid <= 1'b0;
     end else begin
-      dfr_hs_ctrl_valid <= d2_valid_q && w.new_ctrl && !old_link;
-      dfr_mg_valid <= d2_valid_q && w.new_mgmt && !old_link;
+      dfr_hs_ctrl_valid <= d3_valid_q && w.new_ctrl && !old_link;
+      dfr_mg_valid <= d3_valid_q && w.new_mgmt && !old_link;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d2_valid_q && w.new_ctrl) begin
+    if (d3_valid_q && w.new_ctrl) begin
       dfr_hs_ctrl.host <= w.prefix.host;
       dfr_hs_ctrl.payload <= message_payload;
     end
-    if (d2_valid_q && w.new_mgmt) begin
+    if (d3_valid_q && w.new_mgmt) begin
       dfr_mg_msg.is_resp <= w.prefix.tlp_class[0];
       dfr_mg_msg.payload <= message_payload;
     end

@@ -60,7 +60,12 @@ module lbn_deframer_chk
     input logic       [  NumHosts-1:0]                 kill,
     input logic                                        kill_ok,
     input logic                                        cont_valid,
-    input logic                                        seg_open_q
+    input logic                                        seg_open_q,
+    input logic                                        dfr_trk_null_valid,
+    input logic                                        lookup_s0,
+    input logic                                        lookup_s3,
+    input logic       [  NumHosts-1:0]                 trk_end_s0,
+    input logic                                        trk_null_s0
 );
 
   // first edge skipped, flops still hold their random start values
@@ -119,6 +124,43 @@ module lbn_deframer_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       new_valid && (first_ok || cont_ok || null_ok) |=> !dfr_proto_err);
 
+  // tracker operations leave one cycle after their parse, none in a link reset cycle
+  logic taken_q;
+  logic lookup_q;
+  logic null_q;
+  logic [NumHosts-1:0] end_q;
+  logic beat_s1;
+
+  always_ff @(posedge clk) begin
+    taken_q  <= lrx_dfr_valid && !link_reset;
+    lookup_q <= lookup_s0;
+    null_q   <= trk_null_s0;
+    end_q    <= trk_end_s0;
+  end
+
+  assign beat_s1 = taken_q && !link_reset;
+
+  a_lookup_registered :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      dfr_trk_req_valid |-> beat_s1 && lookup_q);
+
+  a_lookup_kept :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      beat_s1 && lookup_q && hs_ctrl[dfr_trk_req_host].up |-> dfr_trk_req_valid);
+
+  a_end_registered :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      dfr_trk_end == (beat_s1 ? end_q : '0));
+
+  a_null_registered :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      dfr_trk_null_valid == (beat_s1 && null_q));
+
+  // the answer meets its beat in stage 3
+  a_rsp_meets_beat :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      trk_dfr_rsp_valid == lookup_s3);
+
   a_cpl_lookup_class :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       dfr_trk_req_valid |-> hs_ctrl[dfr_trk_req_host].up);
@@ -157,7 +199,7 @@ module lbn_deframer_chk
         (cut_owed_q[h] || cut_hit[h]) && cut_seg && kill_ok |-> cut_abort[h] || kill[h]);
 
     // The tracker applies an end before a timeout of the same cycle, so no cut arrives while the
-    // beat that ended the host's completion is in stage 2 and may commit the next one.
+    // beat that ended the host's completion is in stage 3 and may commit the next one.
     a_cut_not_after_end :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         dfr_trk_end[h] |-> ##2 !trk_dfr_cut[h]);
