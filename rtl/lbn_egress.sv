@@ -92,61 +92,51 @@ module lbn_egress
     return entry;
   endfunction
 
-  // store write port, the deframer always goes first
+  // The deframer's output flops drive the store write port. Local completions wait in one
+  // register for a cycle without a deframer commit, alternating between the two sources.
   logic ur_turn_q;
-  logic local_valid;
+  logic local_free;
   logic take_ur;
   logic take_ca;
-  logic st_hdr_valid;
-  hdr_entry_t st_hdr;
+  logic local_valid_q;
+  hdr_entry_t local_q;
+  logic store_hdr_valid;
+  hdr_entry_t store_hdr;
   logic [NumClasses-1:0][RingHdrW-1:0] st_free_hdr;
   logic [NumClasses-1:0][RingSlotW:0] st_free_data;
 
-  assign local_valid = !dfr_eg_hdr_valid && (ing_eg_ur_valid || trk_eg_ca_valid);
-  assign take_ur = local_valid && ing_eg_ur_valid && (ur_turn_q || !trk_eg_ca_valid);
-  assign take_ca = local_valid && !take_ur;
+  assign local_free = !dfr_eg_hdr_valid;
+  assign take_ur = local_free && ing_eg_ur_valid && (ur_turn_q || !trk_eg_ca_valid);
+  assign take_ca = local_free && trk_eg_ca_valid && !take_ur;
   assign eg_ing_ur_ready = take_ur;
   assign eg_trk_ca_ready = take_ca;
-
-  always_comb begin
-    st_hdr_valid = dfr_eg_hdr_valid || local_valid;
-    if (dfr_eg_hdr_valid) begin
-      st_hdr = dfr_eg_hdr;
-    end else if (take_ur) begin
-      st_hdr = local_entry(ing_eg_ur_hdr);
-    end else begin
-      st_hdr = local_entry(trk_eg_ca_hdr);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ur_turn_q <= 1'b0;
-    end else if (local_valid) begin
-      ur_turn_q <= !take_ur;
-    end
-  end
-
-  // the store write port is registered, so its ring accounting starts from a flop
-  logic wr_data_valid_q;
-  logic [ClassW-1:0] wr_data_class_q;
-  logic [2:0] wr_data_count_q;
-  logic [BeatW-1:0] wr_data_q;
-  logic wr_hdr_valid_q;
-  hdr_entry_t wr_hdr_q;
-  logic wr_abort_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_data_valid_q <= 1'b0;
-      wr_hdr_valid_q  <= 1'b0;
-      wr_abort_q      <= 1'b0;
+      local_valid_q <= 1'b0;
     end else begin
-      wr_data_valid_q <= dfr_eg_data_valid;
-      wr_hdr_valid_q  <= st_hdr_valid;
-      wr_abort_q      <= dfr_eg_abort;
+      if (take_ur || take_ca) begin
+        ur_turn_q <= !take_ur;
+      end
+      if (take_ur || take_ca) begin
+        local_valid_q <= 1'b1;
+      end else if (!dfr_eg_hdr_valid) begin
+        local_valid_q <= 1'b0;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (take_ur) begin
+      local_q <= local_entry(ing_eg_ur_hdr);
+    end else if (take_ca) begin
+      local_q <= local_entry(trk_eg_ca_hdr);
+    end
+  end
+
+  assign store_hdr_valid = dfr_eg_hdr_valid || local_valid_q;
+  assign store_hdr = dfr_eg_hdr_valid ? dfr_eg_hdr : local_q;
 
   // A reinit empties the store, so the slots that a link TLP still missed at the reinit are not
   // written. They are cut from the front of the later writes of its class, which can also carry
@@ -155,81 +145,66 @@ module lbn_egress
   // missing, because it may also end a TLP of another class.
   logic [NumClasses-1:0][DataSlotsW-1:0] void_slots_q;
   logic [NumClasses-1:0][DataSlotsW-1:0] void_left;
-  logic [NumClasses-1:0][DataSlotsW-1:0] missing;
+  logic [NumClasses-1:0][DataSlotsW-1:0] void_reinit;
+  logic [NumClasses-1:0][CumW-1:0] backlog;
+  logic [NumClasses-1:0] short_left;
   logic [2:0] void_skip;
   logic [2:0] store_data_count;
   logic [BeatW-1:0] store_data;
   logic store_data_valid;
-  logic store_hdr_valid;
 
   always_comb begin
     void_skip = '0;
-    if (wr_data_valid_q) begin
-      void_skip = (void_slots_q[wr_data_class_q] < DataSlotsW'(wr_data_count_q)) ?
-          3'(void_slots_q[wr_data_class_q]) : wr_data_count_q;
+    if (dfr_eg_data_valid) begin
+      void_skip = (void_slots_q[dfr_eg_data_class] < DataSlotsW'(dfr_eg_data_count)) ?
+          3'(void_slots_q[dfr_eg_data_class]) : dfr_eg_data_count;
     end
-    store_data_count = wr_data_count_q - void_skip;
+    store_data_count = dfr_eg_data_count - void_skip;
     case (void_skip)
-      3'd0: store_data = wr_data_q;
-      3'd1: store_data = wr_data_q >> SlotW;
-      3'd2: store_data = wr_data_q >> (2 * SlotW);
-      default: store_data = wr_data_q >> (3 * SlotW);
+      3'd0: store_data = dfr_eg_data;
+      3'd1: store_data = dfr_eg_data >> SlotW;
+      3'd2: store_data = dfr_eg_data >> (2 * SlotW);
+      default: store_data = dfr_eg_data >> (3 * SlotW);
     endcase
     for (int c = 0; c < NumClasses; c++) begin
       void_left[c] = void_slots_q[c];
-      if (wr_abort_q) begin
+      if (dfr_eg_abort) begin
         void_left[c] = '0;
-      end else if (wr_data_valid_q && (wr_data_class_q == ClassW'(c))) begin
+      end else if (dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c))) begin
         void_left[c] = void_slots_q[c] - DataSlotsW'(void_skip);
       end
     end
   end
 
-  assign store_data_valid = wr_data_valid_q && (store_data_count != '0);
-  assign store_hdr_valid = wr_hdr_valid_q;
+  // the skip cancels out of the count left plus the slots still missing
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [2:0] raw_count;
+      raw_count = (dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c))) ? dfr_eg_data_count : '0;
+      void_reinit[c] = void_left[c];
+      if (!dfr_eg_abort && short_left[c]) begin
+        void_reinit[c] = DataSlotsW'(CumW'(void_slots_q[c]) + backlog[c] - CumW'(raw_count));
+      end
+    end
+  end
+
+  assign store_data_valid = dfr_eg_data_valid && (store_data_count != '0);
 
   // the missing slots of an earlier reinit are kept, because the store forgets their tlp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       void_slots_q <= '0;
     end else if (hs_ctrl.reinit) begin
-      for (int c = 0; c < NumClasses; c++) begin
-        void_slots_q[c] <= void_left[c] + missing[c];
-      end
+      void_slots_q <= void_reinit;
     end else begin
       void_slots_q <= void_left;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (dfr_eg_data_valid) begin
-      wr_data_class_q <= dfr_eg_data_class;
-      wr_data_count_q <= dfr_eg_data_count;
-      wr_data_q <= dfr_eg_data;
-    end
-    if (st_hdr_valid) begin
-      wr_hdr_q <= st_hdr;
-    end
-  end
-
-  // space is promised by link credits, so ready only feeds assertions; it counts the write
-  // still in the input register
-  logic [ RingSlotW:0] data_room;
-  logic [RingHdrW-1:0] hdr_room;
-
-  always_comb begin
-    data_room = st_free_data[dfr_eg_data_class];
-    if (store_data_valid && (wr_data_class_q == dfr_eg_data_class)) begin
-      data_room = data_room - (RingSlotW + 1)'(store_data_count);
-    end
-    hdr_room = st_free_hdr[dfr_eg_hdr.tlp_class];
-    if (wr_hdr_valid_q && (wr_hdr_q.tlp_class == dfr_eg_hdr.tlp_class)) begin
-      hdr_room = hdr_room - 1'b1;
-    end
-  end
-
-  assign eg_dfr_ready = (!dfr_eg_data_valid || (data_room >= (RingSlotW + 1)'(dfr_eg_data_count)))
-      && (!dfr_eg_hdr_valid || (hdr_room != '0));
+  // space is promised by link credits, so ready only feeds assertions
+  assign eg_dfr_ready = (!dfr_eg_data_valid
+      || (st_free_data[dfr_eg_data_class] >= (RingSlotW + 1)'(dfr_eg_data_count)))
+      && (!dfr_eg_hdr_valid || (st_free_hdr[dfr_eg_hdr.tlp_class] != '0));
 
   // store
   logic [NumClasses-1:0] head_valid;
@@ -262,12 +237,12 @@ module lbn_egress
       .cfg_apply       (hs_ctrl.reinit),
       .flush           (1'b0),
       .wr_data_valid   (store_data_valid),
-      .wr_data_class   (wr_data_class_q),
+      .wr_data_class   (dfr_eg_data_class),
       .wr_data_count   (store_data_count),
       .wr_data         (store_data),
       .wr_hdr_valid    (store_hdr_valid),
-      .wr_hdr          (wr_hdr_q),
-      .wr_abort        (wr_abort_q),
+      .wr_hdr          (store_hdr),
+      .wr_abort        (dfr_eg_abort),
       .free_hdr        (st_free_hdr),
       .free_data       (st_free_data),
       .rd_head_valid   (head_valid),
@@ -297,6 +272,10 @@ module lbn_egress
   logic [NumClasses-1:0][CumW-1:0] written;
   logic [NumClasses-1:0] dying;
   logic [NumClasses-1:0][DataSlotsW-1:0] head_slots;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumClasses-1:0] head_dead_read;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -308,27 +287,29 @@ module lbn_egress
       .HDR_DEPTH(EgrHdrDepth),
       .CUM_W    (CumW)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_hdr_size (cfg_ring.hdr_size),
-      .cfg_apply    (hs_ctrl.reinit),
-      .wr_data_valid(store_data_valid),
-      .wr_data_class(wr_data_class_q),
-      .wr_data_count(store_data_count),
-      .wr_hdr_valid (store_hdr_valid),
-      .wr_hdr_class (wr_hdr_q.tlp_class),
-      .wr_hdr_slots (wr_hdr_q.data_slots),
-      .wr_hdr_local (wr_hdr_q.local_cpl),
-      .wr_abort     (wr_abort_q),
-      .pop          (pop),
-      .head_slots   (head_slots),
-      .head_first   (head_first),
-      .head_done    (head_done),
-      .head_dead    (head_dead),
-      .head_start   (head_start),
-      .written      (written),
-      .dying        (dying),
-      .missing      (missing)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_hdr_size  (cfg_ring.hdr_size),
+      .cfg_apply     (hs_ctrl.reinit),
+      .wr_data_valid (store_data_valid),
+      .wr_data_class (dfr_eg_data_class),
+      .wr_data_count (store_data_count),
+      .wr_hdr_valid  (store_hdr_valid),
+      .wr_hdr_class  (store_hdr.tlp_class),
+      .wr_hdr_slots  (store_hdr.data_slots),
+      .wr_hdr_local  (store_hdr.local_cpl),
+      .wr_abort      (dfr_eg_abort),
+      .pop           (pop),
+      .head_slots    (head_slots),
+      .head_first    (head_first),
+      .head_done     (head_done),
+      .head_dead     (head_dead),
+      .head_start    (head_start),
+      .written       (written),
+      .dying         (dying),
+      .backlog       (backlog),
+      .short_left    (short_left),
+      .head_dead_read(head_dead_read)
   );
 
   assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];
@@ -457,10 +438,48 @@ module lbn_egress
   assign hdr_free = !hdr_valid_q || host_egr_hdr_ready;
   assign reader_busy = (reads_left_q != '0);
 
+  // The pick takes the ordering rule from flops. A head is eligible when the store holds no
+  // posted TLP, or when the same head was eligible in the cycle before, because a posted TLP
+  // that arrives behind it cannot make it wait. Other heads go a cycle later than the store
+  // rule allows.
+  localparam int PostedW = RingHdrW + 1;
+
+  logic [PostedW-1:0] posted_held_q;
+  logic [PostedW-1:0] posted_plus;
+  logic posted_none_q;
+  logic [NumClasses-1:0] ordered_q;
+  logic [NumClasses-1:0] pick_eligible;
+
+  assign posted_plus = posted_held_q
+      + PostedW'(store_hdr_valid && (store_hdr.tlp_class == CLASS_P));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_held_q <= '0;
+      posted_none_q <= 1'b1;
+      ordered_q <= '0;
+    end else if (hs_ctrl.reinit) begin
+      posted_held_q <= '0;
+      posted_none_q <= 1'b1;
+      ordered_q <= '0;
+    end else begin
+      posted_held_q <= posted_plus - PostedW'(pop[CLASS_P]);
+      posted_none_q <= pop[CLASS_P] ? (posted_plus == PostedW'(1)) : (posted_plus == '0);
+      ordered_q <= head_eligible & ~pop;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      pick_eligible[c] = head_valid[c]
+          && ((ClassW'(c) == CLASS_P) || ordered_q[c] || posted_none_q);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
-      candidate[c] = head_valid[c] && head_eligible[c] && hdr_free
+      candidate[c] = pick_eligible[c] && hdr_free
           && (!reader_busy || (local_head[c] && !reader_ending))
           && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
@@ -555,8 +574,9 @@ module lbn_egress
   assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
   assign reader_ending = last_read || disc_now;
   assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
-  assign pick_short = $signed(head_start[pick_class] + CumW'(head[pick_class].data_slots)
-      - written[pick_class]) > 0;
+  assign pick_short = $signed(
+      head_start[pick_class] + CumW'(head[pick_class].data_slots) - written[pick_class]
+  ) > 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,7 +613,7 @@ module lbn_egress
       next_pos_q <= head_start[pick_class];
       end_pos_q <= head_start[pick_class] + CumW'(head[pick_class].data_slots);
     end else if (rd_req) begin
-      rd_ptr_q <= rd_ptr_q + RingSlotW'(rd_count);
+      rd_ptr_q   <= rd_ptr_q + RingSlotW'(rd_count);
       next_pos_q <= next_pos_q + CumW'(rd_count);
     end
     read_last_q <= {read_last_q[0], last_read};
@@ -605,7 +625,7 @@ module lbn_egress
   logic release_void_q;
   assign pick_release = pick && (drop_class[pick_class] || head_dead[pick_class]
       || (head[pick_class].data_slots == '0));
-  assign release_now  = pick_release || (reader_ending && !release_void_q);
+  assign release_now = pick_release || (reader_ending && !release_void_q);
 
   // A reinit empties the store, so nothing popped before it may be released after it. The
   // TLP still being read at the reinit ends without a release.
@@ -717,8 +737,10 @@ module lbn_egress
   end
 
   // A local completion offered now would be committed in the next cycle, where a reinit
-  // started from this flag would drop it, so the egress is not empty while one is offered.
-  assign eg_hs_empty = st_empty && !wr_hdr_valid_q && !wr_data_valid_q && !hdr_valid_q
+  // started from this flag would drop it, so the egress is not empty while one is offered or
+  // held.
+  assign eg_hs_empty = st_empty && !dfr_eg_hdr_valid && !dfr_eg_data_valid && !local_valid_q
+      && !hdr_valid_q
       && !ing_eg_ur_valid && !trk_eg_ca_valid && (reads_left_q == '0)
       && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0)
       && (settle_q == '0);

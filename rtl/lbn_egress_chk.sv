@@ -57,9 +57,22 @@ module lbn_egress_chk
     input logic                                           rd_req,
     input logic       [NumClasses-1:0]                    head_first,
     input logic       [NumClasses-1:0]                    head_dead,
-    input logic                                           wr_hdr_valid_q,
-    input hdr_entry_t                                     wr_hdr_q,
-    input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_left
+    input logic                                           store_hdr_valid,
+    input hdr_entry_t                                     store_hdr,
+    input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_left,
+    input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_reinit,
+    input logic       [NumClasses-1:0][    RingSlotW+2:0] backlog,
+    input logic       [NumClasses-1:0]                    short_left,
+    input logic                                           store_data_valid,
+    input logic       [           2:0]                    store_data_count,
+    input logic                                           pick,
+    input logic       [NumClasses-1:0]                    pop,
+    input logic       [NumClasses-1:0]                    head_valid,
+    input logic       [NumClasses-1:0]                    head_eligible,
+    input logic                                           posted_none_q,
+    input logic       [NumClasses-1:0]                    head_dead_read,
+    input logic                                           local_valid_q,
+    input hdr_entry_t                                     local_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -139,7 +152,9 @@ module lbn_egress_chk
 
   a_disc_stable :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      host_egr_data_valid && !host_egr_data_ready |=> $stable(host_egr_data_discontinue));
+      host_egr_data_valid && !host_egr_data_ready |=> $stable(
+      host_egr_data_discontinue
+  ));
 
   // headers go out in data order: only a local completion without data passes a tlp whose data
   // is still coming, and every header has its first port beat in the store
@@ -154,8 +169,7 @@ module lbn_egress_chk
 
   // a dead tlp stops reading at once
   a_dead_no_read :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      cur_dead_q |-> !rd_req);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) cur_dead_q |-> !rd_req);
 
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);
@@ -178,13 +192,66 @@ module lbn_egress_chk
   // the store empties at a reinit, so a commit of that cycle would be lost
   a_quiesce_reinit_no_commit :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      hs_ctrl.reinit && hs_ctrl.up |-> !wr_hdr_valid_q);
+      hs_ctrl.reinit && hs_ctrl.up |-> !store_hdr_valid);
+
+  // a held local completion is committed before any reinit, and waits only for the deframer
+  a_local_not_lost :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      local_valid_q |-> !hs_ctrl.reinit);
+
+  a_local_held :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      local_valid_q && dfr_eg_hdr_valid |=> local_valid_q && $stable(
+      local_q
+  ));
+
+  // the pick never passes a posted TLP that the store's ordering rule still waits for
+  logic [NumClasses-1:0] eligible_kept_q;
+
+  always_ff @(posedge clk) begin
+    eligible_kept_q <= head_eligible & ~pop & {NumClasses{!hs_ctrl.reinit}};
+  end
+
+  a_pick_ordered :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      pick |-> head_eligible[pick_class] || eligible_kept_q[pick_class]);
+
+  a_posted_none_head :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      head_valid[CLASS_P] |-> !posted_none_q);
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_order
+    a_posted_none_eligible :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        posted_none_q && head_valid[c] |-> head_eligible[c]);
+
+    a_head_dead_registered :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        head_valid[c] |-> head_dead[c] == head_dead_read[c]);
+
+    // the count at a reinit is the count left plus the slots the write leaves missing
+    logic [2:0] wrote;
+    logic [RingSlotW+2:0] missing;
+
+    assign wrote = (store_data_valid && (dfr_eg_data_class == ClassW'(c))) ? store_data_count : '0;
+    assign missing = backlog[c] - (RingSlotW + 3)'(wrote);
+
+    a_short_left :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) short_left[c] == ($signed(
+        missing
+    ) > 0));
+
+    a_void_reinit :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl.reinit && !dfr_eg_abort |-> void_reinit[c] == void_left[c]
+        + (short_left[c] ? DataSlotsW'(missing) : '0));
+  end
 
   // slots still missing from before a reinit must all be cut before the next tlp of the ring
   a_void_before_next :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      wr_hdr_valid_q && !wr_hdr_q.local_cpl && !hs_ctrl.reinit
-      |-> void_left[wr_hdr_q.tlp_class] == '0);
+      store_hdr_valid && !store_hdr.local_cpl && !hs_ctrl.reinit
+      |-> void_left[store_hdr.tlp_class] == '0);
 
   a_local_not_over_deframer :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

@@ -4,10 +4,10 @@ module lbn_egress_track
     parameter int HDR_DEPTH = EgrHdrDepth,
     parameter int CUM_W = RingSlotW + 3
 ) (
-    input logic      clk,
-    input logic      rst_n,
+    input logic                                clk,
+    input logic                                rst_n,
     input logic [NumClasses-1:0][RingHdrW-1:0] cfg_hdr_size,
-    input logic      cfg_apply,
+    input logic                                cfg_apply,
 
     // store writes, as the store sees them
     input logic                  wr_data_valid,
@@ -29,7 +29,9 @@ module lbn_egress_track
     output logic [NumClasses-1:0][CUM_W-1:0] head_start,
     output logic [NumClasses-1:0][CUM_W-1:0] written,
     output logic [NumClasses-1:0]            dying,
-    output logic [NumClasses-1:0][DataSlotsW-1:0] missing
+    output logic [NumClasses-1:0][CUM_W-1:0] backlog,
+    output logic [NumClasses-1:0]            short_left,
+    output logic [NumClasses-1:0]            head_dead_read
 );
 
   localparam int HdrAddrW = $clog2(HDR_DEPTH);
@@ -75,22 +77,25 @@ module lbn_egress_track
     end
   end
 
-  // an abort counts the missing slots of the last tlp from the link as written, as the store
-  // does, and that tlp is dead if any were missing; local completions may sit behind it
+  // An abort counts the missing slots of the last tlp from the link as written, as the store
+  // does, and that tlp is dead if any were missing; local completions may sit behind it.
+  // The backlog is taken before the write, and the write count, which comes late from the void
+  // skip, only selects one of the compares against 0 to 4.
+  logic [NumClasses-1:0][2:0] wrote;
+  logic [NumClasses-1:0][BeatSlots:0] backlog_over;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       commit[c] = wr_hdr_valid && (wr_hdr_class == ClassW'(c));
       committed_next[c] = committed_q[c] + (commit[c] ? CUM_W'(wr_hdr_slots) : '0);
-      written_next[c] = written_q[c]
-          + ((wr_data_valid && (wr_data_class == ClassW'(c))) ? CUM_W'(wr_data_count) : '0);
-      dying[c] = wr_abort && $signed(committed_next[c] - written_next[c]) > 0;
-      missing[c] = '0;
-      if (!wr_abort && $signed(committed_next[c] - written_next[c]) > 0) begin
-        missing[c] = DataSlotsW'(committed_next[c] - written_next[c]);
+      backlog[c] = committed_next[c] - written_q[c];
+      for (int k = 0; k <= BeatSlots; k++) begin
+        backlog_over[c][k] = $signed(backlog[c]) > $signed(CUM_W'(k));
       end
-      if (wr_abort) begin
-        written_next[c] = committed_next[c];
-      end
+      wrote[c] = (wr_data_valid && (wr_data_class == ClassW'(c))) ? wr_data_count : '0;
+      short_left[c] = backlog_over[c][wrote[c]];
+      dying[c] = wr_abort && short_left[c];
+      written_next[c] = wr_abort ? committed_next[c] : written_q[c] + CUM_W'(wrote[c]);
       commit_ptr_next[c] = commit[c] ? ptr_next(commit_ptr_q[c], hdr_size_q[c]) : commit_ptr_q[c];
       last_ptr[c] = (commit[c] && !wr_hdr_local) ? commit_ptr_q[c] : remote_ptr_q[c];
     end
@@ -119,7 +124,7 @@ module lbn_egress_track
       for (int c = 0; c < NumClasses; c++) begin
         if (pop[c]) begin
           pop_ptr_q[c] <= ptr_next(pop_ptr_q[c], hdr_size_q[c]);
-          popped_q[c] <= popped_q[c] + CUM_W'(head_slots[c]);
+          popped_q[c]  <= popped_q[c] + CUM_W'(head_slots[c]);
         end
       end
     end
@@ -148,9 +153,49 @@ module lbn_egress_track
       need = (head_slots[c] < DataSlotsW'(PortSlots)) ? CUM_W'(head_slots[c]) : CUM_W'(PortSlots);
       head_first[c] = $signed(avail) >= $signed(need);
       head_done[c] = $signed(avail) >= $signed(CUM_W'(head_slots[c]));
-      head_dead[c] = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
+      head_dead_read[c] = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
     end
   end
+
+  // The dead flag of each head is registered so that the pick does not wait for the flag array.
+  // Both the current and the next entry are read, the flag writes of the cycle are forwarded and
+  // the pop chooses. After a partition load the ring is empty until a commit clears its flag.
+  logic [NumClasses-1:0] head_dead_q;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_dead
+    logic [RingHdrW-1:0] next_ptr;
+    logic dead_cur;
+    logic dead_next;
+
+    assign next_ptr = ptr_next(pop_ptr_q[c], hdr_size_q[c]);
+
+    always_comb begin
+      dead_cur = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
+      if (dying[c] && (last_ptr[c] == pop_ptr_q[c])) begin
+        dead_cur = 1'b1;
+      end else if (commit[c] && (commit_ptr_q[c] == pop_ptr_q[c])) begin
+        dead_cur = 1'b0;
+      end
+      dead_next = dead_q[hdr_base_q[c]+HdrAddrW'(next_ptr)];
+      if (dying[c] && (last_ptr[c] == next_ptr)) begin
+        dead_next = 1'b1;
+      end else if (commit[c] && (commit_ptr_q[c] == next_ptr)) begin
+        dead_next = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_dead_q[c] <= 1'b0;
+      end else if (apply) begin
+        head_dead_q[c] <= 1'b0;
+      end else begin
+        head_dead_q[c] <= pop[c] ? dead_next : dead_cur;
+      end
+    end
+  end
+
+  assign head_dead = head_dead_q;
 
   assign head_start = popped_q;
   assign written = written_q;
