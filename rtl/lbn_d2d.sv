@@ -360,6 +360,41 @@ module lbn_d2d
   logic [ApbDataW-1:0] rg_mg_tgt_rsp_rdata;
   logic                rg_mg_tgt_rsp_err;
 
+  // Host status is registered at the port, so the flushes and the egress counters start from a
+  // flop. The channels stay idle while the host is down at the port or in the register, so no
+  // transfer is made in the cycle before the units see the change.
+  logic [NumHosts-1:0] host_link_up_q;
+  logic [NumHosts-1:0] host_hot_reset_q;
+  logic [NumHosts-1:0] host_port_open;
+  logic [NumHosts-1:0] ing_hdr_valid;
+  logic [NumHosts-1:0] ing_hdr_ready;
+  logic [NumHosts-1:0] ing_data_valid;
+  logic [NumHosts-1:0] ing_data_ready;
+  logic [NumHosts-1:0] eg_hdr_valid;
+  logic [NumHosts-1:0] eg_hdr_ready;
+  logic [NumHosts-1:0] eg_data_valid;
+  logic [NumHosts-1:0] eg_data_ready;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      host_link_up_q   <= '0;
+      host_hot_reset_q <= '0;
+    end else begin
+      host_link_up_q   <= host_link_up;
+      host_hot_reset_q <= host_hot_reset;
+    end
+  end
+
+  assign host_port_open = host_link_up & ~host_hot_reset & host_link_up_q & ~host_hot_reset_q;
+  assign ing_hdr_valid = host_ing_hdr_valid & host_port_open;
+  assign ing_data_valid = host_ing_data_valid & host_port_open;
+  assign host_ing_hdr_ready = ing_hdr_ready & host_port_open;
+  assign host_ing_data_ready = ing_data_ready & host_port_open;
+  assign host_egr_hdr_valid = eg_hdr_valid & host_port_open;
+  assign host_egr_data_valid = eg_data_valid & host_port_open;
+  assign eg_hdr_ready = host_egr_hdr_ready & host_port_open;
+  assign eg_data_ready = host_egr_data_ready & host_port_open;
+
   // per-host units
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     lbn_ingress #(
@@ -368,11 +403,11 @@ module lbn_d2d
     ) u_ingress (
         .clk                    (clk_core),
         .rst_n                  (core_rst_n),
-        .host_ing_hdr_valid     (host_ing_hdr_valid[h]),
-        .host_ing_hdr_ready     (host_ing_hdr_ready[h]),
+        .host_ing_hdr_valid     (ing_hdr_valid[h]),
+        .host_ing_hdr_ready     (ing_hdr_ready[h]),
         .host_ing_hdr           (host_ing_hdr[h]),
-        .host_ing_data_valid    (host_ing_data_valid[h]),
-        .host_ing_data_ready    (host_ing_data_ready[h]),
+        .host_ing_data_valid    (ing_data_valid[h]),
+        .host_ing_data_ready    (ing_data_ready[h]),
         .host_ing_data          (host_ing_data[h]),
         .host_ing_data_last     (host_ing_data_last[h]),
         .host_ing_data_discontinue(host_ing_data_discontinue[h]),
@@ -380,7 +415,7 @@ module lbn_d2d
         .host_ing_cred_data_inc (host_ing_cred_data_inc[h]),
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[h]),
         .host_ing_cred_data_init(host_ing_cred_data_init[h]),
-        .host_link_up           (host_link_up[h]),
+        .host_link_up           (host_link_up_q[h]),
         .cfg_max_payload        (cfg.max_payload),
         .cfg_firewall           (cfg.firewall[h]),
         .cfg_ring               (cfg_ing_ring[h]),
@@ -496,11 +531,11 @@ module lbn_d2d
         .trk_eg_ca_valid        (trk_eg_ca_valid[h]),
         .eg_trk_ca_ready        (eg_trk_ca_ready[h]),
         .trk_eg_ca_hdr          (trk_eg_ca_hdr[h]),
-        .host_egr_hdr_valid     (host_egr_hdr_valid[h]),
-        .host_egr_hdr_ready     (host_egr_hdr_ready[h]),
+        .host_egr_hdr_valid     (eg_hdr_valid[h]),
+        .host_egr_hdr_ready     (eg_hdr_ready[h]),
         .host_egr_hdr           (host_egr_hdr[h]),
-        .host_egr_data_valid    (host_egr_data_valid[h]),
-        .host_egr_data_ready    (host_egr_data_ready[h]),
+        .host_egr_data_valid    (eg_data_valid[h]),
+        .host_egr_data_ready    (eg_data_ready[h]),
         .host_egr_data          (host_egr_data[h]),
         .host_egr_data_last     (host_egr_data_last[h]),
         .host_egr_data_discontinue(host_egr_data_discontinue[h]),
@@ -508,8 +543,8 @@ module lbn_d2d
         .host_egr_cred_data_inc (host_egr_cred_data_inc[h]),
         .host_egr_cred_hdr_init (host_egr_cred_hdr_init[h]),
         .host_egr_cred_data_init(host_egr_cred_data_init[h]),
-        .host_link_up           (host_link_up[h]),
-        .host_hot_reset         (host_hot_reset[h]),
+        .host_link_up           (host_link_up_q[h]),
+        .host_hot_reset         (host_hot_reset_q[h]),
         .eg_cm_rel_valid        (eg_cm_rel_valid[h]),
         .eg_cm_rel_class        (eg_cm_rel_class[h]),
         .eg_cm_rel_slots        (eg_cm_rel_slots[h]),
@@ -891,8 +926,8 @@ module lbn_d2d
       .link_up           (tc_link_up),
       .link_reset        (tc_link_reset),
       .cfg_drain_time    (cfg.drain_time),
-      .host_link_up      (host_link_up),
-      .host_hot_reset    (host_hot_reset),
+      .host_link_up      (host_link_up_q),
+      .host_hot_reset    (host_hot_reset_q),
       .host_far_link_up  (host_far_link_up),
       .host_far_hot_reset(host_far_hot_reset),
       .hs_ctrl           (hs_ctrl),
