@@ -490,6 +490,18 @@ module lbn_rx_tb;
 
   // link rx model, whole flits with gaps
   bit beat_gaps = 1'b1;
+  int beat_on_port = -1;
+
+  // the tracker sees a beat's end and nullify marker from stage 1, the cycle after it was taken
+  always @(posedge clk) begin
+    int taken;
+    taken = (lrx_dfr_valid && !link_reset) ? beat_on_port : -1;
+    #0.5;
+    if (taken >= 0) begin
+      if (dfr_trk_end != '0) end_seen[taken] = dfr_trk_end;
+      if (dfr_trk_null_valid) null_seen[taken] = int'(dfr_trk_null_host);
+    end
+  end
 
   task automatic send_stream();
     int beat;
@@ -519,9 +531,8 @@ module lbn_rx_tb;
       lrx_dfr_valid = 1'b1;
       lrx_dfr_beat = b;
       lrx_dfr_beat_idx = BeatIdxW'(beat % FlitBeats);
+      beat_on_port = beat;
       #0.1;
-      if (dfr_trk_end != '0) end_seen[beat] = dfr_trk_end;
-      if (dfr_trk_null_valid) null_seen[beat] = int'(dfr_trk_null_host);
       // the link restarts with this beat, which is never decoded
       if (beat == reset_beat) begin
         link_reset = 1'b1;
@@ -592,7 +603,13 @@ module lbn_rx_tb;
     rsp_match_pipe[1] <= rsp_match_pipe[0];
     if (dfr_trk_req_valid) begin
       item_t it;
-      if (cpl_lookups.size() == 0) fail("unexpected completion lookup");
+      if (cpl_lookups.size() == 0) begin
+        foreach (gen_items[k])
+          if (gen_items[k].hdr[95:0] === dfr_trk_req_hdr[95:0])
+            $display("  lookup of generated %0d: host %0d drop %0d beat %0d", k,
+                     gen_items[k].host, gen_items[k].drop, gen_items[k].beat);
+        fail($sformatf("unexpected completion lookup for host %0d", dfr_trk_req_host));
+      end
       it = cpl_lookups.pop_front();
       if (dfr_trk_req_hdr[95:0] !== it.hdr[95:0] || int'(dfr_trk_req_host) != it.host)
         fail("completion lookup header or host");
@@ -1088,6 +1105,8 @@ module lbn_rx_tb;
     end
     pad_flit();
     register_items();
+    // back to back, so that the completion arrives before its host goes up
+    beat_gaps = 1'b0;
     fork
       send_stream();
       // host state model, up two cycles after it takes the message
@@ -1102,6 +1121,7 @@ module lbn_rx_tb;
         end
       end
     join
+    beat_gaps = 1'b1;
     cycles = 0;
     while (expected[2].size() != 0 && cycles < 2000) begin
       @(posedge clk);
@@ -1293,10 +1313,12 @@ module lbn_rx_tb;
         cut = n;
     end
     if (cut < 0) fail("link reset phase has no long tlp to cut");
+    // The beats in stages 0 and 1 at the reset are discarded, and messages of the two beats
+    // after them leave the deframer in the reset cycle or the next one.
     reset_beat = gen_items[cut].beat + 2;
     foreach (gen_items[n]) begin
       if (gen_items[n].kind == IT_TLP && gen_items[n].cls == CLASS_CPL
-          && gen_items[n].beat < reset_beat)
+          && gen_items[n].beat < reset_beat - 1)
         cpl_lookups.push_back(gen_items[n]);
     end
 
@@ -1305,12 +1327,12 @@ module lbn_rx_tb;
       item_t it;
       it = gen_items[n];
       if (it.kind != IT_TLP) begin
-        if (it.beat < reset_beat - 2) messages.push_back(it);
-      end else if (it.last_beat < reset_beat) begin
+        if (it.beat < reset_beat - 3) messages.push_back(it);
+      end else if (it.last_beat < reset_beat - 1) begin
         it.seq = host_seq[it.host]++;
         if (it.cls == CLASS_CPL) expected[it.host].push_back(it);
         else stale_pnp[it.host].push_back(it);
-      end else if (it.beat < reset_beat) begin
+      end else if (it.beat < reset_beat - 1) begin
         // cut by the reset after its header went to the store, it may start at the port and
         // then ends with a discontinue beat
         it.seq = host_seq[it.host]++;
@@ -1861,9 +1883,10 @@ module lbn_rx_tb;
     cpl_lookups.push_back(cut_it);
     cpl_lookups.push_back(next_it);
 
-    // beat k is in stage 0 in cycle k, or k + gap from the end beat on
+    // beat k is in stage 1, where its lookup and end go to the tracker, in cycle k + 1, or
+    // k + gap + 1 from the end beat on
     start = cycle;
-    cut_due[1].push_back(start + longint'(cut_at) - 1);
+    cut_due[1].push_back(start + longint'(cut_at));
     abort_cycle = -1;
     commit_cycle = -1;
     cut_watch = 1'b1;
@@ -2074,8 +2097,9 @@ module lbn_rx_tb;
       end else begin
         lrx_dfr_valid = 1'b0;
       end
-      hs_ctrl[1].far_lost = (k == it.last_beat + lead);
-      if (k == it.last_beat + lead) hs_ctrl[1].up = 1'b0;
+      // the loss meets the beats in stage 1, where their lookups and ends go to the tracker
+      hs_ctrl[1].far_lost = (k == it.last_beat + lead + 1);
+      if (k == it.last_beat + lead + 1) hs_ctrl[1].up = 1'b0;
       @(posedge clk);
       #0.5;
     end
