@@ -548,7 +548,7 @@ module lbn_egress
   logic [2:0] want;
   logic cur_dead_q;
   logic cur_short;
-  logic pick_short;
+  logic [NumClasses-1:0] dies_at_pick;
   logic disc_now;
 
   // reads follow the data as it arrives, in even slot counts so port beats stay whole
@@ -574,9 +574,14 @@ module lbn_egress
   assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
   assign reader_ending = last_read || disc_now;
   assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
-  assign pick_short = $signed(
-      head_start[pick_class] + CumW'(head[pick_class].data_slots) - written[pick_class]
-  ) > 0;
+
+  // formed per class, so the late pick only selects
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      dies_at_pick[c] = dying[c] &&
+          ($signed(head_start[c] + CumW'(head[c].data_slots) - written[c]) > 0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,7 +598,7 @@ module lbn_egress
       end
       reads_inflight_q <= reads_inflight_q + 2'(rd_req) - 2'(rd_valid);
       if (start_reads) begin
-        cur_dead_q <= dying[pick_class] && pick_short;
+        cur_dead_q <= dies_at_pick[pick_class];
       end else if (hs_ctrl.reinit && reader_busy && !reader_ending) begin
         cur_dead_q <= 1'b1;
       end else if (!reader_busy || disc_now) begin
