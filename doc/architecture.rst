@@ -193,14 +193,14 @@ flits, NOP flits and bubbles may cost at most 3.9%.
      - 4
    * - link RX
      - 1
-   * - deframer
+   * - deframer, stage 0 to output register
+     - 4
+   * - tracker lookup (completions, in deframer stages 1 to 3)
+     - 0
+   * - egress store bypass and dispatch to the header register
      - 2
-   * - tracker lookup (completions only)
-     - 2
-   * - egress bypass and dispatch
-     - 3
    * - total
-     - 43.2 (45.2 for completions)
+     - 44.2
 
 At a flit error rate of 1e-4 each error costs about one round trip of replayed
 flits, about 35 flits at a 200 ns round trip, a goodput loss near 0.35%.
@@ -394,5 +394,5 @@ Latency
 ~~~~~~~
 
 With cut-through the latency budget of every TLP type and size is the one
-above for a TLP with at most one port beat of data, 43.2 cycles for requests
-and 45.2 for completions.
+above for a TLP with at most one port beat of data, 44.2 cycles for every
+type.

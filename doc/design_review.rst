@@ -501,3 +501,48 @@ any of its RTL was written.
        queue, and only sweeps of live entries stay in the ordered queue.
      - tracker unit test far-loss cases and checker ``a_end_bound``; no case
        quarantines 511 entries before a loss
+
+Receive pipeline and host status timing
+---------------------------------------
+
+The change that registers the deframer's tracker operations, drives the
+egress store from the deframer's output registers, takes the egress pick from
+registered ordering state and registers ``host_link_up`` and
+``host_hot_reset`` at the top was reviewed before its RTL from the
+specification and the change alone. The reviewer found the faults below, and
+the change was fixed as stated before its RTL was committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - ``host_link_up`` rises in cycle r. The ingress takes its initial
+       credits and partition from the registered copy, so it still loads them
+       in r and the outputs change in r+1, while a controller that samples them
+       in r holds the credits of the partition before. With a smaller new P
+       ring its writes overrun the ring.
+     - medium
+     - The interface now gives the ingress initial credits as changing only
+       while the host is down and in the first cycle of ``host_link_up`` high,
+       and has the controller sample them from the second cycle. All units
+       keep one registered view of the host status.
+     - the top-level host model samples the credits in the second cycle;
+       top-level ``quiesce_partition`` and ``model_ring_write_hot_reset``
+       were not run on the change
+   * - P2
+     - Read as written, the change cut an open posted write behind a far
+       HOST_UP on the level of ``hs_ctrl.up`` in stage 1, before the host goes
+       up on that message, and the write was lost.
+     - medium
+     - The loss test of an open TLP is that of before moved to stage 1: the
+       far-lost pulse, or ``hs_ctrl.up`` low on a host that no HOST_UP note
+       arms. Only the drop of a completion at its lookup uses the level of
+       ``hs_ctrl.up`` alone.
+     - ``lbn_rx_tb`` phases with TLPs right behind HOST_UP and with the
+       host going down 1 to 5 cycles after it (pass)

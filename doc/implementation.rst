@@ -703,6 +703,69 @@ and the mux to ``out_slots_q``, keeps 18.1 ps at WC, and the worst path from a
 ``lbn_tlp_store`` at its header tile write data is -10.0 ps in the unit run,
 at a port with the 40 ps minimum input delay, and is left to hold repair.
 
+Receive pipeline and host status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deframer and the egress were synthesized again on the sources of the
+receive pipeline change (the tracker operations leave the deframer from stage 1
+registers, the egress store is written from the deframer's output registers,
+the egress pick takes its ordering state and dead flags from flops, and
+``host_link_up`` and ``host_hot_reset`` are registered at the top), one run at
+a time with ``make synth UNIT=<module> NUM_CORES=2 BUILD=build`` on
+21 December 2026. Each run took about 12 minutes on the shared machine, whose
+load average stayed between 24 and 30 on its 8 cores. The synthesis check
+reported no problem. The full top was not synthesized on these sources.
+
+.. list-table:: Post-synthesis timing of the receive units, receive pipeline sources (``make synth UNIT=<module> NUM_CORES=2``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Flops
+     - Area (um2)
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``lbn_deframer``
+     - 37,493
+     - 0
+     - 5,972
+     - 5,087
+     - 593.8
+     - 219.1
+     - 1265.2
+     - 671.1
+   * - ``lbn_egress``
+     - 62,552
+     - 31
+     - 5,953
+     - 16,163
+     - 16.9
+     - -460.7
+     - 991.6
+     - 464.8
+
+The deframer meets at both corners. Its port paths no longer run from
+``lrx_dfr_beat_idx`` to the tracker ports, because the lookup, end and nullify
+leave from registers, and its worst port path now starts at ``link_reset``.
+The stage-0 parse ends in the stage 1 registers, so in the full top it no
+longer reaches the tracker hosts.
+
+The egress meets 533 MHz between registers by 16.9 ps (-86.6 ps before the
+change). The worst internal path runs from the written count of
+``lbn_egress_track`` through the cut-through test of a head, the class pick
+and the pop to ``out_slots_q`` of a class queue. The ordering check, the dead
+flag read and the void count are no longer on it. The void count of a
+re-initialization now ends in ``void_slots_q`` with 300 ps or more to spare,
+and ``cur_dead_q`` with 300.3 ps. The worst port path (-460.7 ps) starts at
+``dfr_eg_data_class`` and runs through the void skip into ``data_used_q`` of a
+class queue. It carries the full 560 ps input budget in the unit run, while in
+the full top it starts at the deframer's output register, since the egress
+input register was removed. The same path from ``void_slots_q``, a register
+of the egress, keeps 34.3 ps.
+
 The other units were not synthesized again, among them ``lbn_cpl_tracker``
 and ``lbn_trk_host``, which have changed since. Their figures below are from an
 earlier landing, before the cut-through data path, and are kept for reference.

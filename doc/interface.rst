@@ -191,6 +191,18 @@ every credit it took for it, header and data for the whole Length. A TLP that
 ends early before its header is offered is never offered. A beat that is
 offered stays offered until it is taken.
 
+Host status
+~~~~~~~~~~~
+
+The adapter registers ``host_link_up`` and ``host_hot_reset`` on entry and
+acts on a change one cycle after it appears at the port. A host is down in a
+cycle where ``host_link_up`` is low or ``host_hot_reset`` is high. In every
+cycle where the host is down, or was down in the cycle before, the four
+channels of the host are idle: ``host_ing_hdr_ready``, ``host_ing_data_ready``,
+``host_egr_hdr_valid`` and ``host_egr_data_valid`` are low and no transfer is
+made, including the first cycle in which the host is down. A host that is down
+for one cycle therefore sees its channels idle for two.
+
 Header and payload layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -211,8 +223,10 @@ Credits on the host ports use PCIe flow-control units: one header, and 16
 bytes (4 DW) of data.
 
 Ingress. The adapter advertises initial credits per class on
-``host_ing_cred_hdr_init`` and ``host_ing_cred_data_init``. They change only at
-a rising ``host_link_up``, never while the host is up, and equal the host's
+``host_ing_cred_hdr_init`` and ``host_ing_cred_data_init``. They change only
+while the host is down and in the first cycle of ``host_link_up`` high, never
+later while the host is up, and the controller samples them in the second
+cycle of ``host_link_up`` high or later. They equal the host's
 ingress ring partition (header entries and 16-byte data slots) except the NP
 header value, which is at most 32 (see below). The ingress ring partition
 changes at the same moment. A partition that becomes active while the host's
@@ -231,8 +245,8 @@ Cpl credits keep flowing. When the far host is lost while the local link stays
 up, the adapter drops the TLPs it holds for the host and returns their credits
 as for TLPs that leave the store (NP header credits by the rule above).
 
-Egress. The controller's initial credits are sampled on the cycle after
-``host_link_up`` rises. A value of 0 means infinite for that counter. The
+Egress. The controller's initial credits are sampled in the second cycle of
+``host_link_up`` high, so they must be valid from the cycle after the rise. A value of 0 means infinite for that counter. The
 controller returns credits on ``host_egr_cred_hdr_inc`` and
 ``host_egr_cred_data_inc``. The adapter sends a TLP of a class only when the
 controller has header and data credits for it, so a class without credits never

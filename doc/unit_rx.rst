@@ -28,10 +28,13 @@ progress, and every slot after the end of the segment it opens is padding.
      - Work
    * - 0
      - Slot positions of the continuing and the new segment, prefix decode,
-       completion lookup request to the tracker
+       end and nullify of an open completion
    * - 1
-     - Register only
+     - Completion lookup request, end and nullify to the tracker from
+       registers, host test of a completion
    * - 2
+     - Register only
+   * - 3
      - Tracker answer, data slots packed for the store, header entry built,
        commit or drop decided, CTRL and MGMT slots
    * - Output
@@ -42,7 +45,7 @@ one store write of up to four slots, since the packer keeps one host's
 segments of a beat in one class. A beat can end one TLP and carry a whole
 header-only TLP of the same host, so each host has a one-entry holding
 register and the second commit goes to the store one cycle later. CTRL and
-MGMT messages leave from stage 2, so they keep their place relative to the
+MGMT messages leave from stage 3, so they keep their place relative to the
 TLPs around them.
 
 Each host has one open TLP register: its class, the data slots not yet
@@ -87,15 +90,17 @@ Protocol errors pulse ``dfr_proto_err``, which counts in SEGMENT_ERR_COUNT.
 A nullify marker is handled in every host state, including while the host is
 down, so the open TLP always closes.
 
-A TLP is dropped without writing any of its data when its host is not up at
-the prefix (``hs_ctrl.up`` low) or when it is a completion that the tracker
-does not match. Its header credit and data slots are returned on
+A TLP is dropped without writing any of its data when its host is not up
+(``hs_ctrl.up`` low) or when it is a completion that the tracker does not
+match. A posted or non-posted TLP is tested in stage 0, and a completion in
+stage 1, the cycle of its lookup, so no lookup reaches the tracker for a host
+that is down. Its header credit and data slots are returned on
 ``dfr_cm_rel_*`` at once, and the host's open TLP is put in discard mode, so
 its later segments are passed over without writing and without returning
 credits. An open TLP that is being written is cut when its host goes down or
 its far host is lost. ``dfr_eg_abort`` then pulses for the host and the TLP
 enters discard mode. Each beat is judged by the host state of the cycle in
-which it was in stage 0, where its lookup, end and nullify went to the
+which it was in stage 1, where its lookup, end and nullify went to the
 tracker. The beats decoded before the host event are written, and every later
 beat of an open TLP is cut. An abort makes the store count the missing slots
 of the TLP as written, so the egress frees the whole allocation when it ends
@@ -110,7 +115,7 @@ nullify marker, and an abort never meets a store write of its host.
 ``trk_dfr_cut`` asks the deframer to end the open completion of a host. The
 open TLP goes into discard mode at once, so none of its later data is
 written. Its ``dfr_eg_abort`` waits for a cycle in which the host has no store
-write, no commit from the beat in stage 2 and no TLP of another class crossing
+write, no commit from the beat in stage 3 and no TLP of another class crossing
 into the next beat, because the abort also ends every other TLP of the host
 that still misses data. A header held over from the beat before does not
 delay it, since that TLP misses no data unless it crosses into the next beat.
@@ -123,16 +128,16 @@ written for the host is ignored.
 The wait is bounded by the cut completion itself. A beat that carries a
 segment of it holds nothing else of the host, because the packer keeps one
 host's segments of a beat in one class and no completion passes the open one.
-The abort therefore leaves at the latest in the stage 2 cycle of the cut
+The abort therefore leaves at the latest in the stage 3 cycle of the cut
 completion's next segment, whether that is a continuation, its end or a
 nullify marker. The tracker applies an end before a timeout of the same cycle,
 so a cut arrives at the latest in the cycle after the end of its completion
-was reported, while the ending beat is still in stage 1. When the last segment
+was reported, while the ending beat is still in stage 2. When the last segment
 runs from one beat into the next and the next completion of the host starts in
 the second beat, that completion is committed after the abort. The checker
 asserts both rules (``a_cut_abort_by_segment`` and ``a_cut_not_after_end``).
 
-The host state manager takes a CTRL message 3 cycles after its prefix is
+The host state manager takes a CTRL message 4 cycles after its prefix is
 decoded and raises ``hs_ctrl.up`` 2 cycles later, while the far die may place
 its first TLPs right behind its HOST_UP. The deframer therefore notes, per
 host, whether the last CTRL message decoded for it was HOST_UP. A posted or
@@ -143,14 +148,14 @@ TLPs behind it are decoded, and the host goes up on that message. A completion i
 belong to the host's previous session and is dropped. A link reset clears the
 notes.
 
-On ``link_reset`` the beat of that cycle is discarded and no lookup is issued
-for it. Stage 0 expects a prefix again, starting with the next beat. The two
-beats already in stages 1 and 2 have had their lookups answered by the
-tracker, so they are finished normally and their commits reach the egress up
+On ``link_reset`` the beats in stages 0 and 1 are discarded, and no lookup,
+end or nullify of theirs reaches the tracker. Stage 0 expects a prefix again,
+starting with the next beat. The two beats already in stages 2 and 3 have had
+their lookups made, so they are finished normally and their commits reach the egress up
 to 3 cycles after ``link_reset``. Every TLP still open after them is cut, and
 ``dfr_eg_abort`` pulses for its host 3 cycles after ``link_reset``. No credit is returned for the TLPs of the old link,
 because the credit manager restarts its counters. For the same reason CTRL and
-MGMT messages that leave stage 2 in the cycle of ``link_reset`` or the next
+MGMT messages that leave stage 3 in the cycle of ``link_reset`` or the next
 one are dropped.
 
 Egress
@@ -160,13 +165,24 @@ Each egress contains an ``lbn_tlp_store`` with 640 header entries and 1,024
 data slots. The deframer owns the store write port. Local completions
 (Unsupported Request from the ingress, Completer Abort from the tracker) are
 committed in cycles without a deframer commit, alternating between the two
-sources, with ``local_cpl`` set and no data. The write port, including the
-abort, is registered at the egress input, so the ring accounting of the store
-starts from a flop. This adds one cycle to every TLP from the link.
+sources, with ``local_cpl`` set and no data. The deframer's output registers
+drive the store write port, including the abort, so the ring accounting of the
+store starts from a flop without a register of its own in the egress. A local
+completion is taken into a one-entry register in a cycle without a deframer
+commit and is committed from it in the next cycle without one.
 
 The dispatcher picks one head per cycle, round robin over the classes whose
 head is valid, eligible by the store's ordering rule and covered by the
 controller's credits (one header, and data credits equal to the data slots).
+The pick takes the ordering rule from flops. A P head is always eligible. An
+NP or Cpl head is eligible when the store holds no P TLP, counted in a
+register from the commits and P pops of the cycle before, or when the same head
+was eligible by the store's rule in the cycle before and was not popped. A P
+TLP committed after a head is younger than it, so the registered rule never
+lets a head pass a P TLP that the store's rule holds it behind. A head that
+becomes eligible only through a P pop, or that arrives while P TLPs are held,
+goes one cycle later than the store's rule would allow. On an idle link no P
+TLP is held, so the latency is that of the store's rule.
 A head is offered once its first port beat (two slots, or all of a shorter
 TLP) is in the store. A class that lacks credits does not block the others.
 Credits are loaded from ``host_egr_cred_*_init`` in the first cycle of
@@ -181,7 +197,10 @@ has been issued, except a local completion without data.
 committed, written and popped since the last partition load, and it keeps one
 dead flag per header entry. An abort marks the last committed TLP of a class
 dead when some of its slots are missing. A dead head is popped and released
-without going to the port. A TLP whose reads have started and that dies stops
+without going to the port. The dead flag of each head is held in a register
+for the pick. The flags at the current and at the next pop position are both
+read, the flag writes of the cycle are applied to them, and the pop selects
+one. A TLP whose reads have started and that dies stops
 reading, and once its reads are back a beat with ``host_egr_data_last`` and
 ``host_egr_data_discontinue`` set and zero data goes into the beat FIFO.
 
@@ -207,8 +226,8 @@ left the beat FIFO, so a controller that comes back never sees a beat of a TLP
 from before its reset.
 
 ``hs_ctrl.reinit`` takes the partition into the store, which empties it. No
-head is picked in that cycle, and a commit from the input register in that
-cycle is lost with the old content. At the end of a quiesce the host state
+head is picked in that cycle, and a commit in that cycle is lost with the old
+content. At the end of a quiesce the host state
 manager pulses ``reinit`` in the cycle after it sees ``eg_hs_empty`` high, so
 ``eg_hs_empty`` is also low while a local completion is offered, which would
 otherwise be committed in the reinit cycle. No link TLP of the host can arrive
@@ -227,7 +246,7 @@ since a whole TLP of another class may pass the open one.
 
 A ``link_reset`` marks the store content as stale until the egress is empty.
 It also lowers ``eg_hs_empty`` for 5 cycles, which covers the last commits
-and the abort from the deframer and the input register. While the content is stale, P and NP heads
+and the abort from the deframer. While the content is stale, P and NP heads
 are popped and released without going to the port as soon as they are
 eligible, and controller credits are not needed for them. Cpl heads still go
 to the port under the usual rules. These completions were matched by the
@@ -341,8 +360,8 @@ slots as they are written, so a share must not return to the credit manager
 before then, or the space could be granted twice. Every release made in stage 1
 of the pipeline passes a three-cycle delay, so it reaches
 ``trk_cm_unreserve_*`` no earlier than 6 cycles after the lookup request or
-end signal that caused it. The store counts the data of that beat from 5
-cycles after it, and a header held for a cycle from 6. The share of a
+end signal that caused it. The store counts the data of that beat from 4
+cycles after it, and a header held for a cycle from 5. The share of a
 completion open on the link is held until its last beat.
 
 Completions open on the link
@@ -353,7 +372,7 @@ the link until its last data slot or its nullify marker arrives. It is
 matched, and its tag restored, at its lookup. Its bytes are taken off the
 remaining count at once, so a later completion of the request meets the right
 count, and they are given back if the completion dies. The deframer reports
-each beat in stage 0, in beat order with the lookups.
+each beat in stage 1, in beat order with the lookups.
 
 .. list-table:: Deframer and tracker signals for open completions
    :header-rows: 1
@@ -429,8 +448,8 @@ while the abort queue has two free places, so the abort of a nullify always
 finds room.
 
 The deframer sees a cut one cycle after the expire operation, before any beat
-of the completion that the tracker has not seen in stage 0 reaches deframer
-stage 2, so none of its later data is written. If the end arrives first, it
+of the completion that the tracker has not seen from deframer stage 1 reaches
+deframer stage 3, so none of its later data is written. If the end arrives first, it
 is applied and the expire operation treats the completion as delivered. A completion sent in one segment is never cut,
 because its abort could end another TLP of the host that is still being
 written, and its remaining data is already on the link. Its expire operation
@@ -763,9 +782,9 @@ FAIL line.
        ``hs_ctrl.far_lost`` for host 2 in the cycle after the lookup of a
        whole completion, while a write of host 2 is open. The completion must
        reach the port, and the write must be cut with one abort. Against a
-       copy of the RTL that cuts on the loss seen in stage 2, the completion
-       is dropped. A HOST_UP is followed in the next beats by a request, a
-       write, a completion and another write for a host whose model goes up 2 cycles
+       copy of the RTL that cuts on the loss seen in stage 3, the completion
+       is dropped. A HOST_UP is followed in the next beats, back to back, by a
+       request, a write, a completion and another write for a host whose model goes up 2 cycles
        after it takes the message, and by TLPs for a host that is not armed. The request and
        writes must reach the port and the others must be dropped. Against a
        copy of the RTL that judges every TLP on ``hs_ctrl.up`` alone, the
@@ -778,7 +797,7 @@ FAIL line.
        the port is back. None may reach the port, and no TLP may return its
        credits twice. When the port is back first, every credit must return.
        The far host of host 1 is lost 0 to 3 cycles
-       after the beat that ends an open completion is decoded. The completion
+       after the beat that ends an open completion is in stage 1. The completion
        must be cut with one abort when the loss falls in that cycle, and must
        arrive whole otherwise.
 
