@@ -712,8 +712,9 @@ registers, the egress store is written from the deframer's output registers,
 the egress pick takes its ordering state and dead flags from flops, and
 ``host_link_up`` and ``host_hot_reset`` are registered at the top), one run at
 a time with ``make synth UNIT=<module> NUM_CORES=2 BUILD=build`` on
-21 December 2026. Each run took about 12 minutes on the shared machine, whose
-load average stayed between 24 and 30 on its 8 cores. The synthesis check
+21 December 2026. The runs took 16 minutes (deframer) and 23 minutes (egress)
+on the shared machine, whose load average stayed between 24 and 30 on its 8
+cores. The synthesis check
 reported no problem. The full top was not synthesized on these sources.
 
 .. list-table:: Post-synthesis timing of the receive units, receive pipeline sources (``make synth UNIT=<module> NUM_CORES=2``)
