@@ -532,9 +532,9 @@ the change was fixed as stated before its RTL was committed.
        while the host is down and in the first cycle of ``host_link_up`` high,
        and has the controller sample them from the second cycle. All units
        keep one registered view of the host status.
-     - the top-level host model samples the credits in the second cycle;
-       top-level ``quiesce_partition`` and ``model_ring_write_hot_reset``
-       were not run on the change
+     - top-level ``quiesce_partition``, ``model_ring_write_hot_reset`` and
+       ``hot_reset`` (pass), whose host model samples the ingress credits in
+       the second cycle of link-up
    * - P2
      - Read as written, the change cut an open posted write behind a far
        HOST_UP on the level of ``hs_ctrl.up`` in stage 1, before the host goes

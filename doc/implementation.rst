@@ -767,6 +767,10 @@ the full top it starts at the deframer's output register, since the egress
 input register was removed. The same path from ``void_slots_q``, a register
 of the egress, keeps 34.3 ps.
 
+On the same sources ``perf_cut`` measured at most 44 cycles of idle-link
+latency over its 240 types and sizes and 213.4 Gb/s (4 DW headers) and
+226.0 Gb/s (3 DW headers), and ``perf`` measured 213.3 Gb/s and 226.0 Gb/s.
+
 The other units were not synthesized again, among them ``lbn_cpl_tracker``
 and ``lbn_trk_host``, which have changed since. Their figures below are from an
 earlier landing, before the cut-through data path, and are kept for reference.
