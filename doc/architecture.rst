@@ -193,14 +193,14 @@ flits, NOP flits and bubbles may cost at most 3.9%.
      - 4
    * - link RX
      - 1
-   * - deframer
+   * - deframer, stage 0 to output register
+     - 4
+   * - tracker lookup (completions, in deframer stages 1 to 3)
+     - 0
+   * - egress store bypass and dispatch to the header register
      - 2
-   * - tracker lookup (completions only)
-     - 2
-   * - egress bypass and dispatch
-     - 3
    * - total
-     - 43.2 (45.2 for completions)
+     - 44.2
 
 The queue head of a TLP committed in cycle c is visible in c+1. The arbiter
 checks it in c+1, decides in c+2 and presents it to the packer in c+3. The pop
@@ -402,5 +402,5 @@ Latency
 ~~~~~~~
 
 With cut-through the latency budget of every TLP type and size is the one
-above for a TLP with at most one port beat of data, 43.2 cycles for requests
-and 45.2 for completions.
+above for a TLP with at most one port beat of data, 44.2 cycles for every
+type.
