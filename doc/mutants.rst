@@ -239,6 +239,11 @@ were placed with ``mutate.py`` and run outside ``run.sh``, with the Verilator
 flags of ``dv/run_tests.sh`` but the C++ compiled at ``-O0``, and all four
 were killed (rows 23 and 25 by ``lbn_ingress_chk``).
 
+After the receive pipeline moved the continuation parse of the deframer one
+stage later, no line of ``lbn_deframer.sv`` holds the text of row 17. The row
+is retired, and row 35 (data, ``lbn_link_tx.sv``) was drawn in its place with
+``draw.sh --add 1 --kind data``.
+
 The five rows that survived the first run and row 32, with the cases that
 now kill them, are kept below.
 
