@@ -71,7 +71,12 @@ installing its packages. It needs Verilator 5.052, slang, Yosys with
 build. `make perf` prints the throughput and latency
 figures. `make formal` runs the SymbiYosys jobs in `dv/formal/`, `make model`
 runs the protocol models (Rumur), and `make synth` and `make pnr` run the
-OpenROAD flow. These four run outside CI.
+OpenROAD flow. `make pnr UNIT=<module>` places and routes one unit module,
+because the full top is far too large for the flow on these machines, and ends
+with `syn/pnr_report.py`, which prints the layout figures and fails when a
+report is missing or sign-off is not met. `make gls UNIT=<module>` checks in
+Icarus that the synthesized netlist leaves reset with every control output
+known. These run outside CI.
 
 ## Measured results
 
@@ -98,16 +103,20 @@ it.
 | 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.6 and 84.7 Gb/s | `make perf` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
-| worst post-synthesis setup slack, 533 MHz, slow corner, `lbn_arbiter`, `lbn_deframer`, `lbn_egress`, `lbn_ingress` and `lbn_tlp_store` | 0 ps or more | -86.6 ps between registers in `lbn_egress` (16 endpoints). Unit port paths miss by 401.3 ps (`lbn_arbiter`), 184.3 ps (`lbn_deframer`) and 122.0 ps (`lbn_ingress`). `lbn_tlp_store` meets with 92.5 ps | `make synth UNIT=<unit>` |
-| full-size synthesis, run time and worst setup slack at the slow corner | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
-| full-size cells and area | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
+| worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
+| layout of `lbn_phy_tx` at 500 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | met: 13,398 cells with fill and tap, 721.6 um2 at 45.6%, 5,962 nets all routed, 0 DRC violations, worst slack WC setup +635.8 ps, WC hold +24.6 ps, BC setup +840.6 ps, BC hold +27.0 ps | `make pnr UNIT=lbn_phy_tx` |
+| gate-level reset check, `lbn_phy_tx` netlist | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
+| full-size synthesis, run time and worst setup slack at the slow corner, sources before the core-clock changes | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
+| full-size cells and area, same sources | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
 (throughput), by `make perf` and `make test` on the sources of this landing.
 
-The small-TLP figures have these limits. The arbiter grants one ring on
-consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
+The small-TLP figures have these limits. The arbiter grants one ring in every
+second cycle at most (`lbn_arbiter_tb`), which holds four hosts reading 64 bytes
+below the 373.7 Mreq/s of the earlier arbiter that granted a ring on
+consecutive cycles. It limits none of the other figures.
 
 - One host is held by its credit round trip of about 350 to 400 ns with the
   200 ns PHY round trip. Reads are bounded by the 32 NP header entries of the
@@ -122,11 +131,15 @@ consecutive cycles (`lbn_arbiter_tb`), so it limits none of them.
   them data, which gives 213.3 Gb/s. Four hosts reading are bound by each
   host's far NP ring as above.
 
-The synthesis figures are post-synthesis on ASAP7 with the RAM macros, on the
-sources of this landing. The completion tracker and the units not named above
-were not synthesized again on their own, and their unit figures in the
-implementation notes (Implementation, Results) are from an earlier landing. No unit has been placed
-and routed to sign-off.
+The unit synthesis figures are post-synthesis on ASAP7 with the RAM macros, on
+the sources of this landing. The full-size figures are from the sources before
+the core-clock changes of this landing, and the full top has not been
+synthesized since. The completion tracker and the units not named above were
+not synthesized again on their own, and their unit figures in the
+implementation notes (Implementation, Results) are from earlier landings. The
+layout of `lbn_phy_tx` was run on the sources before this landing's changes,
+which leave that unit unchanged. No other unit has been placed and routed to
+sign-off in this landing.
 
 ## Known issues
 
@@ -142,8 +155,9 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| An ingress partition change at link-down drops popped TLPs that the packer has not yet released, and `partition_popped_down` fails on it | Their later release is not counted. In `partition_popped_down` a quiesce makes a new ingress partition of die A host 2 active, and the controller's link goes down while a paused write is popped and held by the packer. The ingress store's bound checker `a_release_used` fires right after the link-down and the simulation stops, so the credit and fill checks after the link-up do not run. |
+| An ingress partition change at link-down drops popped TLPs that the packer has not yet released, and `partition_popped_down` fails on it | Their later release is not counted. In `partition_popped_down` a quiesce makes a new ingress partition of die A host 2 active, and the controller's link goes down while a paused write is popped and held by the packer. The ingress store's bound checker `a_release_used` fires right after the link-down and the simulation stops, so the credit and fill checks after the link-up do not run. A change that takes a new partition only once the ingress store is empty (so every popped TLP has been released or nullified) was tried. With it both rounds of the test pass and their credits return, and the ingress store checker `a_write_space` of die A host 2 then fires in the test's closing random traffic. That failure was not diagnosed, so the change was not landed. |
+| A host link that comes up while TLPs popped before its link-down are still held by the packer gets full initial credits, and the later release of those TLPs would return their credits a second time | Found by reading the ingress credit rule while working on the partition change. It needs the die-to-die link to hold a popped TLP for the whole link-down time. No test reaches it. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The core clock misses 533 MHz after synthesis, by 966.2 ps in the full top and by 86.6 ps in `lbn_egress` alone, and the full-size run took 96 minutes | The worst full-top path (72 cells) runs from the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop`, which updates the ID-based ordering tables of all four ingress stores in the same cycle. `host_link_up` reaches the same tables without a register (-123.9 ps). 15,061 core endpoints fail in all, most of them in the class queues of the ingress stores, and the deframer's stage-0 parse reaches the tracker hosts' entry state in the same cycle (-300.0 ps, 2,036 endpoints). In `lbn_egress` the ordering check of a class queue decides the class pick, whose pop adds the popped slot count in the queue counters (44 cells), and the void count of a re-initialization sets the store write count in front of the tracking adders of `lbn_egress_track`, which end in `void_slots_q` and `cur_dead_q` (41 cells). The pick through the 640-entry dead-flag mux keeps 18.1 ps in the unit run. `make pnr` has not been run on the full top. |
+| The core clock is not shown to meet 533 MHz in the full top, and the full-size run took 96 minutes | The last full-size run, on the sources before this landing, missed by 966.2 ps through the grant loop (the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop` and the ID-based ordering tables of all four ingress stores, 72 cells), by 300.0 ps from the deframer's stage-0 parse into the tracker hosts, by about 305 ps through the egress class pick into its queue counters and by 123.9 ps from `host_link_up`. The RTL now cuts each of these paths: the arbiter's pop leaves from a register and its decision reads first-stage registers, the tracker operations leave the deframer from stage-1 registers, the egress pick reads its ordering state and dead flags from flops, and `host_link_up` and `host_hot_reset` are registered at the port. The full top has not been synthesized on these sources. In the unit runs `lbn_tlp_store_core` misses by 105.6 ps from `rd_pop` to its eligibility outputs and `lbn_egress` by 460.7 ps from `dfr_eg_data_class` into `data_used_q`. Both start at ports that the full top drives from registers (the arbiter's pop register and the deframer's output register) and carry the 560 ps input budget in the unit run. The egress keeps only 16.9 ps between registers, and the tracker's path from the arbiter's discard register (-149.6 ps before) was not measured. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | Measured in a clean clone of the sources before the runner change, with an empty HOME: `make lint` 69 s, `make elab` 769 s (on a machine also running a proof), `make test` 2,561 s (117 passed, 2 listed known failures), `make mutants` 851 s (30 killed, 0 survived, 4 retired rows not run), about 4,250 s in all. The runner now starts each case as soon as its testbench is built, the long cases first, and `make mutants` takes its baselines from `make test`. The following step times are estimated from pieces timed on the shared 8-core machine at a load average of about 25, not measured in a full run, and are to be replaced by the figures of the next full run: `make lint` 69 s, `make elab` about 100 s (one build took 69 s of wall time and 78 s of processor time, and the six run side by side), `make test` about 40 minutes, `make mutants` about 10 minutes, about 55 minutes in all. One build of the top-level testbench took 2,150 s of processor time (`make test` with `TESTS` set to two top-level tests, `JOBS=2 VJOBS=2`), so the six top-level builds alone need about 3.5 hours of processor time on that machine and about 70 to 100 minutes of wall time on 2 cores. A single binary holding the die pairs of all six option builds was tried and stopped when Verilator passed 5.7 GB. With two die pairs (`verilator --lint-only`) Verilator took 193 s of processor time and 2.2 GB and would generate 189 MB of C++, against 105 s, 1.3 GB and 123 MB with one, so six pairs would need about 9 minutes and 5.6 GB in one Verilator process for about 450 MB of C++ instead of 740 MB in six builds. Compiling through ccache shares no generated object between the option builds, because every generated file includes the headers of the whole model. |
