@@ -813,27 +813,65 @@ about one core cycle at the receiver.
        write open must be nonzero. Afterwards both directions carry 200 TLPs
        without loss.
 
-``cpl_timeout_flood`` comes closest to ``cpl_deadline_full``.
-
-Whether the adapter can produce the beat that ``reinit_tail_beat`` looks for
-is not settled. The rules of the flit packer and the arbiter allow it, but
-only under narrow conditions. The packer clears the host's open flag when it
-plans the segment that ends the TLP, the arbiter grants the next TLP of the
-ring in a later cycle, and the packer sees that grant one cycle after the
-decision, so the next write can start no earlier than two beats after the beat
-that holds the tail's prefix. The tail must therefore carry enough slots to
-reach that beat, and it carries only the slots written before it is planned.
-A continuation is planned as soon as three slots or the last slot are in the
-store, so the rest of the TLP must arrive while segments of other hosts fill
-every beat, and those hosts must have no continuation of three slots left
-when the tail ends, since such a continuation goes ahead of a grant. In the
-lined-up steps of this run, host 2's write was 32 to 192 bytes shorter than
-the others, so the other hosts still had data when its tail ended. A step in
-which host 2's rest arrives during a long complete segment of one other host
-(a write stored whole while that host had no far credits, for example) would
-meet these conditions, and was not run. It sends the
+``cpl_timeout_flood`` comes closest to ``cpl_deadline_full``. It sends the
 reads of the four hosts at once, to a tracker that has served no request
 before, into ports that take headers at 50%.
+
+The beat that ``reinit_tail_beat`` looks for can be produced. This was derived
+by reading the RTL of the arbiter, the ingress store and the flit packer, and
+no run has shown it yet. The packer plans one beat per cycle and starts at
+most one new segment in it, so a tail whose own prefix is in the beat leaves
+no place for the prefix of the next TLP. The tail must be a continuation that
+was started in an earlier beat and still has data to place. The packer raises
+``pk_arb_done`` in the cycle t in which it plans the tail's prefix, the
+arbiter can grant the next head of the ring in t+1, and the packer sees that
+grant in t+2. The next TLP of the ring starts in the beat of the tail's last
+slot exactly when all of these hold:
+
+* the tail's last slot is not the last slot of its beat,
+* that beat is planned in cycle t+2 or later, which within a flit means at
+  least two beats after the tail's prefix beat, or the first beat of the next
+  flit when that flit's start waited at least one cycle for room in the output
+  queue,
+* when that beat is planned, the grant of the next TLP of the ring is at the
+  head of the packer's grant queue (in t+2 at the earliest, which needs that
+  TLP at the head of its ring with its link credits in cycle t and no other
+  head granted in t+1),
+* when that beat is planned, no CTRL or MGMT message is held, no nullify
+  marker is due and no other host has a continuation with three slots or its
+  last slot in the store, because each of these goes ahead of a grant.
+
+The tail carries only the data that is in the store when its prefix is
+planned, and a continuation is planned at the first beat that can take it,
+with a single slot when nothing else is pending. The rest of the TLP
+therefore collects only while segments that rank ahead take every beat, or
+while the planner waits at a flit start. Continuations are ranked by host
+number, so the hosts that fill the beats must have lower numbers than the
+tail's host, and they must be completely sent before the tail ends. In the
+lined-up steps that were run, host 3 also paused a 512-byte write. It ranks
+below host 2, so unless it had been sent in full earlier, its rest was still
+waiting when host 2's tail ended and its continuation went ahead of the grant.
+This is the likely reason that none of those steps produced the beat.
+
+The stimulus to try is a lined-up step without host 3, run after each
+re-initialization. Die A hosts 0 and 1 each send a 512-byte write, and host 2
+sends a write of 448, 464, 480 or 496 bytes followed by a 16-byte write.
+Every write pauses after its first beat, and the three ports resume in the
+same cycle, at least 120 cycles after the pause started. Host 3 sends nothing,
+no quiesce or far register access is running, and die B's ports take every
+write. The packer is idle when the rests arrive, so its first flit starts in
+the first cycle with resumed data in the store and the flit boundary needs no
+alignment of its own. From then on one of hosts 0 and 1 has data waiting at
+every beat that can start a segment, three slots or more after the first
+beat, so every segment belongs to them until both writes are sent. Host 2's
+rest (26 to 29 slots) is in its ring by then and leaves as one continuation
+of about seven beats. Its 16-byte write is complete behind it, reaches the
+packer two cycles after the tail's prefix and is the only thing pending. For
+a given start of the tail, its last slot moves by one slot for every 16 bytes
+of host 2's write, so at least two of the four sizes leave a free slot behind
+it, where the 16-byte write starts. The sizes should be cycled through the
+steps of every round, because a flit start that waits for the link moves the
+start of the tail.
 
 The edge tests were run with seed 1 through ``dv/run_tests.sh`` on the RTL of
 the previous landing.
