@@ -169,13 +169,22 @@ module lbn_trk_host_chk
   // scan operations owed per entry, from the push until the commit in the cycle after the select
   logic [ENTRIES-1:0] op_owed_q;
   logic [ENTRIES-1:0] op_push;
+  logic [ENTRIES-1:0] op_taken;
   logic op_taken_q;
   logic [IdxW-1:0] op_taken_idx_q;
   logic free_owed;
 
+  // lane l visits entry l * Pass + s1_ptr_q
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      op_push[i] = lane_push[i/Pass] && (s1_ptr_q == (IdxW - ScanLaneW)'(i % Pass));
+    op_push = '0;
+    for (int l = 0; l < ScanLanes; l++) begin
+      if (lane_push[l]) begin
+        op_push[l*Pass+int'(s1_ptr_q)] = 1'b1;
+      end
+    end
+    op_taken = '0;
+    if (op_taken_q) begin
+      op_taken[op_taken_idx_q] = 1'b1;
     end
     free_owed = op_push[p1_idx_q]
         || (op_owed_q[p1_idx_q] && !(op_taken_q && (op_taken_idx_q == p1_idx_q)));
@@ -193,13 +202,7 @@ module lbn_trk_host_chk
     end else begin
       op_taken_q <= select_scan_op || select_side_op;
       op_taken_idx_q <= p0_idx;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (op_push[i]) begin
-          op_owed_q[i] <= 1'b1;
-        end else if (op_taken_q && (op_taken_idx_q == IdxW'(i))) begin
-          op_owed_q[i] <= 1'b0;
-        end
-      end
+      op_owed_q <= op_push | (op_owed_q & ~op_taken);
     end
   end
 
