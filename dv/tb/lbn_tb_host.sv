@@ -367,6 +367,7 @@ module lbn_tb_host
 
   always @(posedge clk) begin
     cycle++;
+    ctl.cycle = cycle;
     if (!egr_hdr_valid && !egr_data_valid) ctl.note_idle($time, previous_edge);
     previous_edge = $time;
 
@@ -429,9 +430,13 @@ module lbn_tb_host
         if (data_pending[0].abandon) ctl.ing_abandoned++;
         void'(data_pending.pop_front());
         data_beat = 0;
-      end else if (data_beat == data_pending[0].pause_beat && data_pending[0].pause_cycles > 0) begin
-        pause_left = data_pending[0].pause_cycles;
-        ctl.ing_paused++;
+      end else if (data_beat == data_pending[0].pause_beat) begin
+        automatic longint length = data_pending[0].pause_cycles;
+        if (data_pending[0].resume_cycle >= 0) length = data_pending[0].resume_cycle - cycle;
+        if (length > 0) begin
+          pause_left = int'(length);
+          ctl.ing_paused++;
+        end
       end
     end
     if (ctl.ing_cred_valid) begin

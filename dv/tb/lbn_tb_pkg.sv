@@ -230,6 +230,8 @@ package lbn_tb_pkg;
     bit abandon = 0;
     int pause_beat = -1;
     int pause_cycles = 0;
+    // the pause ends at this cycle of the controller instead, so pauses of several ports line up
+    longint resume_cycle = -1;
 
     // egress, the adapter ended it with discontinue
     bit cut = 0;
@@ -258,6 +260,7 @@ package lbn_tb_pkg;
       result.abandon = abandon;
       result.pause_beat = pause_beat;
       result.pause_cycles = pause_cycles;
+      result.resume_cycle = resume_cycle;
       return result;
     endfunction
 
@@ -307,6 +310,7 @@ package lbn_tb_pkg;
     bit hold_credits = 0;
     bit link_up = 0;
     bit hot_reset = 0;
+    longint cycle = 0;
 
     // completions this completer pauses or abandons, applied to the next ones it builds
     int cpl_pause_count = 0;
