@@ -13,6 +13,9 @@
   localparam int EdgeFarLossLead = 60;
   localparam int EdgeQuiescePause = 1200;
   localparam int EdgeSettleCycles = 3000;
+  localparam int EdgeSyncLead = 120;
+  localparam int EdgeSyncSteps = 12;
+  localparam logic [ApbAddrW-1:0] EdgeIngRingCplReset = (192 << 16) | 48;
 
   // port events of the edge tests, in core cycles of each die
   longint edge_cycle[NumDies];
@@ -519,6 +522,26 @@
     edge_credits_home(1, host);
   endtask
 
+  // The 512-byte writes of the other hosts and die A host 2's write pause after one beat and
+  // resume in one cycle, host 2 up to five cycles later. Their rest arrives faster than the
+  // packer takes it, so host 2's rest collects in its store and leaves as one long tail, with
+  // host 2's next write complete behind it and no other host left with data to send.
+  task automatic edge_sync_tails(input int host, input int step);
+    lbn_tb_host_ctl writer = get_host(0, host);
+    longint resume = writer.cycle + EdgeSyncLead;
+    for (int h = 0; h < NumHosts; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      lbn_tb_tlp tlp;
+      if (h == 0 && step % 3 == 2) continue;
+      tlp = make_request(ctl, GEN_MWR32, (h == host) ? 320 + 32 * (step % 6) : 512);
+      tlp.pause_beat = 1;
+      tlp.resume_cycle = resume + ((h == host) ? longint'(step % 6) : 0);
+      ctl.send_queue.push_back(tlp);
+    end
+    writer.send_queue.push_back(make_request(writer, GEN_MWR32, 16 * (1 + step % 2)));
+    drain(20_000);
+  endtask
+
   // tails of paused writes sharing a beat with the next write, across quiesce re-initializations
   task automatic test_reinit_tail_beat();
     int host = 2;
@@ -526,6 +549,7 @@
     int batch = 16;
     int shared_quiesce = 0;
     int shared_after = 0;
+    int shared_sync = 0;
     lbn_tb_host_ctl writer = get_host(0, host);
     bring_up();
 
@@ -571,13 +595,21 @@
         end
       end
       drain(100_000);
+
+      // pauses of four ports lined up, still before the next quiesce
+      begin
+        int sync_start = edge_shared_tails[0][host][CLASS_P];
+        for (int step = 0; step < EdgeSyncSteps; step++) edge_sync_tails(host, step + r);
+        shared_sync += edge_shared_tails[0][host][CLASS_P] - sync_start;
+      end
       shared_after += edge_shared_tails[0][host][CLASS_P] - shared_start;
-      $display("quiesce %0d: %0d started with a write open on the lanes, %0d tails shared a beat with a new write after the re-initialization",
+      $display("quiesce %0d: %0d started with a write open on the lanes, %0d tails shared a beat with a new write after the re-initialization, %0d tails in all, next write at least %0d beats after a tail",
                r, edge_quiesce_open[host] - open_start,
-               edge_shared_tails[0][host][CLASS_P] - shared_start);
+               edge_shared_tails[0][host][CLASS_P] - shared_start, edge_tails[0][host][CLASS_P],
+               edge_tail_gap_min[0][host][CLASS_P]);
     end
-    $display("die A host %0d: %0d quiesces, %0d started with a write open, %0d tails sharing a beat during quiesces and %0d after re-initializations, %0d tails in all, next write of the ring at least %0d beats after a tail, %0d DRAINED with a write open",
-             host, rounds, edge_quiesce_open[host], shared_quiesce, shared_after,
+    $display("die A host %0d: %0d quiesces, %0d started with a write open, %0d tails sharing a beat during quiesces and %0d after re-initializations (%0d of them behind lined-up pauses), %0d tails in all, next write of the ring at least %0d beats after a tail, %0d DRAINED with a write open",
+             host, rounds, edge_quiesce_open[host], shared_quiesce, shared_after, shared_sync,
              edge_tails[0][host][CLASS_P], edge_tail_gap_min[0][host][CLASS_P],
              edge_drained_open[0][host]);
     if (edge_quiesce_open[host] == 0) tb_error("no quiesce started while a write was open on the link");
@@ -868,10 +900,132 @@
              sb.answered_in_time - in_time, sb.deadline_port_busy - busy, sb.deadline_misses);
   endtask
 
+  // 64-byte writes of die A into die B's stopped port, exactly what die B's egress ring and die A's
+  // ingress ring of the given size hold
+  task automatic edge_fill_exact(input int host, input int ring_hdr, input int ring_slots,
+                                 input string phase);
+    lbn_tb_host_ctl writer = get_host(0, host);
+    lbn_tb_tlp writes[$];
+    int start = writer.ing_tlps;
+    int last = -1;
+    int settled = 0;
+    int cycles = 0;
+    int taken;
+    int offered;
+    int far_fit;
+    int near_fit;
+    get_host(1, host).egr_ready_percent = 0;
+    repeat (150) writes.push_back(make_request(writer, GEN_MWR32, 64));
+    foreach (writes[i]) writer.send_queue.push_back(writes[i]);
+    while (settled < EdgeSettleCycles && cycles < 50_000) begin
+      wait_core(0, 100);
+      cycles += 100;
+      settled = (writer.ing_tlps == last) ? settled + 100 : 0;
+      last = writer.ing_tlps;
+    end
+    taken = writer.ing_tlps - start;
+    offered = host_egr_hdr_valid[1][host] ? 1 : 0;
+    far_fit = cut_fit(writes, 0, CutEgrRingPHdr, CutEgrRingPSlots);
+    near_fit = cut_fit(writes, far_fit, ring_hdr, ring_slots);
+    $display("%s: die A host %0d took %0d writes with die B's port stopped, %0d fit die B's egress ring, %0d the ingress ring of %0d headers and %0d slots, %0d offered at die B",
+             phase, host, taken, far_fit, near_fit, ring_hdr, ring_slots, offered);
+    if (taken != far_fit + near_fit + offered)
+      tb_error($sformatf("%s: die A host %0d took %0d writes with the far port stopped, the rings hold %0d",
+                         phase, host, taken, far_fit + near_fit + offered));
+    get_host(1, host).egr_ready_percent = 100;
+    drain(100_000);
+  endtask
+
+  // die A's controller stays down until die B's DOWN_ACK has re-initialized the host, so the
+  // committed partition is active before the link comes back
+  task automatic edge_down_past_ack(input int host);
+    lbn_tb_host_ctl ctl = get_host(0, host);
+    int acks = ctrl_sent[1][host][CTRL_DOWN_ACK];
+    int cycles = 0;
+    ctl.hot_reset = 1;
+    ctl.link_up = 0;
+    wait_core(0, ReconfigHotResetCycles);
+    while (ctrl_sent[1][host][CTRL_DOWN_ACK] == acks && cycles < ReconfigRejoinLimit) begin
+      wait_core(0, 10);
+      cycles += 10;
+    end
+    if (ctrl_sent[1][host][CTRL_DOWN_ACK] == acks)
+      tb_error($sformatf("die B sent no DOWN_ACK for host %0d during die A's link-down", host));
+    wait_core(0, 200);
+    ctl.hot_reset = 0;
+    ctl.link_up = 1;
+  endtask
+
+  // A write of die A host 2 is paused in the middle of its data, so the packer holds it popped
+  // and unreleased, when the controller's link goes down with a new ingress partition due. In
+  // the first round a quiesce has made the partition active, so the ingress takes it as the
+  // link falls. In the second it is only committed and comes with the host-down exchange.
+  task automatic test_partition_popped_down();
+    int host = 2;
+    int ring_hdr[2] = '{40, 24};
+    int ring_slots[2] = '{128, 160};
+    logic [ApbDataW-1:0] cpl_ring[2] = '{(128 << 16) | 32, EdgeIngRingCplReset};
+    int open_at_down = 0;
+    int cycles;
+    lbn_tb_host_ctl sender = get_host(0, host);
+    bring_up();
+    edge_fill_exact(host, CutIngRingPHdr, CutIngRingPSlots, "reset partition");
+    edge_credits_home(0, host);
+
+    for (int r = 0; r < 2; r++) begin
+      int old_hdr = int'(host_ing_cred_hdr_init[0][host][CLASS_P]);
+      reg_write(0, host_reg(host, EdgeIngRingP), (ring_slots[r] << 16) | ring_hdr[r]);
+      reg_write(0, host_reg(host, EdgeIngRingCpl), cpl_ring[r]);
+      reg_write(0, RegCommit, 1);
+      wait_core(0, 200);
+      if (r == 0) begin
+        quiesce_host(host, 1, 0, cycles);
+        if (int'(host_ing_cred_hdr_init[0][host][CLASS_P]) != old_hdr)
+          tb_error("die A host 2 P credit init changed at a quiesce with the link up");
+      end
+
+      // the write is open on die A's lanes when the link falls
+      sb.loss_allowed[0][host] = 1;
+      sb.loss_allowed[1][host] = 1;
+      sender.send_queue.push_back(cut_request(0, host, GEN_MWR32, 512, 2, CutPauseLong));
+      cycles = 0;
+      while (!edge_open[0][host] && cycles < CutOpenWait) begin
+        wait_core(0);
+        cycles++;
+      end
+      wait_core(0, 100);
+      if (edge_open[0][host]) open_at_down++;
+      else tb_error($sformatf("round %0d: the paused write was not open on die A's lanes", r));
+      edge_down_past_ack(host);
+      wait_tunnel(host, cycles);
+      wait_core(0, 4);
+      if (int'(host_ing_cred_hdr_init[0][host][CLASS_P]) != ring_hdr[r] ||
+          int'(host_ing_cred_data_init[0][host][CLASS_P]) != ring_slots[r])
+        tb_error($sformatf("round %0d: die A host 2 advertises P credits %0d/%0d after link-up, partition is %0d/%0d",
+                           r, host_ing_cred_hdr_init[0][host][CLASS_P],
+                           host_ing_cred_data_init[0][host][CLASS_P], ring_hdr[r], ring_slots[r]));
+      drain(100_000);
+      sb.allow_loss(0);
+      sb.far_up(0, host);
+      sb.far_up(1, host);
+
+      // credits given at link-up come back whole, and the store holds exactly the new ring
+      edge_credits_home(0, host);
+      edge_fill_exact(host, ring_hdr[r], ring_slots[r], $sformatf("round %0d", r));
+      edge_credits_home(0, host);
+    end
+    $display("die A host %0d: %0d link-downs with a paused write open on the lanes and a new partition due",
+             host, open_at_down);
+    if (open_at_down == 0) tb_error("no link-down came with a popped write held by the packer");
+    host_strict_traffic(host, 200);
+    edge_credits_home(0, host);
+    edge_credits_home(1, host);
+  endtask
+
   task automatic run_edge_test(input string name, output bit found);
     case (name)
       "cpl_at_far_loss", "cpl_behind_nullify", "reinit_tail_beat", "host_up_bounce",
-          "cpl_deadline_full":
+          "cpl_deadline_full", "partition_popped_down":
       found = 1'b1;
       default: found = 1'b0;
     endcase
@@ -889,6 +1043,7 @@
       "cpl_behind_nullify": fork test_cpl_behind_nullify(); join
       "reinit_tail_beat": fork test_reinit_tail_beat(); join
       "host_up_bounce": fork test_host_up_bounce(); join
+      "partition_popped_down": fork test_partition_popped_down(); join
       default: fork test_cpl_deadline_full(); join
     endcase
   endtask
