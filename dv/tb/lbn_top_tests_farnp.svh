@@ -6,6 +6,16 @@
   localparam int FarnpGood = 0;
   localparam int FarnpMalformed = 1;
   localparam int FarnpUnsupported = 2;
+  localparam logic [ApbAddrW-1:0] FarnpLateBeatCount = 16'h0008;
+  localparam int FarnpDrainTime = 4096;
+  localparam int FarnpLateRounds = 6;
+  localparam int FarnpNeverRounds = 3;
+  localparam int FarnpLatePause = FarnpDrainTime + 1500;
+  localparam int FarnpCoreResetPause = FarnpDrainTime + 6000;
+  localparam int FarnpNeverPause = 50_000_000;
+  // the abort of an abandoned request is offered at most 24 cycles after the drain timer, which
+  // runs from the far-lost pulse a few cycles ahead of host_far_link_up
+  localparam int FarnpTimerSlack = 64;
 
   // requests of die A host 2 watched at its ports, in the order they were queued
   lbn_tb_tlp farnp_tlp[$];
@@ -18,6 +28,9 @@
   bit farnp_owed[$];
   int farnp_pending[$];
   int farnp_by_tag[int];
+  longint farnp_last_cycle[$];
+  longint farnp_answer_cycle[$];
+  tlp_hdr_t farnp_answer_hdr[$];
 
   // TLPs with data in header order, the watched index or -1, against the last beats taken
   int farnp_data_order[$];
@@ -49,8 +62,11 @@
     end
 
     if (host_ing_data_valid[0][FarnpHost] && host_ing_data_ready[0][FarnpHost] &&
-        host_ing_data_last[0][FarnpHost])
+        host_ing_data_last[0][FarnpHost]) begin
+      if (farnp_lasts < farnp_data_order.size() && farnp_data_order[farnp_lasts] >= 0)
+        farnp_last_cycle[farnp_data_order[farnp_lasts]] = farnp_cycle;
       farnp_lasts++;
+    end
 
     // the completion that ends a watched request
     if (host_egr_hdr_valid[0][FarnpHost] && host_egr_hdr_ready[0][FarnpHost] &&
@@ -60,6 +76,8 @@
         index = farnp_by_tag[tag];
         farnp_status[index] = int'(cpl_status(egress_hdr));
         farnp_answers[index]++;
+        farnp_answer_cycle[index] = farnp_cycle;
+        farnp_answer_hdr[index] = egress_hdr;
         farnp_by_tag.delete(tag);
       end
     end
@@ -84,6 +102,9 @@
     farnp_answers.push_back(0);
     farnp_cut.push_back(0);
     farnp_owed.push_back(0);
+    farnp_last_cycle.push_back(-1);
+    farnp_answer_cycle.push_back(-1);
+    farnp_answer_hdr.push_back('0);
     farnp_pending.push_back(farnp_tlp.size() - 1);
   endfunction
 
@@ -322,11 +343,304 @@
       tb_error("no failing request without an owed beat was cut off by the loss before its UR");
   endtask
 
+  // both directions of the host without losses once the tunnel is back
+  task automatic farnp_strict(input int count);
+    sb.allow_loss(0);
+    sb.far_up(0, FarnpHost);
+    sb.far_up(1, FarnpHost);
+    queue_random(0, FarnpHost, count, 0);
+    queue_random(1, FarnpHost, count, 0);
+    drain(100_000);
+  endtask
+
+  // a paused write and one request with data behind it, nothing after them, so no header of die
+  // A host 2 waits at the port while the request's beat is owed
+  function automatic int farnp_owed_pattern(input int round, input int pause);
+    lbn_tb_host_ctl ctl = get_host(0, FarnpHost);
+    lbn_tb_tlp tlp;
+    int kind = FarnpGood;
+    tlp = make_request(ctl, GEN_MWR32, 512);
+    tlp.hdr[14] = 1'b0;
+    tlp.pause_beat = 1 + round % 3;
+    tlp.pause_cycles = pause;
+    ctl.send_queue.push_back(tlp);
+    if (round % 3 == 2) tlp = farnp_bad_request(ctl, 5 + round % 2, kind);
+    else tlp = farnp_data_request(ctl, round);
+    farnp_watch(tlp, kind, round);
+    ctl.send_queue.push_back(tlp);
+    return farnp_tlp.size() - 1;
+  endfunction
+
+  task automatic farnp_wait_taken(input int index, input string what);
+    int cycles = 0;
+    while (farnp_taken[index] < 0 && cycles < FarnpAnswerLimit) begin
+      wait_core(0);
+      cycles++;
+    end
+    if (farnp_taken[index] < 0) tb_error($sformatf("%s: the request with data was never taken", what));
+  endtask
+
+  // The request was owed its beat at the drain timer when its last beat was not taken by then.
+  // Such a request gets one Completer Abort built as its UR would be, before its beat and at
+  // most 24 cycles after the timer.
+  function automatic bit farnp_check_abandoned(input int index, input longint fall);
+    string what = $sformatf("round %0d %s (tag %0d)", farnp_round[index],
+                            farnp_tlp[index].describe(), req_tag(farnp_tlp[index].hdr));
+    longint timer = fall + longint'(FarnpDrainTime);
+    string mismatch;
+    if (farnp_last_cycle[index] >= 0 && farnp_last_cycle[index] <= timer + FarnpTimerSlack)
+      return 0;
+    if (farnp_answers[index] != 1) begin
+      tb_error($sformatf("%s: %0d completions, its beat owed at the drain timer", what,
+                         farnp_answers[index]));
+      return 1;
+    end
+    mismatch = sb.ref_model.local_cpl_mismatch(farnp_answer_hdr[index], farnp_tlp[index].hdr,
+                                               CplStatusCa,
+                                               sb.ref_model.ur_byte_count(farnp_tlp[index].hdr));
+    if (mismatch != "") tb_error($sformatf("%s: abort at the drain timer with %s", what, mismatch));
+    if (farnp_answer_cycle[index] > timer + FarnpTimerSlack)
+      tb_error($sformatf("%s: abort %0d cycles after the far host loss, drain timer %0d", what,
+                         farnp_answer_cycle[index] - fall, FarnpDrainTime));
+    if (farnp_last_cycle[index] >= 0 && farnp_answer_cycle[index] > farnp_last_cycle[index])
+      tb_error($sformatf("%s: abort after its late beat", what));
+    return 1;
+  endfunction
+
+  // every watched request ended exactly once
+  task automatic farnp_check_once();
+    foreach (farnp_tlp[i])
+      if (farnp_answers[i] != 1)
+        tb_error($sformatf("round %0d %s (tag %0d): %0d completions", farnp_round[i],
+                           farnp_tlp[i].describe(), req_tag(farnp_tlp[i].hdr), farnp_answers[i]));
+  endtask
+
+  // die B host 2 goes through hot reset while die A host 2 owes the beat of a request with data,
+  // and the beat comes well after the drain timer; it must be dropped and counted
+  task automatic test_farnp_late_beat();
+    lbn_tb_host_ctl requester = get_host(0, FarnpHost);
+    logic [ApbDataW-1:0] value;
+    int abandoned = 0;
+    int late_beats = 0;
+    lbn_tb_host_ctl completer = get_host(1, FarnpHost);
+    requester.ing_valid_percent = 100;
+    completer.cpl_delay = 1;
+    bring_up();
+    sb.loss_allowed[0][FarnpHost] = 1;
+    sb.loss_allowed[1][FarnpHost] = 1;
+
+    for (int round = 0; round < FarnpLateRounds; round++) begin
+      int index;
+      int cycles;
+      longint fall;
+      for (int d = 0; d < NumDies; d++)
+        for (int h = 0; h < NumHosts; h++) if (h != FarnpHost) queue_random(d, h, 20, 0);
+      index = farnp_owed_pattern(round, FarnpLatePause);
+      farnp_wait_taken(index, $sformatf("round %0d", round));
+      wait_core(0, 3 * (round % 4));
+      sb.loss_allowed[0][FarnpHost] = 1;
+      sb.loss_allowed[1][FarnpHost] = 1;
+      hot_reset_pulse(1, FarnpHost);
+      wait_tunnel(FarnpHost, cycles);
+      fall = farnp_fall_cycle;
+
+      // the paused write resumes long after the timer, the request's beat follows it
+      cycles = 0;
+      while (farnp_last_cycle[index] < 0 && cycles < 2 * FarnpLatePause) begin
+        wait_core(0, 10);
+        cycles += 10;
+      end
+      wait_core(0, 200);
+      $display("round %0d: %s taken %0d cycles before the far host loss, answered %0d and its beat taken %0d cycles after it",
+               round, farnp_tlp[index].describe(), fall - farnp_taken[index],
+               farnp_answer_cycle[index] - fall, farnp_last_cycle[index] - fall);
+      if (farnp_last_cycle[index] < 0) tb_error($sformatf("round %0d: the late beat was never taken", round));
+      if (farnp_check_abandoned(index, fall)) begin
+        abandoned++;
+        if (farnp_last_cycle[index] >= 0) late_beats += farnp_tlp[index].data_beats();
+      end
+    end
+    drain(100_000);
+    farnp_check_once();
+
+    apb_read(0, host_reg(FarnpHost, FarnpLateBeatCount), value);
+    $display("die A host %0d: %0d requests owed their beat at the drain timer, %0d late beats sent, LATE_BEAT_COUNT %0d",
+             FarnpHost, abandoned, late_beats, value[15:0]);
+    if (abandoned == 0) tb_error("no request with data owed its beat at the drain timer");
+    if (late_beats == 0) tb_error("no beat of an abandoned request was sent");
+    if (value[15:0] != 16'(late_beats))
+      tb_error($sformatf("LATE_BEAT_COUNT reads %0d, %0d beats of abandoned requests were taken",
+                         value[15:0], late_beats));
+    edge_credits_home(0, FarnpHost);
+    farnp_strict(100);
+    edge_credits_home(0, FarnpHost);
+  endtask
+
+  // the controller never sends the beat; after the abort its credits are whole while the beat is
+  // still withheld, and its own link-down then ends the wait at the port
+  task automatic test_farnp_beat_never();
+    lbn_tb_host_ctl requester = get_host(0, FarnpHost);
+    logic [ApbDataW-1:0] value;
+    int abandoned = 0;
+    lbn_tb_host_ctl completer = get_host(1, FarnpHost);
+    requester.ing_valid_percent = 100;
+    completer.cpl_delay = 1;
+    bring_up();
+
+    for (int round = 0; round < FarnpNeverRounds; round++) begin
+      int index;
+      int cycles;
+      longint fall;
+      sb.loss_allowed[0][FarnpHost] = 1;
+      sb.loss_allowed[1][FarnpHost] = 1;
+      index = farnp_owed_pattern(round, FarnpNeverPause);
+      farnp_wait_taken(index, $sformatf("round %0d", round));
+      wait_core(0, 5 * round);
+      hot_reset_pulse(1, FarnpHost);
+      wait_tunnel(FarnpHost, cycles);
+      fall = farnp_fall_cycle;
+      cycles = 0;
+      while (farnp_answers[index] == 0 && farnp_cycle < fall + 2 * FarnpDrainTime + 1000) begin
+        wait_core(0, 10);
+        cycles += 10;
+      end
+      wait_core(0, 500);
+      $display("round %0d: %s taken %0d cycles before the far host loss, answered %0d cycles after it, beat withheld",
+               round, farnp_tlp[index].describe(), fall - farnp_taken[index],
+               farnp_answer_cycle[index] - fall);
+      if (farnp_last_cycle[index] >= 0) tb_error($sformatf("round %0d: the withheld beat was taken", round));
+      if (farnp_check_abandoned(index, fall)) abandoned++;
+      edge_credits_home(0, FarnpHost);
+      apb_read(0, host_reg(FarnpHost, FarnpLateBeatCount), value);
+      if (value[15:0] != 0)
+        tb_error($sformatf("round %0d: LATE_BEAT_COUNT reads %0d with no beat sent", round,
+                           value[15:0]));
+
+      // the controller's link-down forgets the owed beats
+      sb.loss_allowed[0][FarnpHost] = 1;
+      sb.loss_allowed[1][FarnpHost] = 1;
+      hot_reset_pulse(0, FarnpHost);
+      wait_tunnel(FarnpHost, cycles);
+      farnp_lasts = farnp_data_order.size();
+      drain(50_000);
+    end
+    farnp_check_once();
+    $display("die A host %0d: %0d requests answered at the drain timer with their beat never sent",
+             FarnpHost, abandoned);
+    if (abandoned == 0) tb_error("no request with data owed its beat at the drain timer");
+    farnp_strict(100);
+    edge_credits_home(0, FarnpHost);
+    apb_read(0, host_reg(FarnpHost, FarnpLateBeatCount), value);
+    if (value[15:0] != 0) tb_error($sformatf("LATE_BEAT_COUNT reads %0d at the end", value[15:0]));
+  endtask
+
+  // A core reset of die B is a link reset for die A, which loses the far host of every host
+  // without a hot reset at any port. Die A's reads are outstanding on every host, and die A
+  // host 2 owes the beat of a request with data until well after the drain timer.
+  task automatic test_farnp_far_core_reset();
+    lbn_tb_host_ctl requester = get_host(0, FarnpHost);
+    logic [ApbDataW-1:0] value;
+    int outstanding[NumHosts];
+    int aborts[NumHosts];
+    int total = 0;
+    int abandoned = 0;
+    int late_beats = 0;
+    int index;
+    int cycles;
+    bit err;
+    longint fall;
+    requester.ing_valid_percent = 100;
+    bring_up();
+    sb.allow_loss(1);
+    for (int h = 0; h < NumHosts; h++) begin
+      get_host(1, h).hold_completions = 1;
+      for (int i = 0; i < 12; i++)
+        get_host(0, h).send_queue.push_back(cut_read(0, h, 64 * int'(urand_range(1, 4))));
+    end
+    cycles = 0;
+    while (cycles < FarnpAnswerLimit) begin
+      bit busy = 0;
+      for (int h = 0; h < NumHosts; h++) if (get_host(0, h).send_queue.size() > 0) busy = 1;
+      if (!busy) break;
+      wait_core(0);
+      cycles++;
+    end
+    wait_core(0, 500);
+    index = farnp_owed_pattern(0, FarnpCoreResetPause);
+    farnp_wait_taken(index, "core reset");
+    wait_core(0, 20);
+    for (int h = 0; h < NumHosts; h++) begin
+      outstanding[h] = sb.np_by_tag[0][h].num();
+      aborts[h] = sb.ca_count[0][h];
+      total += outstanding[h];
+    end
+
+    #(500);
+    rst_core_n[1] = 1'b0;
+    sb.core_reset(1);
+    for (int h = 0; h < NumHosts; h++) get_host(1, h).link_up = 0;
+    wait_core(0, 20);
+    #(333);
+    rst_core_n[1] = 1'b1;
+    wait_core(1, 1);
+    apb_access(1, 1'b0, RegId, '0, value, err);
+    if (err || value != IdValue)
+      tb_error($sformatf("first APB read after die B's core reset: %08h, slverr %0d", value, err));
+    for (int h = 0; h < NumHosts; h++) begin
+      get_host(1, h).link_up = 1;
+      get_host(1, h).hold_completions = 0;
+    end
+    cut_wait_tunnels(cycles);
+    fall = farnp_fall_cycle;
+    cycles = 0;
+    while (farnp_last_cycle[index] < 0 && cycles < 2 * FarnpCoreResetPause) begin
+      wait_core(0, 10);
+      cycles += 10;
+    end
+    wait_core(0, 200);
+    drain(100_000);
+
+    $display("die B core reset with %0d reads of die A outstanding, %s taken %0d cycles before die A host 2's far host loss, answered %0d and its beat taken %0d cycles after it",
+             total, farnp_tlp[index].describe(), fall - farnp_taken[index],
+             farnp_answer_cycle[index] - fall, farnp_last_cycle[index] - fall);
+    for (int h = 0; h < NumHosts; h++) begin
+      int seen = sb.ca_count[0][h] - aborts[h];
+      $display("die A host %0d: %0d requests outstanding at the reset, %0d completer aborts", h,
+               outstanding[h], seen);
+      if (seen != outstanding[h])
+        tb_error($sformatf("die A host %0d: %0d completer aborts for %0d requests outstanding at the link reset",
+                           h, seen, outstanding[h]));
+      if (sb.np_by_tag[0][h].num() != 0)
+        tb_error($sformatf("die A host %0d: %0d requests without a completion after the link reset",
+                           h, sb.np_by_tag[0][h].num()));
+    end
+    if (farnp_last_cycle[index] < 0) tb_error("the late beat was never taken");
+    if (farnp_check_abandoned(index, fall)) begin
+      abandoned++;
+      if (farnp_last_cycle[index] >= 0) late_beats += farnp_tlp[index].data_beats();
+    end
+    farnp_check_once();
+    apb_read(0, host_reg(FarnpHost, FarnpLateBeatCount), value);
+    $display("die A host %0d: %0d requests owed their beat at the drain timer, %0d late beats, LATE_BEAT_COUNT %0d",
+             FarnpHost, abandoned, late_beats, value[15:0]);
+    if (total == 0) tb_error("no request was outstanding at the link reset");
+    if (abandoned == 0) tb_error("no request with data owed its beat at the drain timer of the link reset");
+    if (value[15:0] != 16'(late_beats))
+      tb_error($sformatf("LATE_BEAT_COUNT reads %0d, %0d beats of abandoned requests were taken",
+                         value[15:0], late_beats));
+    for (int h = 0; h < NumHosts; h++) edge_credits_home(0, h);
+    cut_rejoin_traffic(50);
+    for (int h = 0; h < NumHosts; h++) edge_credits_home(0, h);
+  endtask
+
   task automatic run_farnp_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "farnp_data_owed": fork test_farnp(1); join
       "farnp_malformed": fork test_farnp(0); join
+      "farnp_late_beat": fork test_farnp_late_beat(); join
+      "farnp_beat_never": fork test_farnp_beat_never(); join
+      "farnp_far_core_reset": fork test_farnp_far_core_reset(); join
       default: found = 1'b0;
     endcase
   endtask
