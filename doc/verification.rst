@@ -87,7 +87,8 @@ egress credits are programmable (0 is infinite) and are returned after a
 programmable delay.
 
 A test can make any TLP pause its data after a chosen beat for a chosen number
-of cycles, end it with ``host_ing_data_discontinue`` on its last beat (which
+of cycles, or until a chosen cycle of the controller's clock, so that the
+pauses of several ports end in the same cycle whenever each one began. It can end it with ``host_ing_data_discontinue`` on its last beat (which
 may come before the beat its Length ends with), or send it with too few or too
 many data beats. A completer can pause or discontinue the next completions it
 builds, skipping a given number first, so that one completion in the middle of
@@ -740,7 +741,16 @@ about one core cycle at the receiver.
        writes of 16 to 96 bytes. After every second quiesce hosts 1 and 3 of
        die A send the same pattern at the same time, so that the continuations
        of three hosts compete for the packer, collect data while they wait and
-       end in long segments. The scoreboard checks every payload, and
+       end in long segments. Twelve more steps follow before the next
+       quiesce, in which the pauses of four ports end together. Die A hosts
+       1 and 3, and host 0 in two steps of three, each send a 512-byte write
+       that pauses after its first beat, and host 2 sends a write of 320 to
+       480 bytes that pauses after its first beat and resumes in the same
+       cycle as the others or up to five cycles later, followed by a write of
+       16 or 32 bytes. The rest of the writes arrives faster than the packer
+       takes it, so host 2's rest collects in its ring and can leave as one
+       continuation of several beats, with its next write complete behind it
+       and no other host left with data. The scoreboard checks every payload, and
        die A must never send DRAINED for host 2 while its lanes show a TLP of
        the host open. The quiesces started with a write open on the lanes,
        and the continuation segments that end their TLP in the beat where a
@@ -782,7 +792,46 @@ about one core cycle at the receiver.
        port offered a header or a data beat in each of the last 192 cycles
        before it.
 
-``cpl_timeout_flood`` comes closest to ``cpl_deadline_full``. It sends the
+   * - ``partition_popped_down``
+     - Die A host 2 writes 150 writes of 64 bytes into die B host 2's port,
+       which takes nothing, and must have exactly as many taken as die B's
+       egress P ring and die A's ingress P ring hold, plus one whose header
+       die B's port offers. This is measured on the reset partition (48
+       headers, 256 slots) and after each of two link-downs of die A host 2,
+       each with a new ingress partition due (P 40 headers and 128 slots with
+       Cpl 32 and 128, then P 24 and 160 with the reset Cpl ring). Before the
+       first link-down a quiesce makes the partition active, so the ingress
+       takes it in the first cycle of the link-down. Before the second it is
+       only committed and becomes active with the host-down exchange, and the
+       controller stays down until die B's DOWN_ACK has been sent. Each
+       link-down comes 100 cycles after a 512-byte write of die A host 2,
+       paused after its second beat, was seen open on die A's lanes, so the
+       packer holds it popped and unreleased. After each link-up the initial
+       P credits must equal the new partition, and all ingress credits of die
+       A host 2, NP header credits included, must return to their initial
+       values when idle, before and after the fill. The link-downs with the
+       write open must be nonzero. Afterwards both directions carry 200 TLPs
+       without loss.
+
+``cpl_timeout_flood`` comes closest to ``cpl_deadline_full``.
+
+Whether the adapter can produce the beat that ``reinit_tail_beat`` looks for
+is not settled. The rules of the flit packer and the arbiter allow it, but
+only under narrow conditions. The packer clears the host's open flag when it
+plans the segment that ends the TLP, the arbiter grants the next TLP of the
+ring in a later cycle, and the packer sees that grant one cycle after the
+decision, so the next write can start no earlier than two beats after the beat
+that holds the tail's prefix. The tail must therefore carry enough slots to
+reach that beat, and it carries only the slots written before it is planned.
+A continuation is planned as soon as three slots or the last slot are in the
+store, so the rest of the TLP must arrive while segments of other hosts fill
+every beat, and those hosts must have no continuation of three slots left
+when the tail ends, since such a continuation goes ahead of a grant. In the
+lined-up steps of this run, host 2's write was 32 to 192 bytes shorter than
+the others, so the other hosts still had data when its tail ended. A step in
+which host 2's rest arrives during a long complete segment of one other host
+(a write stored whole while that host had no far credits, for example) would
+meet these conditions, and was not run. It sends the
 reads of the four hosts at once, to a tracker that has served no request
 before, into ports that take headers at 50%.
 
@@ -806,11 +855,13 @@ the previous landing.
        the nullify marker in 7 rounds and five beats after it in one.
        LATE_CPL_COUNT, STRAY_CPL_COUNT and TIMEOUT_COUNT read 0.
    * - ``reinit_tail_beat``
-     - fail, see the known failures. All six quiesces started with a write
-       open on the lanes. Of 100 segments that ended a paused write of host 2
-       none ended in the beat where the next write of its ring started, the
-       closest was one beat earlier, so the case after a re-initialization
-       was not reached. Every payload matched, and die A sent no DRAINED
+     - fail, see the known failures. Run on the RTL of this tree with the
+       lined-up pauses. All six quiesces started with a write open on the
+       lanes. Of 170 continuation segments that ended a write of host 2, 70
+       of them behind lined-up pauses, none ended in the beat where the next
+       write of its ring started. The next write started two beats after the
+       tail at the closest in the first three rounds and one beat after it
+       in the last three. Every payload matched, and die A sent no DRAINED
        with a write open.
    * - ``host_up_bounce``
      - fail on that RTL, pass in the run of ``make test`` before landing
@@ -830,6 +881,16 @@ the previous landing.
        All 2,048 Completer Aborts were offered by their deadline, none held by
        a busy port, although the ports offered aborts in up to 256
        consecutive cycles.
+   * - ``partition_popped_down``
+     - fail, see the known failures. Run on the RTL of this tree. The fill
+       on the reset partition took 113 writes (64 in die B's egress ring, 48
+       in die A's ingress ring and one offered at die B's port), as
+       expected. After the quiesce that made the new partition active, the
+       advertised credits stayed at the old values. Right after the
+       controller's link-down with the paused write open on die A's lanes,
+       the bound checker ``a_release_used`` of die A host 2's ingress store
+       fired and the simulation stopped, so the second round and the checks
+       after the link-up did not run.
 
 Far-host loss tests
 -------------------
@@ -882,6 +943,48 @@ owed their last beat at that fall. The checks are the same in both tests:
        expected end of the pause, in the burst of failing requests. The
        failing requests that owed no beat at the loss and were answered with
        a Completer Abort must be nonzero.
+
+Three further tests cover a request with data whose beat is still owed when
+the drain timer of the far host loss ends. The controller model of die A host
+2 queues a 512-byte write that pauses after its first, second or third beat
+and one request with data behind it (in every third round the failing IOWr or
+FetchAdd), and nothing after them, and the loss comes once the request's header
+is taken. The drain timer is the reset DRAIN_TIME of 4,096 cycles. A request
+whose last beat is not taken by 64 cycles after the timer, counted from die
+A's fall of ``host_far_link_up``, owed its beat at the timer. It must get
+exactly one Completer Abort, built as its UR would be (byte count from the
+reference model), by those 64 cycles and before its beat. The beats of such
+requests taken later must equal LATE_BEAT_COUNT, and the ingress credits of
+the host, NP header credits included, must return to their initial values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``farnp_late_beat``
+     - Six hot resets of die B host 2, the write paused for DRAIN_TIME plus
+       1,500 cycles, so the request's beat comes long after the timer. The
+       requests that owed their beat at the timer, and their late beats, must
+       both be nonzero. Afterwards die A host 2 carries 100 TLPs each way
+       without loss.
+   * - ``farnp_beat_never``
+     - Three hot resets of die B host 2 with the write paused for good. After
+       the abort the credits must be back and LATE_BEAT_COUNT must read 0
+       while the beat is still withheld. A hot reset of die A host 2 then
+       ends the wait at the port. The requests answered with their beat never
+       sent must be nonzero.
+   * - ``farnp_far_core_reset``
+     - Die B's completers hold their completions while die A sends 12 reads
+       of 64 to 256 bytes on each host, and die A host 2 then queues the
+       pattern with the write paused for DRAIN_TIME plus 6,000 cycles. A core
+       reset of die B is a link reset for die A, which loses the far host of
+       every host without a hot reset at any port. Every host of die A must
+       get exactly as many Completer Aborts as it had requests outstanding at
+       the reset, with the bytes still missing, and no request may be left
+       without a completion. The requests outstanding and the requests that
+       owed their beat at the timer must both be nonzero, and the ingress
+       credits of every host of die A must return.
 
 The far-host loss tests were run with seed 1 from the committed testbench on
 the RTL of this tree, whose tracker decides a timeout within 256 cycles of the

@@ -134,14 +134,14 @@ the reason seen in the last run, and runs in `make test` without failing it.
 
 | Issue | Reason |
 |---|---|
-| `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (100 tails), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
+| `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (170 tails, 70 of them behind pauses of four ports that end together), so the case it is for is not reached | Whether the arbiter and packer can produce that beat at all is not settled. The packer and arbiter rules allow it only for a tail of enough slots with no other host's continuation pending at its end (see Verification, Edge tests). The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
 | The completion deadline (timeout plus one scan period) can be missed when 255 timeouts of one host are decided in one scan pass while its tracker pipeline is held, or when the host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | The tracker scans four lanes of 128 entries and serves its aborts in the order their timeouts were decided, with the operations that send no abort in a queue of their own. The tracker unit case (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the tracker's abort target of 512 x T + 288 cycles with 80 cycles to spare. A review model of 255 timeouts of one host sharing a timestamp with a 64-cycle hold puts the last abort about 33 cycles past that target; it was not simulated. Lookups of dropped completions take priority over aborts, so a stray completion in nearly every beat delays them past the bound. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound shown to depth 27 of the 28 asked, so `make formal` fails on that task, and the covers to depth 24 | On the four-lane tracker the at-most-one-end, window and cover tasks passed, with the test-mode bit free in the window, bound and cover tasks and held clear in the at-most-one-end task. The end-bound task passed every step to depth 27, and its last step had not ended after 45 minutes at a load average of 40, so depth 28 is not shown. A request can find the operation of every other entry ahead of it in the decision queue, so the end bound is counted by entries, and the sweep bound after a far-host loss or link reset (25 cycles) is reached at depth 28 only for an edge in the first cycle after reset. k-induction of the at-most-one-end task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| An ingress partition change at link-down drops popped TLPs that the packer has not yet released | Their later release is not counted. It needs a partition change and a popped TLP held by the packer for the whole link-down time. |
+| An ingress partition change at link-down drops popped TLPs that the packer has not yet released, and `partition_popped_down` fails on it | Their later release is not counted. In `partition_popped_down` a quiesce makes a new ingress partition of die A host 2 active, and the controller's link goes down while a paused write is popped and held by the packer. The ingress store's bound checker `a_release_used` fires right after the link-down and the simulation stops, so the credit and fill checks after the link-up do not run. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | A request with data whose beat is still owed at a far-host loss holds the far drain until the beat arrives, and is answered only if the beat arrives before the drain timer ends | `farnp_data_owed` and `farnp_malformed` show the Completer Abort for requests whose beat came within the 400-cycle pause of the write in front of them, against a DRAIN_TIME of 4,096. A controller that sends the beat later, or never, holds the drain until DRAIN_TIME. The egress flush that follows is a discard in the sense of Host ingress and TLP stores (Credits to the controller), so the abort is dropped and that request gets no completion. No test sends the beat after DRAIN_TIME, and no top-level test loses the far host by a link-down without hot reset. |
 | `retrain_far_bit` fails: no flit of either die carries the far retrain request bit | Eleven LINK_CTRL.RETRAIN writes, three under traffic and eight on an idle link at stepped phases against the flit boundary, each gave exactly one retrain on both dies (`retrain_far_once` checks this and passes), and none put the bit on the lanes. A request written while the link trained gave neither the bit nor an extra retrain. The path through the flit header is exercised by `lbn_link_tx_tb` only, and whether any top-level event puts the bit on the lanes is not settled. |
