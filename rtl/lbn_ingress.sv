@@ -361,6 +361,7 @@ module lbn_ingress
   logic         [ NumClasses-1:0][     PendHdrW-1:0] lost_hdr;
   logic         [ NumClasses-1:0][    PendDataW-1:0] lost_data;
   ring_cfg_t                                         applied_ring_q;
+  ring_cfg_t                                         load_ring;
   logic         [       TagW-1:0]                    new_tag;
 
   assign flush = hs_ctrl.ing_flush;
@@ -370,8 +371,13 @@ module lbn_ingress
   // A quiesce re-initialization leaves them alone. The store is given the partition only when it
   // changes, since a partition change empties it at once, while a flush keeps popped TLPs that
   // the packer has still to release.
+  // A new partition also waits until the store is empty, so that no TLP popped before it is
+  // released into it. The initial credits follow the partition the store holds, which stays the
+  // old one when the link comes up first.
   assign credit_load = load_pending_q || !host_link_up;
-  assign ing_st_apply = credit_load && (load_pending_q || (cfg_ring != applied_ring_q));
+  assign ing_st_apply = credit_load
+      && (load_pending_q || ((cfg_ring != applied_ring_q) && st_ing_empty));
+  assign load_ring = ing_st_apply ? cfg_ring : applied_ring_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,14 +510,14 @@ module lbn_ingress
   // cut off a TLP in the write stage and one more whose header is in the decode register or is
   // taken in that cycle. No header is taken while a tail is owed, which keeps the count at two.
   assign tail_drop = (tails_q != '0);
-  assign tail_end = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
+  assign tail_end  = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
 
   always_comb begin
     // only the format of the header taken in this cycle is read
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t fire_dw0;
     /* verilator lint_on UNUSEDSIGNAL */
-    fire_dw0 = tlp_dw0_t'(host_ing_hdr[31:0]);
+    fire_dw0   = tlp_dw0_t'(host_ing_hdr[31:0]);
     tails_next = tails_q - 2'(tail_end);
     if (flush) begin
       tails_next = tails_next + 2'((state_q == W_RECV) && !last_beat)
@@ -639,17 +645,17 @@ module lbn_ingress
   // store writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_data_valid_q <= 1'b0;
-      st_hdr_valid_q  <= 1'b0;
-      st_hdr_open_q   <= 1'b0;
-      st_close_q      <= 1'b0;
-      st_nullify_q    <= 1'b0;
+      st_data_valid_q  <= 1'b0;
+      st_hdr_valid_q   <= 1'b0;
+      st_hdr_open_q    <= 1'b0;
+      st_close_q       <= 1'b0;
+      st_nullify_q     <= 1'b0;
       discard_credit_q <= 1'b0;
-      st_abort_q      <= 1'b0;
-      alloc_valid_q   <= 1'b0;
-      event_q         <= '0;
-      drop_credit_q   <= 1'b0;
-      np_disc_q       <= 1'b0;
+      st_abort_q       <= 1'b0;
+      alloc_valid_q    <= 1'b0;
+      event_q          <= '0;
+      drop_credit_q    <= 1'b0;
+      np_disc_q        <= 1'b0;
     end else begin
       st_data_valid_q <= !flush && data_fire && (state_q == W_RECV) && !beat_bad && storable
           && !(committed_q && (nulled_q || open_null));
@@ -733,8 +739,8 @@ module lbn_ingress
   assign ing_rg_log_hdr      = log_hdr_q;
 
   // local completion, status UR for a dropped np and CA for one cut off by a flush
-  assign abort_push = host_link_up && (abort_write || abort_decode || abort_tail_q);
-  assign abort_from_decode = abort_decode || (abort_tail_q && abort_tail_decode_q);
+  assign abort_push          = host_link_up && (abort_write || abort_decode || abort_tail_q);
+  assign abort_from_decode   = abort_decode || (abort_tail_q && abort_tail_decode_q);
 
   always_comb begin
     // only the request fields of the completion are read
@@ -815,12 +821,12 @@ module lbn_ingress
       data_init_q <= '0;
     end else if (credit_load) begin
       for (int c = 0; c < NumClasses; c++) begin
-        hdr_init_q[c] <= (cfg_ring.hdr_size[c] > RingHdrW'(PromiseMax)) ?
-            PortCredHdrW'(PromiseMax) : PortCredHdrW'(cfg_ring.hdr_size[c]);
-        data_init_q[c] <= PortCredDataW'({cfg_ring.data_size[c][RingSlotW:2], 2'b00});
+        hdr_init_q[c] <= (load_ring.hdr_size[c] > RingHdrW'(PromiseMax)) ?
+            PortCredHdrW'(PromiseMax) : PortCredHdrW'(load_ring.hdr_size[c]);
+        data_init_q[c] <= PortCredDataW'({load_ring.data_size[c][RingSlotW:2], 2'b00});
       end
-      hdr_init_q[CLASS_NP] <= (cfg_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ?
-          PortCredHdrW'(NpInitMax) : PortCredHdrW'(cfg_ring.hdr_size[CLASS_NP]);
+      hdr_init_q[CLASS_NP] <= (load_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ?
+          PortCredHdrW'(NpInitMax) : PortCredHdrW'(load_ring.hdr_size[CLASS_NP]);
     end
   end
 
@@ -878,7 +884,7 @@ module lbn_ingress
     end
   end
 
-  assign host_ing_cred_hdr_inc  = hdr_inc_q;
+  assign host_ing_cred_hdr_inc = hdr_inc_q;
   assign host_ing_cred_data_inc = data_inc_q;
 
   // credits of tlps lost in a flush
@@ -960,8 +966,8 @@ module lbn_ingress
       promised_q   <= '0;
       np_release_q <= 1'b0;
     end else if (credit_load) begin
-      promised_q   <= (cfg_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ? 8'(NpInitMax) :
-          8'(cfg_ring.hdr_size[CLASS_NP]);
+      promised_q   <= (load_ring.hdr_size[CLASS_NP] > RingHdrW'(NpInitMax)) ? 8'(NpInitMax) :
+          8'(load_ring.hdr_size[CLASS_NP]);
       np_release_q <= 1'b0;
     end else begin
       promised_q   <= promised_q + 8'(np_release) - 8'(alloc_valid_q) - 8'(ur_pop) - 8'(ur_drop)

@@ -55,18 +55,20 @@ module lbn_ingress_chk
     input tlp_hdr_t                                       ing_rg_log_hdr,
 
     // write stage and local completions
-    input logic                                           tail_drop,
-    input logic       [           1:0]                    tails_q,
-    input logic       [           1:0]                    tails_next,
-    input logic                                           ur_push,
-    input logic                                           ur_push_ready,
-    input logic                                           cpl_push,
-    input logic                                           abort_write,
-    input logic                                           abort_decode,
-    input logic                                           abort_tail_q,
-    input logic                                           ur_discard,
-    input logic                                           ur_drop,
-    input logic       [           1:0]                    promise_back
+    input logic            tail_drop,
+    input logic      [1:0] tails_q,
+    input logic      [1:0] tails_next,
+    input logic            ur_push,
+    input logic            ur_push_ready,
+    input logic            cpl_push,
+    input logic            abort_write,
+    input logic            abort_decode,
+    input logic            abort_tail_q,
+    input logic            ur_discard,
+    input logic            ur_drop,
+    input logic      [1:0] promise_back,
+    input logic            load_pending_q,
+    input ring_cfg_t       applied_ring_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -75,6 +77,7 @@ module lbn_ingress_chk
   always @(posedge clk) clk_armed_q <= 1'b1;
 
   logic ur_pop;
+  logic init_match;
   logic np_credit;
   logic [TagW-1:0] np_tag;
 
@@ -180,6 +183,24 @@ module lbn_ingress_chk
   ) && !$past(
       ing_st_apply
   ));
+
+  always_comb begin
+    init_match = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (host_ing_cred_data_init[c]
+          != PortCredDataW'({applied_ring_q.data_size[c][RingSlotW:2], 2'b00})) begin
+        init_match = 1'b0;
+      end
+    end
+  end
+
+  // a new partition only reaches an empty store, and the credits follow the store's partition
+  a_apply_empty :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_st_apply && !load_pending_q |-> st_ing_empty);
+  a_init_partition :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !load_pending_q |-> init_match);
 
   // quiesce holds P and NP credits
   a_credits_held :
