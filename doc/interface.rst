@@ -214,11 +214,15 @@ Ingress. The adapter advertises initial credits per class on
 ``host_ing_cred_hdr_init`` and ``host_ing_cred_data_init``. They change only at
 a rising ``host_link_up``, never while the host is up, and equal the host's
 ingress ring partition (header entries and 16-byte data slots) except the NP
-header value, which is at most 32 (see below). The ingress ring partition
-changes at the same moment. A partition that becomes active while the host's
-link is up, for example at a quiesce re-initialization, takes effect for the
-ingress only when ``host_link_up`` next rises, because the controller can still
-spend credits of the old partition until its link goes down. The controller
+header value, which is at most 32 (see below). A partition that becomes
+active while the host's link is up, for example at a quiesce
+re-initialization, takes effect for the ingress only while ``host_link_up`` is
+next low, because the controller can still spend credits of the old partition
+until its link goes down. The adapter takes it once every TLP of the host that
+it had started to send has been sent or nullified, which is normally a few
+cycles after the link-down. If ``host_link_up`` rises before that, the old
+partition stays, its initial credits are advertised, and the new partition is
+taken at a later link-down. The controller
 must never send a TLP without credits for it. The adapter returns credits on
 ``host_ing_cred_hdr_inc`` and ``host_ing_cred_data_inc`` as TLPs leave the
 ingress store. Data credits of a forwarded TLP return as its segments leave,

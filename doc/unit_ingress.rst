@@ -133,16 +133,26 @@ stages, so it adds no latency.
 Credits to the controller
 -------------------------
 
-The initial credits are loaded from ``cfg_ring`` in the first cycle after reset
-and in every cycle while ``host_link_up`` is low, and they hold from the rising
-edge of ``host_link_up``. The store takes its partition at the same moments
-through ``ing_st_apply``, which pulses only when the partition differs from the
-one the store holds, because a partition change also drops TLPs that the
-packer has popped and not yet released. The controller samples its credits at link-up and
-keeps them until its link goes down, so no credit of an old partition can be
-spent against a new one. A quiesce re-initialization (``hs_ctrl.reinit``) does
-not touch the ingress. A partition written during a quiesce is therefore applied
-at the host's next link-up.
+The initial credits are loaded in the first cycle after reset and in every
+cycle while ``host_link_up`` is low, and they hold from the rising edge of
+``host_link_up``. They are always those of the partition the store holds. The
+store takes ``cfg_ring`` in the first cycle after reset and afterwards through
+``ing_st_apply``, which pulses only while ``host_link_up`` is low, when
+``cfg_ring`` differs from the partition the store holds and the store is empty
+(``st_ing_empty``). A partition change drops every TLP in the store, the
+popped ones included, so it must wait until the packer has released or
+nullified every TLP it popped. Otherwise a TLP popped before the change would
+be released into the new partition, which frees store space and returns
+controller credits that the new partition never gave out. The flush is held
+while the host is down, so the store is normally empty a few cycles after the
+link-down, once the packer has sent the nullify marker of a TLP cut off at the
+port. If the link comes up first, the store keeps its partition, the
+controller is given the credits of that partition, and ``cfg_ring`` is taken
+at a later link-down. The controller samples its credits at link-up and keeps
+them until its link goes down, so no credit of an old partition can be spent
+against a new one. A quiesce re-initialization (``hs_ctrl.reinit``) does not
+touch the ingress. A partition written during a quiesce is therefore applied
+while the host's link is next down.
 
 .. list-table::
    :header-rows: 1
