@@ -15,7 +15,7 @@
   localparam int EdgeSettleCycles = 3000;
   localparam int EdgeSyncLead = 120;
   localparam int EdgeSyncSteps = 12;
-  localparam logic [ApbAddrW-1:0] EdgeIngRingCplReset = (192 << 16) | 48;
+  localparam logic [ApbDataW-1:0] EdgeIngRingCplReset = (192 << 16) | 48;
 
   // port events of the edge tests, in core cycles of each die
   longint edge_cycle[NumDies];
