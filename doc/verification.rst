@@ -882,16 +882,17 @@ the previous landing.
        a busy port, although the ports offered aborts in up to 256
        consecutive cycles.
    * - ``partition_popped_down``
-     - fail, see the known failures. Run on the RTL of this tree, in which an
-       ingress partition change waits until the store is empty. The fill on
-       the reset partition took 113 writes. In both rounds the store took the
-       new partition during the link-down with ``a_release_used`` and
-       ``a_apply_empty`` silent, the P credits after link-up were 40/128 and then
-       24/160, the ingress credits came home, and the fills took 97 and 89
-       writes (32 and 24 in die A's ingress ring). In the random traffic of
-       host 2 that ends the test, the bound checker ``a_write_space`` of die
-       A host 2's ingress store fired and the simulation stopped. Which
-       class overflowed was not found.
+     - pass. An ingress partition change waits until the store is empty. The
+       fill on the reset partition took 113 writes. In both rounds the store
+       took the new partition during the link-down with ``a_release_used``
+       and ``a_apply_empty`` silent, the P credits after link-up were 40/128
+       and then 24/160, the ingress credits came home, and the fills took 97
+       and 89 writes (32 and 24 in die A's ingress ring). The random traffic
+       of host 2 that ends the test passed once the second round wrote the
+       Cpl ring's reset value (48 headers, 192 slots) whole. Before that its
+       DATA field was cut off, the ingress advertised 0 Cpl data credits,
+       which the controller reads as infinite, and the first CplD overran
+       the empty ring (``a_write_space``).
 
 Far-host loss tests
 -------------------

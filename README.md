@@ -141,7 +141,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| `partition_popped_down` fails in the random traffic that ends it | An ingress partition change now waits until the store is empty, and both rounds of the test pass: the P credits after link-up are those of the new partition, every ingress credit comes home and the fills are exact. In the random traffic of host 2 that follows, the ingress store's bound checker `a_write_space` of die A host 2 fires, so a data write found less free space than the controller had credits for. The class and the cause are not yet known. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | A request with data whose beat is still owed at a far-host loss holds the far drain until the beat arrives, and is answered only if the beat arrives before the drain timer ends | `farnp_data_owed` and `farnp_malformed` show the Completer Abort for requests whose beat came within the 400-cycle pause of the write in front of them, against a DRAIN_TIME of 4,096. A controller that sends the beat later, or never, holds the drain until DRAIN_TIME. The egress flush that follows is a discard in the sense of Host ingress and TLP stores (Credits to the controller), so the abort is dropped and that request gets no completion. No test sends the beat after DRAIN_TIME, and no top-level test loses the far host by a link-down without hot reset. |
 | `retrain_far_bit` fails: no flit of either die carries the far retrain request bit | Eleven LINK_CTRL.RETRAIN writes, three under traffic and eight on an idle link at stepped phases against the flit boundary, each gave exactly one retrain on both dies (`retrain_far_once` checks this and passes), and none put the bit on the lanes. A request written while the link trained gave neither the bit nor an extra retrain. The path through the flit header is exercised by `lbn_link_tx_tb` only, and whether any top-level event puts the bit on the lanes is not settled. |
