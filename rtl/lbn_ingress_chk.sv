@@ -74,7 +74,9 @@ module lbn_ingress_chk
     input logic                                           late_write_q,
     input logic                                           late_decode_q,
     input logic                                           late_abort_write_q,
-    input logic                                           late_abort_decode_q
+    input logic                                           late_abort_decode_q,
+    input logic                                           load_pending_q,
+    input ring_cfg_t                                      applied_ring_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -83,6 +85,7 @@ module lbn_ingress_chk
   always @(posedge clk) clk_armed_q <= 1'b1;
 
   logic ur_pop;
+  logic init_match;
   logic np_credit;
   logic [TagW-1:0] np_tag;
 
@@ -188,6 +191,24 @@ module lbn_ingress_chk
   ) && !$past(
       ing_st_apply
   ));
+
+  always_comb begin
+    init_match = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (host_ing_cred_data_init[c]
+          != PortCredDataW'({applied_ring_q.data_size[c][RingSlotW:2], 2'b00})) begin
+        init_match = 1'b0;
+      end
+    end
+  end
+
+  // a new partition only reaches an empty store, and the credits follow the store's partition
+  a_apply_empty :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_st_apply && !load_pending_q |-> st_ing_empty);
+  a_init_partition :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !load_pending_q |-> init_match);
 
   // quiesce holds P and NP credits
   a_credits_held :
