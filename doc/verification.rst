@@ -1050,36 +1050,23 @@ are not in the list, also passed.
        one. 622 malformed requests and 101 MRdLk got their UR, and the
        counters read the same. 49 s of wall time.
    * - ``farnp_late_beat``
-     - fail on the RTL of this tree, see the known failures. Each of the six
-       losses came 40 to 49 cycles after the request with data was taken,
-       and its beat was taken 5,563 to 5,572 cycles after the loss, so all
-       six owed their beat at the timer. None got a completion, the final
-       drains timed out with them pending, and LATE_BEAT_COUNT gave PSLVERR.
+     - pass. Each of the six requests with data was taken 43 to 55 cycles
+       before its far host loss and owed its beat at the drain timer, got one
+       Completer Abort 4,102 cycles after the loss, and had its beat taken
+       about 5,560 cycles after it. LATE_BEAT_COUNT read 6.
    * - ``farnp_beat_never``
-     - fail on the RTL of this tree, see the known failures. All three
-       requests owed their beat at the timer and got no completion, the NP
-       header credits of die A host 2 stayed at 31 of 32 while the beat was
-       withheld, and LATE_BEAT_COUNT gave PSLVERR.
+     - pass. All three requests owed their beat at the timer and got one
+       Completer Abort each, and the NP header credits of die A host 2 came
+       home.
    * - ``farnp_far_core_reset``
-     - fail on the RTL of this tree, see the known failures. 49 requests of
-       die A were outstanding at die B's core reset (12 reads per host and
-       the IOWr of host 2). Every read got one Completer Abort, but the IOWr,
-       whose beat was taken 9,678 cycles after die A host 2's far host loss,
-       got no completion, LATE_BEAT_COUNT gave PSLVERR, and the test ended at
-       the watchdog in its final drains.
+     - pass. 49 requests of die A were outstanding at die B's core reset (12
+       reads per host and the IOWr of host 2), and each got one Completer
+       Abort. The IOWr owed its beat at the drain timer and LATE_BEAT_COUNT
+       read 1.
 
-The three tests added for the abandon were also run, with ``farnp_data_owed``
-and ``farnp_malformed``, on a copy of this tree to which the RTL, documents and
-register header of the abandon change had been applied, as that change stood
-while it was still being revised. All five passed there. In
-``farnp_late_beat`` and ``farnp_beat_never`` every owed request got one
-Completer Abort 4,102 cycles after die A's far host loss, and in
-``farnp_late_beat`` the six late beats came 5,563 to 5,572 cycles after it and
-LATE_BEAT_COUNT read 6. In ``farnp_far_core_reset`` the 49 requests
-outstanding at die B's core reset got 49 Completer Aborts, the IOWr's abort
-coming 4,102 cycles after the loss and its beat 9,678 cycles after it, and
-LATE_BEAT_COUNT read 1. The ingress credits of die A host 2 returned in all
-three, and those of every host of die A in ``farnp_far_core_reset``.
+These three results are from a ``make test`` run in a clean clone before
+landing, on these sources less the last tracker checker and ingress partition
+changes.
 
 Cut-through tests
 -----------------
