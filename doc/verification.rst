@@ -920,15 +920,18 @@ the previous landing.
        a busy port, although the ports offered aborts in up to 256
        consecutive cycles.
    * - ``partition_popped_down``
-     - fail, see the known failures. Run on the RTL of this tree. The fill
-       on the reset partition took 113 writes (64 in die B's egress ring, 48
-       in die A's ingress ring and one offered at die B's port), as
-       expected. After the quiesce that made the new partition active, the
-       advertised credits stayed at the old values. Right after the
-       controller's link-down with the paused write open on die A's lanes,
-       the bound checker ``a_release_used`` of die A host 2's ingress store
-       fired and the simulation stopped, so the second round and the checks
-       after the link-up did not run.
+     - pass. An ingress partition change waits until the store is empty. The
+       fill on the reset partition took 113 writes (64 in die B's egress ring,
+       48 in die A's ingress ring and one offered at die B's port). In both
+       rounds the store took the new partition during the link-down with
+       ``a_release_used`` and ``a_apply_empty`` silent, the P credits after
+       link-up were 40/128 and then 24/160, the ingress credits came home,
+       and the fills took 97 and 89 writes (32 and 24 in die A's ingress
+       ring). The random traffic of host 2 that ends the test passed. Before
+       the test wrote the Cpl ring's reset value (48 headers, 192 slots) whole,
+       its DATA field was cut off, the ingress advertised 0 Cpl data credits,
+       which the controller reads as infinite, and the first CplD overran the
+       empty ring (``a_write_space``).
 
 Far-host loss tests
 -------------------

@@ -85,22 +85,22 @@ it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make perf` (`perf`) |
-| same, 3 DW headers | at least 205 Gb/s | 226.2 Gb/s | `make perf` (`perf`) |
-| same, with every fourth write of hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 224.7 Gb/s (3 DW), 213.3 Gb/s (4 DW) | `make perf` (`perf_cut`) |
-| idle-link latency, header to header, every TLP type and size (241 types and sizes up to 512 bytes) | at most 48 cycles | 48 cycles worst (CplD of 316 bytes), none above | `make perf` (`perf_cut`) |
-| idle-link latency, the types and sizes of `perf` | at most 48 cycles | 43 cycles worst | `make perf` (`perf`) |
-| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A, on die B and twice (55.2 to 55.9 Gb/s steady, 63.0 to 75.7 Gb/s during) | `make perf` (`perf_hot_reset`, `perf_hot_reset_die_b`, `perf_hot_reset_two`, first reset) |
+| TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make test` (`perf`) |
+| same, 3 DW headers | at least 205 Gb/s | 225.6 Gb/s | `make test` (`perf`) |
+| same, with every fourth write of hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 226.0 Gb/s (3 DW), 213.4 Gb/s (4 DW) | `make test` (`perf_cut`) |
+| idle-link latency, header to header, every TLP type and size (241 types and sizes up to 512 bytes) | at most 48 cycles | 44 cycles worst (MsgD of 60 to 96 bytes), none above | `make test` (`perf_cut`) |
+| idle-link latency, the types and sizes of `perf` | at most 48 cycles | 44 cycles worst | `make test` (`perf`) |
+| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A, on die B and twice (56.6 to 57.5 Gb/s steady, 66.9 to 74.0 Gb/s during) | `make test` (`perf_hot_reset`, `perf_hot_reset_die_b`, `perf_hot_reset_two`, first reset) |
 | flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
-| link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.28% | `make test` (`lbn_link_tx_tb`) |
-| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.36% and 0.18% (seeds 1 and 3), one error on each link | `make perf` (`top_perf_error_random_3`, `_1`) |
-| same, 8-word bursts spread at 1e-4 | loss under 2% | loss 0.12% (one burst on each link, seed 1) | `make perf` (`top_perf_error_burst_1`) |
+| link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.32% | `make test` (`lbn_link_tx_tb`) |
+| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.54% and 0.53% (seeds 1 and 3) | `make test` (`top_perf_error_random_1`, `_3`) |
+| same, 8-word bursts spread at 1e-4 | loss under 2% | loss 0.12% (seed 1) | `make test` (`top_perf_error_burst_1`, rerun on these sources, see the known issues) |
 | spare-lane swap stall | under 4,000 cycles | 578 cycles | `make test` (`lbn_phy_tb`) |
 | spare-lane swap stall, two dies under traffic | under 4,000 cycles | 594 cycles | `make test` (`top_lane_swap_1`) |
-| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 595 cycles | `make test` (`top_lane_spare_traffic_1`) |
-| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.4 Mreq/s, 84.9 Gb/s, 95.0 Gb/s | `make perf` (`perf_small`) |
-| same, four hosts | none (link target 205 Gb/s) | 373.7 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make perf` (`perf_small`) |
-| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.6 and 84.7 Gb/s | `make perf` (`perf_one_host`) |
+| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 590 cycles | `make test` (`top_lane_spare_traffic_1`) |
+| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.2 Mreq/s, 86.8 Gb/s, 94.9 Gb/s | `make test` (`perf_small`) |
+| same, four hosts | none (link target 205 Gb/s) | 357.2 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make test` (`perf_small`) |
+| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.4 and 85.1 Gb/s | `make test` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
@@ -111,12 +111,14 @@ it.
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
-(throughput), by `make perf` and `make test` on the sources of this landing.
+(throughput), in the `make test` run of a clean clone before landing, on these
+sources less the last tracker checker and ingress partition changes. `make
+perf` runs the same tests.
 
 The small-TLP figures have these limits. The arbiter grants one ring in every
-second cycle at most (`lbn_arbiter_tb`), which holds four hosts reading 64 bytes
-below the 373.7 Mreq/s of the earlier arbiter that granted a ring on
-consecutive cycles. It limits none of the other figures.
+second cycle at most (`lbn_arbiter_tb`). Four hosts reading 64 bytes measured
+357.2 Mreq/s with it, against 373.7 Mreq/s with the earlier arbiter that
+granted a ring on consecutive cycles.
 
 - One host is held by its credit round trip of about 350 to 400 ns with the
   200 ns PHY round trip. Reads are bounded by the 32 NP header entries of the
@@ -149,15 +151,15 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | Issue | Reason |
 |---|---|
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (170 tails, 70 of them behind pauses of four ports that end together), so the case it is for is not reached | A reading of the arbiter, store and packer RTL finds that they can produce the beat, but only for a continuation tail that started in an earlier beat, ends before slot 3 and is planned at least two cycles after its prefix, with the next write's grant at the head of the packer's grant queue and no other host's continuation or message ahead of it. The lined-up pauses of the test let host 3's write go ahead of the grant. A stimulus without host 3 is written in Verification (Edge tests) and has not been run. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
-| `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) is the longest test | It took 492 s in the `make test` run before landing, against the runner's 1,200 s wall-clock limit, and 2,452 s on a machine loaded by other builds. |
+| `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
 | `lbn_cpl_tracker_deadline_tb` fails: the completion deadline (timeout plus one scan period) can be missed when 255 timeouts of one host are decided in one scan pass while its abort port is held, or when the host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | The tracker scans four lanes of 128 entries and serves its aborts in the order their timeouts were decided, with the operations that send no abort in a queue of their own. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the tracker's abort target of 512 x T + 288 cycles with 82 cycles to spare. In `lbn_cpl_tracker_deadline_tb`, 255 timeouts of host 0 sharing a timestamp with a 64-cycle hold leave 29 aborts late, by up to 29 cycles. Lookups of dropped completions take priority over aborts, so with a stray completion in every beat none of 128 aborts leaves during 3,584 strays, and all leave late, by up to 354 cycles. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. A change that orders aborts by the half pass of their allocation and answers lookups that cannot match beside the pipeline was reviewed and is not built. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound shown to depth 27 of the 28 asked, so `make formal` fails on that task, and the covers to depth 24 | On the four-lane tracker the at-most-one-end, window and cover tasks passed, with the test-mode bit free in the window, bound and cover tasks and held clear in the at-most-one-end task. The end-bound task passed every step to depth 27, and its last step had not ended after 45 minutes at a load average of 40, so depth 28 is not shown. A request can find the operation of every other entry ahead of it in the decision queue, so the end bound is counted by entries, and the sweep bound after a far-host loss or link reset (25 cycles) is reached at depth 28 only for an edge in the first cycle after reset. k-induction of the at-most-one-end task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The unreached task (depth 15) must reach none of its covers, a second scan operation of one entry or one queued for an entry being freed, and lists both as unreached on this tree, where the at-most-one-end, window and cover tasks passed again. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| An ingress partition change at link-down drops popped TLPs that the packer has not yet released, and `partition_popped_down` fails on it | Their later release is not counted. In `partition_popped_down` a quiesce makes a new ingress partition of die A host 2 active, and the controller's link goes down while a paused write is popped and held by the packer. The ingress store's bound checker `a_release_used` fires right after the link-down and the simulation stops, so the credit and fill checks after the link-up do not run. A change that takes a new partition only once the ingress store is empty (so every popped TLP has been released or nullified) was tried. With it both rounds of the test pass and their credits return, and the ingress store checker `a_write_space` of die A host 2 then fires in the test's closing random traffic. That failure was not diagnosed, so the change was not landed. |
-| A host link that comes up while TLPs popped before its link-down are still held by the packer gets full initial credits, and the later release of those TLPs would return their credits a second time | Found by reading the ingress credit rule while working on the partition change. It needs the die-to-die link to hold a popped TLP for the whole link-down time. No test reaches it. |
+| A host link that comes up while TLPs popped before its link-down are still held by the packer gets the initial credits of the whole ring, and the later release of those TLPs is returned to the controller as well | Found by reading the ingress credit rule. A new ingress partition waits until the store is empty (`partition_popped_down`), but the credits of a partition kept because the link came up first do not leave out the slots of a popped TLP. It needs the die-to-die link to hold a popped TLP for the whole link-down time. No test reaches it. |
+| A ring partition with header entries and no data slots is accepted by the registers | The ingress then advertises 0 data credits for that class, which a controller reads as infinite, so the first TLP with data of that class overruns the ring. Seen when a test wrote such a partition by mistake. Whether the registers or the ingress should refuse it is not decided. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The core clock is not shown to meet 533 MHz in the full top, and the full-size run took 96 minutes | The last full-size run, on the sources before this landing, missed by 966.2 ps through the grant loop (the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop` and the ID-based ordering tables of all four ingress stores, 72 cells), by 300.0 ps from the deframer's stage-0 parse into the tracker hosts, by about 305 ps through the egress class pick into its queue counters and by 123.9 ps from `host_link_up`. The RTL now cuts each of these paths: the arbiter's pop leaves from a register and its decision reads first-stage registers, the tracker operations leave the deframer from stage-1 registers, the egress pick reads its ordering state and dead flags from flops, and `host_link_up` and `host_hot_reset` are registered at the port. The full top has not been synthesized on these sources. In the unit runs `lbn_tlp_store_core` misses by 105.6 ps from `rd_pop` to its eligibility outputs and `lbn_egress` by 460.7 ps from `dfr_eg_data_class` into `data_used_q`. Both start at ports that the full top drives from registers (the arbiter's pop register and the deframer's output register) and carry the 560 ps input budget in the unit run. The egress keeps only 16.9 ps between registers, and the tracker's path from the arbiter's discard register (-149.6 ps before) was not measured. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | Measured in a clean clone of the sources before the runner change, with an empty HOME: `make lint` 69 s, `make elab` 769 s (on a machine also running a proof), `make test` 2,561 s (117 passed, 2 listed known failures), `make mutants` 851 s (30 killed, 0 survived, 4 retired rows not run), about 4,250 s in all. The runner now starts each case as soon as its testbench is built, the long cases first, and `make mutants` takes its baselines from `make test`. The following step times are estimated from pieces timed on the shared 8-core machine at a load average of about 25, not measured in a full run, and are to be replaced by the figures of the next full run: `make lint` 69 s, `make elab` about 100 s (one build took 69 s of wall time and 78 s of processor time, and the six run side by side), `make test` about 40 minutes, `make mutants` about 10 minutes, about 55 minutes in all. One build of the top-level testbench took 2,150 s of processor time (`make test` with `TESTS` set to two top-level tests, `JOBS=2 VJOBS=2`), so the six top-level builds alone need about 3.5 hours of processor time on that machine and about 70 to 100 minutes of wall time on 2 cores. A single binary holding the die pairs of all six option builds was tried and stopped when Verilator passed 5.7 GB. With two die pairs (`verilator --lint-only`) Verilator took 193 s of processor time and 2.2 GB and would generate 189 MB of C++, against 105 s, 1.3 GB and 123 MB with one, so six pairs would need about 9 minutes and 5.6 GB in one Verilator process for about 450 MB of C++ instead of 740 MB in six builds. Compiling through ccache shares no generated object between the option builds, because every generated file includes the headers of the whole model. |
+| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` of a clean clone with an empty HOME before landing, with two other builds on the machine for part of the time: `make lint` 35 s, `make elab` 81 s, `make test` 3,538 s (120 passed, 2 listed known failures, and `cpl_timeout_max` and `perf_error_burst` stopped by the runner's 1,200 s limit under the slow tracker checker, so `make mutants` did not start). The checker was then rewritten and the ingress partition change merged. A rerun of 41 cases on the landed sources (the tracker, ingress and store unit testbenches and every top-level test of the tracker, partition, quiesce, hot reset and far-host loss, `cpl_timeout_max` and `perf_error_burst` among them) passed, and `make mutants` in a clean clone of the landed sources gave 30 killed, 0 survived and 5 retired rows not run. The runner now starts each case as soon as its testbench is built, the long cases first, and `make mutants` takes its baselines from `make test`. The six top-level builds remain the largest cost: one took 2,150 s of processor time at a load average of about 25, so they need about 70 to 100 minutes of wall time on 2 cores. A single binary holding the die pairs of all six option builds was tried and stopped when Verilator passed 5.7 GB (estimated 9 minutes and 5.6 GB in one Verilator process for six pairs). Compiling through ccache shares no generated object between the option builds, because every generated file includes the headers of the whole model. |
