@@ -1171,7 +1171,9 @@ The following were not run, and nothing here is claimed for them:
 * the gate-level reset check of the full top's netlist and the ``smoke``
   top-level test on that netlist, because no full-top netlist was synthesized
   from these sources
-* layout of the units not in the layout table
+* layout of the units not in the layout table. ``lbn_phy_rx`` was started
+  after ``lbn_phy_tx`` and stopped during global routing to free the machine
+  for the test run before landing
 * synthesis of the small wrappers on their own
 * layout of the full top, which ``make pnr`` refuses
 * recovery and removal checks, which wait for the buffered reset nets of a
