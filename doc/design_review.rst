@@ -595,9 +595,9 @@ Drain abandon change
 
 The abandon of requests whose data beat is still owed at the far drain timer
 (control plane, "Host down", and host ingress, "Credits to the controller")
-was reviewed before its RTL by a reviewer who had only the specification and
-the change. The top-level tests for it are written separately from the
-specification and are not listed here.
+was reviewed before its RTL from the specification and the change alone. Its
+top-level tests are written from the specification and are listed in the
+verification notes (Far-host loss tests).
 
 .. list-table::
    :header-rows: 1
