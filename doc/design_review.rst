@@ -546,6 +546,16 @@ their RTL from the specification and the change alone.
        specification now says it.
      - link TX checker (``a_retrain_leave_with_bit``); no test writes the
        register in the cycle of another trigger
+   * - T3
+     - A LINK_CTRL.RETRAIN write in the last cycle of training reads
+       LINK_UP as 0, but its request reaches the link TX in the first cycle
+       of the link and opens, so both dies retrain again right after
+       bring-up.
+     - low
+     - Not changed in the RTL. The link training rules state that the link
+       state at the link TX decides and that a write in the last cycle of
+       training opens a request.
+     - no test writes the register in that cycle
 
 Registered grant loop
 ---------------------
@@ -625,6 +635,17 @@ verification notes (Far-host loss tests).
      - ingress flush unit test (discontinued FetchAdd abandoned before its
        beat gets one abort, discontinued FetchAdd whose beat is taken in the
        abandon cycle gets none)
+   * - A2
+     - The header of a FetchAdd is taken in the cycle ``host_far_link_up``
+       falls, its beat is owed and it is abandoned at the timer. The host
+       port rule covered only an NP whose header was taken before the fall,
+       so the controller could discontinue it and reuse its tag, and the
+       abort would end the new request.
+     - medium
+     - The host port rule is stated by the discontinue. A controller that
+       discontinues an NP while ``host_far_link_up`` is low does not reuse
+       its tag before ``host_far_link_up`` rises again.
+     - no test discontinues an NP taken in the cycle of the fall
 
 Tracker deadline change
 -----------------------

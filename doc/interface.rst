@@ -209,11 +209,11 @@ Length implies, never more. The adapter discards it whole, header included,
 never counts it as malformed, and returns its credits. A discontinued NP
 takes no tracker entry and gets no completion, except an NP that the adapter
 has already abandoned at the drain timer of a far host loss (see the
-completion rules). A controller that discontinues, after
-``host_far_link_up`` has fallen, an NP whose header was taken before the fall
-must therefore not reuse that NP's tag before ``host_far_link_up`` rises
-again or its own link goes down. No Completer Abort of such an NP arrives
-after that.
+completion rules). A controller that discontinues an NP while
+``host_far_link_up`` is low, including an NP whose header was taken in the
+cycle it fell, must therefore not reuse that NP's tag before
+``host_far_link_up`` rises again or its own link goes down. No Completer Abort
+of such an NP arrives after that.
 
 On egress the adapter presents each header on the header channel and its
 payload beats on the data channel, in the same order. It may offer a TLP's

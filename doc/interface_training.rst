@@ -263,7 +263,8 @@ requesting die leaves the link. The request is opened only if the link is up
 in the cycle it reaches the link TX, one cycle after the register write, and
 an open request is cleared in every cycle in which the link is down. A write
 while the link trains therefore has no effect, and so has a second write while
-a request is open. While the request is open, every DATA, replayed DATA and
+a request is open. A write in the last cycle of training is the exception,
+because its request reaches the link TX when the link is up and opens. While the request is open, every DATA, replayed DATA and
 NOP flit the die launches carries the retrain bit, and a NOP is launched when
 no DATA flit is ready. The die leaves the link one cycle after the fourth
 flit with the bit starts into the TX FIFO. The TX FIFO holds three flits, so
