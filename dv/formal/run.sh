@@ -5,6 +5,8 @@ cd "$(dirname "$0")/../.."
 
 out=${BUILD:-build}/formal
 limit=${TIMEOUT:-3600}
+# processes one job may run at once, two on the shared runner
+solvers=${FORMAL_JOBS:-2}
 command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
 
 shopt -s nullglob
@@ -21,11 +23,11 @@ for job in "${jobs[@]}"; do
   # a job without tasks has one work directory, else one per task
   dirs=()
   if [ ${#tasks[@]} -eq 0 ]; then
-    timeout "$limit" sby -f -d "$out/$name" "$job" >"$out/$name.log" 2>&1
+    timeout "$limit" sby -f -j "$solvers" -d "$out/$name" "$job" >"$out/$name.log" 2>&1
     rc=$?
     dirs=("$out/$name")
   else
-    timeout "$limit" sby -f --prefix "$out/$name" "$job" >"$out/$name.log" 2>&1
+    timeout "$limit" sby -f -j "$solvers" --prefix "$out/$name" "$job" >"$out/$name.log" 2>&1
     rc=$?
     for task in "${tasks[@]}"; do dirs+=("$out/${name}_$task"); done
   fi
