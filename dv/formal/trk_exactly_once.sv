@@ -9,6 +9,7 @@ module trk_exactly_once
     parameter bit BOUND = 1'b1,
     parameter bit COVER = 1'b0,
     parameter bit UNREACHED = 1'b0,
+    parameter bit INVARIANT = 1'b0,
     parameter bit TEST_TIME = 1'b0
 ) (
     input logic           clk,
@@ -576,6 +577,413 @@ module trk_exactly_once
         // every request ends within its bound, stretched by the cycles taken by other work
         if (BOUND && open_now[i] && !answered_q[i]) begin
           assert (32'(age_q[i]) <= 32'(bound_q[i]) + 32'(busy_q[i]));
+        end
+      end
+    end
+  end
+
+  // Invariants for k-induction. They hold in every reachable state after reset and are needed
+  // only to prove the other groups without a bound.
+  localparam int CaDepth = 4;
+  localparam logic [IdxW:0] AllFresh = (IdxW + 1)'(Entries);
+
+  trk_static_t [Entries-1:0] static_word;
+  trk_dyn_t [Entries-1:0] dyn_word;
+  logic [Entries-1:0] live_open;
+  logic [Entries-1:0] tag_ok;
+  logic [Entries-1:0][ByteCountW-1:0] rem_now;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      // the count the answer of this cycle leaves
+      rem_now[i] = (matched && !rsp_last && (rsp_idx == IdxW'(i))) ? rem_q[i] - req_room : rem_q[i];
+      static_word[i] = trk_static_t'(dut.u_static_ram.g_array.mem[i]);
+      dyn_word[i] = trk_dyn_t'(dut.u_dyn_ram.g_array.mem[i]);
+      tag_ok[i] = (static_word[i].orig_tag == TagW'({inc_q[i], IdxW'(i)}));
+      live_open[i] = (dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)
+          || (dut.state_q[i] == TRK_PARTIAL) || (dut.state_q[i] == TRK_CLOSING)
+          || (dut.state_q[i] == TRK_LATE_OWED)
+          || ((dut.state_q[i] == TRK_ENDING) && !dut.rec_cut_q);
+    end
+  end
+
+  // abort queue: words of the current generation, their request and the ones owed now
+  trk_ca_t [CaDepth-1:0] ca_word;
+  logic [CaDepth-1:0] ca_held;
+  logic [CaDepth-1:0] ca_current;
+  logic [CaDepth-1:0][IdxW-1:0] ca_word_idx;
+  logic [CaDepth-1:0][IncW-1:0] ca_word_inc;
+  logic [Entries-1:0] ca_owed;
+
+  always_comb begin
+    ca_owed = '0;
+    for (int o = 0; o < CaDepth; o++) begin
+      ca_word[o] = trk_ca_t'(dut.u_ca_fifo.mem[2'(dut.u_ca_fifo.rd_ptr_q+2'(o))]);
+      ca_held[o] = (32'(o) < 32'(dut.u_ca_fifo.count_q));
+      ca_current[o] = ca_held[o] && (ca_word[o].gen == dut.gen_q);
+      ca_word_idx[o] = ca_word[o].hdr[74:72];
+      ca_word_inc[o] = ca_word[o].hdr[77:75];
+      if (ca_current[o] && (ca_word_inc[o] == inc_q[ca_word_idx[o]])) begin
+        ca_owed[ca_word_idx[o]] = 1'b1;
+      end
+    end
+  end
+
+  // discard queue
+  localparam int DiscardDepth = 8;
+  trk_discard_t [DiscardDepth-1:0] discard_word;
+  logic [DiscardDepth-1:0] discard_held;
+  logic [DiscardDepth-1:0] discard_current;
+
+  always_comb begin
+    for (int o = 0; o < DiscardDepth; o++) begin
+      discard_word[o] = trk_discard_t'(dut.u_discard_fifo.mem[3'(dut.u_discard_fifo.rd_ptr_q
+          + 3'(o))]);
+      discard_held[o] = (32'(o) < 32'(dut.u_discard_fifo.count_q));
+      discard_current[o] = discard_held[o] && (discard_word[o].gen == dut.gen_q);
+    end
+  end
+
+  // scan queues: every owed operation is held exactly once, old generations drain in time
+  logic [1:0][Entries-1:0][IdxW:0] op_held;
+  logic [1:0] op_old_late;
+  logic [1:0] op_empty;
+  logic [1:0] op_mixed;
+
+  for (genvar q = 0; q < 2; q++) begin : g_op_queue
+    localparam int Depth = (q == 0) ? Entries : LaneEntries;
+    localparam int PtrW = $clog2(Depth);
+
+    trk_scan_op_t [1:0] head;
+    trk_scan_op_t arrival;
+    trk_scan_op_t [Depth-1:0] stored;
+    logic [PtrW-1:0] rd_ptr;
+    logic [PtrW:0] ram_count;
+    logic [1:0] head_count;
+    logic inflight;
+
+    always_comb begin
+      head = dut.g_queue[q].u_queue.head_q;
+      arrival = dut.g_queue[q].u_queue.ram_rd_data;
+      rd_ptr = dut.g_queue[q].u_queue.rd_ptr_q;
+      ram_count = dut.g_queue[q].u_queue.ram_count_q;
+      head_count = dut.g_queue[q].u_queue.head_count_q;
+      inflight = dut.g_queue[q].u_queue.inflight_q;
+      for (int m = 0; m < Depth; m++) begin
+        stored[m] = dut.g_queue[q].u_queue.u_ram.g_array.mem[PtrW'(rd_ptr+PtrW'(m))];
+      end
+    end
+
+    // words in queue order: the prefetch registers, the read in flight, then the ram
+    localparam int Places = 3 + Depth;
+    logic [Places-1:0] place_held;
+    logic [Places-1:0] place_old;
+
+    always_comb begin
+      place_held = '0;
+      place_old  = '0;
+      for (int k = 0; k < 2; k++) begin
+        place_held[k] = (32'(k) < 32'(head_count));
+        place_old[k]  = head[k].gen != dut.gen_q;
+      end
+      place_held[2] = inflight;
+      place_old[2]  = arrival.gen != dut.gen_q;
+      for (int m = 0; m < Depth; m++) begin
+        place_held[3+m] = (32'(m) < 32'(ram_count));
+        place_old[3+m]  = stored[m].gen != dut.gen_q;
+      end
+      // words pushed since the last clear follow every older word
+      op_mixed[q] = 1'b0;
+      for (int a = 0; a < Places; a++) begin
+        for (int b = a + 1; b < Places; b++) begin
+          if (place_held[a] && !place_old[a] && place_held[b] && place_old[b]) begin
+            op_mixed[q] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      op_old_late[q] = 1'b0;
+      op_empty[q] = 1'b0;
+      // a word of the current generation always owes an operation
+      for (int k = 0; k < 2; k++) begin
+        if ((32'(k) < 32'(head_count)) && (head[k].gen == dut.gen_q)
+            && ((head[k].lanes & ((k == 0) ? ~dut.served_q[q] : '1)) == '0)) begin
+          op_empty[q] = 1'b1;
+        end
+      end
+      if (inflight && (arrival.gen == dut.gen_q) && (arrival.lanes == '0)) begin
+        op_empty[q] = 1'b1;
+      end
+      for (int m = 0; m < Depth; m++) begin
+        if ((32'(m) < 32'(ram_count)) && (stored[m].gen == dut.gen_q) && (stored[m].lanes == '0))
+            begin
+          op_empty[q] = 1'b1;
+        end
+      end
+      for (int i = 0; i < Entries; i++) begin
+        op_held[q][i] = '0;
+        for (int k = 0; k < 2; k++) begin
+          if ((32'(k) < 32'(head_count)) && (head[k].gen == dut.gen_q)
+              && head[k].lanes[i/LaneEntries]
+              && (OffsetW'(head[k].offset) == OffsetW'(i % LaneEntries))
+              && !((k == 0) && dut.served_q[q][i/LaneEntries])) begin
+            op_held[q][i] = op_held[q][i] + 1'b1;
+          end
+        end
+        if (inflight && (arrival.gen == dut.gen_q) && arrival.lanes[i/LaneEntries]
+            && (OffsetW'(arrival.offset) == OffsetW'(i % LaneEntries))) begin
+          op_held[q][i] = op_held[q][i] + 1'b1;
+        end
+        for (int m = 0; m < Depth; m++) begin
+          if ((32'(m) < 32'(ram_count)) && (stored[m].gen == dut.gen_q)
+              && stored[m].lanes[i/LaneEntries]
+              && (OffsetW'(stored[m].offset) == OffsetW'(i % LaneEntries)))
+              begin
+            op_held[q][i] = op_held[q][i] + 1'b1;
+          end
+        end
+      end
+      // a word of the old generation at place n leaves within n + 1 cycles
+      for (int k = 0; k < 2; k++) begin
+        if ((32'(k) < 32'(head_count)) && (head[k].gen != dut.gen_q) && (32'(k) >= 32'(down_gap_q)))
+            begin
+          op_old_late[q] = 1'b1;
+        end
+      end
+      if (inflight && (arrival.gen != dut.gen_q) && (32'(head_count) >= 32'(down_gap_q))) begin
+        op_old_late[q] = 1'b1;
+      end
+      for (int m = 0; m < Depth; m++) begin
+        if ((32'(m) < 32'(ram_count)) && (stored[m].gen != dut.gen_q)
+            && ((32'(m) + 32'(head_count) + 32'(inflight)) >= 32'(down_gap_q))) begin
+          op_old_late[q] = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (INVARIANT && rst_n && !init_q) begin
+        assert (ram_count <= (PtrW + 1)'(Depth));
+        assert (head_count <= 2'd2);
+        assert ((32'(head_count) + 32'(inflight)) <= 2);
+        assert (dut.g_queue[q].u_queue.wr_ptr_q == PtrW'(rd_ptr + PtrW'(ram_count)));
+        if (ram_count != '0) begin
+          assert ((32'(head_count) + 32'(inflight)) == 2);
+        end
+        if (head_count == '0) begin
+          assert (!inflight);
+        end
+        assert (!op_old_late[q]);
+        assert (!op_empty[q]);
+        assert (!op_mixed[q]);
+        // lanes served so far belong to the word at the head
+        if (dut.served_q[q] != '0) begin
+          assert ((head_count != '0) && ((dut.served_q[q] & ~head[0].lanes) == '0));
+        end
+      end
+    end
+  end
+
+  // scan stamps: passes counted since the allocation
+  logic [Entries-1:0][ScanTsW-1:0] stamp;
+  logic [Entries-1:0][ScanTsW-1:0] stamp_age;
+  logic [Entries-1:0][ScanTsW-1:0] stamp_expected;
+  logic [Entries-1:0] scan_waiting;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_stamp
+    logic alloc_ptr;
+    logic [AgeW-1:0] steps;
+
+    assign stamp[i] = dut.g_lane[i/LaneEntries].u_scan_ram.g_array.mem[i%LaneEntries];
+
+    always_comb begin
+      alloc_ptr = scan_ptr_q[0] ^ age_q[i][0];
+      steps = alloc_ptr ? ((age_q[i] + 1'b1) >> 1) : (age_q[i] >> 1);
+      if (((i % LaneEntries) == 0) && alloc_ptr) begin
+        steps = steps - 1'b1;
+      end
+      stamp_age[i] = scan_now_q - stamp[i];
+      stamp_expected[i] = test_q[i] ? ScanTsW'(32'(steps) * TestTimeStep) : ScanTsW'(steps);
+      scan_waiting[i] = ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)
+          || (dut.state_q[i] == TRK_PARTIAL) || (dut.state_q[i] == TRK_CLOSING))
+          && !dut.pending_q[i] && !dut.doomed_q[i];
+    end
+  end
+
+  // free list: how often each index is held, against the entries that are free
+  logic [Entries-1:0][IdxW:0] free_held;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      free_held[i] = (IdxW + 1)'(32'(i) >= 32'(dut.u_free_list.fresh_q));
+      for (int k = 0; k < 2; k++) begin
+        if ((32'(k) < 32'(dut.u_free_list.prefetch_count_q))
+            && (dut.u_free_list.prefetch_q[k] == IdxW'(i))) begin
+          free_held[i] = free_held[i] + 1'b1;
+        end
+      end
+      if (dut.u_free_list.inflight_q && (dut.u_free_list.ram_rd_data == IdxW'(i))) begin
+        free_held[i] = free_held[i] + 1'b1;
+      end
+      for (int m = 0; m < Entries; m++) begin
+        if ((32'(m) < 32'(dut.u_free_list.ram_count_q))
+            && (dut.u_free_list.u_ram.g_array.mem[IdxW'(dut.u_free_list.rd_ptr_q + IdxW'(m))]
+            == IdxW'(i))) begin
+          free_held[i] = free_held[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (INVARIANT && rst_n && !init_q) begin
+      // free list
+      assert ((dut.u_free_list.fresh_q >= (IdxW + 1)'(2)) && (dut.u_free_list.fresh_q <= AllFresh));
+      assert (dut.u_free_list.prefetch_count_q <= 2'd2);
+      assert (dut.u_free_list.ram_count_q <= AllFresh);
+      assert ((32'(dut.u_free_list.prefetch_count_q) + 32'(dut.u_free_list.inflight_q)) <= 2);
+      if ((dut.u_free_list.ram_count_q != '0) || (dut.u_free_list.fresh_q != AllFresh)) begin
+        assert ((32'(dut.u_free_list.prefetch_count_q) + 32'(dut.u_free_list.inflight_q)) == 2);
+      end
+      assert (dut.u_free_list.wr_ptr_q
+          == IdxW'(dut.u_free_list.rd_ptr_q + IdxW'(dut.u_free_list.ram_count_q)));
+      if (dut.u_free_list.prefetch_count_q == '0) begin
+        assert (!dut.u_free_list.inflight_q);
+      end
+      for (int i = 0; i < Entries; i++) begin
+        assert (free_held[i] == (IdxW + 1)'(dut.state_q[i] == TRK_FREE));
+      end
+
+      // entry states
+      for (int i = 0; i < Entries; i++) begin
+        if (dut.state_q[i] == TRK_FREE) begin
+          assert (!dut.pending_q[i] && !dut.doomed_q[i] && !dut.stale_q[i] && !dut.queued_q[i]);
+        end else begin
+          assert (tag_ok[i]);
+        end
+        if (dut.doomed_q[i] || dut.stale_q[i]) begin
+          assert (gone_q);
+        end
+        if (queued_q[i]) begin
+          assert (!dut.doomed_q[i]);
+          assert ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_EXPIRED));
+        end
+        if (live_open[i]) begin
+          assert (open_now[i] && !ca_owed[i]);
+        end
+        if (timed_q[i] && ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)
+            || (dut.state_q[i] == TRK_PARTIAL))) begin
+          assert (dut.pending_q[i]);
+        end
+        if ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)) begin
+          assert (static_word[i].byte_count == rem_now[i]);
+        end
+        if (dut.state_q[i] == TRK_PARTIAL) begin
+          assert (dyn_word[i].remaining == rem_now[i]);
+        end
+      end
+
+      // open completion register against the completion open on the link
+      if (dut.rec_live_q) begin
+        assert (dut.rec_valid_q);
+      end
+      if (dut.rec_valid_q) begin
+        assert ((dut.state_q[dut.rec_idx_q] == TRK_PARTIAL)
+            || (dut.state_q[dut.rec_idx_q] == TRK_CLOSING)
+            || (dut.state_q[dut.rec_idx_q] == TRK_ENDING)
+            || (dut.state_q[dut.rec_idx_q] == TRK_QUARANTINE));
+      end
+      if (dut.rec_valid_q && !dut.rec_live_q) begin
+        assert (gone_q);
+      end
+      if (cur_q.valid) begin
+        assert (!gone_q && dfr_open_q);
+      end
+      if (dut.rec_live_q && !dut.p1_end_q
+          && !(dut.p1_valid_q && (dut.p1_op_q == OP_NULL) && (dut.p1_idx_q == dut.rec_idx_q))) begin
+        assert (dfr_open_q);
+      end
+      for (int i = 0; i < Entries; i++) begin
+        if ((dut.state_q[i] == TRK_CLOSING) || (dut.state_q[i] == TRK_ENDING)) begin
+          assert (dut.rec_valid_q && (dut.rec_idx_q == IdxW'(i)));
+        end
+      end
+      if (cur_q.valid && cur_q.matched && !cur_q.dead && cur_q.last) begin
+        assert (dut.rec_valid_q && dut.rec_live_q && !dut.rec_cut_q);
+        assert (dut.rec_idx_q == cur_q.idx);
+        assert (cur_q.inc == inc_q[cur_q.idx]);
+        assert ((dut.state_q[cur_q.idx] == TRK_CLOSING) || (dut.state_q[cur_q.idx] == TRK_ENDING));
+      end
+
+      // timeouts: stamps against ages, and the ages a timeout or an expired entry needs
+      for (int i = 0; i < Entries; i++) begin
+        if (scan_waiting[i]) begin
+          assert (test_q[i] == test_time_q);
+          assert (stamp_age[i] == stamp_expected[i]);
+          assert (age_q[i] <= (test_q[i] ? AgeW'(TestLatest) : AgeW'(NormalLatest)));
+        end
+        if (dut.pending_q[i]) begin
+          assert (age_q[i] > (test_q[i] ? AgeW'(TestEarliest) : AgeW'(NormalEarliest)));
+        end
+        if (dut.state_q[i] == TRK_EXPIRED) begin
+          assert (age_q[i] > (test_q[i] ? AgeW'(TestEarliest + 1) : AgeW'(NormalEarliest + 1)));
+        end
+        if ((dut.state_q[i] != TRK_FREE) && (down_gap_q != '0)) begin
+          assert ((32'(age_q[i]) + 32'(down_gap_q)) <= 8);
+        end
+      end
+
+      // scan queues
+      for (int i = 0; i < Entries; i++) begin
+        assert ((op_held[0][i] + op_held[1][i]) == (IdxW + 1)'(dut.queued_q[i]));
+        if (dut.queued_q[i] && (dut.state_q[i] == TRK_QUEUED) && !dut.doomed_q[i]) begin
+          assert (dut.pending_q[i]);
+        end
+      end
+
+      // an expired entry comes too late for a discard of the old generation
+      if (discard_current != '0) begin
+        assert (discard_held == discard_current);
+      end
+
+      // discard queue: expired entries the arbiter no longer holds, each once
+      assert (dut.u_discard_fifo.count_q <= 4'(DiscardDepth));
+      assert (dut.u_discard_fifo.wr_ptr_q
+          == 3'(dut.u_discard_fifo.rd_ptr_q + 3'(dut.u_discard_fifo.count_q)));
+      for (int o = 0; o < DiscardDepth; o++) begin
+        if (discard_current[o]) begin
+          assert (dut.state_q[IdxW'(discard_word[o].idx)] == TRK_EXPIRED);
+          assert (!queued_q[IdxW'(discard_word[o].idx)]);
+          assert (discard_word[o].idx < TrkIdxW'(Entries));
+          for (int p = 0; p < o; p++) begin
+            assert (!discard_current[p] || (discard_word[p].idx != discard_word[o].idx));
+          end
+        end
+        if (discard_held[o] && !discard_current[o]) begin
+          assert (32'(o) < 32'(down_gap_q));
+        end
+      end
+
+      // abort queue: one abort per open request, old generations drain before the next clear
+      assert (down_gap_q <= 4'd8);
+      assert (dut.u_ca_fifo.count_q <= 3'(CaDepth));
+      assert (dut.u_ca_fifo.wr_ptr_q == 2'(dut.u_ca_fifo.rd_ptr_q + 2'(dut.u_ca_fifo.count_q)));
+      for (int o = 0; o < CaDepth; o++) begin
+        if (ca_current[o]) begin
+          assert (ca_word[o].hdr[47:45] == CplStatusCa);
+          assert (open_q[ca_word_idx[o]][ca_word_inc[o]]);
+          for (int p = 0; p < o; p++) begin
+            assert (!ca_current[p] || (ca_word_idx[p] != ca_word_idx[o])
+                || (ca_word_inc[p] != ca_word_inc[o]));
+          end
+        end
+        if (ca_held[o] && !ca_current[o]) begin
+          assert ((32'(o) + CaDepth) < 32'(down_gap_q));
+          if (o > 0) begin
+            assert (!ca_current[o-1]);
+          end
         end
       end
     end
