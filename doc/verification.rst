@@ -1701,7 +1701,7 @@ cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
 the pipeline and the abort queue. Requests met by an edge, and those
 allocated while the host is down at the deframer, are all inside ``BOUND``.
 
-The job runs five tasks with ``smtbmc bitwuzla``. Three are bounded checks,
+``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset. ``cover`` must
 reach every cover statement of its group within its depth, and ``unreached``
 must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
@@ -1779,7 +1779,8 @@ minutes and step 13 13.5 minutes. ``window`` took 87 s and ``cover`` 193 s.
 In ``bound`` step 25 took 10 minutes and step 26 17 minutes. The covers of the
 test mode and of the repeated operation were added after ``once``,
 ``window`` and ``bound`` had started, and the harness builds its covers only
-in ``cover``. ``make formal`` starts all five tasks at once. The
+in ``cover``. ``make formal`` runs at most two processes of a job at once
+(``FORMAL_JOBS`` in ``dv/formal/run.sh``, 2 by default). The
 harness reads only the packages' ``ScanLanes``, ``ScanTsW``, ``TsW`` and
 ``TestTimeStep`` for the scan geometry, but it also reads tracker signals
 inside ``lbn_trk_host`` (``state_q``, ``pending_q``, ``doomed_q``,
@@ -1789,20 +1790,80 @@ for the covers), so a tracker that renames
 them needs the harness changed. It takes the lane of entry i as i / P, the top
 bits of the index.
 
-No property of the tracker is proven without a bound. A k-induction run of
-``once`` (``mode prove``, depth 6) failed in its induction step at the
-``ABORT`` assertion, because the step may start from an abort queue that
-holds an abort for a request that is not open. With invariants added in a
-scratch copy of the harness for the abort queue (every current abort belongs
-to an open request, and no two to the same one), the static RAM tag of every
-entry that is not FREE, the timeout flag of QUEUED, SENT and PARTIAL entries,
-and the open request of every live entry, the step failed next at the
-``MATCH`` assertion, where an allocation may take an entry that is not FREE.
-Invariants for the free list, the scan operation queues, the open completion
-register against the completions open on the link, and the remaining byte
-counts in the dynamic RAM are still to be written, so those scratch invariants
-were not kept. An ``abc pdr`` run of ``once`` was stopped after 6.5 minutes
-at frame 7, without a result.
+No property of the tracker is proven without a bound yet. The harness holds
+the invariants that k-induction of ``once`` needs, in groups under the
+parameter ``INVARIANT``, and the sixth task ``induct`` runs that proof
+(``mode prove``, depth 6, ``smtbmc yices``). ``make formal`` does not run it,
+because its induction step still fails. Run it with ``sby -f
+dv/formal/trk_exactly_once.sby induct``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Invariant
+   * - free list
+     - the prefetch registers, the read in flight, the RAM between its
+       pointers and the fresh indices hold every FREE entry exactly once and
+       no other entry, and the prefetch is full while an index waits behind it
+   * - scan queues
+     - every entry with its queued flag set has exactly one operation in the
+       two queues, each word of the current generation owes at least one
+       operation, the served lanes belong to the head word, and words of the
+       old generation come first and leave before the next clear
+   * - scan stamps and ages
+     - the stamp of every entry that waits for its timeout lies exactly the
+       passes of its age behind the time base, no such entry is older than
+       its latest timeout, a timeout flag is set only after the earliest
+       timeout, an EXPIRED entry is at least two cycles older, and no entry
+       is older than the time since the last clear
+   * - discard queue
+     - every current discard names an EXPIRED entry that the arbiter no
+       longer holds, once, and no discard of the old generation is left
+       while one of the current generation is queued
+   * - abort queue
+     - every current abort is a Completer Abort of an open request, no two
+       belong to the same request, no live entry has one, and aborts of the
+       old generation come first and leave within 4 cycles
+   * - open completion register
+     - the register names a PARTIAL, CLOSING, ENDING or QUARANTINE entry, is
+       live only while the deframer has the completion open, and is dead
+       only while the host is down, and a last completion open on the link
+       that can still count is the one in the live register, uncut, of a
+       CLOSING or ENDING entry
+   * - entry states
+     - a FREE entry has no flags, every other entry holds the tag of its
+       current request in the static RAM, a live entry's request is open,
+       the doomed and stale flags are set only while the host is down, a
+       timed-out QUEUED, SENT or PARTIAL entry has its timeout flag, and the
+       byte count in the static or dynamic RAM is the one the requester
+       still expects
+
+On this tree the base case of ``induct`` passed (depth 6, 16 to 150 s of wall
+time at a load average of 35 to 44). Before the invariant of the served lanes
+was added, the induction step failed at the scan queue group, from a start
+state in which the served lanes of queue 0 were left over from an emptied
+queue. With it, the induction step ran for 13 minutes at a load average of
+about 42 without a result and was stopped by its time limit, so it is not
+known whether the set is complete. Each earlier run moved the
+counterexample to another group. A proof that closes replaces the bounded
+``once`` task.
+
+The abort queue group is the one that names the queue's internals
+(``u_ca_fifo`` with its ``mem``, ``rd_ptr_q``, ``wr_ptr_q`` and
+``count_q``, and ``gen_q``), so a tracker with one abort queue per allocation
+bucket needs only that group rewritten, one word list per queue. The other
+groups read ``u_free_list``, ``g_queue``, ``u_discard_fifo``, the scan stamp
+RAMs in ``g_lane``, the static and dynamic RAMs, ``served_q``, the entry
+flags and the open completion register.
+
+Other engines were tried on the same tree. ``abc pdr`` on ``once`` reached
+frame 8 in 156 s and was stopped. ``abc bmc3`` on ``bound`` checked depth 25
+(steps 0 to 24) in 210 s, and step 25 alone took 813 s, so depth 26 took
+1,022 s and depth 28 is out of reach with it as well. On ``once`` and
+``window``, ``abc bmc3`` took 23 s and 15 s for step 8, slower than
+``smtbmc bitwuzla`` (the whole of ``window`` took 87 s), so both stay on
+``smtbmc bitwuzla``.
 
 ``dv/formal/mutate.sh`` runs the job on faulty copies of ``lbn_trk_host``
 listed in ``dv/formal/trk_mutants.tsv`` and fails unless every copy fails the
