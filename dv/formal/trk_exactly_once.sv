@@ -649,6 +649,7 @@ module trk_exactly_once
   logic [1:0] op_old_late;
   logic [1:0] op_empty;
   logic [1:0] op_mixed;
+  logic [1:0] op_lost_early;
 
   for (genvar q = 0; q < 2; q++) begin : g_op_queue
     localparam int Depth = (q == 0) ? Entries : LaneEntries;
@@ -706,6 +707,29 @@ module trk_exactly_once
     always_comb begin
       op_old_late[q] = 1'b0;
       op_empty[q] = 1'b0;
+      // a sweep operation is queued only for an entry marked by the loss
+      op_lost_early[q] = 1'b0;
+      for (int l = 0; l < ScanLanes; l++) begin
+        for (int k = 0; k < 2; k++) begin
+          if ((32'(k) < 32'(head_count)) && (head[k].gen == dut.gen_q) && head[k].lanes[l]
+              && !((k == 0) && dut.served_q[q][l]) && head[k].lost[l]
+              && !dut.doomed_q[l*LaneEntries+int'(OffsetW'(head[k].offset))])
+              begin
+            op_lost_early[q] = 1'b1;
+          end
+        end
+        if (inflight && (arrival.gen == dut.gen_q) && arrival.lanes[l] && arrival.lost[l]
+            && !dut.doomed_q[l*LaneEntries+int'(OffsetW'(arrival.offset))]) begin
+          op_lost_early[q] = 1'b1;
+        end
+        for (int m = 0; m < Depth; m++) begin
+          if ((32'(m) < 32'(ram_count)) && (stored[m].gen == dut.gen_q) && stored[m].lanes[l]
+              && stored[m].lost[l] && !dut.doomed_q[l*LaneEntries+int'(OffsetW'(stored[m].offset))])
+              begin
+            op_lost_early[q] = 1'b1;
+          end
+        end
+      end
       // a word of the current generation always owes an operation
       for (int k = 0; k < 2; k++) begin
         if ((32'(k) < 32'(head_count)) && (head[k].gen == dut.gen_q)
@@ -778,6 +802,7 @@ module trk_exactly_once
         assert (!op_old_late[q]);
         assert (!op_empty[q]);
         assert (!op_mixed[q]);
+        assert (!op_lost_early[q]);
         // lanes served so far belong to the word at the head
         if (dut.served_q[q] != '0) begin
           assert ((head_count != '0) && ((dut.served_q[q] & ~head[0].lanes) == '0));
@@ -808,7 +833,7 @@ module trk_exactly_once
       stamp_expected[i] = test_q[i] ? ScanTsW'(32'(steps) * TestTimeStep) : ScanTsW'(steps);
       scan_waiting[i] = ((dut.state_q[i] == TRK_QUEUED) || (dut.state_q[i] == TRK_SENT)
           || (dut.state_q[i] == TRK_PARTIAL) || (dut.state_q[i] == TRK_CLOSING))
-          && !dut.pending_q[i] && !dut.doomed_q[i];
+          && !dut.pending_q[i] && !dut.doomed_q[i] && !timed_q[i];
     end
   end
 
