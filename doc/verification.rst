@@ -1809,10 +1809,11 @@ dv/formal/trk_exactly_once.sby induct``.
    * - scan queues
      - every entry with its queued flag set has exactly one operation in the
        two queues, each word of the current generation owes at least one
-       operation, the served lanes belong to the head word, and words of the
-       old generation come first and leave before the next clear
+       operation, the served lanes belong to the head word, a sweep operation
+       is queued only for an entry marked by the loss, and words of the old
+       generation come first and leave before the next clear
    * - scan stamps and ages
-     - the stamp of every entry that waits for its timeout lies exactly the
+     - the stamp of every entry whose timeout is not yet decided lies exactly the
        passes of its age behind the time base, no such entry is older than
        its latest timeout, a timeout flag is set only after the earliest
        timeout, an EXPIRED entry is at least two cycles older, and no entry
@@ -1839,14 +1840,15 @@ dv/formal/trk_exactly_once.sby induct``.
        byte count in the static or dynamic RAM is the one the requester
        still expects
 
-On this tree the base case of ``induct`` passed (depth 6, 16 to 150 s of wall
-time at a load average of 35 to 44). Before the invariant of the served lanes
-was added, the induction step failed at the scan queue group, from a start
-state in which the served lanes of queue 0 were left over from an emptied
-queue. With it, the induction step ran for 13 minutes at a load average of
-about 42 without a result and was stopped by its time limit, so it is not
-known whether the set is complete. Each earlier run moved the
-counterexample to another group. A proof that closes replaces the bounded
+On this tree the base case of ``induct`` passed (depth 6, 16 to 343 s of wall
+time at a load average of 35 to 44). Each run of the induction step moved its
+counterexample to another group: the abort queue, the free list pointers, the
+open completion register, the discard queue after a clear, the scan queues
+and last the stamps, where a CLOSING entry whose timeout had been decided
+while its completion was open still counted as waiting. With such entries
+left out, the last run (148 s) still failed in the stamp group, at the stamp
+and the test bit of an entry whose timeout is not decided, and that
+counterexample was not analysed. A proof that closes replaces the bounded
 ``once`` task.
 
 The abort queue group is the one that names the queue's internals

@@ -153,7 +153,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (170 tails, 70 of them behind pauses of four ports that end together), so the case it is for is not reached | A reading of the arbiter, store and packer RTL finds that they can produce the beat, but only for a continuation tail that started in an earlier beat, ends before slot 3 and is planned at least two cycles after its prefix, with the next write's grant at the head of the packer's grant queue and no other host's continuation or message ahead of it. The lined-up pauses of the test let host 3's write go ahead of the grant. A stimulus without host 3 is written in Verification (Edge tests) and has not been run. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
 | `lbn_cpl_tracker_deadline_tb` fails: the completion deadline (timeout plus one scan period) can be missed when 255 timeouts of one host are decided in one scan pass while its abort port is held, or when the host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | The tracker scans four lanes of 128 entries and serves its aborts in the order their timeouts were decided, with the operations that send no abort in a queue of their own. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the tracker's abort target of 512 x T + 288 cycles with 82 cycles to spare. In `lbn_cpl_tracker_deadline_tb`, 255 timeouts of host 0 sharing a timestamp with a 64-cycle hold leave 29 aborts late, by up to 29 cycles. Lookups of dropped completions take priority over aborts, so with a stray completion in every beat none of 128 aborts leaves during 3,584 strays, and all leave late, by up to 354 cycles. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. A change that orders aborts by the half pass of their allocation and answers lookups that cannot match beside the pipeline was reviewed and is not built. |
-| `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, and its end-bound task (depth 28) does not end in a usable time, so `make formal` fails on that task | `make formal` runs the five default tasks of the tracker job with `smtbmc bitwuzla`, two processes at a time: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. Their last run times, from single-task runs at a load average of 4 to 45, were 1,297 to 6,102 s for the at-most-one-end task, 87 to 1,589 s for the window, 193 to 1,022 s for the covers and 1,446 s for the unreached covers, so the job is far above a 20-minute CI slot on 2 cores. The end-bound task passed every step to depth 27 with `smtbmc bitwuzla` (steps 25 and 26 took 10 and 17 minutes), and `abc bmc3` checked it to depth 26 in 1,022 s, of which step 25 took 813 s, so depth 28 is reached by neither. The sweep bound after a far-host loss or link reset (25 cycles) is reached only at depth 28, and only for an edge in the first cycle after reset. The harness now holds the invariants for k-induction of the at-most-one-end task (free list, scan queues, scan stamps and ages, discard queue, abort queue, open completion register and entry states), and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, and its induction step, last run with every group in place, was stopped after 13 minutes without a result. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
+| `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, and its end-bound task (depth 28) does not end in a usable time, so `make formal` fails on that task | `make formal` runs the five default tasks of the tracker job with `smtbmc bitwuzla`, two processes at a time: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. Their last run times, from single-task runs at a load average of 4 to 45, were 1,297 to 6,102 s for the at-most-one-end task, 87 to 1,589 s for the window, 193 to 1,022 s for the covers and 1,446 s for the unreached covers, so the job is far above a 20-minute CI slot on 2 cores. The end-bound task passed every step to depth 27 with `smtbmc bitwuzla` (steps 25 and 26 took 10 and 17 minutes), and `abc bmc3` checked it to depth 26 in 1,022 s, of which step 25 took 813 s, so depth 28 is reached by neither. The sweep bound after a far-host loss or link reset (25 cycles) is reached only at depth 28, and only for an edge in the first cycle after reset. The harness now holds the invariants for k-induction of the at-most-one-end task (free list, scan queues, scan stamps and ages, discard queue, abort queue, open completion register and entry states), and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, and its induction step still fails, last in the scan stamp invariants. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
