@@ -66,6 +66,8 @@ module lbn_tb_host
   longint cpl_due[$];
   int data_beat = 0;
   int pause_left = 0;
+  bit pause_held = 0;
+  bit pause_open = 0;
   int link_up_cycles = 0;
   logic [NumClasses-1:0][PortCredHdrW-1:0] ing_hdr_init_seen = '0;
   logic [NumClasses-1:0][PortCredDataW-1:0] ing_data_init_seen = '0;
@@ -347,6 +349,8 @@ module lbn_tb_host
     data_pending.delete();
     data_beat = 0;
     pause_left = 0;
+    pause_held = 0;
+    pause_open = 0;
     port_flushed = 1;
     cpl_queue.delete();
     cpl_due.delete();
@@ -431,11 +435,12 @@ module lbn_tb_host
         void'(data_pending.pop_front());
         data_beat = 0;
       end else if (data_beat == data_pending[0].pause_beat) begin
-        automatic longint length = data_pending[0].pause_cycles;
-        if (data_pending[0].resume_cycle >= 0) length = data_pending[0].resume_cycle - cycle;
-        if (length > 0) begin
-          pause_left = int'(length);
+        if (data_pending[0].resume_cycle >= 0) pause_held = data_pending[0].resume_cycle > cycle;
+        else if (data_pending[0].pause_cycles > 0) pause_left = data_pending[0].pause_cycles;
+        if (pause_held || pause_left > 0) begin
           ctl.ing_paused++;
+          ctl.ing_pause_from = cycle;
+          pause_open = 1;
         end
       end
     end
@@ -584,14 +589,17 @@ module lbn_tb_host
         end
       end
       if (!(ing_data_valid && !ing_data_ready)) begin
-        if (pause_left > 0) begin
-          pause_left--;
+        if (pause_held && cycle >= data_pending[0].resume_cycle) pause_held = 0;
+        if (pause_left > 0 || pause_held) begin
+          if (pause_left > 0) pause_left--;
           ctl.ing_pause_cycles++;
           ing_data_valid <= 1'b0;
           ing_data_last <= 1'b0;
           ing_data_discontinue <= 1'b0;
         end else if (data_pending.size() > 0 && chance(ctl.ing_valid_percent)) begin
           automatic bit last = (data_beat == data_pending[0].data_beats() - 1);
+          if (pause_open) ctl.ing_resumed_at = cycle;
+          pause_open = 0;
           ing_data_valid <= 1'b1;
           ing_data <= data_pending[0].beat(data_beat);
           ing_data_last <= last;

@@ -230,7 +230,8 @@ package lbn_tb_pkg;
     bit abandon = 0;
     int pause_beat = -1;
     int pause_cycles = 0;
-    // the pause ends at this cycle of the controller instead, so pauses of several ports line up
+    // the pause ends at this cycle of the controller instead, so pauses of several ports line up;
+    // it is read in every cycle of the pause, so a test can set it after the pause has started
     longint resume_cycle = -1;
 
     // egress, the adapter ended it with discontinue
@@ -339,6 +340,8 @@ package lbn_tb_pkg;
     int ing_abandoned = 0;
     int ing_paused = 0;
     longint ing_pause_cycles = 0;
+    longint ing_pause_from = -1;
+    longint ing_resumed_at = -1;
     int egr_cut = 0;
     int egr_open = 0;
     int egr_open_max = 0;
