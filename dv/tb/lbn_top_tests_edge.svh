@@ -15,6 +15,8 @@
   localparam int EdgeSettleCycles = 3000;
   localparam int EdgeSyncLead = 120;
   localparam int EdgeSyncSteps = 12;
+  localparam int EdgeFreeSteps = 16;
+  localparam longint EdgeHeld = 64'h7fff_ffff_ffff;
   localparam logic [ApbDataW-1:0] EdgeIngRingCplReset = (192 << 16) | 48;
 
   // port events of the edge tests, in core cycles of each die
@@ -195,6 +197,8 @@
   int edge_tails[NumDies][NumHosts][NumClasses];
   int edge_shared_tails[NumDies][NumHosts][NumClasses];
   longint edge_tail_gap_min[NumDies][NumHosts][NumClasses];
+  longint edge_tail_gap_last[NumDies][NumHosts][NumClasses];
+  bit edge_tail_trace = 0;
   time edge_nullify_time[NumDies][NumHosts];
   bit edge_after_nullify[NumDies][NumHosts];
   int edge_nullify_count[NumDies][NumHosts];
@@ -209,6 +213,7 @@
         for (int c = 0; c < NumClasses; c++) begin
           edge_tail_pos[d][h][c] = -1;
           edge_tail_gap_min[d][h][c] = -1;
+          edge_tail_gap_last[d][h][c] = -1;
         end
 
   // the carried segment ends in this slot
@@ -256,6 +261,7 @@
         if (beats == 0) edge_shared_tails[die][host][cls]++;
         if (edge_tail_gap_min[die][host][cls] < 0 || beats < edge_tail_gap_min[die][host][cls])
           edge_tail_gap_min[die][host][cls] = beats;
+        edge_tail_gap_last[die][host][cls] = beats;
         edge_tail_pos[die][host][cls] = -1;
       end
       if (!legacy && !prefix.seg_end && prefix.length_dw != '0) edge_open[die][host] = 1;
@@ -322,6 +328,9 @@
         pad = 1;
         continue;
       end
+      if (edge_tail_trace && die == 0 && slot[1:0] == PFX_TLP)
+        $display("%0t die A segment at beat %0d slot %0d: %p", when, position, s % BeatSlots,
+                 prefix_t'(slot[31:0]));
       case (slot[1:0])
         PFX_TLP: edge_segment_start(die, prefix_t'(slot[31:0]), when, position);
         PFX_CTRL: edge_ctrl(die, int'(slot[3:2]), int'(slot[35:32]), when);
@@ -542,6 +551,51 @@
     drain(20_000);
   endtask
 
+  // Die A hosts 0 and 1 take every segment start until their writes are sent, so host 2's rest
+  // collects in its ring and leaves as one tail with its 16-byte write complete behind it. The
+  // pauses are held until every port has paused, then released for the same cycle.
+  task automatic edge_free_tail(input int host, input int bytes, input int delay,
+                                output longint gap, output longint resume);
+    lbn_tb_tlp paused[NumHosts];
+    int counts[NumHosts];
+    int cycles = 0;
+    bit started = 0;
+    lbn_tb_host_ctl writer = get_host(0, host);
+    for (int h = 0; h <= host; h++) begin
+      lbn_tb_host_ctl ctl = get_host(0, h);
+      paused[h] = make_request(ctl, GEN_MWR32, (h == host) ? bytes : 512);
+      paused[h].pause_beat = 1;
+      paused[h].resume_cycle = EdgeHeld;
+      counts[h] = ctl.ing_paused;
+      ctl.send_queue.push_back(paused[h]);
+    end
+    writer.send_queue.push_back(make_request(writer, GEN_MWR32, 16));
+    edge_tail_gap_last[0][host][CLASS_P] = -1;
+
+    while (!started && cycles < CutOpenWait) begin
+      wait_core(0);
+      cycles++;
+      started = 1;
+      for (int h = 0; h <= host; h++) if (get_host(0, h).ing_paused == counts[h]) started = 0;
+    end
+    if (!started) tb_error($sformatf("die A hosts 0 to %0d not all paused after %0d cycles", host,
+                                     cycles));
+
+    // the latest pause start sets the resume, so that every pause is at least the delay
+    resume = writer.cycle + 1;
+    for (int h = 0; h <= host; h++)
+      if (get_host(0, h).ing_pause_from + longint'(delay) > resume)
+        resume = get_host(0, h).ing_pause_from + longint'(delay);
+    for (int h = 0; h <= host; h++) paused[h].resume_cycle = resume;
+    drain(20_000);
+
+    for (int h = 0; h <= host; h++)
+      if (get_host(0, h).ing_resumed_at != resume)
+        tb_error($sformatf("die A host %0d resumed in cycle %0d, expected %0d", h,
+                           get_host(0, h).ing_resumed_at, resume));
+    gap = edge_tail_gap_last[0][host][CLASS_P];
+  endtask
+
   // tails of paused writes sharing a beat with the next write, across quiesce re-initializations
   task automatic test_reinit_tail_beat();
     int host = 2;
@@ -550,7 +604,11 @@
     int shared_quiesce = 0;
     int shared_after = 0;
     int shared_sync = 0;
+    int shared_free = 0;
+    int free_steps = 0;
+    int free_gaps[int];
     lbn_tb_host_ctl writer = get_host(0, host);
+    edge_tail_trace = $test$plusargs("tail_trace");
     bring_up();
 
     for (int r = 0; r < rounds; r++) begin
@@ -596,6 +654,21 @@
       end
       drain(100_000);
 
+      // lined-up pauses of hosts 0 to 2 only, host 2's write 448 to 496 bytes
+      for (int step = 0; step < EdgeFreeSteps; step++) begin
+        int bytes = 448 + 16 * (step % 4);
+        int delay = EdgeSyncLead + 4 * (step / 4) + r;
+        int sync_start = edge_shared_tails[0][host][CLASS_P];
+        longint gap;
+        longint resume;
+        edge_free_tail(host, bytes, delay, gap, resume);
+        shared_free += edge_shared_tails[0][host][CLASS_P] - sync_start;
+        free_steps++;
+        free_gaps[int'(gap)] = free_gaps.exists(int'(gap)) ? free_gaps[int'(gap)] + 1 : 1;
+        $display("quiesce %0d free step %0d: host %0d write of %0d bytes, ports resumed in cycle %0d, %0d cycles after the last pause started, next write %0d beats after the tail",
+                 r, step, host, bytes, resume, delay, gap);
+      end
+
       // pauses of four ports lined up, still before the next quiesce
       begin
         int sync_start = edge_shared_tails[0][host][CLASS_P];
@@ -612,6 +685,10 @@
              host, rounds, edge_quiesce_open[host], shared_quiesce, shared_after, shared_sync,
              edge_tails[0][host][CLASS_P], edge_tail_gap_min[0][host][CLASS_P],
              edge_drained_open[0][host]);
+    foreach (free_gaps[g])
+      $display("steps of hosts 0 to 2: next write %0d beats after the tail in %0d of %0d steps", g,
+               free_gaps[g], free_steps);
+    $display("steps of hosts 0 to 2: %0d tails sharing a beat with the next write", shared_free);
     if (edge_quiesce_open[host] == 0) tb_error("no quiesce started while a write was open on the link");
     if (shared_after == 0)
       tb_error("no tail shared a beat with a new write after a re-initialization");
