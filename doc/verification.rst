@@ -741,7 +741,14 @@ about one core cycle at the receiver.
        writes of 16 to 96 bytes. After every second quiesce hosts 1 and 3 of
        die A send the same pattern at the same time, so that the continuations
        of three hosts compete for the packer, collect data while they wait and
-       end in long segments. Twelve more steps follow before the next
+       end in long segments. Sixteen steps without host 3 follow. In each,
+       die A hosts 0 and 1 send a 512-byte write and host 2 a write of 448,
+       464, 480 or 496 bytes, in turn, followed by a 16-byte write. Every
+       write pauses after its first beat and is held until all three ports
+       have paused, and the three ports resume in the same cycle, 120 to 137
+       cycles after the last of the pauses started (the delay grows by 4
+       cycles every four steps and by 1 cycle every round), which the
+       controllers must confirm. Twelve more steps follow before the next
        quiesce, in which the pauses of four ports end together. Die A hosts
        1 and 3, and host 0 in two steps of three, each send a 512-byte write
        that pauses after its first beat, and host 2 sends a write of 320 to
@@ -819,14 +826,14 @@ before, into ports that take headers at 50%.
 
 The beat that ``reinit_tail_beat`` looks for can be produced. This was derived
 by reading the RTL of the arbiter, the ingress store and the flit packer, and
-no run has shown it yet. The packer plans one beat per cycle and starts at
-most one new segment in it, so a tail whose own prefix is in the beat leaves
-no place for the prefix of the next TLP. The tail must be a continuation that
-was started in an earlier beat and still has data to place. The packer raises
-``pk_arb_done`` in the cycle t in which it plans the tail's prefix, the
-arbiter can grant the next head of the ring in t+1, and the packer sees that
-grant in t+2. The next TLP of the ring starts in the beat of the tail's last
-slot exactly when all of these hold:
+the steps without host 3 described below reach it. The packer plans one beat
+per cycle and starts at most one new segment in it, so a tail whose own prefix
+is in the beat leaves no place for the prefix of the next TLP. The tail must
+be a continuation that was started in an earlier beat and still has data to
+place. The packer raises ``pk_arb_done`` in the cycle t in which it plans the
+tail's prefix, the arbiter can grant the next head of the ring in t+1, and the
+packer sees that grant in t+2. The next TLP of the ring starts in the beat of
+the tail's last slot exactly when all of these hold:
 
 * the tail's last slot is not the last slot of its beat,
 * that beat is planned in cycle t+2 or later, which within a flit means at
@@ -853,7 +860,7 @@ below host 2, so unless it had been sent in full earlier, its rest was still
 waiting when host 2's tail ended and its continuation went ahead of the grant.
 This is the likely reason that none of those steps produced the beat.
 
-The stimulus to try is a lined-up step without host 3, run after each
+The test therefore runs lined-up steps without host 3 after each
 re-initialization. Die A hosts 0 and 1 each send a 512-byte write, and host 2
 sends a write of 448, 464, 480 or 496 bytes followed by a 16-byte write.
 Every write pauses after its first beat, and the three ports resume in the
@@ -869,9 +876,14 @@ of about seven beats. Its 16-byte write is complete behind it, reaches the
 packer two cycles after the tail's prefix and is the only thing pending. For
 a given start of the tail, its last slot moves by one slot for every 16 bytes
 of host 2's write, so at least two of the four sizes leave a free slot behind
-it, where the 16-byte write starts. The sizes should be cycled through the
+it, where the 16-byte write starts. The sizes are cycled through the
 steps of every round, because a flit start that waits for the link moves the
-start of the tail.
+start of the tail. In the run of ``dv/run_tests.sh`` with
+``TESTS='^top_reinit_tail_beat_1$'`` these steps produced the beat in 72 of
+their 96 steps, with resume delays of 120 to 137 cycles. It came in all 24
+steps with a write of 448 bytes and all 24 with 496 bytes, in 23 of the 24
+with 464 bytes and in 1 of the 24 with 480 bytes. In the other 24 steps the
+16-byte write started one beat after the tail.
 
 The edge tests were run with seed 1 through ``dv/run_tests.sh`` on the RTL of
 the previous landing.
@@ -893,14 +905,14 @@ the previous landing.
        the nullify marker in 7 rounds and five beats after it in one.
        LATE_CPL_COUNT, STRAY_CPL_COUNT and TIMEOUT_COUNT read 0.
    * - ``reinit_tail_beat``
-     - fail, see the known failures. Run on the RTL of this tree with the
-       lined-up pauses. All six quiesces started with a write open on the
-       lanes. Of 170 continuation segments that ended a write of host 2, 70
-       of them behind lined-up pauses, none ended in the beat where the next
-       write of its ring started. The next write started two beats after the
-       tail at the closest in the first three rounds and one beat after it
-       in the last three. Every payload matched, and die A sent no DRAINED
-       with a write open.
+     - pass, run with ``TESTS='^top_reinit_tail_beat_1$'`` on the RTL of this
+       tree. All six quiesces started with a write open on the lanes. Of 254
+       continuation segments that ended a write of host 2, 72 ended in the
+       beat where the next write of its ring started, 12 in every round and
+       all of them in the steps without host 3. None of the steps with four
+       lined-up ports produced the beat. Every port of the steps without
+       host 3 resumed in the cycle set for it, every payload matched, and
+       die A sent no DRAINED with a write open. The run took 221 s.
    * - ``host_up_bounce``
      - fail on that RTL, pass in the run of ``make test`` before landing
        (with the ingress answering NPs that a far-host flush cuts off). The
