@@ -21,7 +21,9 @@ no strobe set changes no read-write field.
 * a local address that holds no register (every hole in the map below),
 * a write to a register of type RO,
 * a write that sets HOST_CTRL.QUIESCE (bit 0 with its strobe) while
-  HOST_STATE.STATE of that host is not UP.
+  HOST_STATE.STATE of that host is not UP,
+* a write to ING_RING_P, _NP, _CPL or EGR_RING_P, _NP, _CPL whose value after
+  the strobe merge has HDR of 0, or DATA that is 0 or not a multiple of 4.
 
 A read of a WO register returns 0 without an error. Unused bits read as 0 and
 ignore writes.
@@ -342,6 +344,26 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - 32, 64
      - 544, 704
 
+Every ring must hold at least one header entry and a nonzero multiple of 4
+data slots. A PCIe controller reads an initial credit of 0 as infinite, and
+the egress store rounds a data ring down to a multiple of 4 while the credit
+manager advertises the register value, so a smaller or unaligned ring would be
+overrun. The registers refuse such a write and keep the old value. They do not
+check rules that span registers, which software must keep:
+
+* the rings of each store fit in it (128 headers and 512 slots for the
+  ingress, 640 and 1,024 for the egress),
+* the P and Cpl data rings of both stores hold one TLP of the largest payload
+  in use (MAX_PAYLOAD bytes / 16 slots, on both dies), because a larger TLP
+  waits for ever,
+* EGR_RING_CPL.HDR is at least the NP header credit, min(32,
+  ING_RING_NP.HDR), plus 2, because every NP credit given to the controller
+  reserves a header of that ring and an NP is sent only while two more stay
+  free.
+
+Write a ring register whole. A change made byte by byte can pass through a
+refused value.
+
 The ingress log and the tracker log keep the last event and are overwritten by
 the next one. When several hosts report a tracker event in one cycle, the
 lowest host number is logged.
@@ -440,7 +462,8 @@ starts to use its committed partition at its next credit re-initialization (a
 finished quiesce or host-down exchange). The new partition is driven to the
 egress store and the credit manager in the cycle of the re-initialization, so
 they sample it there. The ingress store and the initial credits given to the
-controller take it only at the host's next rising ``host_link_up``. A reset loads the reset values into all three copies.
+controller take it only while the host's link is next down and its ingress
+store is empty. A reset loads the reset values into all three copies.
 
 Remote window
 ~~~~~~~~~~~~~

@@ -480,7 +480,19 @@ module lbn_regs
 
   assign quiesce_refused = acc_write && dec_host && (dec_off == OffHostCtrl) && acc_wdata[0] &&
       acc_strb[0] && (hs_rg_state[dec_host_idx] != HostStateUp);
-  assign acc_err = !hit || (acc_write && read_only) || quiesce_refused;
+  // a ring partition keeps at least one header entry and a nonzero multiple of four data slots
+  logic                ring_word;
+  logic [ApbDataW-1:0] ring_merged;
+  logic                ring_refused;
+
+  assign ring_word = dec_host && host_word_hit && (host_word_idx >= 5'(HwIngRing)) &&
+      (host_word_idx < 5'(HwEgrRing + NumClasses));
+  assign ring_merged = (host_words_q[dec_host_idx][host_word_idx] & ~byte_mask) |
+      (acc_wdata & byte_mask);
+  assign ring_refused = acc_write && ring_word && ((ring_merged[RingHdrW-1:0] == '0) ||
+      (ring_merged[16+RingSlotW:18] == '0) || (ring_merged[17:16] != '0));
+
+  assign acc_err = !hit || (acc_write && read_only) || quiesce_refused || ring_refused;
 
   // write strobes per register group
   logic                                      wr_ok;

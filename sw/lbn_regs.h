@@ -142,5 +142,8 @@
 #define LBN_RING_HDR_MASK           0x3ffu
 #define LBN_RING_DATA_SHIFT         16
 #define LBN_RING_DATA_MASK          (0x7ffu << 16)
+#define LBN_RING_HDR_MIN            1u
+#define LBN_RING_DATA_MIN           4u
+#define LBN_RING_DATA_STEP          4u
 
 #endif

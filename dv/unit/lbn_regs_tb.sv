@@ -428,6 +428,17 @@ module lbn_regs_tb;
     end
   endfunction
 
+  // every ring keeps at least one header entry and four data slots
+  function automatic bit is_ring(input int addr);
+    for (int h = 0; h < NumHosts; h++)
+      if (addr >= host_base(h) + 16'h80 && addr <= host_base(h) + 16'h94) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit ring_refused(input int addr, input logic [31:0] value);
+    return is_ring(addr) && ((value[9:0] == '0) || (value[26:18] == '0) || (value[17:16] != '0));
+  endfunction
+
   function automatic bit mapped(input int addr);
     foreach (regs[i]) if (regs[i].addr == addr) return 1'b1;
     return 1'b0;
@@ -605,12 +616,16 @@ module lbn_regs_tb;
       logic [3:0] strb = 4'($urandom_range(1, 15));
       logic [31:0] m = strobe_mask(strb);
       if (r.access == ACC_RW) begin
-        expect_write(r.addr, value, 4'hf, 1'b0, "rw full");
-        model[r.addr] = value & r.mask;
+        logic [31:0] merged = value & r.mask;
+        bit refused = ring_refused(r.addr, merged);
+        expect_write(r.addr, value, 4'hf, refused, "rw full");
+        if (!refused) model[r.addr] = merged;
         expect_read(r.addr, model[r.addr], {"rw ", r.name});
         value = $urandom();
-        expect_write(r.addr, value, strb, 1'b0, "rw strobe");
-        model[r.addr] = ((model[r.addr] & ~m) | (value & m)) & r.mask;
+        merged = ((model[r.addr] & ~m) | (value & m)) & r.mask;
+        refused = ring_refused(r.addr, merged);
+        expect_write(r.addr, value, strb, refused, "rw strobe");
+        if (!refused) model[r.addr] = merged;
         expect_read(r.addr, model[r.addr], {"rw strobe ", r.name});
         writes++;
       end else if (r.access == ACC_RO) begin
@@ -698,8 +713,16 @@ module lbn_regs_tb;
     foreach (regs[i]) begin
       if (regs[i].access == ACC_RW && regs[i].addr >= 16'h100 && regs[i].addr != 16'h024) begin
         logic [31:0] value = $urandom() & regs[i].mask;
-        expect_write(regs[i].addr, value, 4'hf, 1'b0, "shadow");
-        model[regs[i].addr] = value;
+        bit refused;
+        // a new partition that the registers take, so that its commit can be seen
+        if (is_ring(regs[i].addr)) begin
+          value[17:16] = '0;
+          if (value[26:18] == '0) value[18] = 1'b1;
+          if (value[9:0] == '0) value[0] = 1'b1;
+        end
+        refused = ring_refused(regs[i].addr, value);
+        expect_write(regs[i].addr, value, 4'hf, refused, "shadow");
+        if (!refused) model[regs[i].addr] = value;
       end
     end
     before_cfg = cfg[0];
@@ -753,6 +776,77 @@ module lbn_regs_tb;
       end
     end
     $display("shadow commit: applied at the flit boundary, partitions at reinit");
+  endtask
+
+  typedef struct {
+    int offset;
+    logic [31:0] value;
+    logic [3:0] strb;
+    bit refused;
+  } ring_case_t;
+
+  // ring writes that leave no header entry, or data slots that are not a nonzero multiple of 4,
+  // are refused
+  task automatic test_ring_refused();
+    logic [31:0] rdata;
+    logic err;
+    ring_case_t cases[$];
+    cases.push_back('{16'h84, 32'h0000_0010, 4'hf, 1'b1});
+    cases.push_back('{16'h80, 32'h0003_0030, 4'hf, 1'b1});
+    cases.push_back('{16'h88, 32'h00c0_0000, 4'hf, 1'b1});
+    cases.push_back('{16'h8c, 32'h0000_0000, 4'h1, 1'b1});
+    cases.push_back('{16'h8c, 32'h0002_0000, 4'hc, 1'b1});
+    cases.push_back('{16'h90, 32'h0000_0000, 4'hc, 1'b1});
+    cases.push_back('{16'h94, 32'hf800_fc00, 4'hf, 1'b1});
+    cases.push_back('{16'h8c, 32'h0102_0040, 4'hf, 1'b1});
+    cases.push_back('{16'h80, 32'h0000_0000, 4'h0, 1'b0});
+    cases.push_back('{16'h84, 32'h0004_0001, 4'hf, 1'b0});
+    cases.push_back('{16'h88, 32'h0000_0000, 4'h2, 1'b0});
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int a = host_base(h) + 16'h80; a <= host_base(h) + 16'h94; a += 4) begin
+        expect_write(a, 32'h0100_0020, 4'hf, 1'b0, "ring start value");
+        model[a] = 32'h0100_0020;
+      end
+      foreach (cases[i]) begin
+        int addr = host_base(h) + cases[i].offset;
+        logic [31:0] m = strobe_mask(cases[i].strb);
+        logic [31:0] merged = ((model[addr] & ~m) | (cases[i].value & m)) & 32'h07ff_03ff;
+        if (ring_refused(addr, merged) != cases[i].refused)
+          fail($sformatf("ring case %0d: the model disagrees with the listed result", i));
+        expect_write(addr, cases[i].value, cases[i].strb, cases[i].refused,
+                     $sformatf("ring case %0d", i));
+        if (!cases[i].refused) model[addr] = merged;
+        expect_read(addr, model[addr], $sformatf("ring case %0d", i));
+      end
+    end
+
+    // a refused remote write leaves the far register alone
+    remote(1'b0, host_base(1) + 16'h84, '0, rdata, err);
+    if (err) fail("remote read of a ring register");
+    begin
+      logic [31:0] kept = rdata;
+      remote(1'b1, host_base(1) + 16'h84, 32'h0000_0010, rdata, err);
+      if (!err) fail("remote ring write without data slots not refused");
+      remote(1'b0, host_base(1) + 16'h84, '0, rdata, err);
+      if (err || rdata !== kept) fail("remote refused ring write changed the register");
+    end
+
+    // the partition committed after refused writes is the one that stayed
+    expect_write(16'h018, 32'h1, 4'hf, 1'b0, "commit after refused ring writes");
+    flit_boundary[0] <= 1'b1;
+    @(posedge clk);
+    flit_boundary[0] <= 1'b0;
+    @(posedge clk);
+    for (int h = 0; h < NumHosts; h++) begin
+      hs_ctrl[0][h].reinit <= 1'b1;
+      #1;
+      if (cfg_ing_ring[0][h] !== ring_model(h, 1'b0) || cfg_egr_ring[0][h] !== ring_model(h, 1'b1))
+        fail($sformatf("host %0d: committed partition differs from the registers kept", h));
+      @(posedge clk);
+      hs_ctrl[0][h].reinit <= 1'b0;
+      @(posedge clk);
+    end
+    $display("ring partitions: %0d cases per host, refused writes leave the partition", cases.size());
   endtask
 
   // the tracker test time base follows TEST_CTRL through the shadow commit
@@ -1176,6 +1270,7 @@ module lbn_regs_tb;
     test_unmapped();
     test_first_cycle();
     test_commit();
+    test_ring_refused();
     test_test_time();
     test_counters();
     test_irq_and_logs();
