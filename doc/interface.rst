@@ -279,7 +279,11 @@ until its link goes down. The adapter takes it once every TLP of the host that
 it had started to send has been sent or nullified, which is normally a few
 cycles after the link-down. If ``host_link_up`` rises before that, the old
 partition stays, its initial credits are advertised, and the new partition is
-taken at a later link-down. The controller
+taken at a later link-down. Whenever ``host_link_up`` rises while TLPs that the
+adapter started to send before the link-down are still held, with or without a
+new partition, the initial credits are those of the whole partition, their
+credits are not returned, and the ingress port stays closed until they have
+been sent or nullified. The controller
 must never send a TLP without credits for it. The adapter returns credits on
 ``host_ing_cred_hdr_inc`` and ``host_ing_cred_data_inc`` as TLPs leave the
 ingress store. Data credits of a forwarded TLP return as its segments leave,

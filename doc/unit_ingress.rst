@@ -146,9 +146,21 @@ be released into the new partition, which frees store space and returns
 controller credits that the new partition never gave out. The flush is held
 while the host is down, so the store is normally empty a few cycles after the
 link-down, once the packer has sent the nullify marker of a TLP cut off at the
-port. If the link comes up first, the store keeps its partition, the
-controller is given the credits of that partition, and ``cfg_ring`` is taken
-at a later link-down. The controller samples its credits at link-up and keeps
+port. Whenever the link comes up while the store still holds TLPs popped
+before the link-down, the store keeps its partition and the controller is
+given the credits of that whole partition. The port then stays closed
+(``host_ing_hdr_ready`` and ``host_ing_data_ready`` low) and the ingress keeps
+reloading its credit state as while the link is down, up to and including the
+cycle in which the store is first seen empty. The releases of those TLPs are
+therefore not returned, and the controller's credits equal the free space of
+the store when its first TLP can enter. ``cfg_ring`` is taken at a later
+link-down, never while ``host_link_up`` is high. The wait is normally hidden,
+because ``hs_ctrl.ing_accept`` stays low until the host-up exchange with the
+far die is done, and a link reset ends it because ``flush_all`` empties the
+store. Giving the controller only the free part of the ring instead is not
+possible in general, because the popped TLPs can hold every header entry or
+every data slot of a class and an initial credit of 0 means infinite. The
+controller samples its credits at link-up and keeps
 them until its link goes down, so no credit of an old partition can be spent
 against a new one. A quiesce re-initialization (``hs_ctrl.reinit``) does not
 touch the ingress. A partition written during a quiesce is therefore applied
@@ -275,8 +287,8 @@ the partition. The die drives it with ``link_reset``, because the packer then
 discards every TLP it holds, so those TLPs are never released. Any write in the
 cycle of a flush or a partition change is lost. Data ring sizes are rounded down to a
 multiple of 4 so that every ring starts in bank 0. The sum of the sizes must
-not exceed HDR_DEPTH and DATA_SLOTS, and every ring used for traffic must be
-larger than zero.
+not exceed HDR_DEPTH and DATA_SLOTS. Every ring must hold at least one header
+entry and four data slots, and the registers refuse smaller rings.
 
 .. list-table:: Default partitions
    :header-rows: 1
@@ -352,7 +364,8 @@ one cycle later. The egress wrapper releases one header with every release. A
 TLP popped before a partition change or a ``flush_all`` must not be released
 after it, while one popped before a flush is released as usual. ``empty`` is
 high when no ring holds committed,
-speculative or popped and unreleased content.
+speculative or popped and unreleased content. It is taken from the registered
+occupancy, so it rises in the cycle of the release report of the last entry.
 
 Ordering
 ~~~~~~~~

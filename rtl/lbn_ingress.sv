@@ -370,6 +370,8 @@ module lbn_ingress
   logic         [     ClassW-1:0]                    drop_class_q;
   logic         [CreditSlotW-1:0]                    drop_slots_q;
   logic                                              credit_load;
+  logic                                              reload_hold_q;
+  logic                                              reload_hold_next;
   logic                                              hdr_fire_q;
   logic         [            1:0]                    flush_q;
   logic                                              recover;
@@ -391,8 +393,12 @@ module lbn_ingress
   // A new partition also waits until the store is empty, so that no TLP popped before it is
   // released into it. The initial credits follow the partition the store holds, which stays the
   // old one when the link comes up first.
-  assign credit_load = load_pending_q || !host_link_up;
-  assign ing_st_apply = credit_load
+  // The reload and a closed port are held after link-up until TLPs popped before the link-down
+  // have left the store, so their releases are dropped. The store's empty flag rises with the
+  // report of the last release.
+  assign credit_load = load_pending_q || !host_link_up || reload_hold_q;
+  assign reload_hold_next = credit_load && !st_ing_empty;
+  assign ing_st_apply = (load_pending_q || !host_link_up)
       && (load_pending_q || ((cfg_ring != applied_ring_q) && st_ing_empty));
   assign load_ring = ing_st_apply ? cfg_ring : applied_ring_q;
 
@@ -409,6 +415,14 @@ module lbn_ingress
       load_pending_q <= 1'b1;
     end else begin
       load_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_hold_q <= 1'b0;
+    end else begin
+      reload_hold_q <= reload_hold_next;
     end
   end
 
@@ -708,9 +722,9 @@ module lbn_ingress
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !decode_valid_next && (tails_next == '0)
-          && (cpl_fill <= 3'd2);
-      data_ready_q <= (hs_ctrl.ing_accept && !flush && (state_next == W_RECV))
+      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
+          && (tails_next == '0) && (cpl_fill <= 3'd2);
+      data_ready_q <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && (state_next == W_RECV))
           || (host_link_up && (tails_next != '0));
     end
   end

@@ -76,6 +76,7 @@ module lbn_ingress_chk
     input logic                                           late_abort_write_q,
     input logic                                           late_abort_decode_q,
     input logic                                           load_pending_q,
+    input logic                                           reload_hold_q,
     input ring_cfg_t                                      applied_ring_q
 );
 
@@ -206,6 +207,15 @@ module lbn_ingress_chk
   a_apply_empty :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_apply && !load_pending_q |-> st_ing_empty);
+  // the port stays closed while popped TLPs of before the link-down remain, and the report of
+  // the last release still falls inside the hold
+  a_hold_closed :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      reload_hold_q |-> !host_ing_hdr_ready && !ing_st_hdr_valid && !ing_st_data_valid);
+  a_hold_last_release :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+      reload_hold_q
+  ) && !reload_hold_q && host_link_up |-> !st_ing_rel_valid);
   a_init_partition :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !load_pending_q |-> init_match);
