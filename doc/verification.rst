@@ -879,6 +879,24 @@ the previous landing.
 .. list-table:: Edge results
    :header-rows: 1
 
+   * - ``credit_popped_held``
+     - Die A's lanes toward die B lose valid on every lane, so the
+       die-to-die link stays down. Die A host 2 then sends eight 512-byte
+       writes, and its link goes down for 300 cycles and comes back while
+       the packer still holds the writes it popped. The ingress store must
+       not be empty at the rise, the advertised P credits must be the whole
+       reset ring (48 headers, 256 slots), and the controller model must
+       never hold more P credits than that ring. After the lanes return,
+       the controller must hold exactly the ring, and a fill with die B's
+       port stopped must take exactly as many writes as die B's egress P ring
+       and die A's ingress P ring hold.
+   * - ``credit_ring_refused``
+     - Both dies write ring values with HDR 0, with DATA 0 or 3 and with
+       DATA 258 to the ingress and egress rings of host 1. Each write must
+       get PSLVERR and the register must read back its reset value. A 1/4
+       NP ring is accepted. After a commit and a down and up of die A host 1
+       the initial credits must be those of the reset partition, and random
+       traffic of the host must pass.
    * - Test
      - Result
    * - ``cpl_at_far_loss``

@@ -1022,10 +1022,178 @@
     edge_credits_home(1, host);
   endtask
 
+  localparam int EdgeHeldHost = 2;
+  localparam int EdgeHeldWrites = 8;
+  localparam int EdgeHeldBytes = 512;
+  localparam int EdgeHeldCycles = 4000;
+  localparam int EdgeLinkDownLimit = 20_000;
+  localparam logic [ApbAddrW-1:0] EdgeEgrRingP = 16'h008c;
+  localparam logic [ApbDataW-1:0] EdgeIngRingPReset = (256 << 16) | 48;
+  localparam logic [ApbDataW-1:0] EdgeIngRingNpReset = (64 << 16) | 32;
+  localparam logic [ApbDataW-1:0] EdgeEgrRingPReset = (256 << 16) | 64;
+  localparam logic [ApbDataW-1:0] EdgeEgrRingNpReset = (64 << 16) | 32;
+  localparam logic [ApbDataW-1:0] EdgeEgrRingCplReset = (704 << 16) | 544;
+
+  bit edge_watch_stop;
+  int edge_watch_over;
+
+  // the controller of a host never holds more P credits than its ring
+  task automatic edge_watch_ring(input int die, input int host, input int ring_hdr,
+                                 input int ring_slots);
+    lbn_tb_host_ctl ctl = get_host(die, host);
+    while (!edge_watch_stop) begin
+      wait_core(die);
+      if (ctl.ing_cred_valid && (ctl.ing_cred_hdr[CLASS_P] > ring_hdr ||
+                                 ctl.ing_cred_data[CLASS_P] > ring_slots)) begin
+        if (edge_watch_over == 0)
+          tb_error($sformatf("die %0d host %0d holds P credits %0d/%0d, the ring is %0d/%0d",
+                             die, host, ctl.ing_cred_hdr[CLASS_P], ctl.ing_cred_data[CLASS_P],
+                             ring_hdr, ring_slots));
+        edge_watch_over++;
+      end
+    end
+  endtask
+
+  // Die A's lanes toward die B lose valid, so the die-to-die link stays down while die A's
+  // packer holds the writes of host 2 that the arbiter popped. The host's link goes down and
+  // comes back up meanwhile, with those writes still in the store.
+  task automatic test_credit_popped_held();
+    int host = EdgeHeldHost;
+    int cycles = 0;
+    int start;
+    bit held_at_rise = 0;
+    logic [ApbDataW-1:0] status;
+    lbn_tb_host_ctl sender = get_host(0, host);
+    bring_up();
+    edge_credits_home(0, host);
+    sb.loss_allowed[0][host] = 1;
+    sb.loss_allowed[1][host] = 1;
+
+    // die-to-die link down
+    for (int l = 0; l < NumLanes; l++) g_die[0].u_phy.valid_drop[l] = 1;
+    do begin
+      wait_core(0, 100);
+      cycles += 100;
+      apb_read(0, RegLinkStatus, status);
+    end while (status[0] && cycles < EdgeLinkDownLimit);
+    if (status[0]) tb_error("die A's link stayed up with its lanes toward die B invalid");
+
+    // writes taken and popped while the link is down
+    start = sender.ing_tlps;
+    repeat (EdgeHeldWrites) sender.send_queue.push_back(make_request(sender, GEN_MWR32, EdgeHeldBytes));
+    cycles = 0;
+    while (sender.ing_tlps < start + EdgeHeldWrites && cycles < EdgeLinkDownLimit) begin
+      wait_core(0);
+      cycles++;
+    end
+    if (sender.ing_tlps < start + EdgeHeldWrites)
+      tb_error($sformatf("die A host %0d took %0d of %0d writes", host, sender.ing_tlps - start,
+                         EdgeHeldWrites));
+    wait_core(0, 500);
+
+    // host link down and up with the die-to-die link still down
+    sender.link_up = 0;
+    wait_core(0, ReconfigHotResetCycles);
+    sender.link_up = 1;
+    wait (host_link_up[0][host]);
+    held_at_rise = !g_die[0].u_d2d.st_ing_empty[EdgeHeldHost];
+    if (!held_at_rise) tb_error("the ingress store was empty at link-up, no popped write was held");
+    edge_watch_stop = 0;
+    edge_watch_over = 0;
+    fork
+      edge_watch_ring(0, host, CutIngRingPHdr, CutIngRingPSlots);
+    join_none
+    wait_core(0, 10);
+    if (int'(host_ing_cred_hdr_init[0][host][CLASS_P]) != CutIngRingPHdr ||
+        int'(host_ing_cred_data_init[0][host][CLASS_P]) != CutIngRingPSlots)
+      tb_error($sformatf("die A host %0d advertises P credits %0d/%0d with popped writes held, the ring is %0d/%0d",
+                         host, host_ing_cred_hdr_init[0][host][CLASS_P],
+                         host_ing_cred_data_init[0][host][CLASS_P], CutIngRingPHdr,
+                         CutIngRingPSlots));
+    wait_core(0, EdgeHeldCycles);
+
+    // link back, the held writes leave
+    for (int l = 0; l < NumLanes; l++) g_die[0].u_phy.valid_drop[l] = 0;
+    wait_tunnel(host, cycles);
+    drain(100_000);
+    sb.allow_loss(0);
+    sb.far_up(0, host);
+    sb.far_up(1, host);
+    if (sender.ing_cred_hdr[CLASS_P] != CutIngRingPHdr ||
+        sender.ing_cred_data[CLASS_P] != CutIngRingPSlots)
+      tb_error($sformatf("die A host %0d: P credits %0d/%0d after the held writes left, the ring is %0d/%0d",
+                         host, sender.ing_cred_hdr[CLASS_P], sender.ing_cred_data[CLASS_P],
+                         CutIngRingPHdr, CutIngRingPSlots));
+
+    // the ring is filled exactly with the credits given
+    edge_fill_exact(host, CutIngRingPHdr, CutIngRingPSlots, "after the held link-down");
+    edge_credits_home(0, host);
+    edge_watch_stop = 1;
+    $display("die A host %0d: popped writes held at link-up %0b, %0d cycles with P credits above the ring",
+             host, held_at_rise, edge_watch_over);
+    host_strict_traffic(host, 200);
+    edge_credits_home(0, host);
+    edge_credits_home(1, host);
+  endtask
+
+  // ring partitions without header entries or data slots are refused and leave the old one
+  task automatic test_credit_ring_refused();
+    int host = 1;
+    int cycles;
+    logic [ApbAddrW-1:0] offsets[6] = '{
+        EdgeIngRingNp, EdgeIngRingP, EdgeIngRingCpl, EdgeEgrRingP, EdgeEgrRingNp, EdgeEgrRingCpl
+    };
+    logic [ApbDataW-1:0] values[6] = '{
+        32'h0000_0010, 32'h0003_0030, 32'h00c0_0000, 32'h0000_0040, 32'h0102_0020, 32'h0000_0000
+    };
+    logic [ApbDataW-1:0] resets[6] = '{
+        EdgeIngRingNpReset, EdgeIngRingPReset, EdgeIngRingCplReset, EdgeEgrRingPReset,
+        EdgeEgrRingNpReset, EdgeEgrRingCplReset
+    };
+    logic [ApbDataW-1:0] rdata;
+    bit err;
+    bring_up();
+    foreach (offsets[i]) begin
+      for (int d = 0; d < NumDies; d++) begin
+        reg_access(d, 1'b1, host_reg(host, offsets[i]), values[i], rdata, err);
+        if (!err)
+          tb_error($sformatf("die %0d: ring write %08h at %04h without PSLVERR", d, values[i],
+                             offsets[i]));
+        reg_read(d, host_reg(host, offsets[i]), rdata);
+        if (rdata != resets[i])
+          tb_error($sformatf("die %0d: ring register %04h reads %08h after a refused write, was %08h",
+                             d, offsets[i], rdata, resets[i]));
+      end
+    end
+    reg_write(0, host_reg(host, EdgeIngRingNp), 32'h0004_0001);
+    reg_read(0, host_reg(host, EdgeIngRingNp), rdata);
+    if (rdata != 32'h0004_0001) tb_error($sformatf("smallest NP ring not taken, reads %08h", rdata));
+    reg_write(0, host_reg(host, EdgeIngRingNp), EdgeIngRingNpReset);
+
+    // the partitions that stayed reach the stores and the controller
+    reg_write(0, RegCommit, 1);
+    reg_write(1, RegCommit, 1);
+    wait_core(0, 200);
+    edge_down_past_ack(host);
+    wait_tunnel(host, cycles);
+    wait_core(0, 4);
+    if (int'(host_ing_cred_hdr_init[0][host][CLASS_P]) != 48 ||
+        int'(host_ing_cred_data_init[0][host][CLASS_P]) != 256 ||
+        int'(host_ing_cred_hdr_init[0][host][CLASS_NP]) != 32 ||
+        int'(host_ing_cred_data_init[0][host][CLASS_NP]) != 64 ||
+        int'(host_ing_cred_hdr_init[0][host][CLASS_CPL]) != 48 ||
+        int'(host_ing_cred_data_init[0][host][CLASS_CPL]) != 192)
+      tb_error($sformatf("die A host %0d initial credits %p/%p after refused writes",
+                         host, host_ing_cred_hdr_init[0][host], host_ing_cred_data_init[0][host]));
+    host_strict_traffic(host, 200);
+    edge_credits_home(0, host);
+    edge_credits_home(1, host);
+  endtask
+
   task automatic run_edge_test(input string name, output bit found);
     case (name)
       "cpl_at_far_loss", "cpl_behind_nullify", "reinit_tail_beat", "host_up_bounce",
-          "cpl_deadline_full", "partition_popped_down":
+          "cpl_deadline_full", "partition_popped_down", "credit_popped_held", "credit_ring_refused":
       found = 1'b1;
       default: found = 1'b0;
     endcase
@@ -1044,6 +1212,8 @@
       "reinit_tail_beat": fork test_reinit_tail_beat(); join
       "host_up_bounce": fork test_host_up_bounce(); join
       "partition_popped_down": fork test_partition_popped_down(); join
+      "credit_popped_held": fork test_credit_popped_held(); join
+      "credit_ring_refused": fork test_credit_ring_refused(); join
       default: fork test_cpl_deadline_full(); join
     endcase
   endtask
