@@ -731,3 +731,104 @@ the change was fixed as stated before its RTL was committed.
        ``hs_ctrl.up`` alone.
      - ``lbn_rx_tb`` phases with TLPs right behind HOST_UP and with the
        host going down 1 to 5 cycles after it (pass)
+
+Held link-down credits and ring minimums
+----------------------------------------
+
+Two changes were reviewed before their RTL from the specification and the
+change alone. The first keeps the ingress credit reload and a closed port
+after link-up while TLPs popped before the link-down are still in the store,
+so their releases are not returned. The second has the registers refuse a
+ring partition without header entries or with a data ring that is 0 or not a
+multiple of 4. The faults that the changes fix and those the review found are
+listed below. The change was fixed as stated before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A popped 512-byte write is held by the packer while the die-to-die
+       link retrains, across a down and up of its host. At link-up the
+       controller gets the whole P ring (48/256) while the write still holds
+       1/32 of it, and the write's later release is returned as well. A
+       controller that fills its credits overruns the store and ends with
+       49/288.
+     - medium
+     - The credit reload and a closed port are held after link-up until the
+       store is empty, so the release is dropped and the controller holds
+       exactly the ring when its first TLP enters. Advertising the ring less
+       the held TLPs was rejected, because they can hold a whole class and an
+       initial credit of 0 means infinite.
+     - top-level ``credit_popped_held``
+   * - K2
+     - ING_RING_NP is written with 16 headers and 0 slots. The ingress
+       advertises 0 NP data credits, which the controller reads as infinite,
+       and its first NP with data overruns the ring. HDR of 0 gives the same
+       fault for header credits, and an egress ring with 0 slots stops its
+       class for ever.
+     - medium
+     - A ring write whose merged value has HDR 0 or DATA below 4 is answered
+       with PSLVERR and leaves the register unchanged, on the ingress and the
+       egress rings.
+     - ``lbn_regs_tb`` (ring cases), top-level ``credit_ring_refused``
+   * - K3
+     - EGR_RING_P is written with 64 headers and 258 slots. The egress store
+       rounds the ring down to 256 slots while the credit manager advertises
+       258, so the far die can send a write that wraps onto the oldest unread
+       one.
+     - medium
+     - A ring write whose DATA is not a multiple of 4 is refused as well.
+     - ``lbn_regs_tb`` (ring cases), top-level ``credit_ring_refused``
+   * - K4
+     - With MAX_PAYLOAD at 512 bytes, a P ring of 16 data slots is accepted.
+       A 512-byte write can never be sent into it, and every TLP of the host
+       behind it waits.
+     - medium
+     - Not checked by the registers, because MAX_PAYLOAD and the rings are
+       written in either order and go active at different times, and the far
+       die's value is not visible. The register reference states the rule
+       for software.
+     - no test, stated as a software rule
+   * - K5
+     - EGR_RING_CPL is set to 2 headers while the controller holds 32 NP
+       header credits. A read needs three free entries to be sent, so every
+       read of the host ends in a completion timeout.
+     - medium
+     - Not checked, because the rule spans two registers that go active at
+       different times. The register reference states that EGR_RING_CPL.HDR
+       must be at least the NP header credit plus 2.
+     - no test, stated as a software rule
+   * - K6
+     - The hold would return the last release if ``st_ing_empty`` rose in the
+       cycle of ``rd_release`` rather than in that of its report.
+     - low
+     - The store's flag comes from its registered occupancy and rises with
+       the report, which the TLP store section now states, and the ingress
+       checker asserts that no release is reported in the cycle after the
+       hold ends (``a_hold_last_release``).
+     - ``lbn_ingress_tb``, ``lbn_ingress_flush_tb``, top-level
+       ``credit_popped_held``
+   * - K7
+     - The rule text said the wait happens only when the die-to-die link
+       holds a popped TLP. A host link-down shorter than the packer's drain
+       causes it too, and the registers text still said a committed
+       partition is taken at the next rising ``host_link_up``.
+     - low
+     - The rule now applies whenever the store holds popped TLPs at link-up,
+       and the registers text says the partition is taken while the link is
+       next down with the store empty.
+     - text only
+   * - K8
+     - ING_RING_P is written with 256 headers, read as truncating the 8-bit
+       initial header credit to 0.
+     - low
+     - Not a fault: the P and Cpl initial header credit is clamped to 255. A
+       ring larger than its store breaks the sum rule, which software keeps
+       and the register reference states.
+     - no test

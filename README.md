@@ -157,8 +157,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| A host link that comes up while TLPs popped before its link-down are still held by the packer gets the initial credits of the whole ring, and the later release of those TLPs is returned to the controller as well | Found by reading the ingress credit rule. A new ingress partition waits until the store is empty (`partition_popped_down`), but the credits of a partition kept because the link came up first do not leave out the slots of a popped TLP. It needs the die-to-die link to hold a popped TLP for the whole link-down time. No test reaches it. |
-| A ring partition with header entries and no data slots is accepted by the registers | The ingress then advertises 0 data credits for that class, which a controller reads as infinite, so the first TLP with data of that class overruns the ring. Seen when a test wrote such a partition by mistake. Whether the registers or the ingress should refuse it is not decided. |
+| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The core clock is not shown to meet 533 MHz in the full top, and the full-size run took 96 minutes | The last full-size run, on the sources before this landing, missed by 966.2 ps through the grant loop (the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop` and the ID-based ordering tables of all four ingress stores, 72 cells), by 300.0 ps from the deframer's stage-0 parse into the tracker hosts, by about 305 ps through the egress class pick into its queue counters and by 123.9 ps from `host_link_up`. The RTL now cuts each of these paths: the arbiter's pop leaves from a register and its decision reads first-stage registers, the tracker operations leave the deframer from stage-1 registers, the egress pick reads its ordering state and dead flags from flops, and `host_link_up` and `host_hot_reset` are registered at the port. The full top has not been synthesized on these sources. In the unit runs `lbn_tlp_store_core` misses by 105.6 ps from `rd_pop` to its eligibility outputs and `lbn_egress` by 460.7 ps from `dfr_eg_data_class` into `data_used_q`. Both start at ports that the full top drives from registers (the arbiter's pop register and the deframer's output register) and carry the 560 ps input budget in the unit run. The egress keeps only 16.9 ps between registers, and the tracker's path from the arbiter's discard register (-149.6 ps before) was not measured. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
