@@ -482,15 +482,20 @@ module lbn_regs
       acc_strb[0] && (hs_rg_state[dec_host_idx] != HostStateUp);
   // a ring partition keeps at least one header entry and a nonzero multiple of four data slots
   logic                ring_word;
-  logic [ApbDataW-1:0] ring_merged;
+  logic [RingHdrW-1:0] ring_hdr_merged;
+  logic [ RingSlotW:0] ring_data_merged;
   logic                ring_refused;
 
   assign ring_word = dec_host && host_word_hit && (host_word_idx >= 5'(HwIngRing)) &&
       (host_word_idx < 5'(HwEgrRing + NumClasses));
-  assign ring_merged = (host_words_q[dec_host_idx][host_word_idx] & ~byte_mask) |
-      (acc_wdata & byte_mask);
-  assign ring_refused = acc_write && ring_word && ((ring_merged[RingHdrW-1:0] == '0) ||
-      (ring_merged[16+RingSlotW:18] == '0) || (ring_merged[17:16] != '0));
+  assign ring_hdr_merged =
+      (host_words_q[dec_host_idx][host_word_idx][RingHdrW-1:0] & ~byte_mask[RingHdrW-1:0]) |
+      (acc_wdata[RingHdrW-1:0] & byte_mask[RingHdrW-1:0]);
+  assign ring_data_merged =
+      (host_words_q[dec_host_idx][host_word_idx][16+RingSlotW:16] & ~byte_mask[16+RingSlotW:16]) |
+      (acc_wdata[16+RingSlotW:16] & byte_mask[16+RingSlotW:16]);
+  assign ring_refused = acc_write && ring_word && ((ring_hdr_merged == '0) ||
+      (ring_data_merged[RingSlotW:2] == '0) || (ring_data_merged[1:0] != '0));
 
   assign acc_err = !hit || (acc_write && read_only) || quiesce_refused || ring_refused;
 
