@@ -950,6 +950,11 @@ the previous landing.
        its DATA field was cut off, the ingress advertised 0 Cpl data credits,
        which the controller reads as infinite, and the first CplD overran the
        empty ring (``a_write_space``).
+   * - ``credit_popped_held``, ``credit_ring_refused``
+     - not run. They were written with the held link-down and ring check
+       changes, and their top-level build did not finish in the time of the
+       change, so neither their failure on the sources before it nor their
+       pass after it has been seen.
 
 Far-host loss tests
 -------------------
