@@ -765,7 +765,8 @@ listed below. The change was fixed as stated before its RTL was written.
        exactly the ring when its first TLP enters. Advertising the ring less
        the held TLPs was rejected, because they can hold a whole class and an
        initial credit of 0 means infinite.
-     - top-level ``credit_popped_held``
+     - ``lbn_ingress_tb`` (link-ups with popped TLPs held), top-level
+       ``credit_popped_held`` (not run)
    * - K2
      - ING_RING_NP is written with 16 headers and 0 slots. The ingress
        advertises 0 NP data credits, which the controller reads as infinite,
@@ -776,7 +777,8 @@ listed below. The change was fixed as stated before its RTL was written.
      - A ring write whose merged value has HDR 0 or DATA below 4 is answered
        with PSLVERR and leaves the register unchanged, on the ingress and the
        egress rings.
-     - ``lbn_regs_tb`` (ring cases), top-level ``credit_ring_refused``
+     - ``lbn_regs_tb`` ring cases (pass), top-level ``credit_ring_refused``
+       (not run)
    * - K3
      - EGR_RING_P is written with 64 headers and 258 slots. The egress store
        rounds the ring down to 256 slots while the credit manager advertises
@@ -784,7 +786,8 @@ listed below. The change was fixed as stated before its RTL was written.
        one.
      - medium
      - A ring write whose DATA is not a multiple of 4 is refused as well.
-     - ``lbn_regs_tb`` (ring cases), top-level ``credit_ring_refused``
+     - ``lbn_regs_tb`` ring cases (pass), top-level ``credit_ring_refused``
+       (not run)
    * - K4
      - With MAX_PAYLOAD at 512 bytes, a P ring of 16 data slots is accepted.
        A 512-byte write can never be sent into it, and every TLP of the host
@@ -812,8 +815,8 @@ listed below. The change was fixed as stated before its RTL was written.
        the report, which the TLP store section now states, and the ingress
        checker asserts that no release is reported in the cycle after the
        hold ends (``a_hold_last_release``).
-     - ``lbn_ingress_tb``, ``lbn_ingress_flush_tb``, top-level
-       ``credit_popped_held``
+     - ``lbn_ingress_tb`` and ``lbn_ingress_flush_tb`` with the checker
+       bound (pass), top-level ``credit_popped_held`` (not run)
    * - K7
      - The rule text said the wait happens only when the die-to-die link
        holds a popped TLP. A host link-down shorter than the packer's drain

@@ -423,7 +423,10 @@ for quiesce, close the port, and reset the port or the whole unit in
 mid-traffic. At the end of every phase all credits must be back. A quiesce
 re-initialization with a new partition is applied in mid-traffic and must leave
 the initial credits and the store partition alone, and the new partition must
-appear at the next link-up. A far host loss flushes the port while TLPs are
+appear at the next link-up. In two phases the host's link goes down and up
+while TLPs popped before it are still to be released. The initial credits must
+be those of the whole partition, the port must not be ready while any of those
+TLPs is left, and no credit of theirs may come back. A far host loss flushes the port while TLPs are
 queued, at least once with a P, an NP and a Cpl at the ring heads together and
 once with a popped TLP still to be released. The popped TLPs are read and
 released after the flush, the store must then be empty, and no flushed TLP may

@@ -337,6 +337,9 @@ module lbn_ingress_harness
   int           link_resets_writing = 0;
   int           link_resets_popped_open = 0;
   bit           hold_headers = 0;
+  tlp_c         held_old         [      $];
+  int           held_link_ups = 0;
+  int           held_ready_checks = 0;
   int           data_checks;
   int           ready_low_checks;
   longint       last_progress;
@@ -845,6 +848,63 @@ module lbn_ingress_harness
     last_progress = cycle;
   endtask
 
+  // host down and up while popped tlps are still to be released: the controller gets the whole
+  // ring, the port stays closed until they have left the store and their credits stay out
+  task automatic host_reset_held();
+    tlp_c         kept      [NumClasses][$];
+    int           kept_next [NumClasses];
+    read_expect_t kept_reads[$];
+    hs_ctrl.ing_accept <= 1'b0;
+    port_idle();
+    flush_open();
+    for (int c = 0; c < NumClasses; c++) begin
+      kept[c] = popped[c];
+      kept_next[c] = read_next[c];
+    end
+    kept_reads = reads;
+    models_reset();
+    for (int c = 0; c < NumClasses; c++) begin
+      popped[c] = kept[c];
+      read_next[c] = kept_next[c];
+      foreach (kept[c][i]) held_old.push_back(kept[c][i]);
+    end
+    reads = kept_reads;
+    hs_ctrl.ing_flush <= 1'b1;
+    host_link_up      <= 1'b0;
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    drive_tracker();
+    arbiter_step(0);
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    drive_tracker();
+    sample_init();
+    if (popped[0].size() + popped[1].size() + popped[2].size() != 0) held_link_ups++;
+    arbiter_step(0);
+    hs_ctrl.ing_accept <= 1'b1;
+    last_progress = cycle;
+  endtask
+
+  // the port stays closed while a tlp popped before the last link-down is in the store
+  task automatic held_step();
+    tlp_c left[$];
+    foreach (held_old[i]) begin
+      bit found;
+      found = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        foreach (popped[c][j]) if (popped[c][j] == held_old[i]) found = 1;
+      end
+      if (found) left.push_back(held_old[i]);
+    end
+    held_old = left;
+    if (held_old.size() != 0) begin
+      held_ready_checks++;
+      if (host_ing_hdr_ready) fail("port ready while TLPs popped before the link-down remain");
+    end
+  endtask
+
   // quiesce re-initialization with a new partition: the port keeps its credits and the store
   // keeps its rings until the next link-up
   task automatic quiesce_reinit();
@@ -1109,7 +1169,10 @@ module lbn_ingress_harness
     // the promise rule against the real occupancy
     if (promised + trk_used > TrkTotal) fail("NP credits promised beyond free tracker entries");
     if (promised + cpl_used > CplHdrTotal) fail("NP credits promised beyond egress Cpl headers");
-    if (promised > int'(st_ing_free_hdr[CLASS_NP])) fail("NP credits promised beyond the NP ring");
+    // after a link-up with popped tlps held the promise is the whole ring, which is free again
+    // before the port opens
+    if (held_old.size() == 0 && promised > int'(st_ing_free_hdr[CLASS_NP]))
+      fail("NP credits promised beyond the NP ring");
     if (promised == TrkTotal - trk_used || promised == CplHdrTotal - cpl_used) promise_limited++;
 
     if (ing_trk_alloc_valid) begin
@@ -1524,8 +1587,10 @@ module lbn_ingress_harness
       bit accept_off;
       bit flushed;
       bit up_flushed;
+      bit held_reset;
       flushed = 0;
       up_flushed = 0;
+      held_reset = 0;
       pop_percent = (phase % 3 == 1) ? 15 : 60;
       incomplete_pct = (phase % 2 == 0) ? 60 : 0;
       discontinue_pct = 6;
@@ -1543,6 +1608,7 @@ module lbn_ingress_harness
         if (accept_off && n % 700 > 552 && (host_ing_hdr_ready || host_ing_data_ready)) begin
           fail("port ready while ingress accept is low");
         end
+        held_step();
         tracker_step();
         event_step();
         credit_step(stop);
@@ -1569,6 +1635,14 @@ module lbn_ingress_harness
             ((rd_head_valid == '1) || n == PHASE_CYCLES / 2 + 1000)) begin
           far_flush_link_up();
           up_flushed = 1;
+          stop_prev = 0;
+        end
+        if ((phase % 6 == 5) && !held_reset && n >= PHASE_CYCLES / 4 &&
+            ((popped[0].size() + popped[1].size() + popped[2].size() > 1) ||
+             n == PHASE_CYCLES / 4 + 1000)) begin
+          host_reset_held();
+          held_reset = 1;
+          host_resets++;
           stop_prev = 0;
         end
         if (abrupt && n == PHASE_CYCLES / 2) begin
@@ -1630,6 +1704,8 @@ module lbn_ingress_harness
       fail("credit hold or reset ready never checked");
     if (link_resets == 0 || link_resets_writing == 0)
       fail("no link reset met an open TLP still written at the port");
+    if (held_link_ups == 0 || held_ready_checks == 0)
+      fail("no link-up met TLPs popped before the link-down");
     if (discontinued < 20 || open_pops < 50 || open_nullified < 5)
       fail("too few discontinued TLPs or TLPs popped before their end");
     $display("%s: outcomes accept %0d malformed %0d unsupported %0d firewall %0d", NAME,
@@ -1646,6 +1722,8 @@ module lbn_ingress_harness
              up_flushes, up_flush_lost);
     $display("%s: %0d discontinued, %0d popped before their end, %0d of them nullified", NAME,
              discontinued, open_pops, open_nullified);
+    $display("%s: %0d link-ups with popped tlps held, port closed for %0d cycles", NAME,
+             held_link_ups, held_ready_checks);
     $display("%s: %0d link resets, %0d with an open TLP at the port, %0d with it popped", NAME,
              link_resets, link_resets_writing, link_resets_popped_open);
     done = 1'b1;
