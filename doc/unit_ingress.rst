@@ -153,7 +153,8 @@ given the credits of that whole partition. The port then stays closed
 reloading its credit state as while the link is down, up to and including the
 cycle in which the store is first seen empty. The releases of those TLPs are
 therefore not returned, and the controller's credits equal the free space of
-the store when its first TLP can enter. ``cfg_ring`` is taken at a later
+the store when its first TLP can enter. The NP promise count is reloaded as
+well, so during the wait it can exceed the free NP header entries. ``cfg_ring`` is taken at a later
 link-down, never while ``host_link_up`` is high. The wait is normally hidden,
 because ``hs_ctrl.ing_accept`` stays low until the host-up exchange with the
 far die is done, and a link reset ends it because ``flush_all`` empties the
