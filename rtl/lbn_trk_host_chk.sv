@@ -25,6 +25,7 @@ module lbn_trk_host_chk
     input logic                            cut_d,
     input logic                            rec_split_q,
     input logic                            cur_pending,
+    input logic                            cpl_id_ok,
     input logic                            ca_push,
     input logic                            ca_wr_ready,
     input logic                            discard_valid,
@@ -149,6 +150,11 @@ module lbn_trk_host_chk
   a_no_late_delivery :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
       p1_valid_q && (p1_op_q == OP_LOOKUP) && rsp_match_d |-> !ended_q[p1_idx_q] && !cur_pending);
+
+  // a completion looked up in the cycle the scan decides the timeout of its entry
+  c_cpl_at_timeout :
+  cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      p1_valid_q && (p1_op_q == OP_LOOKUP) && cpl_id_ok && !pending_q[p1_idx_q] && cur_pending);
 
   a_abort_queue_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ca_push |-> ca_wr_ready);
