@@ -65,6 +65,13 @@ module lbn_tb_flit_mon
   int split_starts = 0;
   time replay_start_time = 0;
 
+  // tlps of fresh flits that continue into the next flit, by class and header size
+  int boundary_tlps[NumClasses][2] = '{default: 0};
+  bit open_known[NumHosts] = '{default: 0};
+  int open_seq[NumHosts];
+  int open_class[NumHosts];
+  int open_4dw[NumHosts];
+
   // cut-through segments of fresh flits
   int cont_segments = 0;
   int nullify_markers = 0;
@@ -109,6 +116,7 @@ module lbn_tb_flit_mon
     in_replay = 0;
     last_nak_id = -1;
     foreach (seq_state_known[i]) seq_state_known[i] = 0;
+    foreach (open_known[h]) open_known[h] = 0;
   endfunction
 
   function automatic void mark();
@@ -136,6 +144,8 @@ module lbn_tb_flit_mon
                                          input bit replayed);
     int remaining = seq_state_known[seq] ? seq_state[seq] : 0;
     bit cont_seen = 0;
+    int last_host = -1;
+    bit last_first = 0;
     for (int slot = 1; slot < 16; slot++) begin
       logic [31:0] prefix;
       if (remaining > 0) begin
@@ -158,11 +168,35 @@ module lbn_tb_flit_mon
             open_first_segments++;
         end
         if (prefix[17] && !prefix[19]) cont_seen = 1;
+        if (!replayed) boundary_segment(prefix, seq);
+        last_host  = int'(prefix[3:2]);
+        last_first = !prefix[17];
       end
+    end
+    // the last segment runs past slot 15
+    if (!replayed && remaining > 0 && last_first && open_known[last_host]) begin
+      boundary_tlps[open_class[last_host]][open_4dw[last_host]]++;
+      open_known[last_host] = 0;
     end
     seq_state[(seq+1)%1024] = remaining;
     seq_state_known[(seq+1)%1024] = 1;
     if (cont_seen && !replayed) ->flit_cont;
+  endfunction
+
+  // a first segment opens the tlp of its host, a continuation in a later flit crosses the boundary
+  function automatic void boundary_segment(input logic [31:0] prefix, input int seq);
+    int host = int'(prefix[3:2]);
+    if (!prefix[17]) begin
+      open_known[host] = 1;
+      open_seq[host]   = seq;
+      open_class[host] = int'(prefix[5:4]);
+      open_4dw[host]   = int'(prefix[6]);
+    end else if (prefix[19]) begin
+      open_known[host] = 0;
+    end else if (open_known[host] && open_seq[host] != seq) begin
+      boundary_tlps[open_class[host]][open_4dw[host]]++;
+      open_known[host] = 0;
+    end
   endfunction
 
   // slots after the prefix slot, a prefix without segment fields carries its whole length

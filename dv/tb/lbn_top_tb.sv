@@ -1115,6 +1115,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_edge.svh"
 `include "lbn_top_tests_audit.svh"
 `include "lbn_top_tests_farnp.svh"
+`include "lbn_top_tb_cover.svh"
 
   initial begin
     sb = get_sb();
