@@ -16,8 +16,10 @@ for tool in verilator verilator_coverage; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool not found"; exit 1; }
 done
 
-# old data must not leak into the merge
-rm -rf "$out/dat" "$out/logs" "$out/lists"
+# old data must not leak into the merge, unless the runs are split on purpose
+if [ "${COVER_KEEP:-0}" != 1 ]; then
+  rm -rf "$out/dat" "$out/logs" "$out/lists"
+fi
 mkdir -p "$out/dat" "$out/logs" "$out/lists"
 
 compile() {
@@ -49,14 +51,20 @@ expand() {
 
 is_known() { [ -f "$known" ] && grep -qE "^$1( |$)" "$known"; }
 
-# the unit testbenches, and the top-level cases of make test with COVER_TOP=1
+# the unit testbenches, and the top-level cases of the coverage list or of make test
 cases=()
 for f in dv/unit/*_tb.f; do
   [ -e "$f" ] || continue
   n=$(basename "$f" .f)
   cases+=("$n|$f|$n|")
 done
-if [ "${COVER_TOP:-0}" = 1 ]; then
+case ${COVER_TOP:-0} in
+  0) top_lists=() ;;
+  1) top_lists=(dv/coverage/top_tests.txt) ;;
+  all) top_lists=(dv/tests/cases/top_tests*.txt) ;;
+  *) echo "coverage: COVER_TOP must be 0, 1 or all"; exit 1 ;;
+esac
+if [ ${#top_lists[@]} -gt 0 ]; then
   while read -r t seed rest; do
     [ -z "${t:-}" ] || [ "${t:0:1}" = "#" ] && continue
     tb=lbn_top_tb
@@ -67,7 +75,7 @@ if [ "${COVER_TOP:-0}" = 1 ]; then
       rest=${BASH_REMATCH[2]}
     fi
     cases+=("$label|dv/tb/lbn_top_tb.f|$tb|+test=$t +seed=$seed $rest")
-  done < <(cat dv/tests/cases/top_tests*.txt)
+  done < <(cat "${top_lists[@]}")
 fi
 
 selected=()
