@@ -2198,32 +2198,33 @@ counts the TLPs that follow a DRAINED under the stimulus described above.
 Coverage
 --------
 
-``make coverage`` measures the line and branch coverage of the design with
-Verilator's own coverage. ``dv/coverage/run.sh`` builds every unit testbench
-with ``--coverage-line`` and ``--coverage-user`` added to the options of the
-test runner, runs each once with the runner's plusargs
+``make coverage`` measures the line and branch coverage of the design and the
+cover points of the test plan with Verilator's own coverage.
+``dv/coverage/run.sh`` builds every unit testbench, and with ``COVER_TOP`` the
+top-level testbench in the default build and in the option builds its list
+names, with ``--coverage-line`` and ``--coverage-user`` added to the options of
+the test runner. It runs each case once with the runner's plusargs
 (``+verilator+rand+reset+2 +verilator+seed+7``) and hands the data to
-``dv/coverage/report.sh``. That script merges the data with
-``verilator_coverage --write``, takes the summary of ``verilator_coverage``
-for each design file, and prints the points hit and the total per file and
-for the design. The goal is 90% of the line and branch points of the design,
-with a written reason for every exclusion, and every cover point of the test
-plan hit.
+``dv/coverage/report.sh``, which merges the data of all runs, unit and
+top-level together, with ``verilator_coverage --write``.
 
-A line point is a block of statements and a branch point is one arm of an
-``if``, a ``case`` or a conditional operator, as Verilator counts them. The
-design files are ``rtl/*.sv`` without the checker modules (``rtl/*_chk.sv``).
-Points in the checkers, the testbenches and the RAM macro models are measured
-but left out of the figures. Code that a build define removes has no point in
-a build without it, and every unit testbench builds the default options
-(``lbn_ram_macro_tb`` also defines ``LBN_RAM_MACROS``).
+The goal is 90% of the line and branch points of every design file on its
+own, with a written reason for every exclusion, and a nonzero count on every
+cover point. The design files are ``rtl/*.sv`` without the bound checkers
+(``rtl/*_chk.sv``). A line point is a block of statements and a branch point is
+one arm of an ``if``, a ``case`` or a conditional operator, as Verilator counts
+them. Points in the checkers, the testbenches and the RAM macro models are
+measured but left out of the figures. Code that a build define removes, or a
+generate branch that an option turns off, has points only in a build that
+keeps it, so the option builds of ``rtl/lbn_d2d_*.f`` run with coverage
+measure the code that only they reach (``lbn_ram_macro_tb`` defines
+``LBN_RAM_MACROS`` for the macro wrappers).
 
 Verilator keys every point by the instance path of its run and by the
 parameter set of its module. The report drops both from the key before the
-merge, so a source point counts once and is hit when any run and any
-parameter set reached it. A file that several unit testbenches compile gets
-the union of their runs. This matters because a unit testbench exercises its
-own unit, and a FIFO or RAM inside it only as far as that unit uses it.
+merge, so a source point counts once and is hit when any run, instance or
+parameter set reached it. A cover point written once and instantiated per die,
+host or class is therefore one point with the sum of its counts.
 
 .. list-table:: Coverage settings
    :header-rows: 1
@@ -2240,39 +2241,126 @@ own unit, and a FIFO or RAM inside it only as far as that unit uses it.
        slow the simulation
    * - ``COVER_TOP``
      - 0
-     - 1 adds the top-level tests and option builds of ``make test``
+     - 1 adds the top-level tests of ``dv/coverage/top_tests.txt``, ``all``
+       those of ``make test``
+   * - ``COVER_KEEP``
+     - 0
+     - 1 keeps the data of earlier runs in ``build/coverage/dat``, so that the
+       unit and top-level cases can be run in parts and reported together
+
+``dv/coverage/top_tests.txt`` holds the top-level tests chosen to reach the
+cover points and the option-only code, in the format of the runner's lists.
+The full top-level list is not run with coverage because a coverage build of
+the top-level testbench takes 15 to 25 minutes and about 2 GB, and the long
+tests run slower under the counters.
 
 The target fails when a tool is missing, a build or a run fails, a run that
-passed writes no data, a line of the exclusion table has no range or reason,
-or ``verilator_coverage`` cannot merge the data or gives no summary for a
-file. A listed known failure of a top-level test does
-not fail it, and its data is kept if the run wrote any. When every step ran,
-the target still exits with status 2 and names the part that is missed if the
-goal is not met. Each design file that no run compiled is named as not
-measured, and its points are unknown, so the goal is not met while any is
-left. It is not part of CI.
+passed writes no data, or ``verilator_coverage`` cannot merge the data. The
+report fails on a data line that is neither the header nor a point with a
+file and a line, on a line of the ``verilator_coverage`` summary it does not
+recognize, and on a line of the exclusion table without a file, a range and a
+reason. A listed known failure of a top-level test does not fail the target,
+and its data is kept if the run wrote any. When every step ran, the target
+still exits with status 2 if any design file is below 90%, has no point, or
+was compiled by no run that wrote data, or if any cover point has a count of
+zero. It is not part of CI.
+
+``dv/coverage/exclusions.txt`` lists every exclusion with its reason, as a
+line range or as a whole file. A whole file may only be excluded while it has
+no point, so that the report fails once code that Verilator counts appears in
+it. The table holds the body of ``fold_matrix`` in ``lbn_crc32``, which only
+sets two localparams and so runs at elaboration, the three packages, in which
+Verilator places no point (their functions are therefore not measured), and
+``lbn_tlp_store.sv``, which holds only the instance of
+``lbn_tlp_store_core``.
 
 The annotated sources are written to ``build/coverage/annotated`` (a line that
-starts with ``%`` holds a point never reached), and the merged design data to
-``build/coverage/merged/rtl.dat``. ``dv/coverage/report.sh <folder>`` repeats
-the report on the data of an earlier run in ``<folder>/dat``.
-``dv/coverage/exclusions.txt`` lists every excluded line range with its
-reason. It holds one range, the body of
-``fold_matrix`` in ``lbn_crc32``, which only sets two localparams and so runs
-at elaboration and never in simulation.
+starts with ``%`` holds a point never reached), the merged design data to
+``build/coverage/merged/rtl.dat`` and the cover points with their counts to
+``build/coverage/merged/covers.txt``. ``dv/coverage/report.sh <folder>``
+repeats the report on the data in ``<folder>/dat``.
 
-There is no cover point in the project yet. ``cover property`` appears in no
-file of ``rtl/`` or ``dv/`` (the ``cover`` statements of the tracker proof
-harness are read by SymbiYosys only), so the cover-point part of the goal is
-not met and the report says so.
+Cover points
+~~~~~~~~~~~~
+
+Every cover point is a named ``cover property``. Verilator writes each one to
+the coverage data with its file, line, hierarchy and label, and the report
+lists it by label with its count, the file and line, and the runs that reached
+it. The points of the corner cases that need both dies or the lane monitor are
+written in the top-level testbench (``dv/tb/lbn_top_tb_cover.svh``) on the
+internal signals of each die, and are reached only by top-level tests.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_nak_mid_replay``
+     - the link transmitter takes a new NAK while a replay is active
+   * - ``c_seq_wrap_full``
+     - 64 flits unacknowledged, the window spanning the sequence wrap
+   * - ``c_cpl_at_timeout``
+     - (tracker checker) a completion for an entry looked up in the cycle the
+       scan decides that entry's timeout
+   * - ``c_hot_reset_replay``
+     - a TLP of a host leaves the replay buffer again while that host is in
+       hot reset (lane monitor)
+   * - ``c_split_crc``
+     - a flit with a CRC error arrives while the deframer holds a segment that
+       continues from the flit before it
+   * - ``c_lane_swap_replay``
+     - the transmit map takes the spare lane while a replay is active
+   * - ``c_boundary_p_3dw`` to ``c_boundary_cpl_4dw``
+     - a fresh TLP of each class (P, NP, Cpl) and header size (3 DW, 4 DW)
+       continues into the next flit, in its first segment or in a
+       continuation (lane monitor)
+   * - ``c_ingress_malformed``, ``c_ingress_poisoned``,
+       ``c_ingress_firewall``, ``c_ingress_unsupported``
+     - an ingress error event of each kind
+   * - ``c_host_down_up`` to ``c_host_quiesce_far_drain``
+     - the transitions of the host state manager: DOWN to UP, UP to
+       quiesce notify, UP to quiesce drain (far request), notify to drain,
+       drain to hold, hold to drain (another round), hold to finish, finish to
+       UP, UP to DOWN, UP to far drain, far drain to far ack, far drain to
+       DOWN, far ack to DOWN, and from any quiesce state to DOWN and to far
+       drain
+   * - ``c_pass_ro_cpl``
+     - a completion leaves its queue ahead of an earlier posted request by
+       relaxed ordering
+   * - ``c_pass_ido_np``, ``c_pass_ido_cpl``
+     - a non-posted request or a completion leaves ahead of an earlier posted
+       request by ID-based ordering
+   * - ``c_partition_change``
+     - a host's reinit pulse applies a ring partition that differs from the
+       one in use
+   * - ``c_spare_swap``, ``c_degrade_x8``
+     - the receive map takes the spare lane, or drops to x8
+   * - ``c_mgmt_retry``, ``c_mgmt_retry_answered``
+     - a management request is sent again after its retry timer, and a
+       response matches a request that was retried
+   * - ``c_cpl_timeout_10us``, ``c_cpl_timeout_64ms``
+     - a completion timeout decided with CPL_TIMEOUT at 11 (10 us) and at
+       66667 (64 ms)
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` on the unit testbenches
-with ``JOBS=2 VJOBS=2``. The 15 builds took 2,027 s of wall time on the shared
-machine, and the 15 runs 490 s. Every run passed. The top-level tests and the
-option builds were not run with coverage, so ``lbn_d2d`` has no figure.
+The measurement could not be completed on the shared 8-core machine (load
+average 30 to 48, memory full). The coverage build of the top-level testbench
+was stopped three times by the kernel's out-of-memory killer during
+verilation, and a fourth build could not finish in the time left, so no
+top-level test and no option build has run with coverage. The unit
+testbenches that were built ran on their own with the runner's plusargs:
+``lbn_arbiter_tb``, ``lbn_cpl_tracker_tb``, ``lbn_crc32_tb``,
+``lbn_credit_mgr_tb``, ``lbn_flit_packer_tb``, ``lbn_host_state_tb``,
+``lbn_ingress_flush_tb``, ``lbn_ingress_tb``, ``lbn_link_tx_tb`` and
+``lbn_phy_tb`` passed, and ``lbn_cpl_tracker_deadline_tb`` failed as listed in
+the known failures and wrote no data. ``lbn_ram_macro_tb``, ``lbn_regs_tb``,
+``lbn_rx_tb``, ``lbn_tlp_store_tb`` and ``lbn_wrappers_tb`` were not built.
+The figures below were taken with ``dv/coverage/report.sh`` on the data of
+those ten runs. The report ends with status 2, because files are not measured,
+``lbn_ram_1r1w.sv`` is below 90% without the RAM testbenches, and there is no
+cover point in the data.
 
 .. list-table:: Line and branch coverage of the design files (``make coverage``)
    :header-rows: 1
@@ -2281,180 +2369,255 @@ option builds were not run with coverage, so ``lbn_d2d`` has no figure.
      - Line points hit
      - Branch points hit
      - Lines and branches
+     - Testbenches
    * - ``lbn_arbiter.sv``
-     - 63 of 63
-     - 83 of 84
-     - 99.3%
+     - 68 of 68
+     - 87 of 88
+     - 99.4%
+     - lbn_arbiter_tb
    * - ``lbn_cpl_tracker.sv``
      - 9 of 9
      - 8 of 8
      - 100.0%
+     - lbn_cpl_tracker_tb
    * - ``lbn_crc32.sv``
      - 6 of 6
      - 10 of 10
      - 100.0%
+     - lbn_crc32_tb, lbn_link_tx_tb, lbn_phy_tb
    * - ``lbn_credit_mgr.sv``
      - 51 of 52
      - 60 of 62
      - 97.4%
+     - lbn_arbiter_tb, lbn_credit_mgr_tb
    * - ``lbn_d2d.sv``
      - not measured
      - not measured
-     - no unit testbench
+     - not measured
+     - none
    * - ``lbn_deframer.sv``
-     - 69 of 70
-     - 79 of 80
-     - 98.7%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_egress.sv``
-     - 72 of 73
-     - 58 of 58
-     - 99.2%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_egress_track.sv``
-     - 15 of 15
-     - 20 of 20
-     - 100.0%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_firewall.sv``
      - 5 of 5
      - 10 of 10
      - 100.0%
+     - lbn_ingress_flush_tb, lbn_ingress_tb
    * - ``lbn_flit_fifo.sv``
-     - 12 of 12
+     - 11 of 12
      - 20 of 20
-     - 100.0%
+     - 96.9%
+     - lbn_link_tx_tb, lbn_phy_tb
    * - ``lbn_flit_packer.sv``
      - 77 of 77
      - 84 of 86
      - 98.8%
+     - lbn_flit_packer_tb
    * - ``lbn_host_state.sv``
-     - 106 of 107
-     - 94 of 96
-     - 98.5%
+     - 110 of 111
+     - 100 of 102
+     - 98.6%
+     - lbn_host_state_tb
    * - ``lbn_ingress.sv``
-     - 74 of 74
-     - 96 of 110
-     - 92.4%
+     - 83 of 83
+     - 106 of 120
+     - 93.1%
+     - lbn_ingress_flush_tb, lbn_ingress_tb
    * - ``lbn_lane_align.sv``
      - 14 of 16
      - 8 of 8
      - 91.7%
+     - lbn_phy_tb
    * - ``lbn_lane_map.sv``
      - 11 of 11
      - 10 of 10
      - 100.0%
+     - lbn_phy_tb
    * - ``lbn_link_rx.sv``
      - 26 of 26
      - 26 of 26
      - 100.0%
+     - lbn_link_tx_tb
    * - ``lbn_link_tx.sv``
-     - 36 of 36
-     - 80 of 80
+     - 40 of 40
+     - 84 of 84
      - 100.0%
+     - lbn_link_tx_tb
    * - ``lbn_mgmt.sv``
-     - 28 of 32
-     - 32 of 38
-     - 85.7%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_order_queue.sv``
      - 33 of 33
      - 54 of 54
      - 100.0%
+     - lbn_ingress_tb
    * - ``lbn_phy_pkg.sv``
-     - none
-     - none
      - no point
+     - no point
+     - excluded
+     - not counted
    * - ``lbn_phy_rx.sv``
      - 69 of 72
      - 84 of 84
      - 98.1%
+     - lbn_phy_tb
    * - ``lbn_phy_rx_watch.sv``
      - 17 of 17
      - 12 of 12
      - 100.0%
+     - lbn_phy_tb
    * - ``lbn_phy_tx.sv``
      - 26 of 30
      - 40 of 40
      - 94.3%
+     - lbn_phy_tb
    * - ``lbn_pkg.sv``
-     - none
-     - none
      - no point
+     - no point
+     - excluded
+     - not counted
    * - ``lbn_ram_1r1w.sv``
-     - 5 of 5
+     - 3 of 3
+     - 5 of 6
+     - 88.9%
+     - lbn_cpl_tracker_tb, lbn_ingress_tb
+   * - ``lbn_ram_1rw.sv``
+     - 2 of 2
+     - 4 of 4
+     - 100.0%
+     - lbn_link_tx_tb
+   * - ``lbn_ram_fifo.sv``
+     - 4 of 4
      - 12 of 12
      - 100.0%
-   * - ``lbn_ram_1rw.sv``
-     - 4 of 4
-     - 10 of 10
-     - 100.0%
+     - lbn_cpl_tracker_tb
    * - ``lbn_regs.sv``
-     - 73 of 74
-     - 61 of 62
-     - 98.5%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_regs_events.sv``
-     - 20 of 20
-     - 22 of 22
-     - 100.0%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_replay_buf.sv``
      - 0 of 0
      - 2 of 2
      - 100.0%
+     - lbn_link_tx_tb
    * - ``lbn_rst_sync.sv``
      - 1 of 1
      - 2 of 2
      - 100.0%
+     - lbn_phy_tb
    * - ``lbn_sync_bit.sv``
      - 1 of 1
      - 2 of 2
      - 100.0%
+     - lbn_link_tx_tb, lbn_phy_tb
    * - ``lbn_sync_fifo.sv``
      - 8 of 8
      - 16 of 16
      - 100.0%
+     - lbn_cpl_tracker_tb, lbn_flit_packer_tb, lbn_ingress_flush_tb, lbn_ingress_tb, lbn_link_tx_tb
    * - ``lbn_sync_handshake.sv``
-     - 7 of 7
-     - 10 of 10
-     - 100.0%
+     - not measured
+     - not measured
+     - not measured
+     - none
    * - ``lbn_tlp_store.sv``
-     - none
-     - none
      - no point
+     - no point
+     - excluded
+     - not counted
    * - ``lbn_tlp_store_core.sv``
      - 33 of 33
-     - 42 of 42
-     - 100.0%
+     - 43 of 44
+     - 98.7%
+     - lbn_ingress_tb
    * - ``lbn_train_ctrl.sv``
      - 34 of 34
-     - 30 of 32
-     - 97.0%
+     - 31 of 34
+     - 95.6%
+     - lbn_phy_tb
    * - ``lbn_trk_free_list.sv``
      - 6 of 6
      - 14 of 14
      - 100.0%
+     - lbn_cpl_tracker_tb
    * - ``lbn_trk_host.sv``
      - 81 of 81
-     - 101 of 104
-     - 98.4%
+     - 102 of 106
+     - 97.9%
+     - lbn_cpl_tracker_tb
    * - ``lbn_trk_pkg.sv``
      - none
      - none
-     - no point
-   * - design, 2,384 of 2,436 points
-     - 1,092 of 1,110
-     - 1,292 of 1,326
-     - 97.9%
+     - excluded, no point
+     -
 
-The design reaches 97.9% of its line and branch points over the files that
-were measured, above the 90% goal, but the goal is not met as a whole. The
-points of ``lbn_d2d.sv``, which no unit testbench compiles, are unknown until
-the top-level tests run with coverage (``COVER_TOP=1``), and there are no
-cover points. The files below 95% are ``lbn_mgmt.sv`` (85.7%),
-``lbn_lane_align.sv`` (91.7%), ``lbn_ingress.sv`` (92.4%) and
-``lbn_phy_tx.sv`` (94.3%). ``lbn_pkg.sv``, ``lbn_phy_pkg.sv``,
-``lbn_trk_pkg.sv`` and ``lbn_tlp_store.sv`` get no point from Verilator.
+The measured files reach 1,865 of 1,907 line and branch points (97.8%).
+``lbn_ingress.sv`` has 93.1% and ``lbn_phy_tx.sv`` 94.3%, and
+``lbn_firewall.sv`` gets its points only from ``lbn_ingress_tb``, because
+``lbn_ingress_flush_tb`` builds the ingress without the firewall.
 
-Counted by Verilator's own keys, one point per testbench and parameter set,
-the same data gives 5,132 of 5,528 points (92.8%). Note that Verilator can
-count a function body lower than its calls. The body of ``train_word`` in
-``lbn_phy_tx`` shows no hit, although its call in the training loop was
-counted 3,314,694 times, so some of the points shown as missed are counting
-artefacts. They are not excluded, because the arms actually taken cannot be
-read from the data.
+No cover point has a count yet. The cover points of the testbench are reached
+only by top-level tests, and ``c_cpl_at_timeout`` was added to the tracker
+checker after the tracker testbenches had been built. The tests expected to
+reach each point are listed below. None of them has been run with coverage.
+
+.. list-table:: Cover points and the tests expected to reach them
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - ``c_nak_mid_replay``
+     - ``nak_mid_replay``
+   * - ``c_seq_wrap_full``
+     - ``seq_wrap_full``
+   * - ``c_cpl_at_timeout``
+     - ``cpl_timeout_race``, ``lbn_cpl_tracker_tb``
+   * - ``c_hot_reset_replay``
+     - ``hot_reset_replay``
+   * - ``c_split_crc``
+     - ``split_crc``
+   * - ``c_lane_swap_replay``
+     - ``lane_swap_replay``
+   * - ``c_boundary_*``
+     - ``traffic_random``, ``split_crc``
+   * - ``c_ingress_*``
+     - ``ingress_errors``, ``firewall``
+   * - ``c_host_*``
+     - ``hot_reset``, ``reset_core``, ``quiesce_partition``,
+       ``quiesce_quarantined``, ``model_second_quiesce``,
+       ``model_ring_write_hot_reset``
+   * - ``c_pass_*``
+     - ``order_pass``
+   * - ``c_partition_change``
+     - ``quiesce_partition``
+   * - ``c_spare_swap``, ``c_degrade_x8``
+     - ``lane_spare_traffic``, ``lane_degrade_x8``
+   * - ``c_mgmt_retry``, ``c_mgmt_retry_answered``
+     - ``mgmt_retry_traffic``, ``mgmt_retry_limit``
+   * - ``c_cpl_timeout_10us``, ``c_cpl_timeout_64ms``
+     - ``cpl_timeout_min``, ``cpl_timeout_max``
+
+These are the tests of ``dv/coverage/top_tests.txt``, together with
+``order_pass``, ``firewall`` and ``traffic_random`` in ``lbn_d2d_minimal`` for
+the code that only the option builds reach. The complete measurement is
+``make coverage COVER_TOP=1 VJOBS=2 JOBS=2``.

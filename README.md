@@ -154,7 +154,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
 | `lbn_cpl_tracker_deadline_tb` fails: the completion deadline (timeout plus one scan period) can be missed when 255 timeouts of one host are decided in one scan pass while its abort port is held, or when the host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | The tracker scans four lanes of 128 entries and serves its aborts in the order their timeouts were decided, with the operations that send no abort in a queue of their own. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the tracker's abort target of 512 x T + 288 cycles with 82 cycles to spare. In `lbn_cpl_tracker_deadline_tb`, 255 timeouts of host 0 sharing a timestamp with a 64-cycle hold leave 29 aborts late, by up to 29 cycles. Lookups of dropped completions take priority over aborts, so with a stray completion in every beat none of 128 aborts leaves during 3,584 strays, and all leave late, by up to 354 cycles. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meets the deadline. A change that orders aborts by the half pass of their allocation and answers lookups that cannot match beside the pipeline was reviewed and is not built. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound shown to depth 27 of the 28 asked, so `make formal` fails on that task, and the covers to depth 24 | On the four-lane tracker the at-most-one-end, window and cover tasks passed, with the test-mode bit free in the window, bound and cover tasks and held clear in the at-most-one-end task. The end-bound task passed every step to depth 27, and its last step had not ended after 45 minutes at a load average of 40, so depth 28 is not shown. A request can find the operation of every other entry ahead of it in the decision queue, so the end bound is counted by entries, and the sweep bound after a far-host loss or link reset (25 cycles) is reached at depth 28 only for an edge in the first cycle after reset. k-induction of the at-most-one-end task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The unreached task (depth 15) must reach none of its covers, a second scan operation of one entry or one queued for an entry being freed, and lists both as unreached on this tree, where the at-most-one-end, window and cover tasks passed again. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
-| The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
+| The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is now 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. The last measurement ran ten unit testbenches only, because the top-level coverage build did not complete on the loaded machine. The measured files reach 97.8% (1,865 of 1,907 points), `lbn_ram_1r1w.sv` is at 88.9% without the RAM testbenches, and `lbn_d2d.sv`, the files of five unit testbenches and every cover point are not measured yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | A host link that comes up while TLPs popped before its link-down are still held by the packer gets the initial credits of the whole ring, and the later release of those TLPs is returned to the controller as well | Found by reading the ingress credit rule. A new ingress partition waits until the store is empty (`partition_popped_down`), but the credits of a partition kept because the link came up first do not leave out the slots of a popped TLP. It needs the die-to-die link to hold a popped TLP for the whole link-down time. No test reaches it. |
