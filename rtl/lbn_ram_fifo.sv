@@ -12,6 +12,8 @@ module lbn_ram_fifo #(
     output logic             rd_valid,
     input  logic             rd_ready,
     output logic [WIDTH-1:0] rd_data,
+    output logic             rd_next_valid,
+    output logic [WIDTH-1:0] rd_next_data,
     output logic [   CW-1:0] count
 );
 
@@ -41,6 +43,10 @@ module lbn_ram_fifo #(
   assign rd_data = head_q[0];
   assign count = CW'(ram_count_q) + CW'(inflight_q) + CW'(head_count_q);
   assign push = wr_valid && wr_ready;
+
+  // the word at the head in the next cycle if the head is taken now, or if there is none
+  assign rd_next_valid = (head_count_q == 2'd2) || inflight_q || (push && (ram_count_q == '0));
+  assign rd_next_data = (head_count_q == 2'd2) ? head_q[1] : (inflight_q ? ram_rd_data : wr_data);
   assign pop = rd_valid && rd_ready;
 
   // refill order: ram arrival, direct push, new ram read

@@ -68,6 +68,11 @@ module lbn_trk_host
   // every queued word holds at least one owed operation and each entry owes at most one
   localparam int QueueDepth = ENTRIES;
   localparam int QueueW = $bits(trk_scan_op_t);
+  localparam int AbortW = $bits(trk_abort_op_t);
+  // queues 0 to 3 hold abort operations by bucket modulo 4, the last one the side operations
+  localparam int ScanQueues = AbortQueues + 1;
+  localparam int ScanQueueW = $clog2(ScanQueues);
+  localparam int Side = AbortQueues;
   // one pass pushes at most one word per cycle, and a side operation refused waits for its next visit
   localparam int SideDepth = LaneEntries;
   localparam int DiscardDepth = 8;
@@ -229,16 +234,37 @@ module lbn_trk_host
   logic discard_head_valid;
   logic discard_pop;
 
-  // queue 0 keeps the operations that may send an abort in visit order, queue 1 takes the ones
-  // that cannot (ended entries, sweeps of expired and quarantined ones) at the lowest priority
-  trk_scan_op_t [1:0] queue_wr;
-  trk_scan_op_t [1:0] queue_head;
-  logic [1:0] queue_push;
-  logic [1:0] queue_wr_ready;
-  logic [1:0] queue_head_valid;
-  logic [1:0] queue_pop;
-  logic [1:0] queue_select;
-  logic [1:0][ScanLanes-1:0] queue_lanes;
+  // The abort queues keep the operations that may send an abort, each queue the buckets of one
+  // value modulo 4. The side queue takes the ones that cannot (ended entries, sweeps of expired
+  // and quarantined ones) at the lowest priority.
+  trk_scan_op_t [ScanQueues-1:0] queue_head;
+  logic [ScanQueues-1:0] queue_head_valid;
+  logic [ScanQueues-1:0] queue_pop;
+  logic [ScanQueues-1:0] queue_select;
+  trk_scan_op_t side_wr;
+  logic side_push;
+  logic side_wr_ready;
+  logic [ScanLanes-1:0] side_lanes;
+
+  trk_abort_op_t [AbortQueues-1:0] abort_wr_q;
+  logic [AbortQueues-1:0] abort_push_q;
+  trk_abort_op_t [AbortQueues-1:0] abort_word;
+  logic [AbortQueues-1:0] abort_form;
+  logic [AbortQueues-1:0] abort_wr_ready;
+  trk_abort_op_t [AbortQueues-1:0] abort_head;
+  logic [AbortQueues-1:0] abort_next_valid;
+  trk_abort_op_t [AbortQueues-1:0] abort_next;
+  logic [AbortQueues-1:0][BucketW-1:0] abort_tail_q;
+  logic [BucketW-1:0] abort_last_q;
+  logic [AbortQueueW-1:0] abort_choice_q;
+  logic abort_choice_valid_q;
+  logic [AbortQueueW:0] abort_choice_keep;
+  logic [AbortQueueW:0] abort_choice_pop;
+  logic abort_choice_taken;
+  logic [AbortQueueW-1:0] lost_queue;
+  logic [BucketW-1:0] lost_bucket;
+  logic [ScanLanes-1:0][BucketW-1:0] lane_bucket;
+  logic [ScanLanes-1:0][AbortQueueW-1:0] lane_queue;
   logic [ScanLanes-1:0] scan_op_want;
   logic [ScanLanes-1:0] side_want;
   logic [ScanLanes-1:0] lane_push;
@@ -270,31 +296,56 @@ module lbn_trk_host
   );
 
   // scan queues, each a ram with two prefetch registers
-  for (genvar q = 0; q < 2; q++) begin : g_queue
-    localparam int Depth = (q == 0) ? QueueDepth : SideDepth;
-
+  for (genvar q = 0; q < AbortQueues; q++) begin : g_queue
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(Depth)+2:0] count;
+    logic [$clog2(QueueDepth)+2:0] count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     lbn_ram_fifo #(
-        .WIDTH(QueueW),
-        .DEPTH(Depth)
+        .WIDTH(AbortW),
+        .DEPTH(QueueDepth)
     ) u_queue (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .wr_valid(queue_push[q]),
-        .wr_ready(queue_wr_ready[q]),
-        .wr_data (queue_wr[q]),
-        .rd_valid(queue_head_valid[q]),
-        .rd_ready(queue_pop[q]),
-        .rd_data (queue_head[q]),
-        .count   (count)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .wr_valid     (abort_push_q[q]),
+        .wr_ready     (abort_wr_ready[q]),
+        .wr_data      (abort_wr_q[q]),
+        .rd_valid     (queue_head_valid[q]),
+        .rd_ready     (queue_pop[q]),
+        .rd_data      (abort_head[q]),
+        .rd_next_valid(abort_next_valid[q]),
+        .rd_next_data (abort_next[q]),
+        .count        (count)
     );
+
+    assign queue_head[q] = abort_head[q].op;
   end
 
-  assign scan_op_wr_ready = queue_wr_ready[0];
-  assign scan_op_head_valid = queue_head_valid[0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SideDepth)+2:0] side_count;
+  logic side_next_valid;
+  trk_scan_op_t side_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lbn_ram_fifo #(
+      .WIDTH(QueueW),
+      .DEPTH(SideDepth)
+  ) u_side_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (side_push),
+      .wr_ready     (side_wr_ready),
+      .wr_data      (side_wr),
+      .rd_valid     (queue_head_valid[Side]),
+      .rd_ready     (queue_pop[Side]),
+      .rd_data      (queue_head[Side]),
+      .rd_next_valid(side_next_valid),
+      .rd_next_data (side_next),
+      .count        (side_count)
+  );
+
+  assign scan_op_wr_ready = &abort_wr_ready;
+  assign scan_op_head_valid = queue_head_valid[ScanQueueW'(abort_choice_q)];
 
   // Entries left over from before a clear carry the old generation and are dropped. No abort is
   // offered in the local-down edge cycle either, because the host's entries are freed in it.
@@ -330,13 +381,13 @@ module lbn_trk_host
 
   // pipeline stage 0, operation select
 
-  logic [1:0] scan_head_ok;
-  logic [1:0][ScanLanes-1:0] scan_left;
-  logic [1:0][ScanLaneW-1:0] scan_lane;
-  logic [1:0] scan_last_lane;
-  logic [1:0][ScanLanes-1:0] served_q;
-  logic [1:0] scan_queue_ok;
-  logic scan_from_side;
+  logic [ScanQueues-1:0] scan_head_ok;
+  logic [ScanQueues-1:0][ScanLanes-1:0] scan_left;
+  logic [ScanQueues-1:0][ScanLaneW-1:0] scan_lane;
+  logic [ScanQueues-1:0] scan_last_lane;
+  logic [ScanQueues-1:0][ScanLanes-1:0] served_q;
+  logic [ScanQueues-1:0] scan_queue_ok;
+  logic [ScanQueueW-1:0] scan_queue;
   logic select_side_op;
   logic scan_sel_lost;
   logic [IdxW-1:0] scan_sel_idx;
@@ -347,9 +398,9 @@ module lbn_trk_host
       && ((p1_op_q == OP_EXPIRE) || (p1_op_q == OP_LOST) || (p1_op_q == OP_NULL));
   assign ca_room = (32'(ca_count) + 32'(p1_may_ca)) < (CaDepth - 1);
 
-  // operations leave in decision order, the lanes of one word lowest first
+  // the lanes of one word leave lowest first
   always_comb begin
-    for (int q = 0; q < 2; q++) begin
+    for (int q = 0; q < ScanQueues; q++) begin
       scan_head_ok[q] = queue_head_valid[q] && (queue_head[q].gen == gen_q);
       scan_left[q] = queue_head[q].lanes & ~served_q[q];
       scan_lane[q] = '0;
@@ -361,10 +412,11 @@ module lbn_trk_host
       scan_queue_ok[q]  = scan_head_ok[q] && (scan_left[q] != '0);
       scan_last_lane[q] = ((scan_left[q] & ~(ScanLanes'(1) << scan_lane[q])) == '0);
     end
-    scan_op_ok = scan_queue_ok[0];
-    scan_from_side = !scan_queue_ok[0];
-    scan_sel_lost = queue_head[scan_from_side].lost[scan_lane[scan_from_side]];
-    scan_sel_idx = {scan_lane[scan_from_side], OffsetW'(queue_head[scan_from_side].offset)};
+    // the abort queue of the oldest bucket was chosen a cycle ahead
+    scan_op_ok = abort_choice_valid_q && scan_queue_ok[ScanQueueW'(abort_choice_q)];
+    scan_queue = scan_op_ok ? ScanQueueW'(abort_choice_q) : ScanQueueW'(Side);
+    scan_sel_lost = queue_head[scan_queue].lost[scan_lane[scan_queue]];
+    scan_sel_idx = {scan_lane[scan_queue], OffsetW'(queue_head[scan_queue].offset)};
   end
 
   // completions and nullify markers never wait, discards come next, scan operations last
@@ -372,12 +424,18 @@ module lbn_trk_host
   assign select_discard = !lookup_valid && !null_valid && discard_ok;
   assign select_scan_op = !lookup_valid && !null_valid && !discard_ok && scan_op_ok && ca_room;
   assign select_side_op = !lookup_valid && !null_valid && !discard_ok && !scan_op_ok
-      && scan_queue_ok[1] && ca_room;
+      && scan_queue_ok[Side] && ca_room;
   assign discard_pop = discard_head_valid && (select_discard || !discard_ok);
-  assign queue_select = {select_side_op, select_scan_op};
+
+  always_comb begin
+    for (int q = 0; q < AbortQueues; q++) begin
+      queue_select[q] = select_scan_op && (abort_choice_q == AbortQueueW'(q));
+    end
+    queue_select[Side] = select_side_op;
+  end
 
   // a word left over from before a clear is dropped whole
-  for (genvar q = 0; q < 2; q++) begin : g_serve
+  for (genvar q = 0; q < ScanQueues; q++) begin : g_serve
     assign queue_pop[q] = queue_head_valid[q]
         && ((queue_select[q] && scan_last_lane[q]) || !scan_head_ok[q]);
 
@@ -389,6 +447,77 @@ module lbn_trk_host
       end else if (queue_select[q]) begin
         served_q[q] <= served_q[q] | (ScanLanes'(1) << scan_lane[q]);
       end
+    end
+  end
+
+  // The choice of the next cycle is made from the heads that cycle will show, one set for the
+  // chosen word kept and one for it taken, so only the late select picks between them.
+  function automatic logic [AbortQueueW:0] oldest_queue(
+      input logic [AbortQueues-1:0] valid, input logic [AbortQueues-1:0][BucketW-1:0] bucket);
+    logic [AbortQueues-1:0] first;
+    logic found;
+    logic [AbortQueueW-1:0] pick;
+    for (int q = 0; q < AbortQueues; q++) begin
+      first[q] = valid[q];
+      for (int j = 0; j < AbortQueues; j++) begin
+        if ((j != q) && valid[j] && bucket_before(bucket[j], bucket[q])) begin
+          first[q] = 1'b0;
+        end
+      end
+    end
+    // buckets a full span apart have no oldest, the lowest queue is taken then
+    found = 1'b0;
+    pick  = '0;
+    for (int q = AbortQueues - 1; q >= 0; q--) begin
+      if (valid[q] && !(|first)) begin
+        found = 1'b1;
+        pick  = AbortQueueW'(q);
+      end
+      if (first[q]) begin
+        found = 1'b1;
+        pick  = AbortQueueW'(q);
+      end
+    end
+    return {found, pick};
+  endfunction
+
+  logic [AbortQueues-1:0] keep_valid;
+  logic [AbortQueues-1:0][BucketW-1:0] keep_bucket;
+  logic [AbortQueues-1:0] pop_valid;
+  logic [AbortQueues-1:0][BucketW-1:0] pop_bucket;
+
+  always_comb begin
+    for (int q = 0; q < AbortQueues; q++) begin
+      logic next_ok;
+      next_ok = abort_next_valid[q] && (abort_next[q].op.gen == gen_q);
+      if (scan_head_ok[q]) begin
+        keep_valid[q]  = 1'b1;
+        keep_bucket[q] = abort_head[q].bucket;
+      end else begin
+        keep_valid[q]  = next_ok;
+        keep_bucket[q] = abort_next[q].bucket;
+      end
+      pop_valid[q]  = keep_valid[q];
+      pop_bucket[q] = keep_bucket[q];
+      if (abort_choice_q == AbortQueueW'(q)) begin
+        pop_valid[q]  = next_ok;
+        pop_bucket[q] = abort_next[q].bucket;
+      end
+    end
+    abort_choice_keep = oldest_queue(keep_valid, keep_bucket);
+    abort_choice_pop  = oldest_queue(pop_valid, pop_bucket);
+  end
+
+  assign abort_choice_taken = select_scan_op && scan_last_lane[ScanQueueW'(abort_choice_q)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_choice_valid_q <= 1'b0;
+      abort_choice_q <= '0;
+    end else if (abort_choice_taken) begin
+      {abort_choice_valid_q, abort_choice_q} <= abort_choice_pop;
+    end else begin
+      {abort_choice_valid_q, abort_choice_q} <= abort_choice_keep;
     end
   end
 
@@ -1095,11 +1224,26 @@ module lbn_trk_host
 
   // timeout scan, four lanes of one entry per cycle, so every entry is visited every 128 cycles
   logic [ScanTsW-1:0] alloc_ts;
+  trk_scan_word_t alloc_scan;
+  logic [BucketW-1:0] bucket_q;
+  logic [OffsetW-1:0] scan_ptr_next;
   logic [ScanTsW-1:0] s1_now_q;
   logic [ScanTsW-1:0] timeout_span;
 
   // an offset the scan has not passed yet, or reads in this cycle, counts from this pass
   assign alloc_ts = (alloc_idx[OffsetW-1:0] >= scan_ptr) ? scan_now : scan_next;
+  assign alloc_scan.stamp = alloc_ts;
+  assign alloc_scan.bucket = bucket_q;
+  assign scan_ptr_next = scan_ptr + 1'b1;
+
+  // one bucket per half pass, and a link reset that restarts the pointer starts a new one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_q <= '0;
+    end else if (link_reset || (scan_ptr_next[OffsetW-1] != scan_ptr[OffsetW-1])) begin
+      bucket_q <= bucket_q + 1'b1;
+    end
+  end
 
   // The test time base steps 64 units a pass, so the timeout waits one step more. Without it the
   // shortest test timeout could fall one pass after the allocation.
@@ -1116,7 +1260,7 @@ module lbn_trk_host
   end
 
   for (genvar l = 0; l < ScanLanes; l++) begin : g_lane
-    logic [ScanTsW-1:0] ts_rd;
+    trk_scan_word_t scan_rd;
     logic [IdxW-1:0] s1_idx;
     logic s1_alloc_hit_q;
     trk_state_e scan_state;
@@ -1132,17 +1276,17 @@ module lbn_trk_host
 
     lbn_ram_1r1w #(
         .DEPTH(LaneEntries),
-        .WIDTH(ScanTsW)
+        .WIDTH($bits(trk_scan_word_t))
     ) u_scan_ram (
         .wr_clk (clk),
         .wr_en  (alloc_valid && (alloc_idx[IdxW-1-:ScanLaneW] == ScanLaneW'(l))),
         .wr_addr(alloc_idx[OffsetW-1:0]),
-        .wr_data(alloc_ts),
-        .wr_mask({ScanTsW{1'b1}}),
+        .wr_data(alloc_scan),
+        .wr_mask({$bits(trk_scan_word_t) {1'b1}}),
         .rd_clk (clk),
         .rd_en  (1'b1),
         .rd_addr(scan_ptr),
-        .rd_data(ts_rd)
+        .rd_data(scan_rd)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -1159,7 +1303,7 @@ module lbn_trk_host
       scan_live = ((scan_state == TRK_QUEUED) || (scan_state == TRK_SENT)
           || (scan_state == TRK_PARTIAL) || (scan_state == TRK_CLOSING)) && !s1_alloc_hit_q;
       scan_ended = (scan_state == TRK_ENDED);
-      scan_age = s1_now_q - ts_rd;
+      scan_age = s1_now_q - scan_rd.stamp;
       scan_lost = doomed_q[s1_idx];
       // an age with the top bit set is a stamp of the next pass after the test bit was cleared
       scan_expire = scan_live && !scan_lost && !pending_q[s1_idx] && !scan_age[ScanTsW-1]
@@ -1179,18 +1323,67 @@ module lbn_trk_host
         && !queued_q[s1_idx] && !scan_taken && !clear;
     assign scan_op_want[l] = scan_wants && !scan_side;
     assign side_want[l] = scan_wants && scan_side;
-    assign queue_lanes[0][l] = scan_op_want[l] && queue_wr_ready[0];
-    assign queue_lanes[1][l] = side_want[l] && queue_wr_ready[1];
-    assign lane_push[l] = queue_lanes[0][l] || queue_lanes[1][l];
+    assign side_lanes[l] = side_want[l] && side_wr_ready;
+    assign lane_push[l] = scan_op_want[l] || side_lanes[l];
     assign lane_lost[l] = scan_lost;
+    assign lane_bucket[l] = scan_rd.bucket;
+    assign lane_queue[l] = scan_lost ? lost_queue : scan_rd.bucket[AbortQueueW-1:0];
   end
 
-  for (genvar q = 0; q < 2; q++) begin : g_push
-    assign queue_push[q] = |queue_lanes[q];
-    assign queue_wr[q].gen = gen_q;
-    assign queue_wr[q].lost = lane_lost & queue_lanes[q];
-    assign queue_wr[q].lanes = queue_lanes[q];
-    assign queue_wr[q].offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
+  assign side_push = |side_lanes;
+  assign side_wr.gen = gen_q;
+  assign side_wr.lost = lane_lost & side_lanes;
+  assign side_wr.lanes = side_lanes;
+  assign side_wr.offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
+
+  // A sweep's abort joins the queue of the oldest bucket owed, behind the last word put in it,
+  // or the queue of the last word when none is owed. The queue then stays in bucket order.
+  assign lost_queue = abort_choice_valid_q ? abort_choice_q : abort_last_q[AbortQueueW-1:0];
+  assign lost_bucket = abort_choice_valid_q ? abort_tail_q[abort_choice_q] : abort_last_q;
+
+  // the lanes of one visit that share a queue share a bucket too
+  always_comb begin
+    for (int q = 0; q < AbortQueues; q++) begin
+      abort_word[q] = '0;
+      abort_word[q].op.gen = gen_q;
+      abort_word[q].op.offset = (TrkIdxW - ScanLaneW)'(s1_ptr_q);
+      abort_word[q].bucket = lost_bucket;
+      for (int l = ScanLanes - 1; l >= 0; l--) begin
+        if (scan_op_want[l] && (lane_queue[l] == AbortQueueW'(q))) begin
+          abort_word[q].op.lanes[l] = 1'b1;
+          abort_word[q].op.lost[l]  = lane_lost[l];
+          if (!lane_lost[l]) begin
+            abort_word[q].bucket = lane_bucket[l];
+          end
+        end
+      end
+      abort_form[q] = (abort_word[q].op.lanes != '0);
+    end
+  end
+
+  // the words of a visit are pushed a cycle later, so no ram output runs into the choice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_push_q <= '0;
+      abort_tail_q <= '0;
+      abort_last_q <= '0;
+    end else begin
+      abort_push_q <= abort_form;
+      for (int q = AbortQueues - 1; q >= 0; q--) begin
+        if (abort_form[q]) begin
+          abort_tail_q[q] <= abort_word[q].bucket;
+          abort_last_q <= abort_word[q].bucket;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < AbortQueues; q++) begin : g_push
+    always_ff @(posedge clk) begin
+      if (abort_form[q]) begin
+        abort_wr_q[q] <= abort_word[q];
+      end
+    end
   end
 
 endmodule

@@ -5,52 +5,60 @@ module lbn_trk_host_chk
     parameter  int ENTRIES = TrkEntries,
     localparam int IdxW    = $clog2(ENTRIES)
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            clear,
-    input logic                            alloc_valid,
-    input logic       [          IdxW-1:0] alloc_idx,
-    input logic                            alloc_head_valid,
-    input logic       [            IdxW:0] free_count,
-    input logic                            free_push,
-    input logic                            p1_valid_q,
-    input trk_op_e                         p1_op_q,
-    input logic       [          IdxW-1:0] p1_idx_q,
-    input logic                            rsp_match_d,
-    input logic                            cpl_last,
-    input logic                            open_take,
-    input logic                            end_ends,
-    input logic                            rec_valid_q,
-    input logic       [          IdxW-1:0] rec_idx_q,
-    input logic                            cut_d,
-    input logic                            rec_split_q,
-    input logic                            cur_pending,
-    input logic                            ca_push,
-    input logic                            ca_wr_ready,
-    input logic                            discard_valid,
-    input logic                            discard_wr_ready,
-    input logic       [     ScanLanes-1:0] scan_op_want,
-    input logic                            scan_op_wr_ready,
-    input logic                            scan_op_head_valid,
-    input logic                            select_scan_op,
-    input logic                            select_side_op,
-    input logic       [          IdxW-1:0] p0_idx,
-    input logic       [     ScanLanes-1:0] lane_push,
-    input logic       [       ENTRIES-1:0] queued_q,
-    input trk_state_e [       ENTRIES-1:0] state_q,
-    input logic                            link_reset,
-    input logic                            lost_edge,
-    input logic                            lookup_valid,
-    input logic                            select_null,
-    input logic                            select_discard,
-    input logic                            ca_ready,
-    input logic       [       ScanTsW-1:0] timeout_span,
-    input logic       [       ScanTsW-1:0] scan_now,
-    input logic       [       ScanTsW-1:0] scan_next,
-    input logic       [IdxW-ScanLaneW-1:0] s1_ptr_q,
-    input logic       [     ScanLanes-1:0] scan_set_pending,
-    input logic       [       ENTRIES-1:0] pending_q,
-    input logic       [       ENTRIES-1:0] doomed_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               clear,
+    input logic                               alloc_valid,
+    input logic          [          IdxW-1:0] alloc_idx,
+    input logic                               alloc_head_valid,
+    input logic          [            IdxW:0] free_count,
+    input logic                               free_push,
+    input logic                               p1_valid_q,
+    input trk_op_e                            p1_op_q,
+    input logic          [          IdxW-1:0] p1_idx_q,
+    input logic                               rsp_match_d,
+    input logic                               cpl_last,
+    input logic                               open_take,
+    input logic                               end_ends,
+    input logic                               rec_valid_q,
+    input logic          [          IdxW-1:0] rec_idx_q,
+    input logic                               cut_d,
+    input logic                               rec_split_q,
+    input logic                               cur_pending,
+    input logic                               ca_push,
+    input logic                               ca_wr_ready,
+    input logic                               discard_valid,
+    input logic                               discard_wr_ready,
+    input logic          [     ScanLanes-1:0] scan_op_want,
+    input logic                               scan_op_wr_ready,
+    input logic                               scan_op_head_valid,
+    input logic                               select_scan_op,
+    input logic                               select_side_op,
+    input logic          [          IdxW-1:0] p0_idx,
+    input logic          [     ScanLanes-1:0] lane_push,
+    input logic          [       ENTRIES-1:0] queued_q,
+    input trk_state_e    [       ENTRIES-1:0] state_q,
+    input logic                               link_reset,
+    input logic                               lost_edge,
+    input logic                               lookup_valid,
+    input logic                               select_null,
+    input logic                               select_discard,
+    input logic                               ca_ready,
+    input logic          [       ScanTsW-1:0] timeout_span,
+    input logic          [       ScanTsW-1:0] scan_now,
+    input logic          [       ScanTsW-1:0] scan_next,
+    input logic          [IdxW-ScanLaneW-1:0] s1_ptr_q,
+    input logic          [     ScanLanes-1:0] scan_set_pending,
+    input logic          [       ENTRIES-1:0] pending_q,
+    input logic          [       ENTRIES-1:0] doomed_q,
+    input logic          [IdxW-ScanLaneW-1:0] scan_ptr,
+    input logic                               gen_q,
+    input trk_abort_op_t [   AbortQueues-1:0] abort_head,
+    input logic          [     AbortQueues:0] queue_head_valid,
+    input logic          [   AbortQueueW-1:0] abort_choice_q,
+    input logic          [   AbortQueues-1:0] abort_push_q,
+    input trk_abort_op_t [   AbortQueues-1:0] abort_wr_q,
+    input logic          [   AbortQueues-1:0] abort_wr_ready
 );
 
   // first edge skipped, flops still hold their random start values
@@ -320,6 +328,121 @@ module lbn_trk_host_chk
 
   a_abort_deadline :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) !abort_late);
+
+
+  // allocation buckets counted without wrap, one per half pass and one more at a link reset
+  localparam int OffsetW = IdxW - ScanLaneW;
+
+  logic [31:0] bucket_count_q;
+  logic [31:0] alloc_bucket_q[ENTRIES];
+  logic [OffsetW-1:0] ptr_next;
+  logic [AbortQueues-1:0] oldest;
+  logic [AbortQueues-1:0] head_ready;
+  logic [AbortQueues-1:0] push_order_bad;
+  logic [AbortQueues-1:0] push_queue_bad;
+  logic [AbortQueues-1:0][31:0] last_push_q;
+  logic [AbortQueues-1:0] last_push_valid_q;
+  logic [AbortQueues-1:0][31:0] push_high;
+  logic [AbortQueues-1:0] push_judged;
+  logic [ScanLanes-1:0] word_lost_q;
+  logic [ScanLanes-1:0] word_same_q;
+  logic [ScanLanes-1:0][31:0] word_bucket_q;
+
+  assign ptr_next = scan_ptr + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_count_q <= '0;
+    end else begin
+      if (link_reset || (ptr_next[OffsetW-1] != scan_ptr[OffsetW-1])) begin
+        bucket_count_q <= bucket_count_q + 1'b1;
+      end
+      if (alloc_valid) begin
+        alloc_bucket_q[alloc_idx] <= bucket_count_q;
+      end
+    end
+  end
+
+  // the head of every waiting abort queue lies within the span after the oldest one
+  always_comb begin
+    for (int q = 0; q < AbortQueues; q++) begin
+      head_ready[q] = queue_head_valid[q] && (abort_head[q].op.gen == gen_q);
+    end
+    for (int q = 0; q < AbortQueues; q++) begin
+      oldest[q] = head_ready[q];
+      for (int j = 0; j < AbortQueues; j++) begin
+        if ((j != q) && head_ready[j]) begin
+          logic [BucketW-1:0] ahead;
+          ahead = abort_head[j].bucket - abort_head[q].bucket;
+          if ((ahead == '0) || (32'(ahead) >= BucketSpan)) oldest[q] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_abort_oldest_bucket :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      select_scan_op && (oldest != '0) |-> oldest[abort_choice_q]);
+
+  a_abort_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (abort_push_q & ~abort_wr_ready) == '0);
+
+  // A timeout whose timeout value was unchanged since its allocation goes to the queue of its
+  // bucket modulo 4, and the buckets of one queue rise. The lanes of a visit are seen as the
+  // word is pushed, a cycle after the visit.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < ScanLanes; l++) begin
+      logic [IdxW-1:0] idx;
+      idx = {ScanLaneW'(l), s1_ptr_q};
+      word_lost_q[l]   <= doomed_q[idx];
+      word_same_q[l]   <= (alloc_passes_q[idx] == passes);
+      word_bucket_q[l] <= alloc_bucket_q[idx];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < AbortQueues; q++) begin
+      push_judged[q] = 1'b0;
+      push_high[q] = last_push_q[q];
+      push_order_bad[q] = 1'b0;
+      push_queue_bad[q] = 1'b0;
+      for (int l = 0; l < ScanLanes; l++) begin
+        if (abort_push_q[q] && abort_wr_q[q].op.lanes[l] && !word_lost_q[l]) begin
+          if ((word_bucket_q[l] % AbortQueues) != 32'(q)) push_queue_bad[q] = 1'b1;
+          if (word_same_q[l]) begin
+            if (BucketW'(word_bucket_q[l]) != abort_wr_q[q].bucket) push_queue_bad[q] = 1'b1;
+            if (last_push_valid_q[q] && (word_bucket_q[l] < last_push_q[q])) begin
+              push_order_bad[q] = 1'b1;
+            end
+            push_judged[q] = 1'b1;
+            if (word_bucket_q[l] > push_high[q]) push_high[q] = word_bucket_q[l];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_push_valid_q <= '0;
+    end else if (clear || link_reset) begin
+      last_push_valid_q <= '0;
+    end else begin
+      for (int q = 0; q < AbortQueues; q++) begin
+        if (push_judged[q]) begin
+          last_push_valid_q[q] <= 1'b1;
+          last_push_q[q] <= push_high[q];
+        end
+      end
+    end
+  end
+
+  a_abort_queue_bucket :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) push_queue_bad == '0);
+
+  a_abort_queue_order :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) push_order_bad == '0);
 
 endmodule
 

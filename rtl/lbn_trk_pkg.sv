@@ -6,6 +6,14 @@ package lbn_trk_pkg;
   localparam int ScanLaneW = $clog2(ScanLanes);
   localparam int ScanTsW = TsW + ScanLaneW;
 
+  // allocation bucket, the half pass of the allocation counted modulo 16
+  localparam int BucketW = 4;
+  // four abort queues keep every bucket of one queue in increasing order
+  localparam int AbortQueues = 4;
+  localparam int AbortQueueW = $clog2(AbortQueues);
+  // buckets compare in order while they lie fewer than this many apart
+  localparam int BucketSpan = 8;
+
   typedef enum logic [3:0] {
     TRK_FREE       = 4'd0,
     TRK_QUEUED     = 4'd1,
@@ -68,6 +76,17 @@ package lbn_trk_pkg;
   } trk_scan_op_t;
 
   typedef struct packed {
+    logic [BucketW-1:0] bucket;
+    trk_scan_op_t       op;
+  } trk_abort_op_t;
+
+  // scan ram word, written at allocation
+  typedef struct packed {
+    logic [BucketW-1:0] bucket;
+    logic [ScanTsW-1:0] stamp;
+  } trk_scan_word_t;
+
+  typedef struct packed {
     logic               gen;
     logic [TrkIdxW-1:0] idx;
   } trk_discard_t;
@@ -76,6 +95,13 @@ package lbn_trk_pkg;
     logic     gen;
     tlp_hdr_t hdr;
   } trk_ca_t;
+
+  // true when bucket a was allocated before bucket b, both within the span
+  function automatic logic bucket_before(input logic [BucketW-1:0] a, input logic [BucketW-1:0] b);
+    logic [BucketW-1:0] distance;
+    distance = b - a;
+    return (distance != '0) && (distance < BucketW'(BucketSpan));
+  endfunction
 
   // the abort takes its fields from the request, not its byte count field
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1,11 +1,12 @@
 module lbn_cpl_tracker_tb #(
-    // run only the deadline cases that the tracker does not meet yet
-    parameter bit DEADLINE_CASES = 1'b0
+    // a nonzero value runs one deadline case alone: 1 shared timestamp burst, 2 stray flood
+    parameter int DEADLINE_CASE = 0
 );
   import lbn_pkg::*;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam string Name = DEADLINE_CASES ? "lbn_cpl_tracker_deadline_tb" : "lbn_cpl_tracker_tb";
+  localparam string Name = (DEADLINE_CASE == 1) ? "lbn_cpl_tracker_deadline_tb"
+      : (DEADLINE_CASE == 2) ? "lbn_cpl_tracker_stray_tb" : "lbn_cpl_tracker_tb";
 
   localparam int Seed = 5150;
   localparam int Watchdog = 6_000_000;
@@ -1652,9 +1653,9 @@ module lbn_cpl_tracker_tb #(
     #0.5 rst_n = 1'b1;
     wait_cycles(4);
     checkpoint("after reset");
-    if (DEADLINE_CASES) begin
-      shared_stamp_burst();
-      stray_flood();
+    if (DEADLINE_CASE != 0) begin
+      if (DEADLINE_CASE == 1) shared_stamp_burst();
+      else stray_flood();
       foreach (late_cases[k]) $display("%s: aborts late", late_cases[k]);
       if (late_cases.size() != 0) fail($sformatf("%0d deadline cases late", late_cases.size()));
       return;
