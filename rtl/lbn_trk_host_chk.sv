@@ -404,7 +404,7 @@ module lbn_trk_host_chk
   always_comb begin
     for (int q = 0; q < AbortQueues; q++) begin
       push_judged[q] = 1'b0;
-      push_high[q] = last_push_q[q];
+      push_high[q] = last_push_valid_q[q] ? last_push_q[q] : '0;
       push_order_bad[q] = 1'b0;
       push_queue_bad[q] = 1'b0;
       for (int l = 0; l < ScanLanes; l++) begin
