@@ -472,10 +472,10 @@ any of its RTL was written.
        64-cycle hold queue the last abort about 512 x T + 321 cycles after
        its allocation, which the unstretched target cannot meet.
      - medium
-     - Not fixed. The tracker checker stretches the target by the host's
-       held cycles, and the receive-side notes and the README list the
-       pattern as a known limit.
-     - no test; the figure comes from the review model
+     - Fixed later by the bucket order (Tracker deadline change). The
+       tracker checker still stretches its target by the host's held cycles.
+     - ``lbn_cpl_tracker_deadline_tb`` (shared timestamp, 64-cycle hold, no
+       allowance)
    * - L12
      - A host that receives a dropped completion in nearly every beat holds
        its aborts behind the lookups, and with 40 timeouts the last abort is
@@ -652,10 +652,12 @@ Tracker deadline change
 
 A change to the completion tracker was reviewed from the specification and the
 change alone. It orders the Completer Aborts of a host by the 64-cycle half
-pass in which their requests were allocated, in four decision queues per host,
-and answers lookups that cannot match beside the pipeline. Neither part is
-built. The two deadline cases written for it run in
-``lbn_cpl_tracker_deadline_tb`` and fail on the tracker as it is.
+pass in which their requests were allocated, in four abort queues per host,
+and answers lookups that cannot match beside the pipeline. The bucket order is
+built with the rule as amended after D1, and its case,
+``lbn_cpl_tracker_deadline_tb``, passes. The lookup bypass is not built
+because of D2, and its case, ``lbn_cpl_tracker_stray_tb``, fails and is listed
+as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -674,8 +676,10 @@ built. The two deadline cases written for it run in
      - low
      - The rule is stated as the choice that stage 0 makes among the
        operations waiting, and an operation already taken is never
-       overtaken.
-     - no test, the change is not built
+       overtaken. The specification and the RTL follow that wording.
+     - tracker checker ``a_abort_oldest_bucket`` (the abort taken is of the
+       oldest waiting bucket) in every tracker unit run and the top-level
+       tests run on the change; no case builds the two-request pattern
    * - D2
      - Whether a lookup can match is read from the entry state through a
        512-to-1 multiplexer in the lookup cycle, and stage 0 uses it to choose
@@ -684,8 +688,9 @@ built. The two deadline cases written for it run in
      - medium
      - Not fixed. The verdict must come from a flop, which needs the deframer
        to present the tag one cycle ahead of its registered lookup. The
-       lookup bypass waits for that interface.
-     - no test, the change is not built
+       lookup bypass waits for that interface and is not built.
+     - no test, the bypass is not built; ``lbn_cpl_tracker_stray_tb`` fails
+       on the tracker without it
 
 Receive pipeline and host status timing
 ---------------------------------------

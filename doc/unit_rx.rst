@@ -271,8 +271,8 @@ Completion tracker
 ------------------
 
 The tracker has one ``lbn_trk_host`` per host. Each has 512 entries, a free
-list, entry RAMs with one writer each, a decision queue and a flop array of
-entry states.
+list, entry RAMs with one writer each, four abort queues and a side queue of
+scan operations, and a flop array of entry states.
 
 .. list-table:: Entry storage per host
    :header-rows: 1
@@ -290,13 +290,18 @@ entry states.
      - Lookup pipeline
      - Remaining byte count and remaining reservation, valid in states
        PARTIAL, CLOSING and QUARANTINE
-   * - Scan RAMs, 4 x 128 x 20
+   * - Scan RAMs, 4 x 128 x 24
      - Allocation
-     - Timestamp, read only by the scanner, one RAM per scan lane
-   * - Scan queue RAMs, 512 x 16 and 128 x 16
+     - Timestamp and allocation bucket, read only by the scanner, one RAM per
+       scan lane
+   * - Abort queue RAMs, 4 x 512 x 20
      - Scanner
-     - Operations wanted by one scan cycle: generation, lane mask, far-lost
-       mask, offset
+     - Abort operations of one bucket modulo 4 wanted by one scan cycle:
+       bucket, generation, lane mask, far-lost mask, offset
+   * - Side queue RAM, 128 x 16
+     - Scanner
+     - Operations that send no abort wanted by one scan cycle: generation,
+       lane mask, far-lost mask, offset
    * - Flops, 512 x 8
      - All
      - State, timed out, sweep mark, link-reset mark, scan operation queued
@@ -579,45 +584,78 @@ out like PARTIAL ones. From that cycle a lookup of the entry is late. A lookup
 in stage 1 in the same cycle as the visit also counts as late, so exactly one
 of the two wins.
 
-The visits of one cycle that want an operation are written as one word into
-one of two scan queues of the host, with a bit per lane and a bit per lane for
-a sweep. Timeouts, owed timeouts and sweeps of QUEUED, SENT, PARTIAL,
-CLOSING, LATE_OWED and ENDING entries go to the abort queue of 512 words.
+The visits of one cycle that want an operation are written as words into the
+scan queues of the host, with a bit per lane and a bit per lane for a sweep.
+Timeouts, owed timeouts and sweeps of QUEUED, SENT, PARTIAL, CLOSING,
+LATE_OWED and ENDING entries go to the four abort queues of 512 words each.
 ENDED entries and sweeps of EXPIRED and QUARANTINE entries send no abort and
-go to the side queue of 128 words, which stage 0 serves only when the abort
-queue has nothing to offer, so they never delay an abort. A flag per entry
+go to the side queue of 128 words, which stage 0 serves only when no abort
+queue offers an operation, so they never delay an abort. A flag per entry
 allows at most one queued operation per entry, and every word holds at least
-one, so the abort queue always has room and no timeout is left for a later
+one, so every abort queue always has room and no timeout is left for a later
 visit. The flag is cleared when stage 0 takes the operation. The entry's
 timeout and sweep flags change only in stage 1 a cycle later, so a visit of
 the entry in that cycle queues nothing. A side operation that finds the side
-queue full is queued at a later visit. Each queue is an ``lbn_ram_fifo``, a RAM with two prefetch registers,
-in which a word written while the RAM is empty goes straight to them. Stage 0 takes the lanes of the
-head word lowest first and pops the word with its last lane, so aborts are
-sent in the order of their visits. A word written before a local-down clear
-carries the old generation and is dropped whole. The expire operation sends
-the Completer Abort and moves the entry out of its live state. A late
-completion that arrives before it takes the entry to LATE_OWED, which keeps
-the abort's byte count, and the expire operation then sends that count.
+queue full is queued at a later visit. Each queue is an ``lbn_ram_fifo``, a
+RAM with two prefetch registers, in which a word written while the RAM is
+empty goes straight to them. Stage 0 takes the lanes of the head word lowest
+first and pops the word with its last lane. A word written before a
+local-down clear carries the old generation and is dropped whole. The expire
+operation sends the Completer Abort and moves the entry out of its live state.
+A late completion that arrives before it takes the entry to LATE_OWED, which
+keeps the abort's byte count, and the expire operation then sends that count.
+
+The scan RAM word of an entry also holds the allocation bucket of its request,
+the half pass in which it was allocated (2 x pass + bit 6 of the pointer),
+counted modulo 16. The bucket also steps at a link reset, which restarts the
+pointer, so it never steps back. A timeout goes to the abort queue of its
+bucket modulo 4, in a word that carries the bucket, and the words of a visit
+are written to the queues one cycle after the visit. The timeouts of bucket B
+are decided in the 191 cycles that start 512 x T + 1 cycles after B begins,
+so they end before those of bucket B + 4 begin, and each abort queue receives
+its buckets in increasing order. The timeouts of one visit belong to at most
+three adjacent buckets, so a queue takes at most one word per visit. The
+abort of a far-lost or link-reset sweep is ordered with the oldest bucket that
+has an abort owed. It joins the queue of that bucket with the bucket of the
+last word written to that queue, or, with no abort owed, the queue and bucket
+of the last abort word written.
+
+Stage 0 chooses, among the abort operations waiting at the heads of the four
+queues, the one of the oldest bucket. Bucket ``a`` is older than bucket ``b``
+when ``b - a`` modulo 16 is between 1 and 7, and the head buckets are compared
+in pairs. An operation already taken into the pipeline is never overtaken.
+The choice is registered. It is made a cycle ahead from the heads that the
+next cycle will show, once for the word in service kept and once for it
+taken, and the select of stage 0 picks between the two, so the comparison
+adds no logic in front of the entry RAM addresses. At the port, an abort
+never leaves after an abort of a newer bucket that was still waiting when its
+own timeout was decided. This order holds while the aborts owed by the host
+span fewer than 8 buckets (512 cycles). Beyond that, with a port held back for
+hundreds of cycles, every abort still leaves exactly once, but aborts 8 or
+more buckets apart can leave in either order.
 
 Aborts leave the tracker at one per cycle while the egress takes an abort in
 every cycle and the host's pipeline has no lookups or discards. An abort with
 no other abort of its host owed leaves at most 4 cycles after its timeout.
 
-Since at most one request of a host is allocated per cycle, the timeouts
-decided in any span of ``n`` cycles belong to requests allocated in a span of
-``n + 127`` cycles. At most 127 operations are therefore queued ahead of a
-timeout beyond those the pipeline could have served in the meantime, and its
-abort is queued at most 129 cycles after its visit plus the cycles in which
-the host's pipeline was held (abort queue full, lookup, nullify, discard, or
-a sweep operation). The tracker's target is the abort leaving within
-``512 x T + 288`` cycles of the allocation, which leaves 192 cycles of the
-port window and 32 cycles for the ingress and egress paths inside the
-specified bound of ``512 x (T + 1)``. ``a_abort_deadline`` checks it with the
-held cycles added, and the deadline case of ``lbn_cpl_tracker_tb`` checks it
-without them, with 64 held cycles and a stray lookup every 48 cycles. That
-case does not reach the worst backlog. The two cases that do are in
-``lbn_cpl_tracker_deadline_tb`` and fail (see Known limits).
+With one allocation per host per cycle the deadlines (allocation +
+512 x T + 288) of a host's requests are distinct, and a timeout is decided
+160 to 287 cycles before its deadline. A bucket holds at most 64 requests, so
+at most 63 operations with a later deadline can be taken ahead of a request X.
+Counting from the last cycle before X's operation in which no operation
+ranked ahead of it was waiting, the abort of X leaves by ``D_X - 90 + H``,
+where ``H`` is the number of cycles in which the host's pipeline was held
+(port not taking aborts, lookup, nullify, discard or sweep operation). The
+tracker's target is the abort leaving within ``512 x T + 288`` cycles of the
+allocation, which leaves 192 cycles of the port window and 32 cycles for the
+ingress and egress paths inside the specified bound of ``512 x (T + 1)``.
+The target therefore holds with up to 90 held cycles of the host in that
+span. ``a_abort_deadline`` checks it with the held cycles added, and the
+deadline case of ``lbn_cpl_tracker_tb`` checks it without them, with 64 held
+cycles and a stray lookup every 48 cycles. The shared timestamp case of
+``lbn_cpl_tracker_deadline_tb`` checks it without them at the worst backlog.
+A host that receives a dropped completion in nearly every beat misses the
+target (see Known limits).
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
@@ -733,15 +771,20 @@ FAIL line.
        expired bits and reservation totals are compared with the model at
        quiet points.
    * - ``lbn_cpl_tracker_deadline_tb``
-     - The tracker testbench with only its two deadline cases, which the
-       tracker does not meet yet. Host 0 allocates one request per cycle for
-       two passes, to the offset just passed in the first and to the
-       pointer's offset in the second, so 255 requests share a timestamp,
-       and its abort port is held for 64 cycles from the start of their
-       timeout pass. Then host 0 gets a stray completion in every beat,
-       alternately with a tag below 256 and with the tag of a free entry,
-       while 128 of its requests time out. In both every abort must leave
-       within ``512 x T + 288`` cycles of its allocation with no allowance.
+     - The tracker testbench with only its shared timestamp case. Host 0
+       allocates one request per cycle for two passes, to the offset just
+       passed in the first and to the pointer's offset in the second, so 255
+       requests share a timestamp, and its abort port is held for 64 cycles
+       from the start of their timeout pass. Every abort must leave within
+       ``512 x T + 288`` cycles of its allocation with no allowance, and the
+       case fails unless more than 100 aborts were owed at once.
+   * - ``lbn_cpl_tracker_stray_tb``
+     - The tracker testbench with only its stray flood case, which the
+       tracker does not meet yet. Host 0 gets a stray completion in every
+       beat, alternately with a tag below 256 and with the tag of a free
+       entry, while 128 of its requests time out. Every abort must leave
+       within ``512 x T + 288`` cycles of its allocation with no allowance,
+       and every stray must be modelled as stray.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and
@@ -821,20 +864,17 @@ Known limits
 ------------
 
 The tracker's abort target of ``512 x T + 288`` cycles holds only with the
-host's held cycles added. When 255 timeouts of one host share a timestamp
-(requests allocated at passed offsets in one pass and at unpassed offsets in
-the next) and the abort port is held for 64 cycles in their pass, 29 aborts
-leave late, by up to 29 cycles. The last of them then reaches the egress store
-inside the last 192 cycles of the port bound, so the port condition of the
-specification no longer covers it. Lookups have
-priority over scan operations, so a host that receives a dropped completion
-in every beat sends no abort until the flood ends. With 3,584 strays in a row
-all 128 aborts of the case left late, by up to 354 cycles. The two-lane
-tracker did the same. Both cases run in ``lbn_cpl_tracker_deadline_tb``,
-which is listed as a known failure. A change that orders the aborts by the
-half pass of their allocation and answers lookups that cannot match beside
-the pipeline was reviewed (Design review, Tracker deadline change) and is not
-built.
+host's lookup cycles added. Lookups have priority over scan operations, so a
+host that receives a dropped completion in every beat sends no abort until the
+flood ends, while its port stays idle. With 3,584 strays in a row all 128
+aborts of ``lbn_cpl_tracker_stray_tb`` left late, by up to 354 cycles, and the
+testbench is listed as a known failure. Answering the lookups that cannot
+match beside the pipeline needs a verdict from a flop, and so the lookup's tag
+from the deframer one cycle ahead of its registered lookup, which is not
+built. The bucket order has removed the other miss. With 255 timeouts of one
+host sharing a timestamp and the abort port held for 64 cycles in their pass,
+29 aborts left late, by up to 29 cycles, in decision order. In bucket order
+none is late, and the least spare is 97 cycles (``lbn_cpl_tracker_deadline_tb``).
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

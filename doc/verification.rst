@@ -1847,7 +1847,14 @@ shadow of the operations owed by every entry, from the push to the cycle after
 the select, and fails when a second one is pushed. ``a_free_not_owed`` and
 ``a_alloc_not_owed`` fail when an entry with an operation owed is freed or
 allocated, and ``a_timeout_queued`` when a timeout decided at a visit does not
-have its operation queued at that visit. The checks skip a request
+have its operation queued at that visit. ``a_abort_oldest_bucket`` fails
+when stage 0 takes an abort operation while the head of another abort queue
+is of an older bucket, whenever the waiting heads lie within 8 buckets of the
+oldest. ``a_abort_queue_bucket`` and ``a_abort_queue_order`` keep the
+allocation bucket of every entry without wrap and fail when a timeout reaches
+a queue other than that of its bucket modulo 4, or a queue receives a bucket
+older than one it received before. ``a_abort_queue_no_overflow`` fails when a
+word is written to a full abort queue. The checks skip a request
 allocated under another timeout or time step than the current one. They
 were not simulated as part of the proof runs below.
 

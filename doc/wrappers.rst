@@ -302,7 +302,12 @@ prefetch is refilled first from a RAM read that arrives, then from a direct
 write, then by a new RAM read. ``wr_ready`` is low only when the RAM holds
 ``DEPTH`` words, so the FIFO holds up to ``DEPTH + 3`` words counting the read
 in flight. The ports are those of ``lbn_sync_fifo``, with ``count`` of
-``CW = $clog2(DEPTH) + 3`` bits. Its bound checker checks the count, the hold
+``CW = $clog2(DEPTH) + 3`` bits, and two more. ``rd_next_data`` and
+``rd_next_valid`` give the word that will be at the head in the next cycle if
+the head is taken now, or, while the FIFO shows no word, the one that will be
+shown next cycle. It comes from the second prefetch register, the RAM read
+that arrives or a direct write, so a reader can prepare a decision on the next
+head a cycle ahead. Its bound checker checks the count, the hold
 of the head word and that no word is shown while the FIFO is empty.
 
 Flit FIFO
