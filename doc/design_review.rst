@@ -678,8 +678,9 @@ as a known failure.
        operations waiting, and an operation already taken is never
        overtaken. The specification and the RTL follow that wording.
      - tracker checker ``a_abort_oldest_bucket`` (the abort taken is of the
-       oldest waiting bucket) in every tracker unit run and the top-level
-       tests run on the change; no case builds the two-request pattern
+       oldest waiting bucket) in every tracker unit run; no case builds the
+       two-request pattern, and the top-level tests were not run on the
+       change
    * - D2
      - Whether a lookup can match is read from the entry state through a
        512-to-1 multiplexer in the lookup cycle, and stage 0 uses it to choose

@@ -152,7 +152,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 |---|---|
 | `reinit_tail_beat` fails: no tail of a paused write ends in the beat where the next write of its ring starts (170 tails, 70 of them behind pauses of four ports that end together), so the case it is for is not reached | A reading of the arbiter, store and packer RTL finds that they can produce the beat, but only for a continuation tail that started in an earlier beat, ends before slot 3 and is planned at least two cycles after its prefix, with the next write's grant at the head of the packer's grant queue and no other host's continuation or message ahead of it. The lined-up pauses of the test let host 3's write go ahead of the grant. A stimulus without host 3 is written in Verification (Edge tests) and has not been run. The egress case itself (the tail of a TLP open at a re-initialization sharing a beat with a new TLP of its ring) is fixed and covered by the receive unit test. |
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
-| `lbn_cpl_tracker_stray_tb` fails: the completion deadline (timeout plus one scan period) can be missed when a host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | Lookups of dropped completions take priority over the tracker's scan operations, so with a stray completion in every beat none of 128 aborts of host 0 leaves during 3,584 strays, and all leave late, by up to 354 cycles. Answering lookups that cannot match beside the pipeline was reviewed and is not built, because its verdict must come from a flop and so needs the lookup's tag from the deframer one cycle ahead. The tracker now serves the aborts of a host by the half pass in which their requests were allocated, in four abort queues, with the operations that send no abort in a queue of their own. `lbn_cpl_tracker_deadline_tb` (255 timeouts of host 0 sharing a timestamp, a 64-cycle hold) then has no abort late, with 97 cycles to spare, where decision order left 29 late by up to 29 cycles. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) and `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) meet the target of 512 x T + 288 cycles. |
+| `lbn_cpl_tracker_stray_tb` fails: the completion deadline (timeout plus one scan period) can be missed when a host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | Lookups of dropped completions take priority over the tracker's scan operations, so with a stray completion in every beat none of 128 aborts of host 0 leaves during 3,584 strays, and all leave late, by up to 354 cycles. Answering lookups that cannot match beside the pipeline was reviewed and is not built, because its verdict must come from a flop and so needs the lookup's tag from the deframer one cycle ahead. The tracker now serves the aborts of a host by the half pass in which their requests were allocated, in four abort queues, with the operations that send no abort in a queue of their own. `lbn_cpl_tracker_deadline_tb` (255 timeouts of host 0 sharing a timestamp, a 64-cycle hold) then has no abort late, with 97 cycles to spare, where decision order left 29 late by up to 29 cycles. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the target of 512 x T + 288 cycles with 81 cycles to spare. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) met the deadline in decision order and has not been run in bucket order. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check: at-most-one end and no late delivery to depth 14, which reaches the first abort after a timeout, the timeout window to depth 13, the end bound shown to depth 27 of the 28 asked, so `make formal` fails on that task, and the covers to depth 24 | On the four-lane tracker the at-most-one-end, window and cover tasks passed, with the test-mode bit free in the window, bound and cover tasks and held clear in the at-most-one-end task. The end-bound task passed every step to depth 27, and its last step had not ended after 45 minutes at a load average of 40, so depth 28 is not shown. A request can find the operation of every other entry ahead of it in the decision queue, so the end bound is counted by entries, and the sweep bound after a far-host loss or link reset (25 cycles) is reached at depth 28 only for an edge in the first cycle after reset. k-induction of the at-most-one-end task fails in its induction step, because invariants for the free list, the scan and abort queues, the open completion register and the entry states are not written. The unreached task (depth 15) must reach none of its covers, a second scan operation of one entry or one queued for an entry being freed, and lists both as unreached on this tree, where the at-most-one-end, window and cover tasks passed again. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | `make coverage` on the unit testbenches measured 97.9% of the line and branch points of the design files it reached (2,384 of 2,436, every design file but `lbn_d2d.sv`). `lbn_d2d.sv` is compiled by no unit testbench and the top-level tests were not run with coverage, so its points are unknown. There are no cover points yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
