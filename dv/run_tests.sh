@@ -22,6 +22,15 @@ started=$(date +%s)
 mkdir -p "$build/logs"
 : >"$build/logs/durations.txt"
 : >"$build/logs/results.txt"
+: >"$build/logs/builds.txt"
+
+# COVERAGE=1 builds every testbench with line and user coverage and keeps one
+# coverage file per case in $build/coverage
+coverage=${COVERAGE:-0}
+if [ "$coverage" = 1 ]; then
+  flags+=(--coverage-line --coverage-user)
+  mkdir -p "$build/coverage"
+fi
 
 # every build compiles the same verilator runtime, which ccache keeps once
 if command -v ccache >/dev/null; then
@@ -37,13 +46,28 @@ compile() {
   fi
   [ "$name" = lbn_top_tb ] && vjobs=(--build-jobs "$top_vjobs")
   rm -f "$build/$name/sim"
-  verilator "${flags[@]}" "${vjobs[@]}" "${defines[@]}" --top-module "$top" -Mdir "$build/$name" \
-    -o sim -f "$list" >"$build/logs/$name.build.log" 2>&1
+  timed "$name" verilator "${flags[@]}" "${vjobs[@]}" "${defines[@]}" --top-module "$top" \
+    -Mdir "$build/$name" -o sim -f "$list" >"$build/logs/$name.build.log" 2>&1
+}
+
+# wall and processor seconds of each build, for the summary at the end
+timed() {
+  local name=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -o "$build/logs/$name.time" -f "%e %U %S %M" "$@"
+  else
+    local start=$SECONDS rc=0
+    "$@" || rc=$?
+    echo "$((SECONDS - start)) - - -" >"$build/logs/$name.time"
+    return $rc
+  fi
 }
 
 run_case() {
   local bin=$1 log=$2 label=$3 start=$SECONDS
   shift 3
+  [ "$coverage" = 1 ] && set -- "$@" +verilator+coverage+file+"$build/coverage/$label.dat"
   # every test starts from random state
   timeout 1200 "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" >"$log" 2>&1
   local rc=$?
@@ -168,6 +192,9 @@ while [ ${#builds[@]} -gt 0 ] || [ ${#waiting[@]} -gt 0 ] || [ ${#running[@]} -g
   unset "running[$done_pid]"
   if [ "$kind" = build ]; then
     if [ $rc -eq 0 ] && [ -x "$build/$name/sim" ]; then state[$name]=built; else state[$name]=failed; fi
+    # a failed command puts its exit status on a line of its own above the times
+    read -r wall user system memory < <(tail -1 "$build/logs/$name.time" 2>/dev/null) || wall=-
+    echo "$name ${wall:--} ${user:--} ${system:--} ${memory:--}" >>"$build/logs/builds.txt"
   else
     report "$name" $((rc == 0)) "see $build/logs/$name.log"
   fi
@@ -176,6 +203,11 @@ done
 # dated to the start, so that make mutants sees any source changed during the run
 touch -d "@$started" "$build/logs/results.txt"
 grep -hE "^(THROUGHPUT|LATENCY|GOODPUT|STALL|PACKING)" "$build"/logs/*.log 2>/dev/null | sort -u
+# top-level builds and the sums over all builds and cases
+awk '$1 ~ /^lbn_top_tb/ { printf "build %s: %s s wall, %s s user, %s s system, %d MB\n", $1, $2, $3, $4, $5 / 1024 }
+  $3 != "-" { user += $3; sys += $4 } END { printf "builds: %d s user, %d s system\n", user, sys }' \
+  "$build/logs/builds.txt"
+awk '{ total += $2 } END { printf "cases: %d s of wall time in all\n", total }' "$build/logs/durations.txt"
 echo "$xfail known failures listed in $known"
 echo "$pass passed, $fail failed"
 [ $((pass + fail + xfail)) -gt 0 ] || { echo "no test ran"; exit 1; }
