@@ -1957,9 +1957,15 @@ after 60 minutes of wall time, when its time limit stopped it, so its
 processor time was not measured.
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test`` and ``make
-mutants`` on a clean clone, with ``VJOBS`` set to 2, and prints the wall time
-of each step and the processor time of the whole run. The whole CI run was
-not timed on this machine, because it is shared. ``make formal`` runs every ``dv/formal/*.sby`` job
+mutants`` on a clean clone, with ``VJOBS`` set to 2, and prints the wall and
+processor time of each step and of the whole run. ``make test`` prints the wall
+time, processor time and peak memory of every top-level build and the processor
+time of all builds together, from ``build/logs/builds.txt``. The whole CI run was
+not timed on this machine, because it is shared.
+
+``COVERAGE=1`` makes the test build a coverage build (``--coverage-line
+--coverage-user``, as ``make coverage``), and every case then writes
+``build/coverage/<label>.dat``. It is off by default. ``make formal`` runs every ``dv/formal/*.sby`` job
 with SymbiYosys from the repository root, so file paths in a job are
 relative to the root. It passes only when every job, and every default task
 of a job with tasks, ends in ``PASS``. An undecided or failed proof, an error,

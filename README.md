@@ -78,6 +78,28 @@ report is missing or sign-off is not met. `make gls UNIT=<module>` checks in
 Icarus that the synthesized netlist leaves reset with every control output
 known. These run outside CI.
 
+### CI steps
+
+The table gives the wall time of each step of `.ci/run` on 8 cores as last
+measured. None of the steps was run in full after the build and runner changes
+of this landing.
+
+| Step | Wall time | Run |
+|---|---|---|
+| `make lint` | 35 s | `.ci/run` of a clean clone before the previous landing |
+| `make elab` | 81 s | same |
+| `make test` | 3,538 s | same, with two cases stopped by the runner's 1,200 s limit |
+| `make mutants` | 968 s | `make mutants` in a clean clone of the landed sources |
+| all steps | 2,793 s | the last CI run of main, which did not record the steps |
+
+`COVERAGE=1 make test` builds every testbench with line and user coverage and
+keeps the coverage file of each case in `build/coverage/<label>.dat`, so that one
+build can serve both the tests and the coverage report. It is not the default.
+On `lbn_arbiter_tb` the coverage build took 162 s of processor time against
+133 s, and a run 3.7 to 4.6 s against 3.4 to 3.7 s, both measured on the shared
+machine at a load average of 30 to 50. The cost on the top-level build was not
+measured.
+
 ## Measured results
 
 Figures from the runs of this landing. Each names the make target that measured
@@ -162,4 +184,4 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The core clock is not shown to meet 533 MHz in the full top, and the full-size run took 96 minutes | The last full-size run, on the sources before this landing, missed by 966.2 ps through the grant loop (the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop` and the ID-based ordering tables of all four ingress stores, 72 cells), by 300.0 ps from the deframer's stage-0 parse into the tracker hosts, by about 305 ps through the egress class pick into its queue counters and by 123.9 ps from `host_link_up`. The RTL now cuts each of these paths: the arbiter's pop leaves from a register and its decision reads first-stage registers, the tracker operations leave the deframer from stage-1 registers, the egress pick reads its ordering state and dead flags from flops, and `host_link_up` and `host_hot_reset` are registered at the port. The full top has not been synthesized on these sources. In the unit runs `lbn_tlp_store_core` misses by 105.6 ps from `rd_pop` to its eligibility outputs and `lbn_egress` by 460.7 ps from `dfr_eg_data_class` into `data_used_q`. Both start at ports that the full top drives from registers (the arbiter's pop register and the deframer's output register) and carry the 560 ps input budget in the unit run. The egress keeps only 16.9 ps between registers, and the tracker's path from the arbiter's discard register (-149.6 ps before) was not measured. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` of a clean clone with an empty HOME before landing, with two other builds on the machine for part of the time: `make lint` 35 s, `make elab` 81 s, `make test` 3,538 s (120 passed, 2 listed known failures, and `cpl_timeout_max` and `perf_error_burst` stopped by the runner's 1,200 s limit under the slow tracker checker, so `make mutants` did not start). The checker was then rewritten and the ingress partition change merged. A rerun of 41 cases on the landed sources (the tracker, ingress and store unit testbenches and every top-level test of the tracker, partition, quiesce, hot reset and far-host loss, `cpl_timeout_max` and `perf_error_burst` among them) passed, and `make mutants` in a clean clone of the landed sources gave 30 killed, 0 survived and 5 retired rows not run. The runner now starts each case as soon as its testbench is built, the long cases first, and `make mutants` takes its baselines from `make test`. The six top-level builds remain the largest cost: one took 2,150 s of processor time at a load average of about 25, so they need about 70 to 100 minutes of wall time on 2 cores. A single binary holding the die pairs of all six option builds was tried and stopped when Verilator passed 5.7 GB (estimated 9 minutes and 5.6 GB in one Verilator process for six pairs). Compiling through ccache shares no generated object between the option builds, because every generated file includes the headers of the whole model. |
+| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The last CI run of main took 2,793 s on 8 cores. The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step, so the next CI run gives these figures. |
