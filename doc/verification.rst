@@ -1736,6 +1736,16 @@ cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
 the pipeline and the abort queue. Requests met by an edge, and those
 allocated while the host is down at the deframer, are all inside ``BOUND``.
 
+The argument above was written for one decision queue per host. The tracker
+now has four abort queues chosen by allocation bucket, pushes the words of a
+visit one cycle later and serves the oldest bucket first. The ``once``,
+``window``, ``cover`` and ``unreached`` tasks passed on it, at a load average
+of 30 to 50 (``once`` 1,438 s of process time, about 83 minutes of wall time,
+``window`` 47 minutes, ``cover`` 12 minutes and ``unreached`` 25 minutes of
+wall time). The ``BOUND`` constants (13 cycles after the latest timeout, 25
+after an edge) were not rederived for the added push cycle, and the ``bound``
+task was not run on this tracker.
+
 ``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset. ``cover`` must
 reach every cover statement of its group within its depth, and ``unreached``
