@@ -841,3 +841,66 @@ listed below. The change was fixed as stated before its RTL was written.
        ring larger than its store breaks the sum rule, which software keeps
        and the register reference states.
      - no test
+
+Stray lookup change
+-------------------
+
+The lookup bypass of the tracker deadline change (row D2) was written again
+with the verdict taken from a flop. Each entry keeps a flag that is set while
+the entry can match a completion, the deframer presents the tag from its
+parse stage a cycle before the registered lookup, and a lookup whose flag is
+clear is answered beside the pipeline. It was reviewed from the specification
+and the change alone. The change is not built, so ``lbn_cpl_tracker_stray_tb``
+still fails and stays listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Entry 40 of host 0 is ENDED and the far die repeats a completion with
+       its tag in every beat. The side operation that frees entry 40 clears
+       the verdict of the lookup behind it because it names the same entry,
+       that lookup then clears the verdict of the next one, and every stray
+       of the flood takes a pipeline cycle, so the aborts starve as before.
+     - medium
+     - Limit the exclusions to the operations that can set the flag: an
+       allocation in the cycle before, and a nullify or an expire in stage 1
+       or selected by stage 0 in the cycle before. Add a unit case with a
+       single-tag stray flood that starts with a side operation on the entry.
+     - not built, no test yet
+   * - S2
+     - The announced tag is ready only after the deframer's slot position and
+       prefix multiplexer settle, the path that already misses 533 MHz, and
+       a 512-to-1 flag read, the range check and the exclusion compares
+       follow it in the same cycle.
+     - medium
+     - Read the flag for the tag bits of every slot where a prefix can start,
+       straight from the beat register, and select the verdict by slot
+       position at the end. Synthesize the tracker and deframer with it
+       before the change is accepted.
+     - not built, no synthesis yet
+   * - S3
+     - A bypassed stray answered two cycles after its lookup and a late
+       completion of the next cycle that takes the pipeline raise their
+       events in the same cycle, and one host then has two headers for the
+       last-dropped header register.
+     - low
+     - A bypassed lookup raises its stray event and writes the log in the
+       cycle in which a pipeline lookup of the same request cycle would.
+     - not built, text of the change
+   * - S4
+     - The grant assertion covers only the cycle after an allocation, the
+       deadline checker would keep counting bypassed lookups as held cycles,
+       strays that name a QUEUED entry still take the pipeline, and the
+       flag's reset and clear at a local-down are not stated.
+     - low
+     - State the allocation cycle in the grant assertion, count only lookups
+       that take the pipeline as held cycles, list QUEUED strays in the
+       residual limit, and give the flag's reset and clear with the rule.
+     - not built, text of the change
