@@ -8,7 +8,7 @@ TOP       := lbn_d2d
 BUILDS    := lbn_d2d lbn_d2d_no_lane_repair lbn_d2d_no_firewall lbn_d2d_no_ido lbn_d2d_no_ro lbn_d2d_minimal
 MAKEFLAGS += --no-print-directory
 
-.PHONY: all lint elab test perf model mutants formal coverage synth pnr gls clean
+.PHONY: all lint elab test perf model mutants formal coverage synth pnr gls gls-cells gls-smoke clean
 
 all: lint elab test
 
@@ -82,6 +82,21 @@ GLS_NETLIST ?= $(firstword $(wildcard $(BUILD)/syn/results/asap7/$(UNIT)/base/1_
 gls:
 	@python3 syn/gls_reset.py $(GLS_NETLIST) $(UNIT) $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
 	  $(BUILD)/gls/$(UNIT)
+
+# functional cell models for verilator, rewritten from the liberty files and
+# checked against the platform models on every cell and on the unit netlist
+gls-cells:
+	@mkdir -p $(BUILD)/gls
+	@python3 dv/gls/asap7_cells.py $(FLOW_HOME)/platforms/asap7/lib/NLDM $(BUILD)/gls/asap7_cells.v
+	@cmp -s $(BUILD)/gls/asap7_cells.v dv/gls/asap7_cells.v || { echo "dv/gls/asap7_cells.v is not what the generator writes"; exit 1; }
+	@python3 dv/gls/cell_check.py every lbn_every_cell $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+	  dv/gls/asap7_cells.v $(BUILD)/gls/cells_every --verilator
+	@if [ "$(UNIT)" != lbn_d2d ]; then python3 dv/gls/cell_check.py $(GLS_NETLIST) $(UNIT) \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell dv/gls/asap7_cells.v $(BUILD)/gls/cells_$(UNIT) --verilator; fi
+
+# top-level smoke test on the full top's netlist in verilator
+gls-smoke:
+	@./dv/gls/smoke.sh $(GLS_NETLIST) $(BUILD)/gls/smoke
 
 clean:
 	rm -rf $(BUILD)
