@@ -1163,14 +1163,107 @@ clock or reset port or a control output is missing.
      - 2 of 4
      - pass, no output at X
 
+Gate-level smoke test
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-smoke`` runs the ``smoke`` top-level test on the full top's
+synthesized netlist (``GLS_NETLIST``, by default the ``1_2_yosys.v`` of ``make
+synth``). Both dies instantiate the one netlist module ``lbn_d2d``, and the
+testbench of the RTL runs drive them through their ports only. The build
+(``dv/gls/lbn_top_gls_tb.f``) takes the testbench files and the package of the
+RTL build, the project's macro models for the ``fakeram7_256x256`` and
+``fakeregfile_128x64`` tiles and the netlist, and leaves out the bound checkers
+and the RTL modules. The test runs in Verilator with the arguments of the RTL
+run (``top_smoke_1``), so it passes only with every scoreboard check of that
+run.
+
+Verilator does not take the sequential UDPs and specify blocks of the
+platform's cell models, so the cells are simulated from functional models.
+``dv/gls/asap7_cells.py`` writes ``dv/gls/asap7_cells.v`` from the RVT TT
+liberty files of the platform (``SIMPLE``, ``AO``, ``OA``, ``INVBUF`` and
+``SEQ``), 202 cells in all. A combinational output is the cell's ``function``
+attribute, and a flop or latch follows its ``ff`` or ``latch`` group, with the
+asynchronous clear and preset and the value when both are active. The
+integrated clock gates are written by hand from their state table (enable
+latch open while the clock is low). The file is generated and is not edited.
+
+Verilator inlines every cell instance before it optimizes, and a million
+small instances cost several times the memory of the logic they hold.
+``dv/gls/expand.py`` therefore writes a copy of the netlist in which each
+cell is replaced by the assignments and the flop process of its model, with
+the flops of one clock and reset grouped in one process, and the build reads
+that copy. On the ``lbn_phy_rx`` netlist (47,188 cells) Verilator took 45 s of
+processor time and 370 MB on the expanded copy, against 95 s and 807 MB before
+C++ generation ended on the cell instances.
+
+The build and the run are watched by ``dv/gls/watch.sh``, which sums the
+resident memory of the whole process group and stops it past
+``GLS_MEMORY_GB`` (8 by default) or past ``GLS_BUILD_SECONDS`` and
+``GLS_RUN_SECONDS``. The build differs from the RTL one in two flags, which
+change run time only. The dataflow graph pass is off (``-fno-dfg``), and the
+C++ is compiled at ``-O0`` unless ``GLS_OPT`` says otherwise.
+
+Cell model check
+^^^^^^^^^^^^^^^^
+
+``make gls-cells [UNIT=<module>]`` checks that ``dv/gls/asap7_cells.v`` is
+what the generator writes from the liberty files, and then compares the
+models with the platform's UDP models in Icarus (``dv/gls/cell_check.py``).
+Two netlists are simulated. One holds one instance of every modelled cell
+(``every``), and the other is the unit's synthesized netlist. Every input but
+the clock gets a new value from a xorshift generator halfway through each low
+phase of the clock, the reset ports included, so that the asynchronous clear
+and preset are exercised. Every output bit is compared in every cycle, X
+included, between the platform models and the functional models, and then the
+expanded netlist in Icarus. The expanded netlist is then run in Verilator, which
+has no X, and compared in the cycles in which the reference has no X. The
+check fails on any difference, or when fewer than one cycle in ten changes an
+output.
+
+.. list-table:: Cell model check
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Cycles
+     - Compared
+     - Result
+   * - every cell
+     - 202
+     - 20,000
+     - platform and functional models in Icarus, functional models in Verilator
+     - pass, no difference
+   * - every cell
+     - 202
+     - 5,000
+     - also the expanded netlist in Icarus and in Verilator
+     - pass, no difference
+   * - ``lbn_phy_tx``
+     - 4,487 (41 types)
+     - 10,000
+     - platform and functional models in Icarus, functional models in Verilator
+     - pass, no difference
+   * - ``lbn_phy_tx``
+     - 4,487 (41 types)
+     - 5,000
+     - also the expanded netlist in Icarus and in Verilator
+     - pass, no difference
+
+A copy of the models with the value of ``DFFASRHQNx1`` for clear and preset
+together inverted, and a copy with ``AO21x1`` reduced to its AND term, each
+failed the check (every-cell and ``lbn_phy_tx`` netlists).
+
+Full top
+^^^^^^^^
+
+FULLTOP
+
 Not run
 -------
 
 The following were not run, and nothing here is claimed for them:
 
-* the gate-level reset check of the full top's netlist and the ``smoke``
-  top-level test on that netlist, because no full-top netlist was synthesized
-  from these sources
+NOTRUN
 * layout of the units not in the layout table. ``lbn_phy_rx`` was started
   after ``lbn_phy_tx`` and stopped during global routing to free the machine
   for the test run before landing
