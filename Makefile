@@ -90,9 +90,10 @@ gls-cells:
 	@python3 dv/gls/asap7_cells.py $(FLOW_HOME)/platforms/asap7/lib/NLDM $(BUILD)/gls/asap7_cells.v
 	@cmp -s $(BUILD)/gls/asap7_cells.v dv/gls/asap7_cells.v || { echo "dv/gls/asap7_cells.v is not what the generator writes"; exit 1; }
 	@python3 dv/gls/cell_check.py every lbn_every_cell $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
-	  dv/gls/asap7_cells.v $(BUILD)/gls/cells_every --verilator
+	  dv/gls/asap7_cells.v $(BUILD)/gls/cells_every --cycles 20000 --verilator --expand
 	@if [ "$(UNIT)" != lbn_d2d ]; then python3 dv/gls/cell_check.py $(GLS_NETLIST) $(UNIT) \
-	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell dv/gls/asap7_cells.v $(BUILD)/gls/cells_$(UNIT) --verilator; fi
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell dv/gls/asap7_cells.v $(BUILD)/gls/cells_$(UNIT) \
+	  --cycles 5000 --verilator --expand; fi
 
 # top-level smoke test on the full top's netlist in verilator
 gls-smoke:

@@ -20,21 +20,25 @@ mkdir -p "$work"
 python3 dv/gls/expand.py dv/gls/asap7_cells.v "$netlist" "$work/netlist.v" || exit 1
 
 # The flags of the rtl top-level build, less the dataflow graph pass, which
-# costs verilator time and memory on a flat netlist. The C++ is compiled at -O0
-# by default to shorten the build, and GLS_OPT=-O1 gives the rtl build's level.
-flags=(--binary --build-jobs "${VJOBS:-2}" --verilate-jobs "${VJOBS:-2}" --output-groups 0 --timing
-       --assert -Wno-fatal -Wno-lint -Wno-style -fno-dfg -LDFLAGS -lz -MAKEFLAGS "OPT_FAST=${GLS_OPT:--O0}"
-       -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 --x-assign unique --x-initial unique)
+# costs verilator time and memory on a flat netlist. Verilator exits before the
+# C++ compile, so that its memory is free for the compiler. The C++ is compiled
+# at -O0 by default to shorten the build, and GLS_OPT=-O1 gives the rtl build's
+# level.
+flags=(--cc --exe --main --timing --verilate-jobs "${VJOBS:-2}" --output-groups 0 --assert -Wno-fatal
+       -Wno-lint -Wno-style -fno-dfg -LDFLAGS -lz --x-assign unique --x-initial unique)
+make_flags=(-j "${VJOBS:-2}" "OPT_FAST=${GLS_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 if command -v ccache >/dev/null; then
-  flags+=(-MAKEFLAGS OBJCACHE=ccache)
+  make_flags+=(OBJCACHE=ccache)
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$work")/ccache}
 fi
 
 # the build is watched, because the machine is shared
 rm -f "$work/obj/sim"
+export work make_args="${make_flags[*]}"
 dv/gls/watch.sh "$memory_limit_gb" "$build_limit_s" "$work/build.watch" \
-  /usr/bin/time -v -o "$work/build.time" verilator "${flags[@]}" --top-module lbn_top_tb \
-  -Mdir "$work/obj" -o sim -f dv/gls/lbn_top_gls_tb.f "$work/netlist.v" >"$work/build.log" 2>&1
+  bash -c 'verilator "$@" && make -C "$work/obj" -f Vlbn_top_tb.mk $make_args' -- \
+  "${flags[@]}" --top-module lbn_top_tb -Mdir "$work/obj" -o sim -f dv/gls/lbn_top_gls_tb.f "$work/netlist.v" \
+  >"$work/build.log" 2>&1
 rc=$?
 echo "gls smoke: build $(cat "$work/build.watch")"
 if [ $rc -ne 0 ] || [ ! -x "$work/obj/sim" ]; then
