@@ -126,7 +126,7 @@ def main():
     counts = {}
     out = []
     position = 0
-    for m in re.finditer(r"^(module [^\n]*\n)(.*?)^(endmodule\n)", text, re.M | re.S):
+    for m in re.finditer(r"^(module .*?\);\n)(.*?)^(endmodule\n)", text, re.M | re.S):
         out.append(text[position:m.start()])
         out.append(m[1] + expand_module(m[2], models, counts) + m[3])
         position = m.end()
