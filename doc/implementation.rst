@@ -1187,21 +1187,21 @@ asynchronous clear and preset and the value when both are active. The
 integrated clock gates are written by hand from their state table (enable
 latch open while the clock is low). The file is generated and is not edited.
 
-Verilator inlines every cell instance before it optimizes, and a million
-small instances cost several times the memory of the logic they hold.
-``dv/gls/expand.py`` therefore writes a copy of the netlist in which each
+Verilator inlines every cell instance before it optimizes, which costs about
+twice the memory of the logic the cells hold. ``dv/gls/expand.py`` therefore writes a copy of the netlist in which each
 cell is replaced by the assignments and the flop process of its model, with
 the flops of one clock and reset grouped in one process, and the build reads
 that copy. On the ``lbn_phy_rx`` netlist (47,188 cells) Verilator took 45 s of
-processor time and 370 MB on the expanded copy, against 95 s and 807 MB before
-C++ generation ended on the cell instances.
+processor time and 370 MB on the expanded copy, against 807 MB and more than
+95 s with the cell instances.
 
 The build and the run are watched by ``dv/gls/watch.sh``, which sums the
 resident memory of the whole process group and stops it past
 ``GLS_MEMORY_GB`` (8 by default) or past ``GLS_BUILD_SECONDS`` and
-``GLS_RUN_SECONDS``. The build differs from the RTL one in two flags, which
-change run time only. The dataflow graph pass is off (``-fno-dfg``), and the
-C++ is compiled at ``-O0`` unless ``GLS_OPT`` says otherwise.
+``GLS_RUN_SECONDS``. The build differs from the RTL one only where run time
+and memory are concerned. The dataflow graph pass is off (``-fno-dfg``),
+Verilator exits before the C++ compile starts, and the C++ is compiled at
+``-O0`` unless ``GLS_OPT`` says otherwise.
 
 Cell model check
 ^^^^^^^^^^^^^^^^
@@ -1248,6 +1248,14 @@ output.
      - 5,000
      - also the expanded netlist in Icarus and in Verilator
      - pass, no difference
+   * - ``lbn_phy_rx``
+     - 47,188 (60 types)
+     - 2,000
+     - platform, functional and expanded in Icarus, X included
+     - pass, no difference
+
+The rows of 20,000 cycles for every cell and 5,000 for ``lbn_phy_tx`` with the
+expanded netlist are what ``make gls-cells UNIT=lbn_phy_tx`` runs (7 min).
 
 A copy of the models with the value of ``DFFASRHQNx1`` for clear and preset
 together inverted, and a copy with ``AO21x1`` reduced to its AND term, each
@@ -1256,14 +1264,47 @@ failed the check (every-cell and ``lbn_phy_tx`` netlists).
 Full top
 ^^^^^^^^
 
-FULLTOP
+The netlist of a full-top ``make synth`` run on these sources (Yosys took 2 h
+17 min) holds 1,327,609 standard cells of 70 types, 165,332 of them flops
+(``DFFHQx4`` and ``DFFASRHQNx1``), and 248 ``fakeregfile_128x64`` and 2
+``fakeram7_256x256`` macros. It uses no latch, no clock gate and no cell
+outside the check above. The expanded copy is 109 MB.
+
+The reference run ``top_smoke_1`` (RTL, ``dv/run_tests.sh``) passed in 1 s of
+run time, with the tunnels up after 422 cycles and 15 and 16 TLPs received by
+the two dies. Its build took 100 min of wall time at a load average of 30 to 50.
+
+.. list-table:: Full top at gate level
+   :header-rows: 1
+
+   * - Run
+     - Limit
+     - Result
+   * - ``make gls-smoke``, Verilator build
+     - 8 GB, until 01:18
+     - stopped when Verilator passed 8 GB (8,378 MB) 339 s after it started,
+       before it had written any C++. It held 7.6 GB two minutes in.
+   * - ``make gls UNIT=lbn_d2d``, Icarus with the platform models
+     - 6 GB
+     - stopped when ``ivl`` passed 6 GB (6,660 MB) 51 s after the start,
+       while it compiled the netlist, before simulation
+
+The expansion took about 80 s. The smoke test on the netlist was therefore not
+run, and no gate-level result is claimed for the full top. The memory of the
+Verilator build is far above the figure scaled from ``lbn_phy_rx`` (about 6.5
+GB with the testbench), so that figure is no guide for the full top. The
+Icarus reset check peaked at 424 MB on ``lbn_phy_rx``.
 
 Not run
 -------
 
 The following were not run, and nothing here is claimed for them:
 
-NOTRUN
+* the ``smoke`` top-level test and the gate-level reset check on the full
+  top's netlist, whose builds were stopped at the limits given in the
+  gate-level smoke section
+* the cell model check on the ``lbn_phy_rx`` netlist in Verilator, because
+  every cycle of its reference trace carries an X on a data output
 * layout of the units not in the layout table. ``lbn_phy_rx`` was started
   after ``lbn_phy_tx`` and stopped during global routing to free the machine
   for the test run before landing

@@ -112,7 +112,7 @@ def expand_module(body, models, counts):
 
     text = INSTANCE.sub(replace, body)
     declarations = "".join(f"  reg {state};\n" for state in states)
-    processes = "".join(f"  always @({key.strip()}) begin\n" + "".join(f"    {s}\n" for s in statements) +
+    processes = "".join(f"  always @({key}) begin\n" + "".join(f"    {s}\n" for s in statements) +
                         "  end\n" for key, statements in groups.items())
     return declarations + text + processes
 

@@ -16,7 +16,7 @@ grep -q "^module lbn_d2d(" "$netlist" || { echo "gls smoke: $netlist has no modu
 mkdir -p "$work"
 
 # every standard cell written out as the statements of its model, because
-# verilator inlines a million small module instances at several times the memory
+# verilator inlines the cell instances at about twice the memory
 python3 dv/gls/expand.py dv/gls/asap7_cells.v "$netlist" "$work/netlist.v" || exit 1
 
 # The flags of the rtl top-level build, less the dataflow graph pass, which

@@ -109,8 +109,9 @@ it.
 | worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
 | layout of `lbn_phy_tx` at 500 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | met: 13,398 cells with fill and tap, 721.6 um2 at 45.6%, 5,962 nets all routed, 0 DRC violations, worst slack WC setup +635.8 ps, WC hold +24.6 ps, BC setup +840.6 ps, BC hold +27.0 ps | `make pnr UNIT=lbn_phy_tx` |
 | gate-level reset check, `lbn_phy_tx` netlist | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
-| functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 10,000 cycles, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
-| `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | SMOKEROW | `make gls-smoke` |
+| functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
+| gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
+| `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` | `make gls-smoke` |
 | full-size synthesis, run time and worst setup slack at the slow corner, sources before the core-clock changes | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
 | full-size cells and area, same sources | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
 
