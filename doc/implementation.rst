@@ -1264,8 +1264,8 @@ failed the check (every-cell and ``lbn_phy_tx`` netlists).
 Full top
 ^^^^^^^^
 
-The netlist of a full-top ``make synth`` run on these sources (Yosys took 2 h
-17 min) holds 1,327,609 standard cells of 70 types, 165,332 of them flops
+The netlist of a full-top ``make synth`` run made for this check (Yosys took
+2 h 17 min) holds 1,327,609 standard-cell instances, counted in the file, of 70 types, 165,332 of them flops
 (``DFFHQx4`` and ``DFFASRHQNx1``), and 248 ``fakeregfile_128x64`` and 2
 ``fakeram7_256x256`` macros. It uses no latch, no clock gate and no cell
 outside the check above. The expanded copy is 109 MB.
@@ -1281,7 +1281,7 @@ the two dies. Its build took 100 min of wall time at a load average of 30 to 50.
      - Limit
      - Result
    * - ``make gls-smoke``, Verilator build
-     - 8 GB, until 01:18
+     - 8 GB, 22 min
      - stopped when Verilator passed 8 GB (8,378 MB) 339 s after it started,
        before it had written any C++. It held 7.6 GB two minutes in.
    * - ``make gls UNIT=lbn_d2d``, Icarus with the platform models
@@ -1289,8 +1289,8 @@ the two dies. Its build took 100 min of wall time at a load average of 30 to 50.
      - stopped when ``ivl`` passed 6 GB (6,660 MB) 51 s after the start,
        while it compiled the netlist, before simulation
 
-The expansion took about 80 s. The smoke test on the netlist was therefore not
-run, and no gate-level result is claimed for the full top. The memory of the
+The smoke test on the netlist was therefore not run, and no gate-level result
+is claimed for the full top. The expansion before the build took about 80 s. The memory of the
 Verilator build is far above the figure scaled from ``lbn_phy_rx`` (about 6.5
 GB with the testbench), so that figure is no guide for the full top. The
 Icarus reset check peaked at 424 MB on ``lbn_phy_rx``.
