@@ -1,4 +1,5 @@
 +incdir+dv/tb
++define+LBN_GATE_LEVEL
 --timescale 1ps/1ps
 rtl/lbn_pkg.sv
 dv/macro/fakeregfile_128x64.sv

@@ -1115,7 +1115,10 @@ module lbn_top_tb;
 `include "lbn_top_tests_edge.svh"
 `include "lbn_top_tests_audit.svh"
 `include "lbn_top_tests_farnp.svh"
+// the cover points read the dies' internal signals, which a netlist does not keep
+`ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
+`endif
 
   initial begin
     sb = get_sb();
