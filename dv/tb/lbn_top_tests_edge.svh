@@ -1251,6 +1251,8 @@
     reg_write(0, RegCommit, 1);
     reg_write(1, RegCommit, 1);
     wait_core(0, 200);
+    sb.loss_allowed[0][host] = 1;
+    sb.loss_allowed[1][host] = 1;
     edge_down_past_ack(host);
     wait_tunnel(host, cycles);
     wait_core(0, 4);
