@@ -263,14 +263,99 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` ran on the sources of this landing on
+``make synth`` on ``lbn_d2d`` ran on the sources of the previous landing, which
+hold the core-clock changes (registered grant loop, receive pipeline and host
+status registers) but not the tracker's abort queues or the held link-up
+credits of this landing. It ran on 21 and 22 December 2026 from 22:37 to 01:01
+UTC, 146 minutes, with eight builds beside it for most of the time (load
+average 30 to 50). Yosys took 137 minutes (4,097 s of CPU, of which ABC used
+2,531 s) and peaked at 5.3 GB.
+
+.. list-table:: Full top after synthesis (``make synth``, sources of the previous landing)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,327,859
+   * - ``fakeregfile_128x64`` macros
+     - 248
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 244,862 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, sources of the previous landing)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``clk_core``
+     - -357.8
+     - 12.7
+     - 802.4
+     - 684.0
+   * - ``clk_tx``
+     - 1076.3
+     - 1502.0
+     - 1549.7
+     - 1555.3
+   * - ``clk_rx``
+     - 773.2
+     - 1470.0
+     - 1409.5
+     - 1485.9
+
+``clk_core`` still misses at WC, by 357.8 ps between registers, with 3,130
+failing endpoints (counted with ``find_timing_paths`` in OpenROAD, one path
+per endpoint), against 966.2 ps and 15,061 before the core-clock changes. The
+ports now meet. The grant loop is gone from the failing paths. The worst BC
+hold slack is -1.3 ps, on the same ingress header tile write data as before,
+and is left to hold repair after clock tree synthesis.
+
+.. list-table:: Worst setup path per pair of instances at WC, ``clk_core`` (``make synth``, sources of the previous landing)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack
+   * - ``u_host_state/g_host[*].reinit_q``
+     - ``g_host[*].u_ing_store/g_ido.pending_q``, through ``u_regs`` and the
+       ingress partition apply
+     - -357.8 to -316.0
+   * - ``u_arbiter/arb_pk_entry``
+     - ``u_cpl_tracker/g_host[0].u_host/resv_total_slots_q``
+     - -219.9
+   * - ``g_host[*].u_egress/u_track/head_start``
+     - ``u_store.u_core/g_queue[2].u_queue/data_used_q``
+     - -111.8 to -29.5
+   * - ``u_deframer/dfr_eg_data_class``
+     - ``g_host[*].u_egress`` queue ``data_used_q``
+     - -12.4
+   * - port ``host_hot_reset``
+     - egress queue ``data_used_q`` and ``out_slots_q``
+     - 12.7 to 64.4
+
+The worst path has 49 cells. The host state's re-initialization flag passes
+the register file's ring selection into the ingress, whose partition apply
+and load ring drive the class queues of the store, and the ID-based ordering
+table takes the queue outputs in the same cycle.
+
+Full top before the core-clock changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on ``lbn_d2d`` ran on the sources of an earlier landing, before
+the core-clock changes, on
 21 December 2026 from 11:43 to 13:19 UTC, 96 minutes on the shared machine,
 whose load average stayed between 12 and 19 on its 8 cores. Yosys took
 90 minutes (3,975 s of CPU, of which ABC used 2,502 s), the conversion to
 OpenROAD two minutes and the timing report three minutes. The synthesis check
 reported no problem.
 
-.. list-table:: Full top after synthesis (``make synth``, this landing)
+.. list-table:: Full top after synthesis (``make synth``, earlier landing)
    :header-rows: 1
 
    * - Figure
@@ -290,7 +375,7 @@ reported no problem.
    * - Area, total
      - 215,660 um2
 
-.. list-table:: Post-synthesis slack of the full top (``make synth``, this landing)
+.. list-table:: Post-synthesis slack of the full top (``make synth``, earlier landing)
    :header-rows: 1
 
    * - Clock
@@ -319,7 +404,7 @@ reported no problem.
 slack is -1.3 ps at BC, from the ingress header output to the write data of
 its header tile, and is left to hold repair after clock tree synthesis.
 
-.. list-table:: Worst setup path per pair of instances at WC (``make synth``, this landing)
+.. list-table:: Worst setup path per pair of instances at WC (``make synth``, earlier landing)
    :header-rows: 1
 
    * - Clock
@@ -364,7 +449,7 @@ netlist with ``find_timing_paths`` in OpenROAD, one path per endpoint and
 recovery checks left out as in the report. 15,061 endpoints fail at WC. They
 fall into these groups.
 
-.. list-table:: Failing setup endpoints of the full top at WC, ``clk_core`` (netlist of ``make synth``, this landing)
+.. list-table:: Failing setup endpoints of the full top at WC, ``clk_core`` (netlist of ``make synth``, earlier landing)
    :header-rows: 1
 
    * - From
@@ -631,7 +716,7 @@ paths only, which in the unit run carry the full core port budget at both
 ends. In the full top, where the far side is real logic, the arbiter's path
 becomes part of the failing ingress store loop, the deframer's parse fails
 into the tracker hosts from ``active_q`` (-300.0 ps), and the pending credit
-counts of the ingress do not fail (see Full top). The egress store in ``lbn_egress`` has 31 tiles
+counts of the ingress do not fail (see Full top before the core-clock changes). The egress store in ``lbn_egress`` has 31 tiles
 (``fakeregfile_128x64``, 8,531 um2), and its standard cells take 7,510 um2, of
 which 2,387 um2 are sequential.
 

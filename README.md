@@ -134,8 +134,9 @@ it.
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, sources before the core-clock changes | within an hour, 0 ps or more | 96 min. Core -966.2 ps internal (ingress store ordering check through the arbiter pick to the ID-based ordering tables of the ingress stores) and -123.9 ps port (`host_link_up`), transmit word +1,075.8 ps, receive word +811.9 ps | `make synth` |
-| full-size cells and area, same sources | | 1,084,633 cells, 137,517 flops, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 215,660 um2 | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner, sources of the previous landing (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
+| same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
+| full-size cells and area, sources of the previous landing | | 1,327,859 cells, 248 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 244,862 um2 (before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -186,6 +187,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The core clock is not shown to meet 533 MHz in the full top, and the full-size run took 96 minutes | The last full-size run, on the sources before this landing, missed by 966.2 ps through the grant loop (the ordering check of a class queue in one ingress store through the arbiter's class and host pick to `arb_st_pop` and the ID-based ordering tables of all four ingress stores, 72 cells), by 300.0 ps from the deframer's stage-0 parse into the tracker hosts, by about 305 ps through the egress class pick into its queue counters and by 123.9 ps from `host_link_up`. The RTL now cuts each of these paths: the arbiter's pop leaves from a register and its decision reads first-stage registers, the tracker operations leave the deframer from stage-1 registers, the egress pick reads its ordering state and dead flags from flops, and `host_link_up` and `host_hot_reset` are registered at the port. The full top has not been synthesized on these sources. In the unit runs `lbn_tlp_store_core` misses by 105.6 ps from `rd_pop` to its eligibility outputs and `lbn_egress` by 460.7 ps from `dfr_eg_data_class` into `data_used_q`. Both start at ports that the full top drives from registers (the arbiter's pop register and the deframer's output register) and carry the 560 ps input budget in the unit run. The egress keeps only 16.9 ps between registers, and the tracker's path from the arbiter's discard register (-149.6 ps before) was not measured. |
+| The core clock misses 533 MHz in the full top, and the full-size run takes 96 to 146 minutes | The full-size run on the sources of the previous landing, which hold the registered grant loop, the registered tracker operations of the deframer, the egress pick from flops and the registered `host_link_up` and `host_hot_reset`, misses by 357.8 ps between registers with 3,130 failing endpoints (15,061 and -966.2 ps before those changes), and the ports meet (+12.7 ps). The grant loop no longer fails. The paths left are the host state re-initialization flag through the register file ring selection and the ingress partition apply into the ID-based ordering tables of the ingress stores (-357.8 ps, 49 cells), the arbiter packer entry into the tracker host reservation count (-219.9 ps), the egress tracker head start into the egress queue counters (-111.8 ps) and the deframer data class into the same counters (-12.4 ps). The abort queues and held link-up credits of this landing were not synthesized. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The last CI run of main took 2,793 s on 8 cores. The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step, so the next CI run gives these figures. |
