@@ -187,7 +187,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is now 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. The last measurement ran ten unit testbenches only, because the top-level coverage build did not complete on the loaded machine. The measured files reach 97.8% (1,865 of 1,907 points), `lbn_ram_1r1w.sv` is at 88.9% without the RAM testbenches, and `lbn_d2d.sv`, the files of five unit testbenches and every cover point are not measured yet. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring, and the ingress checker has no assertion on that promise, so the rule for that window is checked by neither. |
+| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The core clock misses 533 MHz in the full top, and the full-size run takes 96 to 146 minutes | The full-size run on the sources of the previous landing, which hold the registered grant loop, the registered tracker operations of the deframer, the egress pick from flops and the registered `host_link_up` and `host_hot_reset`, misses by 357.8 ps between registers with 3,130 failing endpoints (15,061 and -966.2 ps before those changes), and the ports meet (+12.7 ps). The grant loop no longer fails. The paths left are the host state re-initialization flag through the register file ring selection and the ingress partition apply into the ID-based ordering tables of the ingress stores (-357.8 ps, 49 cells), the arbiter packer entry into the tracker host reservation count (-219.9 ps), the egress tracker head start into the egress queue counters (-111.8 ps) and the deframer data class into the same counters (-12.4 ps). The abort queues and held link-up credits of this landing were not synthesized. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
