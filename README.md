@@ -85,17 +85,23 @@ platform's cell models. These run outside CI.
 
 ### CI steps
 
-The table gives the wall time of each step of `.ci/run` on 8 cores as last
-measured. None of the steps was run in full after the build and runner changes
-of this landing.
+The table gives the wall and processor time of each step of `.ci/run` in a clean
+clone with an empty HOME on 8 cores, on the sources of this landing, with one
+layout job at the lowest priority beside it for the last 40 minutes.
 
-| Step | Wall time | Run |
-|---|---|---|
-| `make lint` | 35 s | `.ci/run` of a clean clone before the previous landing |
-| `make elab` | 81 s | same |
-| `make test` | 3,538 s | same, with two cases stopped by the runner's 1,200 s limit |
-| `make mutants` | 968 s | `make mutants` in a clean clone of the landed sources |
-| all steps | 2,793 s | the last CI run of main, which did not record the steps |
+| Step | Wall time | Processor time (user) | Run |
+|---|---|---|---|
+| `make lint` | 37 s | 207 s | `.ci/run` before landing |
+| `make elab` | 88 s | 539 s | same |
+| `make test` | 2,230 s | 16,989 s | same, 126 passed and 1 listed known failure |
+| `make mutants` | 114 s | 565 s | same, 30 killed, 0 survived, 5 retired rows not run |
+| all steps | 2,469 s | 18,300 s | same |
+
+Within `make test` the default top-level build took 865 s of wall time and
+2,190 s of processor time, and each of the five option builds about 1,750 s of
+both, at about 1.4 GB each. The builds took 12,784 s of processor time in all
+and the cases 5,828 s of wall time. On 2 cores the processor time alone is
+above the 120-minute limit.
 
 `COVERAGE=1 make test` builds every testbench with line and user coverage and
 keeps the coverage file of each case in `build/coverage/<label>.dat`, so that one
@@ -191,4 +197,4 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The core clock misses 533 MHz in the full top, and the full-size run takes 96 to 146 minutes | The full-size run on the sources of the previous landing, which hold the registered grant loop, the registered tracker operations of the deframer, the egress pick from flops and the registered `host_link_up` and `host_hot_reset`, misses by 357.8 ps between registers with 3,130 failing endpoints (15,061 and -966.2 ps before those changes), and the ports meet (+12.7 ps). The grant loop no longer fails. The paths left are the host state re-initialization flag through the register file ring selection and the ingress partition apply into the ID-based ordering tables of the ingress stores (-357.8 ps, 49 cells), the arbiter packer entry into the tracker host reservation count (-219.9 ps), the egress tracker head start into the egress queue counters (-111.8 ps) and the deframer data class into the same counters (-12.4 ps). The abort queues and held link-up credits of this landing were not synthesized. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The last CI run of main took 2,793 s on 8 cores. The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step, so the next CI run gives these figures. |
+| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 2,469 s on 8 cores, within the 45-minute figure but above half an hour, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
