@@ -111,4 +111,5 @@ def main():
         fail(f"{top}: control outputs unknown after reset")
 
 
-main()
+if __name__ == "__main__":
+    main()

@@ -6,6 +6,9 @@ import subprocess
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "syn"))
+from gls_reset import ports  # noqa: E402
+
 CLOCK = re.compile(r"^(clk\w*|\w*_clk|pclk)$")
 RESET = re.compile(r"^(rst\w*_n|\w*_rst_n|presetn)$")
 HALF_PERIOD = 1000
@@ -15,19 +18,6 @@ RESET_CYCLES = 4
 def fail(message):
     print(f"gls cell check: {message}")
     sys.exit(1)
-
-
-def ports(netlist, top):
-    text = netlist.read_text()
-    start = re.search(rf"^module {re.escape(top)}\(", text, re.M)
-    if not start:
-        fail(f"{netlist} has no module {top}")
-    body = text[start.end():text.find("\nendmodule", start.end())]
-    found = []
-    for m in re.finditer(r"^\s*(input|output)\s+(\[(\d+):(\d+)\]\s+)?(\S+);", body, re.M):
-        width = 1 if m[2] is None else abs(int(m[3]) - int(m[4])) + 1
-        found.append((m[1], m[5].lstrip("\\"), width))
-    return found
 
 
 def every_cell(models, path):
@@ -213,4 +203,5 @@ def main():
     print("PASS")
 
 
-main()
+if __name__ == "__main__":
+    main()
