@@ -173,6 +173,7 @@ module lbn_d2d
   logic          [NumHosts-1:0]               st_ing_discarded;
   logic          [NumHosts-1:0][1:0]          st_ing_rel_hdrs;
   logic          [NumHosts-1:0]               ing_st_apply;
+  ring_cfg_t     [NumHosts-1:0]               ing_st_ring;
   logic          [NumHosts-1:0]               st_ing_rel_valid;
   logic          [NumHosts-1:0][ClassW-1:0]   st_ing_rel_class;
   logic          [NumHosts-1:0][DataSlotsW-1:0] st_ing_rel_slots;
@@ -438,6 +439,7 @@ module lbn_d2d
         .ing_st_nullify         (ing_st_nullify[h]),
         .st_ing_discarded       (st_ing_discarded[h]),
         .ing_st_apply           (ing_st_apply[h]),
+        .ing_st_ring            (ing_st_ring[h]),
         .st_ing_free_hdr        (st_ing_free_hdr[h]),
         .st_ing_free_data       (st_ing_free_data[h]),
         .st_ing_rel_valid       (st_ing_rel_valid[h]),
@@ -473,7 +475,7 @@ module lbn_d2d
     ) u_ing_store (
         .clk               (clk_core),
         .rst_n             (core_rst_n),
-        .cfg_ring          (cfg_ing_ring[h]),
+        .cfg_ring          (ing_st_ring[h]),
         .cfg_apply         (ing_st_apply[h]),
         .flush             (hs_ctrl[h].ing_flush),
         .flush_all         (tc_link_reset),

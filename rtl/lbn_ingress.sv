@@ -46,6 +46,7 @@ module lbn_ingress
     output logic                                      ing_st_nullify,
     input  logic                                      st_ing_discarded,
     output logic                                      ing_st_apply,
+    output ring_cfg_t                                 ing_st_ring,
     input  logic       [NumClasses-1:0][RingHdrW-1:0] st_ing_free_hdr,
     input  logic       [NumClasses-1:0][ RingSlotW:0] st_ing_free_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -381,6 +382,9 @@ module lbn_ingress
   logic         [ NumClasses-1:0][    PendDataW-1:0] lost_data;
   ring_cfg_t                                         applied_ring_q;
   ring_cfg_t                                         load_ring;
+  logic                                              ring_take;
+  logic                                              apply_next;
+  logic                                              apply_q;
   logic         [       TagW-1:0]                    new_tag;
 
   assign flush = hs_ctrl.ing_flush;
@@ -396,19 +400,35 @@ module lbn_ingress
   // The reload and a closed port are held after link-up until TLPs popped before the link-down
   // have left the store, so their releases are dropped. The store's empty flag rises with the
   // report of the last release.
-  assign credit_load = load_pending_q || !host_link_up || reload_hold_q;
+  // The store applies a partition in the cycle after it is chosen, because its clear is too
+  // deep to follow the ring compare in one cycle. The ring and the credits are taken when it is
+  // chosen, and the reload is held through the apply cycle, whose free counts are still old.
+  assign apply_next = !load_pending_q && !host_link_up && (cfg_ring != applied_ring_q)
+      && st_ing_empty && !st_data_valid_q && !st_hdr_valid_q;
+  assign ring_take = load_pending_q || apply_next;
+  assign credit_load = load_pending_q || !host_link_up || reload_hold_q || apply_q;
   assign reload_hold_next = credit_load && !st_ing_empty;
-  assign ing_st_apply = (load_pending_q || !host_link_up)
-      && (load_pending_q || ((cfg_ring != applied_ring_q) && st_ing_empty));
-  assign load_ring = ing_st_apply ? cfg_ring : applied_ring_q;
+  assign load_ring = ring_take ? cfg_ring : applied_ring_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_ring_q <= '0;
-    end else if (ing_st_apply) begin
+    end else if (ring_take) begin
       applied_ring_q <= cfg_ring;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= apply_next;
+    end
+  end
+
+  // the store loads its reset partition by itself
+  assign ing_st_apply = apply_q;
+  assign ing_st_ring  = load_pending_q ? cfg_ring : applied_ring_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

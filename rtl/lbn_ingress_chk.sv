@@ -34,6 +34,7 @@ module lbn_ingress_chk
     input logic                                           ing_st_close,
     input logic                                           ing_st_nullify,
     input logic                                           ing_st_apply,
+    input ring_cfg_t                                      ing_st_ring,
     input logic       [NumClasses-1:0][     RingHdrW-1:0] st_ing_free_hdr,
     input logic       [NumClasses-1:0][      RingSlotW:0] st_ing_free_data,
     input logic                                           st_ing_rel_valid,
@@ -77,7 +78,8 @@ module lbn_ingress_chk
     input logic                                           late_abort_decode_q,
     input logic                                           load_pending_q,
     input logic                                           reload_hold_q,
-    input ring_cfg_t                                      applied_ring_q
+    input ring_cfg_t                                      applied_ring_q,
+    input logic                                           apply_next
 );
 
   // first edge skipped, flops still hold their random start values
@@ -190,7 +192,7 @@ module lbn_ingress_chk
   ) && $stable(
       host_ing_cred_data_init
   ) && !$past(
-      ing_st_apply
+      apply_next
   ));
 
   always_comb begin
@@ -205,8 +207,34 @@ module lbn_ingress_chk
 
   // a new partition only reaches an empty store, and the credits follow the store's partition
   a_apply_empty :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ing_st_apply |-> st_ing_empty);
+
+  // the apply follows the cycle it is chosen in, with the link down and nothing written then
+  a_apply_chosen :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ing_st_apply |-> $past(
+      rst_n && !load_pending_q && !host_link_up && st_ing_empty && !ing_st_hdr_valid
+      && !ing_st_data_valid
+  ));
+  a_apply_pulse :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+      rst_n
+  ) |-> (ing_st_apply == $past(
+      apply_next
+  )));
+  a_apply_ring :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      ing_st_apply && !load_pending_q |-> st_ing_empty);
+      ing_st_apply |-> ing_st_ring == $past(
+      cfg_ring
+  ));
+  a_ring_stable :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+      rst_n
+  ) && !ing_st_apply |-> $stable(
+      ing_st_ring
+  ));
+  a_apply_no_np_credit :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ing_st_apply |=> !np_credit);
+
   // the port stays closed while popped TLPs of before the link-down remain, and the report of
   // the last release still falls inside the hold
   a_hold_closed :

@@ -99,6 +99,7 @@ module lbn_ingress_flush_tb;
       .ing_st_nullify           (st_nullify),
       .st_ing_discarded         (1'b0),
       .ing_st_apply             (st_apply),
+      .ing_st_ring              (),
       .st_ing_free_hdr          (free_hdr),
       .st_ing_free_data         (free_data),
       .st_ing_rel_valid         (1'b0),

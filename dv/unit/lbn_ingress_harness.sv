@@ -93,6 +93,7 @@ module lbn_ingress_harness
   logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init;
   logic                                           host_link_up;
   logic                                           ing_st_apply;
+  ring_cfg_t                                      ing_st_ring;
   logic       [           2:0]                    cfg_max_payload;
   fw_cfg_t                                        cfg_firewall;
   ring_cfg_t                                      cfg_ring;
@@ -184,6 +185,7 @@ module lbn_ingress_harness
       .ing_st_nullify         (ing_st_nullify),
       .st_ing_discarded       (st_ing_discarded),
       .ing_st_apply           (ing_st_apply),
+      .ing_st_ring            (ing_st_ring),
       .st_ing_free_hdr        (st_ing_free_hdr),
       .st_ing_free_data       (st_ing_free_data),
       .st_ing_rel_valid       (st_ing_rel_valid),
@@ -218,7 +220,7 @@ module lbn_ingress_harness
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_ring        (cfg_ring),
+      .cfg_ring        (ing_st_ring),
       .cfg_apply       (ing_st_apply),
       .flush           (hs_ctrl.ing_flush),
       .flush_all       (link_reset),
