@@ -1171,6 +1171,97 @@ run gives its inputs only the 40 ps minimum delay.
 Detailed routing had started when these figures were written down, so no
 routed figure, router DRC count or sign-off slack is given for it.
 
+Registered partition apply
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress was synthesized on the sources of the registered partition apply
+and, for comparison, on the sources just before it, each with
+``make synth UNIT=lbn_ingress NUM_CORES=2 BUILD=build`` on 22 December 2026.
+Yosys took about two minutes per run on the shared machine, whose load average
+stayed between 9 and 23 on its 8 cores. The synthesis check reported no
+problem in either run. Neither the store nor the full top was synthesized
+again.
+
+.. list-table:: Post-synthesis timing of the ingress (``make synth UNIT=lbn_ingress NUM_CORES=2``)
+   :header-rows: 1
+
+   * - Sources
+     - Cells
+     - Flops
+     - Area (um2)
+     - WC setup internal
+     - WC setup port
+     - WC hold internal
+     - WC hold port
+     - BC setup internal
+     - BC setup port
+     - BC hold internal
+     - BC hold port
+   * - before the change
+     - 12,773
+     - 1,663
+     - 1,707
+     - 297.9
+     - -159.6
+     - 80.7
+     - 21.1
+     - 1128.7
+     - 464.1
+     - 38.0
+     - 18.5
+   * - registered apply
+     - 12,614
+     - 1,664
+     - 1,693
+     - 324.6
+     - -138.6
+     - 80.1
+     - 21.1
+     - 1138.8
+     - 622.5
+     - 37.4
+     - 18.5
+
+Before the change ``ing_st_apply`` was combinational. Its worst path ran from
+``cfg_ring`` through the ring compare to the port and kept 166.5 ps at WC with
+both port budgets, that is about 590 ps of logic in the ingress, all of which
+lay on the failing path of the full top. Now the apply leaves the QN output of
+its flop through one inverter.
+
+.. list-table:: Partition paths of the ingress at WC after the change (``make synth UNIT=lbn_ingress NUM_CORES=2``)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Setup slack
+     - Hold slack
+   * - apply flop
+     - port ``ing_st_apply``
+     - 1213.8
+     - 67.9
+   * - registers (``applied_ring_q``)
+     - apply flop
+     - 1378.7
+     - 140.8
+   * - port ``cfg_ring``
+     - apply flop
+     - 961.0
+     - 142.2
+   * - port ``cfg_ring``
+     - port ``ing_st_ring``
+     - 725.1
+     - 35.1
+
+``cfg_ring`` still reaches ``ing_st_ring`` without a register, for the store's
+own load in the first cycle after reset. In the store it ends at the partition
+registers, two small adders behind the port, and does not reach the class
+queues or the ordering tables. The worst port path of both runs is the flush
+recovery of the pending data credits, from the store's free counts or release
+class with the 560 ps input budget. In the full top these inputs come from
+the store's registers. The remaining store part of the old failing path
+starts at the apply flop, about 100 ps after the clock edge. Whether the full
+top now meets on this path was not measured.
+
 Layout
 ------
 

@@ -461,9 +461,10 @@ partitions of every host are copied to a committed partition, and host ``h``
 starts to use its committed partition at its next credit re-initialization (a
 finished quiesce or host-down exchange). The new partition is driven to the
 egress store and the credit manager in the cycle of the re-initialization, so
-they sample it there. The ingress store and the initial credits given to the
-controller take it only while the host's link is next down and its ingress
-store is empty. A reset loads the reset values into all three copies.
+they sample it there. The ingress takes it for the initial credits given to
+the controller only while the host's link is next down and its ingress store
+is empty, and the ingress store applies it one cycle later, which can be the
+first cycle in which the ingress sees the link up again. A reset loads the reset values into all three copies.
 
 Remote window
 ~~~~~~~~~~~~~

@@ -135,11 +135,24 @@ Credits to the controller
 
 The initial credits are loaded in the first cycle after reset and in every
 cycle while ``host_link_up`` is low, and they hold from the rising edge of
-``host_link_up``. They are always those of the partition the store holds. The
-store takes ``cfg_ring`` in the first cycle after reset and afterwards through
-``ing_st_apply``, which pulses only while ``host_link_up`` is low, when
-``cfg_ring`` differs from the partition the store holds and the store is empty
-(``st_ing_empty``). A partition change drops every TLP in the store, the
+``host_link_up``. The store takes ``cfg_ring`` in the first cycle after
+reset. Afterwards the ingress chooses a new partition in a cycle in which ``host_link_up`` is low,
+``cfg_ring`` differs from the partition last chosen, the store is empty
+(``st_ing_empty``) and no store write is issued. In that cycle it takes
+``cfg_ring`` and loads the initial credits from it. In the next cycle it
+pulses ``ing_st_apply`` from a register, and the store takes the ring on
+``ing_st_ring``, which is the one chosen. The apply can therefore fall in the
+first cycle of ``host_link_up`` high. The initial credits are those of the
+partition the store holds, except in the apply cycle, in which they already
+show the partition the store is taking. The controller can sample them then,
+but none of its TLPs reaches the store before the store holds that partition.
+The credit state is held in reload in
+the apply cycle as well, because the store's free counts still describe the
+old partition then. The values reloaded are those of the cycle before, so
+the initial credits do not change. A store write issued in the apply cycle
+would be lost, but none is issued in the die, because ``hs_ctrl.ing_flush`` is
+high whenever ``host_link_up`` is low and every write is suppressed in the
+cycle after a flush cycle. A partition change drops every TLP in the store, the
 popped ones included, so it must wait until the packer has released or
 nullified every TLP it popped. Otherwise a TLP popped before the change would
 be released into the new partition, which frees store space and returns
@@ -154,7 +167,7 @@ reloading its credit state as while the link is down, up to and including the
 cycle in which the store is first seen empty. The releases of those TLPs are
 therefore not returned, and the controller's credits equal the free space of
 the store when its first TLP can enter. The NP promise count is reloaded as
-well, so during the wait it can exceed the free NP header entries. ``cfg_ring`` is taken at a later
+well, so during the wait it can exceed the free NP header entries. ``cfg_ring`` is then chosen at a later
 link-down, never while ``host_link_up`` is high. The wait is normally hidden,
 because ``hs_ctrl.ing_accept`` stays low until the host-up exchange with the
 far die is done, and a link reset ends it because ``flush_all`` empties the
@@ -514,4 +527,10 @@ pop and order rules against a shadow of the posted count, write and commit
 space, read latency, port readiness in reset and while closed, tracker
 allocation and tag rewrite, the promise count and the backing of every NP
 header credit, the credit hold, and a single source and free room for every
-local completion.
+local completion. For the partition, ``lbn_ingress_chk`` asserts that no
+partition is chosen while ``host_link_up`` is high, that the apply comes
+exactly in the cycle after a choice made with the link down, the store empty
+and no store write, that the store is then given the ``cfg_ring`` of the
+choice and sees no other ring change, that no NP header credit leaves in the
+cycle after an apply, and that the initial credits hold while the link is
+up.

@@ -808,7 +808,8 @@ about one core cycle at the receiver.
        each with a new ingress partition due (P 40 headers and 128 slots with
        Cpl 32 and 128, then P 24 and 160 with the reset Cpl ring). Before the
        first link-down a quiesce makes the partition active, so the ingress
-       takes it in the first cycle of the link-down. Before the second it is
+       chooses it in the first cycle of the link-down and the store applies
+       it in the second. Before the second it is
        only committed and becomes active with the host-down exchange, and the
        controller stays down until die B's DOWN_ACK has been sent. Each
        link-down comes 100 cycles after a 512-byte write of die A host 2,
