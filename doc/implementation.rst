@@ -1177,10 +1177,12 @@ Registered partition apply
 The ingress was synthesized on the sources of the registered partition apply
 and, for comparison, on the sources just before it, each with
 ``make synth UNIT=lbn_ingress NUM_CORES=2 BUILD=build`` on 22 December 2026.
-Yosys took about two minutes per run on the shared machine, whose load average
-stayed between 9 and 23 on its 8 cores. The synthesis check reported no
-problem in either run. Neither the store nor the full top was synthesized
-again.
+The unchanged ingress store was synthesized once more on the same sources with ``make synth UNIT=lbn_tlp_store_core NUM_CORES=2 BUILD=build
+VERILOG_TOP_PARAMS="PREFETCH 4 POP_REGISTERED 1"``, for the path that starts at
+its apply input. Yosys took about two minutes for each ingress run and four
+for the store on the shared machine, whose load average stayed between 9 and
+23 on its 8 cores. The synthesis check reported no problem in any run. The
+full top was not synthesized again.
 
 .. list-table:: Post-synthesis timing of the ingress (``make synth UNIT=lbn_ingress NUM_CORES=2``)
    :header-rows: 1
@@ -1259,8 +1261,14 @@ queues or the ordering tables. The worst port path of both runs is the flush
 recovery of the pending data credits, from the store's free counts or release
 class with the 560 ps input budget. In the full top these inputs come from
 the store's registers. The remaining store part of the old failing path
-starts at the apply flop, about 100 ps after the clock edge. Whether the full
-top now meets on this path was not measured.
+starts at the apply flop, about 100 ps after the clock edge. In the store run
+the path from ``cfg_apply`` to the ID-based ordering table (``g_ido.pending_q``)
+takes 1193.7 ps after the 560 ps input budget and keeps 87.4 ps at WC. The
+store's figures match those after the registered grant loop above (31,720
+cells, 575.9 ps internal and -105.6 ps port at WC), because its RTL did not
+change. With the apply arriving about 100 ps after the clock instead of
+560 ps, this path would keep about 540 ps in the full top. That estimate adds
+unit figures and was not measured in the full top.
 
 Layout
 ------
