@@ -197,6 +197,11 @@ module lbn_d2d
   logic       [NumHosts-1:0][NumClasses-1:0] st_arb_next_valid;
   hdr_entry_t [NumHosts-1:0][NumClasses-1:0] st_arb_next;
   logic       [NumHosts-1:0][NumClasses-1:0] arb_st_pop;
+  // the ingress pick has no use for the head slots of the next cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumHosts-1:0][NumClasses-1:0][DataSlotsW-1:0] st_ing_hold_slots;
+  logic       [NumHosts-1:0][NumClasses-1:0][DataSlotsW-1:0] st_ing_pop_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumHosts-1:0]                 pk_st_rd_req;
   logic       [NumHosts-1:0][ClassW-1:0]     pk_st_rd_class;
   logic       [NumHosts-1:0][RingSlotW-1:0]  pk_st_rd_ptr;
@@ -501,6 +506,8 @@ module lbn_d2d
         .rd_next_eligible  (st_arb_next_eligible[h]),
         .rd_next           (st_arb_next[h]),
         .rd_pop            (arb_st_pop[h]),
+        .rd_hold_slots     (st_ing_hold_slots[h]),
+        .rd_pop_slots      (st_ing_pop_slots[h]),
         .rd_data_req       (pk_st_rd_req[h]),
         .rd_data_class     (pk_st_rd_class[h]),
         .rd_data_ptr       (pk_st_rd_ptr[h]),

@@ -152,14 +152,27 @@ module lbn_egress
   logic [2:0] store_data_count;
   logic [BeatW-1:0] store_data;
   logic store_data_valid;
+  logic [NumClasses-1:0] data_class_hot;
+  logic [NumClasses-1:0] class_write;
+  logic [NumClasses-1:0][2:0] class_skip;
+  logic [NumClasses-1:0][2:0] class_count;
 
+  // formed per class and selected by the class one-hot, so the class flop reaches the store
+  // counters through a select only
   always_comb begin
     void_skip = '0;
-    if (dfr_eg_data_valid) begin
-      void_skip = (void_slots_q[dfr_eg_data_class] < DataSlotsW'(dfr_eg_data_count)) ?
-          3'(void_slots_q[dfr_eg_data_class]) : dfr_eg_data_count;
+    store_data_count = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      data_class_hot[c] = dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c));
+      class_write[c] = data_class_hot[c] && (void_slots_q[c] < DataSlotsW'(dfr_eg_data_count));
+      class_skip[c] = (void_slots_q[c] < DataSlotsW'(dfr_eg_data_count)) ?
+          3'(void_slots_q[c]) : dfr_eg_data_count;
+      class_count[c] = dfr_eg_data_count - class_skip[c];
+      if (data_class_hot[c]) begin
+        void_skip = void_skip | class_skip[c];
+        store_data_count = store_data_count | class_count[c];
+      end
     end
-    store_data_count = dfr_eg_data_count - void_skip;
     case (void_skip)
       3'd0: store_data = dfr_eg_data;
       3'd1: store_data = dfr_eg_data >> SlotW;
@@ -170,8 +183,8 @@ module lbn_egress
       void_left[c] = void_slots_q[c];
       if (dfr_eg_abort) begin
         void_left[c] = '0;
-      end else if (dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c))) begin
-        void_left[c] = void_slots_q[c] - DataSlotsW'(void_skip);
+      end else if (data_class_hot[c]) begin
+        void_left[c] = void_slots_q[c] - DataSlotsW'(class_skip[c]);
       end
     end
   end
@@ -188,7 +201,7 @@ module lbn_egress
     end
   end
 
-  assign store_data_valid = dfr_eg_data_valid && (store_data_count != '0);
+  assign store_data_valid = |class_write;
 
   // the missing slots of an earlier reinit are kept, because the store forgets their tlp
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,6 +224,8 @@ module lbn_egress
   logic [NumClasses-1:0] head_eligible;
   hdr_entry_t [NumClasses-1:0] head;
   logic [NumClasses-1:0] pop;
+  logic [NumClasses-1:0][DataSlotsW-1:0] hold_slots;
+  logic [NumClasses-1:0][DataSlotsW-1:0] pop_slots;
   logic rd_req;
   logic [ClassW-1:0] rd_class_q;
   logic [RingSlotW-1:0] rd_ptr_q;
@@ -249,6 +264,8 @@ module lbn_egress
       .rd_head_eligible(head_eligible),
       .rd_head         (head),
       .rd_pop          (pop),
+      .rd_hold_slots   (hold_slots),
+      .rd_pop_slots    (pop_slots),
       .rd_data_req     (rd_req),
       .rd_data_class   (rd_class_q),
       .rd_data_ptr     (rd_ptr_q),
@@ -301,6 +318,8 @@ module lbn_egress
       .wr_abort      (dfr_eg_abort),
       .pop           (pop),
       .head_slots    (head_slots),
+      .hold_slots    (hold_slots),
+      .pop_slots     (pop_slots),
       .head_first    (head_first),
       .head_done     (head_done),
       .head_dead     (head_dead),
@@ -432,6 +451,7 @@ module lbn_egress
   logic hdr_free;
   logic reader_busy;
   logic reader_ending;
+  logic reader_far;
   logic [NumClasses-1:0] local_head;
 
   // a local completion has no data, so it may go while an earlier tlp still waits for data
@@ -480,7 +500,7 @@ module lbn_egress
     for (int c = 0; c < NumClasses; c++) begin
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
       candidate[c] = pick_eligible[c] && hdr_free
-          && (!reader_busy || (local_head[c] && !reader_ending))
+          && (!reader_busy || (local_head[c] && reader_far))
           && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
     pick = 1'b0;
@@ -573,6 +593,11 @@ module lbn_egress
   // a tlp cut short after its header went out ends with a discontinue beat behind its data
   assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
   assign reader_ending = last_read || disc_now;
+
+  // A local completion picked beside the reader takes the release stage, so the reader must not
+  // end in that cycle. This is decided from flops: with more than one read left and no
+  // discontinue owed the reader cannot end.
+  assign reader_far = (reads_left_q > DataSlotsW'(BeatSlots)) && !cur_dead_q;
   assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
 
   // formed per class, so the late pick only selects

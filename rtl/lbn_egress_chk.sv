@@ -56,6 +56,12 @@ module lbn_egress_chk
     input logic                                           cur_dead_q,
     input logic                                           rd_req,
     input logic       [NumClasses-1:0]                    head_first,
+    input logic       [NumClasses-1:0]                    head_done,
+    input logic       [NumClasses-1:0][    RingSlotW+2:0] head_start,
+    input logic       [NumClasses-1:0][    RingSlotW+2:0] written,
+    input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_slots_q,
+    input logic                                           pick_release,
+    input logic                                           reader_ending,
     input logic       [NumClasses-1:0]                    head_dead,
     input logic                                           store_hdr_valid,
     input hdr_entry_t                                     store_hdr,
@@ -171,6 +177,11 @@ module lbn_egress_chk
   a_dead_no_read :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) cur_dead_q |-> !rd_req);
 
+  // the pick and the reader never both release in one cycle
+  a_one_release_source :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !(pick_release && reader_ending));
+
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);
 
@@ -224,6 +235,38 @@ module lbn_egress_chk
     a_posted_none_eligible :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         posted_none_q && head_valid[c] |-> head_eligible[c]);
+
+    // arrival flags, registered a cycle ahead, against the counts of this cycle
+    logic [RingSlotW+2:0] arrived;
+    logic [RingSlotW+2:0] first_need;
+
+    assign arrived = written[c] - head_start[c];
+    assign first_need = (head[c].data_slots < DataSlotsW'(PortSlots)) ?
+        (RingSlotW + 3)'(head[c].data_slots) : (RingSlotW + 3)'(PortSlots);
+
+    a_head_first_registered :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        head_valid[c] |-> head_first[c] == ($signed(
+        arrived
+    ) >= $signed(
+        first_need
+    )));
+
+    a_head_done_registered :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        head_valid[c] |-> head_done[c] == ($signed(
+        arrived
+    ) >= $signed(
+        (RingSlotW + 3)'(head[c].data_slots)
+    )));
+
+    // the write keeps what is left after the slots still missing from a reinit
+    a_void_cut :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c))
+        |-> (store_data_valid == (void_slots_q[c] < DataSlotsW'(dfr_eg_data_count)))
+        && (!store_data_valid
+        || (store_data_count == dfr_eg_data_count - 3'(void_slots_q[c]))));
 
     a_head_dead_registered :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

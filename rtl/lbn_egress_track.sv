@@ -22,6 +22,8 @@ module lbn_egress_track
     // heads
     input logic [NumClasses-1:0]                 pop,
     input logic [NumClasses-1:0][DataSlotsW-1:0] head_slots,
+    input logic [NumClasses-1:0][DataSlotsW-1:0] hold_slots,
+    input logic [NumClasses-1:0][DataSlotsW-1:0] pop_slots,
 
     output logic [NumClasses-1:0]            head_first,
     output logic [NumClasses-1:0]            head_done,
@@ -144,18 +146,49 @@ module lbn_egress_track
     end
   end
 
-  // a head goes to the port once its first port beat is in the store
+  // A head goes to the port once its first port beat is in the store. Both flags are registered
+  // for the pick: they are formed for the next cycle's head with and without a pop, from the
+  // written count of the next cycle, and the pop selects.
+  function automatic logic [CUM_W-1:0] first_need(input logic [DataSlotsW-1:0] slots);
+    return (slots < DataSlotsW'(PortSlots)) ? CUM_W'(slots) : CUM_W'(PortSlots);
+  endfunction
+
+  logic [NumClasses-1:0] head_first_q;
+  logic [NumClasses-1:0] head_done_q;
+  logic [NumClasses-1:0] first_hold;
+  logic [NumClasses-1:0] first_pop;
+  logic [NumClasses-1:0] done_hold;
+  logic [NumClasses-1:0] done_pop;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic [CUM_W-1:0] avail;
-      logic [CUM_W-1:0] need;
-      avail = written_q[c] - popped_q[c];
-      need = (head_slots[c] < DataSlotsW'(PortSlots)) ? CUM_W'(head_slots[c]) : CUM_W'(PortSlots);
-      head_first[c] = $signed(avail) >= $signed(need);
-      head_done[c] = $signed(avail) >= $signed(CUM_W'(head_slots[c]));
+      logic [CUM_W-1:0] avail_hold;
+      logic [CUM_W-1:0] avail_pop;
+      avail_hold = written_next[c] - popped_q[c];
+      avail_pop = avail_hold - CUM_W'(head_slots[c]);
+      first_hold[c] = $signed(avail_hold) >= $signed(first_need(hold_slots[c]));
+      first_pop[c] = $signed(avail_pop) >= $signed(first_need(pop_slots[c]));
+      done_hold[c] = $signed(avail_hold) >= $signed(CUM_W'(hold_slots[c]));
+      done_pop[c] = $signed(avail_pop) >= $signed(CUM_W'(pop_slots[c]));
       head_dead_read[c] = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_first_q <= '0;
+      head_done_q  <= '0;
+    end else if (apply) begin
+      head_first_q <= '0;
+      head_done_q  <= '0;
+    end else begin
+      head_first_q <= (pop & first_pop) | (~pop & first_hold);
+      head_done_q  <= (pop & done_pop) | (~pop & done_hold);
+    end
+  end
+
+  assign head_first = head_first_q;
+  assign head_done  = head_done_q;
 
   // The dead flag of each head is registered so that the pick does not wait for the flag array.
   // Both the current and the next entry are read, the flag writes of the cycle are forwarded and

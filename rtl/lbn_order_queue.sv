@@ -57,6 +57,10 @@ module lbn_order_queue
     output hdr_entry_t next,
     input  logic       pop,
 
+    // data slots of the head in the next cycle, without and with a pop
+    output logic [DataSlotsW-1:0] hold_slots,
+    output logic [DataSlotsW-1:0] pop_slots,
+
     // ordering state of the store
     input logic [       StampW-1:0] posted_popped,
     input logic [       StampW-1:0] posted_pending,
@@ -332,6 +336,14 @@ module lbn_order_queue
       end
     end
   end
+
+  // A push lands at the head only when the buffer is empty after the pop, and without a push
+  // the head is not valid in the next cycle, so the push condition is not needed here.
+  logic [DataSlotsW-1:0] push_slots;
+
+  assign push_slots = inflight_q ? ram_rd_entry.data_slots : commit_entry.data_slots;
+  assign hold_slots = (buffer_count_q == '0) ? push_slots : buffer_q[0].data_slots;
+  assign pop_slots = (buffer_count_q == CountW'(1)) ? push_slots : buffer_q[1].data_slots;
 
   assign head_valid = (buffer_count_q != '0);
   assign head = buffer_q[0];

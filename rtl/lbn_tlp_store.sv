@@ -26,10 +26,12 @@ module lbn_tlp_store
     output logic       [NumClasses-1:0][ RingSlotW:0] free_data,
 
     // heads
-    output logic       [NumClasses-1:0] rd_head_valid,
-    output logic       [NumClasses-1:0] rd_head_eligible,
-    output hdr_entry_t [NumClasses-1:0] rd_head,
-    input  logic       [NumClasses-1:0] rd_pop,
+    output logic       [NumClasses-1:0]                 rd_head_valid,
+    output logic       [NumClasses-1:0]                 rd_head_eligible,
+    output hdr_entry_t [NumClasses-1:0]                 rd_head,
+    input  logic       [NumClasses-1:0]                 rd_pop,
+    output logic       [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,
+    output logic       [NumClasses-1:0][DataSlotsW-1:0] rd_pop_slots,
 
     // data read
     input  logic                 rd_data_req,
@@ -98,6 +100,8 @@ module lbn_tlp_store
       .rd_next_eligible (next_eligible),
       .rd_next          (next),
       .rd_pop           (rd_pop),
+      .rd_hold_slots    (rd_hold_slots),
+      .rd_pop_slots     (rd_pop_slots),
       .rd_open_writing  (open_writing),
       .rd_open_nullified(open_nullified),
       .rd_open_written  (open_written),

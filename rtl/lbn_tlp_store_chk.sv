@@ -7,52 +7,54 @@ module lbn_tlp_store_chk
     parameter bit IDO_EN = IdoEnDefault,
     parameter bit POP_REGISTERED = 1'b0
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input ring_cfg_t                                 cfg_ring,
-    input logic                                      cfg_apply,
-    input logic                                      flush,
-    input logic                                      flush_all,
-    input logic                                      wr_data_valid,
-    input logic       [    ClassW-1:0]               wr_data_class,
-    input logic       [           2:0]               wr_data_count,
-    input logic       [     BeatW-1:0]               wr_data,
-    input logic                                      wr_hdr_valid,
-    input hdr_entry_t                                wr_hdr,
-    input logic                                      wr_abort,
-    input logic                                      wr_hdr_open,
-    input logic                                      wr_close,
-    input logic                                      wr_nullify,
-    input logic                                      wr_discarded,
-    input logic       [NumClasses-1:0][RingHdrW-1:0] free_hdr,
-    input logic       [NumClasses-1:0][ RingSlotW:0] free_data,
-    input logic       [NumClasses-1:0]               rd_head_valid,
-    input logic       [NumClasses-1:0]               rd_head_eligible,
-    input hdr_entry_t [NumClasses-1:0]               rd_head,
-    input logic       [NumClasses-1:0]               rd_next_valid,
-    input logic       [NumClasses-1:0]               rd_next_eligible,
-    input hdr_entry_t [NumClasses-1:0]               rd_next,
-    input logic       [NumClasses-1:0]               rd_pop,
-    input logic                                      rd_data_req,
-    input logic       [    ClassW-1:0]               rd_data_class,
-    input logic       [ RingSlotW-1:0]               rd_data_ptr,
-    input logic       [           2:0]               rd_data_count,
-    input logic                                      rd_data_valid,
-    input logic       [     BeatW-1:0]               rd_data,
-    input logic                                      rd_release,
-    input logic       [           1:0]               rd_release_hdrs,
-    input logic       [    ClassW-1:0]               rd_release_class,
-    input logic       [DataSlotsW-1:0]               rd_release_slots,
-    input logic                                      rel_valid,
-    input logic       [           1:0]               rel_hdrs,
-    input logic       [    ClassW-1:0]               rel_class,
-    input logic       [DataSlotsW-1:0]               rel_slots,
-    input logic                                      empty,
-    input logic       [NumClasses-1:0]               rd_head_complete,
-    input logic                                      rd_open_writing,
-    input logic                                      rd_open_nullified,
-    input logic       [    ClassW-1:0]               open_class_q,
-    input logic       [  IdoHashW-1:0]               open_hash_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input ring_cfg_t                                   cfg_ring,
+    input logic                                        cfg_apply,
+    input logic                                        flush,
+    input logic                                        flush_all,
+    input logic                                        wr_data_valid,
+    input logic       [    ClassW-1:0]                 wr_data_class,
+    input logic       [           2:0]                 wr_data_count,
+    input logic       [     BeatW-1:0]                 wr_data,
+    input logic                                        wr_hdr_valid,
+    input hdr_entry_t                                  wr_hdr,
+    input logic                                        wr_abort,
+    input logic                                        wr_hdr_open,
+    input logic                                        wr_close,
+    input logic                                        wr_nullify,
+    input logic                                        wr_discarded,
+    input logic       [NumClasses-1:0][  RingHdrW-1:0] free_hdr,
+    input logic       [NumClasses-1:0][   RingSlotW:0] free_data,
+    input logic       [NumClasses-1:0]                 rd_head_valid,
+    input logic       [NumClasses-1:0]                 rd_head_eligible,
+    input hdr_entry_t [NumClasses-1:0]                 rd_head,
+    input logic       [NumClasses-1:0]                 rd_next_valid,
+    input logic       [NumClasses-1:0]                 rd_next_eligible,
+    input hdr_entry_t [NumClasses-1:0]                 rd_next,
+    input logic       [NumClasses-1:0]                 rd_pop,
+    input logic       [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,
+    input logic       [NumClasses-1:0][DataSlotsW-1:0] rd_pop_slots,
+    input logic                                        rd_data_req,
+    input logic       [    ClassW-1:0]                 rd_data_class,
+    input logic       [ RingSlotW-1:0]                 rd_data_ptr,
+    input logic       [           2:0]                 rd_data_count,
+    input logic                                        rd_data_valid,
+    input logic       [     BeatW-1:0]                 rd_data,
+    input logic                                        rd_release,
+    input logic       [           1:0]                 rd_release_hdrs,
+    input logic       [    ClassW-1:0]                 rd_release_class,
+    input logic       [DataSlotsW-1:0]                 rd_release_slots,
+    input logic                                        rel_valid,
+    input logic       [           1:0]                 rel_hdrs,
+    input logic       [    ClassW-1:0]                 rel_class,
+    input logic       [DataSlotsW-1:0]                 rel_slots,
+    input logic                                        empty,
+    input logic       [NumClasses-1:0]                 rd_head_complete,
+    input logic                                        rd_open_writing,
+    input logic                                        rd_open_nullified,
+    input logic       [    ClassW-1:0]                 open_class_q,
+    input logic       [  IdoHashW-1:0]                 open_hash_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -325,6 +327,15 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rel_valid |-> $past(
       rd_release
   ));
+
+  // head slots shown a cycle ahead, for the outcome of the pop
+  for (genvar c = 0; c < NumClasses; c++) begin : g_coming
+    a_coming_slots :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        1'b1 |=> !rd_head_valid[c] || (rd_head[c].data_slots == $past(
+        rd_pop[c] ? rd_pop_slots[c] : rd_hold_slots[c]
+    )));
+  end
 
 endmodule
 

@@ -46,6 +46,10 @@ module lbn_tlp_store_core
     output hdr_entry_t [NumClasses-1:0] rd_next,
     input  logic       [NumClasses-1:0] rd_pop,
 
+    // data slots of each head in the next cycle, without and with its pop
+    output logic [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,
+    output logic [NumClasses-1:0][DataSlotsW-1:0] rd_pop_slots,
+
     // the last TLP popped while still being written
     output logic                  rd_open_writing,
     output logic                  rd_open_nullified,
@@ -252,6 +256,8 @@ module lbn_tlp_store_core
         .next_eligible (rd_next_eligible[c]),
         .next          (rd_next[c]),
         .pop           (rd_pop[c]),
+        .hold_slots    (rd_hold_slots[c]),
+        .pop_slots     (rd_pop_slots[c]),
         .posted_popped (posted_popped_view),
         .posted_pending(posted_pending),
         .ido_clear     (ido_clear)
