@@ -287,6 +287,7 @@ module lbn_egress
   logic [NumClasses-1:0] head_dead;
   logic [NumClasses-1:0][CumW-1:0] head_start;
   logic [NumClasses-1:0][CumW-1:0] written;
+  logic [NumClasses-1:0][CumW-1:0] written_next;
   logic [NumClasses-1:0] dying;
   logic [NumClasses-1:0][DataSlotsW-1:0] head_slots;
   // read by the bound checker
@@ -325,6 +326,7 @@ module lbn_egress
       .head_dead     (head_dead),
       .head_start    (head_start),
       .written       (written),
+      .written_next  (written_next),
       .dying         (dying),
       .backlog       (backlog),
       .short_left    (short_left),
@@ -451,7 +453,8 @@ module lbn_egress
   logic hdr_free;
   logic reader_busy;
   logic reader_ending;
-  logic reader_far;
+  logic reader_may_end_q;
+  logic local_pass;
   logic [NumClasses-1:0] local_head;
 
   // a local completion has no data, so it may go while an earlier tlp still waits for data
@@ -500,7 +503,7 @@ module lbn_egress
     for (int c = 0; c < NumClasses; c++) begin
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
       candidate[c] = pick_eligible[c] && hdr_free
-          && (!reader_busy || (local_head[c] && reader_far))
+          && (!reader_busy || (local_head[c] && local_pass))
           && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
     pick = 1'b0;
@@ -595,9 +598,39 @@ module lbn_egress
   assign reader_ending = last_read || disc_now;
 
   // A local completion picked beside the reader takes the release stage, so the reader must not
-  // end in that cycle. This is decided from flops: with more than one read left and no
-  // discontinue owed the reader cannot end.
-  assign reader_far = (reads_left_q > DataSlotsW'(BeatSlots)) && !cur_dead_q;
+  // end in that cycle. The pick reads this from a flop, set a cycle ahead when the next cycle
+  // leaves at most one read and all its slots are written. A reinit blocks for a cycle, and a
+  // discontinue owed blocks through cur_dead_q itself.
+  logic [DataSlotsW-1:0] reads_after;
+  logic [NumClasses-1:0] ends_at_start;
+  logic may_end_next;
+
+  assign local_pass = !reader_may_end_q && !cur_dead_q;
+
+  assign reads_after = disc_now ? '0 : (rd_req ? reads_left_q - DataSlotsW'(rd_count) :
+                                                 reads_left_q);
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      ends_at_start[c] = (head[c].data_slots <= DataSlotsW'(BeatSlots)) &&
+          ($signed(head_start[c] + CumW'(head[c].data_slots) - written_next[c]) <= 0);
+    end
+    if (start_reads) begin
+      may_end_next = ends_at_start[pick_class];
+    end else begin
+      may_end_next = (reads_after != '0) && (reads_after <= DataSlotsW'(BeatSlots)) &&
+          ($signed(end_pos_q - written_next[rd_class_q]) <= 0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_may_end_q <= 1'b0;
+    end else begin
+      reader_may_end_q <= may_end_next || hs_ctrl.reinit;
+    end
+  end
+
   assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
 
   // formed per class, so the late pick only selects

@@ -62,6 +62,9 @@ module lbn_egress_chk
     input logic       [NumClasses-1:0][   DataSlotsW-1:0] void_slots_q,
     input logic                                           pick_release,
     input logic                                           reader_ending,
+    input logic                                           reader_may_end_q,
+    input logic       [    ClassW-1:0]                    rd_class_q,
+    input logic       [ RingSlotW+2:0]                    end_pos_q,
     input logic       [NumClasses-1:0]                    head_dead,
     input logic                                           store_hdr_valid,
     input hdr_entry_t                                     store_hdr,
@@ -181,6 +184,20 @@ module lbn_egress_chk
   a_one_release_source :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !(pick_release && reader_ending));
+
+  // the flag of the local pick is set exactly when the reader has one read left with its slots
+  // written, and so covers every cycle in which the reader ends
+  a_reader_may_end :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
+      hs_ctrl.reinit
+  ) |-> reader_may_end_q ==
+      ((reads_left_q != '0) && (reads_left_q <= DataSlotsW'(BeatSlots)) && ($signed(
+      end_pos_q - written[rd_class_q]
+  ) <= 0)));
+
+  a_reader_end_covered :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      reader_ending |-> reader_may_end_q || cur_dead_q);
 
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) rd_valid |-> beat_wr_ready);

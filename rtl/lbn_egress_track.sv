@@ -30,6 +30,7 @@ module lbn_egress_track
     output logic [NumClasses-1:0]            head_dead,
     output logic [NumClasses-1:0][CUM_W-1:0] head_start,
     output logic [NumClasses-1:0][CUM_W-1:0] written,
+    output logic [NumClasses-1:0][CUM_W-1:0] written_next,
     output logic [NumClasses-1:0]            dying,
     output logic [NumClasses-1:0][CUM_W-1:0] backlog,
     output logic [NumClasses-1:0]            short_left,
@@ -52,7 +53,6 @@ module lbn_egress_track
 
   logic [NumClasses-1:0] commit;
   logic [NumClasses-1:0][CUM_W-1:0] committed_next;
-  logic [NumClasses-1:0][CUM_W-1:0] written_next;
   logic [NumClasses-1:0][RingHdrW-1:0] commit_ptr_next;
   logic [NumClasses-1:0][RingHdrW-1:0] last_ptr;
   logic [NumClasses-1:0][RingHdrW-1:0] remote_ptr_q;
