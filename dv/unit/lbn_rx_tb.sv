@@ -2191,6 +2191,89 @@ module lbn_rx_tb;
     $display("ido phase: posted write at %0d, local completion at %0d", p_at, ur_at);
   endtask
 
+  // A write of host 1 pauses after its header went out, with its last slots still missing. A
+  // local completion offered meanwhile goes to the port at once and does not wait for the rest.
+  task automatic local_beside_pause_phase(input int missing);
+    item_t it;
+    prefix_t p;
+    tlp_hdr_t ur;
+    int first;
+    int cycles;
+    bit taken;
+    gen_items.delete();
+    cur_slot = 0;
+    it = directed_item(CLASS_P, 32);
+    first = slots_of(it.len_dw) - missing;
+
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_P;
+    p.length_dw = LenW'(it.len_dw);
+    p.seg_slots = SegSlotsW'(first);
+    start_segment(1, CLASS_P);
+    put_slot({it.hdr[95:0], p}, 1, CLASS_P, 1'b1);
+    it.beat = (slots.size() - 1) / BeatSlots;
+    it.last_beat = it.beat;
+    for (int j = 0; j < first; j++) put_slot(data_slot(it, j), 1, CLASS_P, 1'b0);
+    pad_flit();
+    gen_items.push_back(it);
+    expected[1].push_back(it);
+    p_order[1].push_back(it.seq);
+    exp_rel_count[1][CLASS_P]++;
+    exp_rel_slots[1][CLASS_P] += slots_of(it.len_dw);
+    send_stream();
+
+    // header taken and the first slots read, completion credit back from earlier phases
+    cycles = 0;
+    while ((in_flight[1].size() == 0 || return_hdr[1][CLASS_CPL] != 0) && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (in_flight[1].size() == 0) fail("pause phase: the write header never left");
+    repeat (20) @(posedge clk);
+    #0.5;
+    ur = random_hdr(CLASS_CPL, 1'b0, 0);
+    ing_eg_ur_valid[1] = 1'b1;
+    ing_eg_ur_hdr[1] = ur;
+    do begin
+      @(negedge clk);
+      taken = eg_ing_ur_ready[1];
+      @(posedge clk);
+    end while (!taken);
+    #0.5 ing_eg_ur_valid[1] = 1'b0;
+    cycles = 0;
+    while (cpl_local[1].size() != 0 && cycles < 40) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cpl_local[1].size() != 0)
+      fail($sformatf("pause phase: local completion held behind a write missing %0d slots",
+                     missing));
+    if (in_flight[1].size() == 0) fail("pause phase: the write ended before its last segment");
+    $display("pause phase: local completion out %0d cycles after it was taken, %0d slots missing",
+             cycles, missing);
+    #0.5;
+
+    // the rest of the write
+    gen_items.delete();
+    p = '0;
+    p.kind = PFX_TLP;
+    p.host = 1;
+    p.tlp_class = CLASS_P;
+    p.cont = 1'b1;
+    p.seg_end = 1'b1;
+    p.seg_slots = SegSlotsW'(missing);
+    start_segment(1, CLASS_P);
+    put_slot({96'd0, p}, 1, CLASS_P, 1'b1);
+    for (int j = first; j < slots_of(it.len_dw); j++) put_slot(data_slot(it, j), 1, CLASS_P, 1'b0);
+    pad_flit();
+    send_stream();
+    wait_idle();
+    p_order[1].delete();
+    check_phase($sformatf("local completion beside a write missing %0d slots", missing));
+  endtask
+
   // header-only tlp on an idle link, beat in to header out
   task automatic measure_latency();
     item_t  it;
@@ -2298,6 +2381,8 @@ module lbn_rx_tb;
     host_up_down_phase();
     for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
     ido_local_phase();
+    local_beside_pause_phase(2);
+    local_beside_pause_phase(4);
     cut_busy_phase();
     cut_straddle_phase();
     cpl_before_loss_phase();
