@@ -185,13 +185,26 @@ goes one cycle later than the store's rule would allow. On an idle link no P
 TLP is held, so the latency is that of the store's rule.
 A head is offered once its first port beat (two slots, or all of a shorter
 TLP) is in the store. A class that lacks credits does not block the others.
+The pick reads this test, and the test that all data of the head is in the
+store (used when the head is dropped), from one register per class. Both are
+formed a cycle ahead for the head of the next cycle, from the written count of
+the next cycle, once for the case that the class is popped and once for the
+case that it is not, and the pop selects. The store supplies the data slots of
+the next cycle's head for both cases. The registers hold exactly the result
+that the test would give in the next cycle, so they add no latency and cost no
+pick.
 Credits are loaded from ``host_egr_cred_*_init`` in the first cycle of
 ``host_link_up``, a zero value meaning infinite, and are cleared while the link
 is down. The header goes to a registered output, and the data is read into a
 four-entry beat FIFO that feeds the 256-bit data channel as it arrives, four
 slots at a time, or two when fewer are in the store, so every port beat is
 whole. The next TLP is not started before every data read of the current one
-has been issued, except a local completion without data.
+has been issued, except a local completion without data. Such a completion is
+not picked in a cycle in which the current TLP ends, because both would enter
+the release pipeline. The pick reads this from a register that is set a cycle
+ahead when at most one read of the current TLP is left and all of its slots
+are in the store, and from the register that marks a discontinue beat as owed.
+A local completion therefore never waits for data that has not arrived.
 
 ``lbn_egress_track`` follows the store writes. Per class it counts slots
 committed, written and popped since the last partition load, and it keeps one
@@ -812,7 +825,13 @@ FAIL line.
        model pulses ``reinit`` in the cycle after it sees the flag high, and
        every completion must reach the port without a link credit release.
        Without the local offers in ``eg_hs_empty`` the completion offered in
-       the sampled cycle is lost. The lookup's open
+       the sampled cycle is lost. A further phase pauses a 32 DW write of
+       host 1 after its header has been taken, with its last 2 or its last 4
+       slots not yet sent, offers a UR to host 1 and requires it at the port
+       within 40 cycles, while the write still waits. Against a copy of the
+       RTL that lets a local completion pass the reader only while more than
+       four slots are left to read, the UR waits for the rest of the write.
+       The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions
        the tracker model times out right after their first segment, and
