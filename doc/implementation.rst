@@ -1171,6 +1171,53 @@ run gives its inputs only the 40 ps minimum delay.
 Detailed routing had started when these figures were written down, so no
 routed figure, router DRC count or sign-off slack is given for it.
 
+Egress pick from registered arrival flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress was synthesized again after its pick was given registered arrival
+flags (the first port beat and all data of each class head in the store,
+formed a cycle ahead with the pop selecting), a registered test of whether the
+reader can end beside a local completion, and a void cut formed per class. The
+run was ``make synth UNIT=lbn_egress NUM_CORES=2 BUILD=build`` on
+22 December 2026. It took 18 minutes on the shared machine, whose load average
+was about 20 on its 8 cores. The synthesis check reported no problem.
+
+.. list-table:: Post-synthesis timing of ``lbn_egress`` with registered arrival flags (``make synth UNIT=lbn_egress NUM_CORES=2``)
+   :header-rows: 1
+
+   * - Cells
+     - Macros
+     - Flops
+     - Area (um2)
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+     - WC hold
+     - BC hold
+   * - 62,811
+     - 31
+     - 5,960
+     - 16,178
+     - 298.9
+     - -160.9
+     - 1125.3
+     - 615.2
+     - 21.1
+     - 23.6
+
+The pick no longer waits for the written and popped counts of
+``lbn_egress_track``, so the pop reaches the class queue counters from flops
+and the credit compare only. The worst internal path now runs from
+``void_slots_q`` through the next written count to ``reader_may_end_q``, and
+the worst path into ``data_used_q`` keeps 401.7 ps (16.9 ps before, on the
+path from the written count through the pick). The worst port path
+(``dfr_eg_hdr_valid`` through the track's backlog to ``void_slots_q``,
+-160.9 ps against -460.7 ps before) carries the 560 ps input budget of the
+unit run, while in the full top it starts at the deframer's output register.
+The full top was not synthesized on these sources, and ``make perf`` was not
+run on them.
+
 Layout
 ------
 
