@@ -1215,8 +1215,11 @@ path from the written count through the pick). The worst port path
 (``dfr_eg_hdr_valid`` through the track's backlog to ``void_slots_q``,
 -160.9 ps against -460.7 ps before) carries the 560 ps input budget of the
 unit run, while in the full top it starts at the deframer's output register.
-The full top was not synthesized on these sources, and ``make perf`` was not
-run on them.
+The full top was not synthesized on these sources. The ``perf`` and
+``perf_cut`` cases of ``make perf``, run on them through ``dv/run_tests.sh``,
+measured 213.3 Gb/s and 225.6 Gb/s (``perf``) and 213.4 Gb/s and 226.0 Gb/s
+with at most 44 cycles of idle-link latency over its 240 types and sizes
+(``perf_cut``), the figures before the change.
 
 Layout
 ------
