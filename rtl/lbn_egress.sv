@@ -152,14 +152,27 @@ module lbn_egress
   logic [2:0] store_data_count;
   logic [BeatW-1:0] store_data;
   logic store_data_valid;
+  logic [NumClasses-1:0] data_class_hot;
+  logic [NumClasses-1:0] class_write;
+  logic [NumClasses-1:0][2:0] class_skip;
+  logic [NumClasses-1:0][2:0] class_count;
 
+  // formed per class and selected by the class one-hot, so the class flop reaches the store
+  // counters through a select only
   always_comb begin
     void_skip = '0;
-    if (dfr_eg_data_valid) begin
-      void_skip = (void_slots_q[dfr_eg_data_class] < DataSlotsW'(dfr_eg_data_count)) ?
-          3'(void_slots_q[dfr_eg_data_class]) : dfr_eg_data_count;
+    store_data_count = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      data_class_hot[c] = dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c));
+      class_write[c] = data_class_hot[c] && (void_slots_q[c] < DataSlotsW'(dfr_eg_data_count));
+      class_skip[c] = (void_slots_q[c] < DataSlotsW'(dfr_eg_data_count)) ?
+          3'(void_slots_q[c]) : dfr_eg_data_count;
+      class_count[c] = dfr_eg_data_count - class_skip[c];
+      if (data_class_hot[c]) begin
+        void_skip = void_skip | class_skip[c];
+        store_data_count = store_data_count | class_count[c];
+      end
     end
-    store_data_count = dfr_eg_data_count - void_skip;
     case (void_skip)
       3'd0: store_data = dfr_eg_data;
       3'd1: store_data = dfr_eg_data >> SlotW;
@@ -170,8 +183,8 @@ module lbn_egress
       void_left[c] = void_slots_q[c];
       if (dfr_eg_abort) begin
         void_left[c] = '0;
-      end else if (dfr_eg_data_valid && (dfr_eg_data_class == ClassW'(c))) begin
-        void_left[c] = void_slots_q[c] - DataSlotsW'(void_skip);
+      end else if (data_class_hot[c]) begin
+        void_left[c] = void_slots_q[c] - DataSlotsW'(class_skip[c]);
       end
     end
   end
@@ -188,7 +201,7 @@ module lbn_egress
     end
   end
 
-  assign store_data_valid = dfr_eg_data_valid && (store_data_count != '0);
+  assign store_data_valid = |class_write;
 
   // the missing slots of an earlier reinit are kept, because the store forgets their tlp
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,6 +224,8 @@ module lbn_egress
   logic [NumClasses-1:0] head_eligible;
   hdr_entry_t [NumClasses-1:0] head;
   logic [NumClasses-1:0] pop;
+  logic [NumClasses-1:0][DataSlotsW-1:0] hold_slots;
+  logic [NumClasses-1:0][DataSlotsW-1:0] pop_slots;
   logic rd_req;
   logic [ClassW-1:0] rd_class_q;
   logic [RingSlotW-1:0] rd_ptr_q;
@@ -249,6 +264,8 @@ module lbn_egress
       .rd_head_eligible(head_eligible),
       .rd_head         (head),
       .rd_pop          (pop),
+      .rd_hold_slots   (hold_slots),
+      .rd_pop_slots    (pop_slots),
       .rd_data_req     (rd_req),
       .rd_data_class   (rd_class_q),
       .rd_data_ptr     (rd_ptr_q),
@@ -270,6 +287,7 @@ module lbn_egress
   logic [NumClasses-1:0] head_dead;
   logic [NumClasses-1:0][CumW-1:0] head_start;
   logic [NumClasses-1:0][CumW-1:0] written;
+  logic [NumClasses-1:0][CumW-1:0] written_next;
   logic [NumClasses-1:0] dying;
   logic [NumClasses-1:0][DataSlotsW-1:0] head_slots;
   // read by the bound checker
@@ -301,11 +319,14 @@ module lbn_egress
       .wr_abort      (dfr_eg_abort),
       .pop           (pop),
       .head_slots    (head_slots),
+      .hold_slots    (hold_slots),
+      .pop_slots     (pop_slots),
       .head_first    (head_first),
       .head_done     (head_done),
       .head_dead     (head_dead),
       .head_start    (head_start),
       .written       (written),
+      .written_next  (written_next),
       .dying         (dying),
       .backlog       (backlog),
       .short_left    (short_left),
@@ -432,6 +453,8 @@ module lbn_egress
   logic hdr_free;
   logic reader_busy;
   logic reader_ending;
+  logic reader_may_end_q;
+  logic local_pass;
   logic [NumClasses-1:0] local_head;
 
   // a local completion has no data, so it may go while an earlier tlp still waits for data
@@ -480,7 +503,7 @@ module lbn_egress
     for (int c = 0; c < NumClasses; c++) begin
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
       candidate[c] = pick_eligible[c] && hdr_free
-          && (!reader_busy || (local_head[c] && !reader_ending))
+          && (!reader_busy || (local_head[c] && local_pass))
           && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
     pick = 1'b0;
@@ -573,6 +596,41 @@ module lbn_egress
   // a tlp cut short after its header went out ends with a discontinue beat behind its data
   assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
   assign reader_ending = last_read || disc_now;
+
+  // A local completion picked beside the reader takes the release stage, so the reader must not
+  // end in that cycle. The pick reads this from a flop, set a cycle ahead when the next cycle
+  // leaves at most one read and all its slots are written. A reinit blocks for a cycle, and a
+  // discontinue owed blocks through cur_dead_q itself.
+  logic [DataSlotsW-1:0] reads_after;
+  logic [NumClasses-1:0] ends_at_start;
+  logic may_end_next;
+
+  assign local_pass = !reader_may_end_q && !cur_dead_q;
+
+  assign reads_after = disc_now ? '0 : (rd_req ? reads_left_q - DataSlotsW'(rd_count) :
+                                                 reads_left_q);
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      ends_at_start[c] = (head[c].data_slots <= DataSlotsW'(BeatSlots)) &&
+          ($signed(head_start[c] + CumW'(head[c].data_slots) - written_next[c]) <= 0);
+    end
+    if (start_reads) begin
+      may_end_next = ends_at_start[pick_class];
+    end else begin
+      may_end_next = (reads_after != '0) && (reads_after <= DataSlotsW'(BeatSlots)) &&
+          ($signed(end_pos_q - written_next[rd_class_q]) <= 0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_may_end_q <= 1'b0;
+    end else begin
+      reader_may_end_q <= may_end_next || hs_ctrl.reinit;
+    end
+  end
+
   assign cur_short = $signed(end_pos_q - written[rd_class_q]) > 0;
 
   // formed per class, so the late pick only selects
