@@ -556,6 +556,134 @@
     drain(200_000);
   endtask
 
+  // a read of die A host 1 times out while an earlier read's completion sits in the same egress
+  // ring with its data paused at die B; the pause starts before the timeout and ends after the
+  // bound, but before the earlier read's own timeout, so that completion must arrive whole
+  task automatic test_cut_abort_behind_paused(input bit pause);
+    lbn_tb_host_ctl requester = get_host(0, 1);
+    lbn_tb_host_ctl completer = get_host(1, 1);
+    int timeout_units = 11;
+    int first_offset = 3_000;
+    int pause_cycles = 4_200;
+    longint earliest = sb.ref_model.timeout_min_cycles(timeout_units, 0);
+    longint bound = sb.ref_model.timeout_max_cycles(timeout_units, 0);
+    longint abort_at = -1;
+    longint answer_at = -1;
+    longint answer_end = -1;
+    longint now = 0;
+    longint payload_base;
+    int cut_base;
+    int tlps_base;
+    int paused_base;
+    int aborts_base;
+    int cycles = 0;
+    int timeouts;
+    int late;
+    bit idle;
+    lbn_tb_tlp answered;
+    lbn_tb_tlp unanswered;
+    bring_up();
+    apb_write(0, host_reg(1, RegCplTimeout), timeout_units);
+    apb_write(0, RegCommit, 1);
+    wait_core(0, 200);
+    sb.ca_min = time'(earliest) * CorePeriodPs;
+    payload_base = requester.egr_payload_bytes;
+    cut_base = requester.egr_cut;
+    paused_base = completer.ing_paused;
+    aborts_base = sb.timeout_aborts[0][1];
+
+    // the read that is never answered goes first
+    tlps_base = completer.egr_tlps;
+    completer.silent = 1;
+    unanswered = cut_read(0, 1, 64);
+    requester.send_queue.push_back(unanswered);
+    while ((unanswered.ingress_time == 0 || completer.egr_tlps == tlps_base) &&
+           cycles < CutOpenWait) begin
+      wait_core(0);
+      cycles++;
+    end
+    if (completer.egr_tlps == tlps_base) tb_error("the unanswered read never reached die B host 1");
+    completer.silent = 0;
+
+    // the answered read, split at 256 bytes, its first completion paused after one beat
+    completer.cpl_split_bytes = 256;
+    completer.cpl_pause_beat = 1;
+    completer.cpl_pause_cycles = pause_cycles;
+    completer.cpl_pause_count = pause ? 1 : 0;
+    answered = cut_read(0, 1, 512);
+    while (($time - unanswered.ingress_time) / CorePeriodPs < first_offset) wait_core(0);
+    requester.send_queue.push_back(answered);
+
+    // die A host 1 egress, in cycles from the unanswered read's header handshake
+    while (now < 3 * bound && !(abort_at >= 0 &&
+                                requester.egr_payload_bytes - payload_base >= 512)) begin
+      wait_core(0);
+      now = longint'(($time - unanswered.ingress_time) / CorePeriodPs);
+      if (host_egr_hdr_valid[0][1] && is_cpl(host_egr_hdr[0][1])) begin
+        if (abort_at < 0 && cpl_tag(host_egr_hdr[0][1]) == req_tag(unanswered.hdr) &&
+            cpl_status(host_egr_hdr[0][1]) == CplStatusCa)
+          abort_at = now;
+        if (answer_at < 0 && cpl_tag(host_egr_hdr[0][1]) == req_tag(answered.hdr)) answer_at = now;
+      end
+      if (host_egr_data_valid[0][1] && host_egr_data_ready[0][1] && host_egr_data_last[0][1])
+        answer_end = now;
+    end
+    completer.cpl_pause_count = 0;
+    completer.cpl_split_bytes = 64;
+
+    idle = requester.idle_between(
+        unanswered.ingress_time + time'(bound - DeadlineIdleCycles) * CorePeriodPs,
+        unanswered.ingress_time + time'(bound) * CorePeriodPs);
+    $display("die A host 1: answered read offered at %0d, its data ended at %0d, %0d bytes, %0d cut",
+             answer_at, answer_end, requester.egr_payload_bytes - payload_base,
+             requester.egr_cut - cut_base);
+    $display("die A host 1: completer abort offered at %0d cycles, bound %0d, timeout from %0d, port idle before the bound %0d (%s)",
+             abort_at, bound, earliest + 1, idle, verdict(abort_at >= 0 && abort_at <= bound));
+
+    // the case holds only with the answer in the ring before the timeout and the port idle
+    if (answer_at < 0 || answer_at > earliest)
+      tb_error($sformatf("the answered read was offered at %0d, not before the timeout at %0d",
+                         answer_at, earliest + 1));
+    if (pause && answer_end <= bound)
+      tb_error($sformatf("the paused answer ended at %0d, before the bound %0d", answer_end, bound));
+    if (!pause && (answer_end < 0 || answer_end > earliest))
+      tb_error($sformatf("the answer ended at %0d, expected before the timeout at %0d", answer_end,
+                         earliest + 1));
+    if (!idle) tb_error("die A host 1 was not idle in the last 192 cycles before the bound");
+
+    if (abort_at < 0)
+      tb_error($sformatf("no completer abort offered for the unanswered read within %0d cycles",
+                         now));
+    else if (abort_at > bound)
+      tb_error($sformatf("completer abort offered %0d cycles after the read was taken, bound %0d",
+                         abort_at, bound));
+    if (requester.egr_payload_bytes - payload_base != 512 || requester.egr_cut != cut_base)
+      tb_error($sformatf("the answered read received %0d of 512 bytes, %0d completions cut",
+                         requester.egr_payload_bytes - payload_base, requester.egr_cut - cut_base));
+
+    drain(50_000);
+    sb.ca_min = 0;
+    cut_host_count(0, 1, RegTimeoutCount, timeouts);
+    cut_host_count(0, 1, CutLateCplCount, late);
+    $display("die A host 1: %0d completer aborts, TIMEOUT_COUNT %0d, LATE_CPL_COUNT %0d, die B paused %0d completions",
+             sb.timeout_aborts[0][1] - aborts_base, timeouts, late,
+             completer.ing_paused - paused_base);
+    if (sb.timeout_aborts[0][1] - aborts_base != 1)
+      tb_error($sformatf("%0d completer aborts, expected 1", sb.timeout_aborts[0][1] - aborts_base));
+    if (timeouts != 1) tb_error($sformatf("TIMEOUT_COUNT %0d, expected 1", timeouts));
+    if (late != 0) tb_error($sformatf("LATE_CPL_COUNT %0d, expected 0", late));
+    if (completer.ing_paused - paused_base != int'(pause))
+      tb_error($sformatf("die B host 1 paused %0d completions, %0d planned",
+                         completer.ing_paused - paused_base, pause));
+
+    apb_write(0, host_reg(1, RegCplTimeout), CplTimeoutReset);
+    apb_write(0, RegCommit, 1);
+    wait_core(0, 200);
+    queue_random(0, 1, 40, 0);
+    queue_random(1, 1, 40, 0);
+    drain(200_000);
+  endtask
+
   // completions the controller model returns for a request, a read is split at every boundary
   function automatic int cut_answer_count(input tlp_hdr_t hdr, input int split);
     int offset;
@@ -783,6 +911,8 @@
       "cut_cpl_timeout_partial": fork test_cut_cpl_timeout_partial(); join
       "cut_malformed": fork test_cut_malformed(); join
       "cut_cpl_behind_paused": fork test_cut_cpl_behind_paused(); join
+      "cut_abort_behind_paused": fork test_cut_abort_behind_paused(1); join
+      "cut_abort_behind_whole": fork test_cut_abort_behind_paused(0); join
       "cut_last_credits": fork test_cut_last_credits(); join
       "perf_cut": fork test_perf_cut(); join
       default: found = 1'b0;
