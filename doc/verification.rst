@@ -1179,6 +1179,20 @@ count. A long pause is 12,000 cycles and a short one 300.
        die A host 2 returns for the four requests. The controller model splits
        a read at every 64-byte boundary, so the 64-byte read may take two
        completions, and each one that arrives after the timeout counts.
+   * - ``cut_abort_behind_paused``, ``cut_abort_behind_whole``
+     - Die A host 1 has a timeout of 11 units. A 64-byte read that die B
+       host 1 never answers is taken first, and 3,000 cycles later a 512-byte
+       read that die B answers with two 256-byte completions. In
+       ``cut_abort_behind_paused`` the first completion pauses after one beat
+       for 4,200 cycles, so its data is held at die A from before the
+       unanswered read times out until after that read's bound, and still
+       ends before the answered read's own timeout. In
+       ``cut_abort_behind_whole`` nothing pauses. The Completer Abort of the
+       unanswered read must be offered at die A host 1 within 6,144 cycles
+       (512 x (T + 1)) of its header handshake, with the port idle in the last
+       192 cycles before that bound, and the answered read must receive all
+       512 bytes with no completion cut. TIMEOUT_COUNT must read 1 and
+       LATE_CPL_COUNT 0. The test prints the cycle of the abort and the bound.
    * - ``cut_last_credits``
      - Die B host 1 takes nothing while die A host 1 sends 400 writes of 4 to
        64 bytes back to back. Die A host 1 may take at most the writes that

@@ -614,8 +614,9 @@
     while (($time - unanswered.ingress_time) / CorePeriodPs < first_offset) wait_core(0);
     requester.send_queue.push_back(answered);
 
-    // die A host 1 egress, in cycles from the unanswered read's header handshake
-    while (now < 3 * bound && !(abort_at >= 0 &&
+    // die A host 1 egress, in cycles from the unanswered read's header handshake, watched past
+    // the bound so that the idle cycles before it are known
+    while (now < 3 * bound && !(now > bound && abort_at >= 0 &&
                                 requester.egr_payload_bytes - payload_base >= 512)) begin
       wait_core(0);
       now = longint'(($time - unanswered.ingress_time) / CorePeriodPs);
