@@ -1233,6 +1233,16 @@ every cut-through test passes with seed 1 (the test runner with
 over 241 types and sizes, none above 48. The results below were taken earlier
 on the store-and-forward RTL.
 
+``cut_abort_behind_paused`` and ``cut_abort_behind_whole`` were run with seed
+1 on these sources (the test runner with ``TESTS='^top_cut_abort_behind_'``).
+``cut_abort_behind_whole`` passes. Its abort is offered 5,769 cycles after the
+read's header handshake, against the bound of 6,144. ``cut_abort_behind_paused``
+fails and is listed as a known failure. Its abort is offered at 7,297 cycles,
+1,153 past the bound with the port idle before it, and 12 cycles before the
+last data beat of the paused read arrives at 7,309. The paused read receives
+its 512 bytes whole in both tests, with no completion cut, and TIMEOUT_COUNT
+reads 1 and LATE_CPL_COUNT 0.
+
 The cut-through tests were run once each with seed 1 on the store-and-forward
 RTL, from a build of the testbench before three later changes (the partly
 delivered TLP that a reset test waits for must now stay open for 200 cycles, a
