@@ -1221,6 +1221,16 @@ count. A long pause is 12,000 cycles and a short one 300.
 ``perf_cut`` holds the latency check over every type and size, and ``make
 perf`` runs it with ``perf``.
 
+``cut_abort_behind_paused`` and ``cut_abort_behind_whole`` were run with seed
+1 on these sources (the test runner with ``TESTS='^top_cut_abort_behind_'``).
+``cut_abort_behind_whole`` passes. Its abort is offered 5,769 cycles after the
+read's header handshake, against the bound of 6,144. ``cut_abort_behind_paused``
+fails and is listed as a known failure. Its abort is offered at 7,297 cycles,
+1,153 past the bound with the port idle before it, and 12 cycles before the
+last data beat of the paused read arrives at 7,309. The paused read receives
+its 512 bytes whole in both tests, with no completion cut, and TIMEOUT_COUNT
+reads 1 and LATE_CPL_COUNT 0.
+
 On the cut-through RTL, in the run of ``make test`` before landing (seed 1),
 every cut-through test passed except ``cut_cpl_behind_paused``. Its bound on
 LATE_CPL_COUNT assumed one completion per request, while the 64-byte read of
@@ -1232,16 +1242,6 @@ every cut-through test passes with seed 1 (the test runner with
 (3 DW) and 213.3 Gb/s (4 DW) with hosts 0 and 1 pausing, and 48 cycles worst
 over 241 types and sizes, none above 48. The results below were taken earlier
 on the store-and-forward RTL.
-
-``cut_abort_behind_paused`` and ``cut_abort_behind_whole`` were run with seed
-1 on these sources (the test runner with ``TESTS='^top_cut_abort_behind_'``).
-``cut_abort_behind_whole`` passes. Its abort is offered 5,769 cycles after the
-read's header handshake, against the bound of 6,144. ``cut_abort_behind_paused``
-fails and is listed as a known failure. Its abort is offered at 7,297 cycles,
-1,153 past the bound with the port idle before it, and 12 cycles before the
-last data beat of the paused read arrives at 7,309. The paused read receives
-its 512 bytes whole in both tests, with no completion cut, and TIMEOUT_COUNT
-reads 1 and LATE_CPL_COUNT 0.
 
 The cut-through tests were run once each with seed 1 on the store-and-forward
 RTL, from a build of the testbench before three later changes (the partly
