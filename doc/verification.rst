@@ -1180,6 +1180,20 @@ count. A long pause is 12,000 cycles and a short one 300.
        die A host 2 returns for the four requests. The controller model splits
        a read at every 64-byte boundary, so the 64-byte read may take two
        completions, and each one that arrives after the timeout counts.
+   * - ``cut_abort_behind_paused``, ``cut_abort_behind_whole``
+     - Die A host 1 has a timeout of 11 units. A 64-byte read that die B
+       host 1 never answers is taken first, and 3,000 cycles later a 512-byte
+       read that die B answers with two 256-byte completions. In
+       ``cut_abort_behind_paused`` the first completion pauses after one beat
+       for 4,200 cycles, so its data is held at die A from before the
+       unanswered read times out until after that read's bound, and still
+       ends before the answered read's own timeout. In
+       ``cut_abort_behind_whole`` nothing pauses. The Completer Abort of the
+       unanswered read must be offered at die A host 1 within 6,144 cycles
+       (512 x (T + 1)) of its header handshake, with the port idle in the last
+       192 cycles before that bound, and the answered read must receive all
+       512 bytes with no completion cut. TIMEOUT_COUNT must read 1 and
+       LATE_CPL_COUNT 0. The test prints the cycle of the abort and the bound.
    * - ``cut_last_credits``
      - Die B host 1 takes nothing while die A host 1 sends 400 writes of 4 to
        64 bytes back to back. Die A host 1 may take at most the writes that
@@ -1207,6 +1221,16 @@ count. A long pause is 12,000 cycles and a short one 300.
 
 ``perf_cut`` holds the latency check over every type and size, and ``make
 perf`` runs it with ``perf``.
+
+``cut_abort_behind_paused`` and ``cut_abort_behind_whole`` were run with seed
+1 on these sources (the test runner with ``TESTS='^top_cut_abort_behind_'``).
+``cut_abort_behind_whole`` passes. Its abort is offered 5,769 cycles after the
+read's header handshake, against the bound of 6,144. ``cut_abort_behind_paused``
+fails and is listed as a known failure. Its abort is offered at 7,297 cycles,
+1,153 past the bound with the port idle before it, and 12 cycles before the
+last data beat of the paused read arrives at 7,309. The paused read receives
+its 512 bytes whole in both tests, with no completion cut, and TIMEOUT_COUNT
+reads 1 and LATE_CPL_COUNT 0.
 
 On the cut-through RTL, in the run of ``make test`` before landing (seed 1),
 every cut-through test passed except ``cut_cpl_behind_paused``. Its bound on
