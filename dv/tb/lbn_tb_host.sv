@@ -399,7 +399,9 @@ module lbn_tb_host
         egr_data_avail[c] = ctl.egr_cred_data_init[c];
       end
     end
-    if (link_up_cycles == 2) begin
+    // the adapter may still load its initial credits in the first cycle of link-up, so they
+    // are read as they stand in the second
+    if (link_up_cycles == 3) begin
       for (int c = 0; c < NumClasses; c++) begin
         ctl.ing_cred_hdr[c] = int'(ing_cred_hdr_init[c]);
         ctl.ing_cred_data[c] = int'(ing_cred_data_init[c]);
