@@ -1106,7 +1106,8 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit and far-loss areas
+  // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit, far-loss
+  // and cycle-alignment areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
@@ -1115,6 +1116,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_edge.svh"
 `include "lbn_top_tests_audit.svh"
 `include "lbn_top_tests_farnp.svh"
+`include "lbn_top_tests_align.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1163,6 +1165,7 @@ module lbn_top_tb;
         if (!test_found) fork run_edge_test(test_name, test_found); join
         if (!test_found) fork run_audit_test(test_name, test_found); join
         if (!test_found) fork run_farnp_test(test_name, test_found); join
+        if (!test_found) fork run_align_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
