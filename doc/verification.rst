@@ -71,13 +71,13 @@ Controller model
 ~~~~~~~~~~~~~~~~
 
 Each host port has its own controller model. It reads the adapter's ingress
-credits from ``host_ing_cred_*_init`` two cycles after it raises
-``host_link_up``, adds every increment and never sends a TLP without header and
-data credits for it. It sends only while ``host_far_link_up`` is high. Requests
-get their tag when they are committed to the port, from a pool of 1,024 tags per
-host. Headers and payload beats are offered on their own channels with a
-programmable valid rate, and the data of a TLP may go before its header is
-taken.
+credits from ``host_ing_cred_*_init`` in the second cycle of ``host_link_up``
+high, because the adapter may still load them in the first. It adds every
+increment and never sends a TLP without header and data credits for it. It
+sends only while ``host_far_link_up`` is high. Requests get their tag when they
+are committed to the port, from a pool of 1,024 tags per host. Headers and
+payload beats are offered on their own channels with a programmable valid rate,
+and the data of a TLP may go before its header is taken.
 
 On egress the model applies random ready backpressure, checks every TLP for a
 supported Fmt and Type, payload length against data beats and
@@ -1105,6 +1105,114 @@ are not in the list, also passed.
 These three results are from a ``make test`` run in a clean clone before
 landing, on these sources less the last tracker checker and ingress partition
 changes.
+
+Alignment tests
+---------------
+
+These tests are listed in ``dv/tests/cases/top_tests_align.txt``. Each one
+lands a host event on the cycle of a decision of the core clock, found from
+the ports, the lanes and the APB port only, sweeps it over the cycles around
+that decision, and counts the rounds that landed there. A probe on both dies
+records the cycle of every port edge the tests need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``align_partition``
+     - Die A host 1 alternates between two ingress partitions, X (P 48/256,
+       NP 16/64, Cpl 64/192) and Y (P 24/128, NP 32/64, Cpl 72/320), written
+       and committed over APB while the host is up. Each round takes the
+       host's link down, and die B's DOWN_ACK then re-initializes the host
+       with the committed partition. While the link is down the initial
+       credits follow the partition the ingress store holds, so the cycle in
+       which they change marks the take. The first round measures that cycle
+       from DOWN_ACK on die B's lanes (15 cycles), and 16 rounds then raise
+       the link 4 cycles before to 3 cycles after it. The initial credits
+       may change up to the second cycle of link-up and not later, and must
+       be those of the new partition if they changed and of the old one if
+       not. A partition left at link-up must be taken at the next
+       link-down. After every link-up the credits must come home, and with
+       die B's port stopped die A must take exactly as many 64-byte writes
+       as die B's egress P ring and die A's ingress P ring hold, and as
+       many 4-byte reads as die B's egress NP ring (32 headers) and die A's
+       ingress NP ring hold, plus one offered at die B. Because X has the
+       larger P ring and Y the larger NP ring, credits of either partition
+       over a store of the other overrun one of the two fills. 30 random
+       TLPs each way follow every round. Rounds with the credits changed 1
+       cycle after to 3 cycles before link-up, and rounds with the
+       partition left at a link-up within 4 cycles of the change, must both
+       be nonzero.
+   * - ``align_np_grant``
+     - Die A host 2 sends one NP at a time (64-byte reads at DW 0 and DW 1,
+       a 1 KB read, a CfgRd0) and its link goes down 2 to 40 cycles after
+       the port took the header. An NP that was granted shows as a segment
+       on die A's lanes, and the first offset from which every NP went out
+       marks the grant. Fifteen more rounds land on the offset before it
+       and the four from it. The reads die A can send with die B's
+       completions held are measured before and after, 300 of 64 bytes and
+       520 of 4 bytes, and must meet the capacity rule of the interface
+       specification exactly (176, and 512 for the tracker), with none
+       refused. TIMEOUT_COUNT, LATE_CPL_COUNT, STRAY_CPL_COUNT,
+       UNSUPPORTED_COUNT and MALFORMED_COUNT of die A host 2 are cleared
+       before the capacity runs and must then equal the reference model's
+       counts. Each of the four offsets 0 to 3 after the grant must be hit.
+   * - ``align_egress_cut``
+     - Die B host 3's port is held while die A sends six 512-byte writes
+       and die B's two 256-byte reads are answered, so TLPs with data wait
+       in die B's egress. The port is then released to take every beat,
+       and die B host 3 goes into hot reset 0 to 47 cycles later, one round
+       per cycle, while die A host 0 streams 512-byte writes to die B that
+       must all arrive. A header is offered at the port when the egress has
+       picked its TLP, and the resets 1, 2, 3 and 4 cycles after such an
+       offer, and those with a TLP open at the port, must be nonzero. Eight
+       quiesces of host 3 follow, started from either die while die B's
+       port takes 20% of the beats of 512-byte writes and the other three
+       hosts stream 512-byte writes to die B. No TLP may end with
+       discontinue or be lost, and the quiesces started with a TLP of host 3
+       open at die B and those ended with another host's TLP open there
+       must be nonzero. Before the resets and after the quiesces the write
+       fill with die B's port stopped must take exactly die B's egress P
+       ring and die A's ingress P ring (113 writes), and die B must send
+       exactly the 176 reads of 64 bytes that its egress Cpl ring allows.
+
+The alignment tests were run with seed 1 through ``dv/run_tests.sh`` on the RTL
+of this tree, together with ``smoke``, ``host_up_bounce``,
+``partition_popped_down``, ``credit_popped_held`` and ``quiesce_partition``,
+which passed with the controller model reading its ingress credits in the
+second cycle of link-up. No other top-level test was run with that model.
+
+.. list-table:: Alignment results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``align_partition``
+     - pass. The initial credits changed 15 cycles after DOWN_ACK was seen
+       on die B's lanes, give or take one cycle. Ten rounds took the new
+       partition, with the credits changed 1 cycle after link-up in 2, in
+       the cycle of link-up in 2, and 1 and 2 cycles before it in 4 and 2.
+       Six rounds, with link-up 2 to 4 cycles before the change, kept the
+       old partition and took the new one at the next link-down. Every
+       fill took what the advertised rings hold (113 or 89 writes, 65 or 49
+       reads). Before the controller model read its credits in the second
+       cycle of link-up, the round with the change 1 cycle after link-up
+       failed: the model held the old partition's credits and overran the
+       NP ring (``a_commit_space``). 447 s of wall time.
+   * - ``align_np_grant``
+     - pass. The NP went out from a link-down 5 cycles after its header
+       and not before, in every round. Each of the offsets 5 to 8 was hit
+       3 times. Die A sent 176 reads of 64 bytes before and after the
+       link-downs and 512 reads of 4 bytes after them, as the capacity rule
+       gives, none refused, and all five counters read 0. 105 s.
+   * - ``align_egress_cut``
+     - pass. Of 48 resets, 4, 5, 2 and 2 came 1, 2, 3 and 4 cycles after
+       a header with data was offered, and 44 with a TLP open at the port.
+       Seven of the eight quiesces started with a TLP of host 3 open at die
+       B, all eight ended with another host's TLP open there, and no TLP
+       was cut. The fills took 113 writes and 176 reads before and after.
+       198 s.
 
 Cut-through tests
 -----------------
