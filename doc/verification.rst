@@ -1179,9 +1179,14 @@ records the cycle of every port edge the tests need.
 
 The alignment tests were run with seed 1 through ``dv/run_tests.sh`` on the RTL
 of this tree, together with ``smoke``, ``host_up_bounce``,
-``partition_popped_down``, ``credit_popped_held`` and ``quiesce_partition``,
-which passed with the controller model reading its ingress credits in the
-second cycle of link-up. No other top-level test was run with that model.
+``partition_popped_down``, ``credit_popped_held`` and ``quiesce_partition``.
+``hot_reset``, ``reset_core``, ``np_2048``, ``partition_old_credits``,
+``credit_ring_refused``, ``model_ring_write_hot_reset``,
+``model_cpl_at_host_down``, ``cpl_drop_host_down``, ``cut_hot_reset_receiver``,
+``ur_at_reinit``, ``quiesce_not_up`` and ``quiesce_cross_drained`` were run
+from the same binary with seed 1. All of them passed with the controller model
+reading its ingress credits in the second cycle of link-up. The other
+top-level tests were not run with that model.
 
 .. list-table:: Alignment results
    :header-rows: 1
