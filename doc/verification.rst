@@ -1186,7 +1186,11 @@ of this tree, together with ``smoke``, ``host_up_bounce``,
 ``ur_at_reinit``, ``quiesce_not_up`` and ``quiesce_cross_drained`` were run
 from the same binary with seed 1. All of them passed with the controller model
 reading its ingress credits in the second cycle of link-up. The other
-top-level tests were not run with that model.
+top-level tests were not run with that model. The three alignment tests also
+passed, with the same counts, on the RTL in which the ingress store applies a
+partition from a register one cycle after the ingress chose it, built from a
+copy of that RTL with this testbench. The tracker and egress changes of that
+step were not in it.
 
 .. list-table:: Alignment results
    :header-rows: 1
