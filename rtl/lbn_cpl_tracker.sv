@@ -90,6 +90,42 @@ module lbn_cpl_tracker
     end
   end
 
+  // Grants are registered per host, because their index and sizes arrive late from the arbiter
+  // and fan out to every entry. A host applies a grant one cycle after the arbiter sends it.
+  logic [NumHosts-1:0]               arb_grant_valid_q;
+  logic [NumHosts-1:0]               arb_grant_valid_qq;
+  logic [NumHosts-1:0][    IdxW-1:0] arb_grant_idx_q;
+  logic [NumHosts-1:0][RingHdrW-1:0] arb_grant_hdr_q;
+  logic [NumHosts-1:0][ RingSlotW:0] arb_grant_slots_q;
+  logic [NumHosts-1:0]               arb_grant_load;
+  logic [NumHosts-1:0]               host_sent_empty;
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_grant
+    assign arb_grant_load[h] = arb_trk_grant_valid && (arb_trk_grant_host == HostW'(h));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arb_grant_valid_q[h]  <= 1'b0;
+        arb_grant_valid_qq[h] <= 1'b0;
+      end else begin
+        arb_grant_valid_q[h]  <= arb_grant_load[h];
+        arb_grant_valid_qq[h] <= arb_grant_valid_q[h];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arb_grant_load[h]) begin
+        arb_grant_idx_q[h]   <= arb_trk_grant_idx;
+        arb_grant_hdr_q[h]   <= arb_trk_grant_hdr;
+        arb_grant_slots_q[h] <= arb_trk_grant_slots;
+      end
+    end
+
+    // a host counts its grant two cycles after the register takes it
+    assign trk_hs_sent_empty[h] = host_sent_empty[h] && !arb_grant_valid_q[h]
+        && !arb_grant_valid_qq[h];
+  end
+
   logic     [NumHosts-1:0]               rsp_valid;
   logic     [NumHosts-1:0]               rsp_match;
   tlp_hdr_t [NumHosts-1:0]               rsp_hdr;
@@ -117,10 +153,10 @@ module lbn_cpl_tracker
         .alloc            (ing_trk_alloc[h]),
         .alloc_idx        (trk_ing_alloc_idx[h]),
         .free_count       (trk_ing_free_count[h]),
-        .grant_valid      (arb_trk_grant_valid && (arb_trk_grant_host == HostW'(h))),
-        .grant_idx        (arb_trk_grant_idx),
-        .grant_hdr        (arb_trk_grant_hdr),
-        .grant_slots      (arb_trk_grant_slots),
+        .grant_valid      (arb_grant_valid_q[h]),
+        .grant_idx        (arb_grant_idx_q[h]),
+        .grant_hdr        (arb_grant_hdr_q[h]),
+        .grant_slots      (arb_grant_slots_q[h]),
         .discard_valid    (arb_trk_discard_valid && (arb_trk_discard_host == HostW'(h))),
         .discard_idx      (arb_trk_discard_idx),
         .expired          (trk_arb_expired[h]),
@@ -140,7 +176,7 @@ module lbn_cpl_tracker
         .unres_hdr        (unres_hdr[h]),
         .unres_slots      (unres_slots[h]),
         .unres_take       (unres_take[h]),
-        .sent_empty       (trk_hs_sent_empty[h]),
+        .sent_empty       (host_sent_empty[h]),
         .expired_over     (trk_hs_expired_over[h]),
         .quarantined      (trk_hs_quarantined[h]),
         .event_pulse      (trk_rg_event[h])

@@ -39,7 +39,8 @@ module lbn_cpl_tracker_chk
     input logic       [NumHosts-1:0]                 trk_hs_sent_empty,
     input logic       [NumHosts-1:0]                 trk_hs_expired_over,
     input trk_event_t [NumHosts-1:0]                 trk_rg_event,
-    input tlp_hdr_t                                  trk_rg_log_hdr
+    input tlp_hdr_t                                  trk_rg_log_hdr,
+    input logic       [NumHosts-1:0]                 arb_grant_valid_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -71,6 +72,10 @@ module lbn_cpl_tracker_chk
       dfr_trk_req_hdr[19], 2
   )) |-> !trk_dfr_rsp_match);
 
+  logic [NumHosts-1:0][TrkEntries-1:0] expired_seen_q;
+
+  always_ff @(posedge clk) expired_seen_q <= trk_arb_expired;
+
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     a_free_count_max :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
@@ -90,10 +95,17 @@ module lbn_cpl_tracker_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         trk_eg_ca_valid[h] |-> trk_eg_ca_hdr[h][47:45] == CplStatusCa);
 
+    // The bit may rise in the grant cycle itself, since it rises when the timeout is decided.
+    // The expire operation then comes after the registered grant is applied.
     a_no_grant_of_expired :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         arb_trk_grant_valid && (arb_trk_grant_host == HostW'(h))
-        |-> !trk_arb_expired[h][arb_trk_grant_idx]);
+        |-> !expired_seen_q[h][arb_trk_grant_idx]);
+
+    // the host is down long before its clear, so no grant is left to lose there
+    a_no_grant_at_clear :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        arb_grant_valid_q[h] |-> !hs_ctrl[h].local_down);
   end
 
 endmodule

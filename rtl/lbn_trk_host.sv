@@ -857,6 +857,10 @@ module lbn_trk_host
           if (eff_state == TRK_EXPIRED) begin
             commit_state = 1'b1;
             next_state   = TRK_FREE;
+          end else if ((eff_state == TRK_QUEUED) && cur_pending) begin
+            // popped ahead of its expire operation, which then sends the abort and frees it
+            commit_state = 1'b1;
+            next_state   = TRK_EXPIRED;
           end
         end
 
@@ -896,6 +900,12 @@ module lbn_trk_host
             event_d.timeout = 1'b1;
             next_state = (remaining == '0) ? TRK_FREE : TRK_QUARANTINE;
             quarantine_dec = (remaining == '0);
+          end else if (cur_pending && (eff_state == TRK_EXPIRED)) begin
+            commit_state = 1'b1;
+            ca_push = 1'b1;
+            event_d.timeout = 1'b1;
+            unres_add_hdr = RingHdrW'(1);
+            next_state = TRK_FREE;
           end else if (cur_pending && (was_sent || (eff_state == TRK_QUEUED))) begin
             commit_state = 1'b1;
             ca_push = 1'b1;
@@ -1112,7 +1122,8 @@ module lbn_trk_host
       end
     end
 
-    assign expired[i] = (state_q[i] == TRK_EXPIRED);
+    // a timeout decided on a queued entry already stops the arbiter, ahead of its operation
+    assign expired[i] = (state_q[i] == TRK_EXPIRED) || ((state_q[i] == TRK_QUEUED) && pending_q[i]);
   end
 
   // A completion's share of the reservation reaches the credit manager no earlier than its data

@@ -28,6 +28,8 @@ module lbn_trk_host_chk
     input logic                               cpl_id_ok,
     input logic                               ca_push,
     input logic                               ca_wr_ready,
+    input logic                               grant_valid,
+    input logic          [          IdxW-1:0] grant_idx,
     input logic                               discard_valid,
     input logic                               discard_wr_ready,
     input logic          [     ScanLanes-1:0] scan_op_want,
@@ -124,6 +126,17 @@ module lbn_trk_host_chk
 
   a_alloc_head_ready :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) alloc_valid |-> alloc_head_valid);
+
+  // a grant is never ignored, its reservation has to be counted
+  a_grant_meets_queued :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      grant_valid |-> state_q[grant_idx] == TRK_QUEUED);
+
+  // a queued entry is discarded only after its timeout, with the expire operation still to come
+  a_discard_of_queued :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      p1_valid_q && (p1_op_q == OP_DISCARD) && (state_q[p1_idx_q] == TRK_QUEUED)
+      |-> pending_q[p1_idx_q] && queued_q[p1_idx_q]);
 
   a_one_abort_per_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
