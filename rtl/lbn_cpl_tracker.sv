@@ -108,7 +108,8 @@ module lbn_cpl_tracker
         arb_grant_valid_q[h]  <= 1'b0;
         arb_grant_valid_qq[h] <= 1'b0;
       end else begin
-        arb_grant_valid_q[h]  <= arb_grant_load[h];
+        // the credit manager drops a grant of the reset cycle, and the sweep aborts its entry
+        arb_grant_valid_q[h]  <= arb_grant_load[h] && !link_reset;
         arb_grant_valid_qq[h] <= arb_grant_valid_q[h];
       end
     end
