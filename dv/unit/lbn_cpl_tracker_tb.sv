@@ -1624,9 +1624,82 @@ module lbn_cpl_tracker_tb #(
     end
   endtask
 
+  function automatic bit deciding(input int h, input int i);
+    for (int l = 0; l < Lanes; l++) if (scan_decide[h][l] && int'(scan_idx[h][l]) == i) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The arbiter pops a request in the cycle in which the scan decides its timeout or in the next,
+  // the first that shows the expired bit. A send reaches the entry ahead of its expire operation
+  // and is quarantined by it, and a discard leaves the abort to that operation.
+  task automatic pop_at_timeout();
+    int i;
+    int sends = 0;
+    int discards = 0;
+    cfg_timeout[3] = TsW'(1);
+    for (int n = 0; n < 16; n++) begin
+      bit send;
+      bit early;
+      send  = (n % 2 == 0);
+      // the arbiter discards only once the bit shows
+      early = (n % 4 == 0);
+      alloc_one(3, 32, i);
+      while (!deciding(
+          3, i
+      )) begin
+        if (trk_arb_expired[3][i]) fail("expired bit before the timeout decision");
+        if (cycle - m_alloc_cycle[3][i] > 4 * Period) fail("timeout never decided");
+        step();
+      end
+      if (trk_arb_expired[3][i]) fail("expired bit in the cycle of the timeout decision");
+      if (!early) begin
+        step();
+        if (!trk_arb_expired[3][i]) fail("expired bit missing after the timeout decision");
+      end
+      if (m_ca_count[3][i] != 0) fail("abort left before the pop");
+      if (send) begin
+        arb_trk_grant_valid = 1'b1;
+        arb_trk_grant_host = HostW'(3);
+        arb_trk_grant_idx = TrkIdxW'(i);
+        arb_trk_grant_hdr = RingHdrW'(2);
+        arb_trk_grant_slots = (RingSlotW + 1)'(8);
+        m_state[3][i] = M_SENT;
+        m_resv_hdr[3][i] = 3;
+        m_resv_slots[3][i] = 8;
+        reserved_hdr[3] += 2;
+        reserved_slots[3] += 8;
+      end else begin
+        arb_trk_discard_valid = 1'b1;
+        arb_trk_discard_host  = HostW'(3);
+        arb_trk_discard_idx   = TrkIdxW'(i);
+      end
+      step();
+      while (m_ca_count[3][i] == 0) begin
+        if (cycle - m_alloc_cycle[3][i] > 6 * Period) fail("no abort after a pop at the timeout");
+        step();
+      end
+      if (send) begin
+        if (m_state[3][i] != M_QUARANTINE) fail("send at the timeout not quarantined");
+        late_drain(3, i);
+        sends++;
+      end else begin
+        if (m_state[3][i] != M_EXPIRED) fail("discard at the timeout not expired in the model");
+        free_entry(3, i);
+        discards++;
+      end
+      wait_cycles($urandom_range(0, 9));
+    end
+    cfg_timeout[3] = TsW'(100000);
+    checkpoint("pop at the timeout");
+    $display("pop at the timeout: %0d sends quarantined, %0d discards aborted once", sends,
+             discards);
+  endtask
+
   task automatic run_tests();
     int ca_count_before;
     int owed_count_before;
+    int grant_before;
+    int grant_at;
     int idx[NumHosts];
     int i;
     int j;
@@ -1824,6 +1897,8 @@ module lbn_cpl_tracker_tb #(
     if (race_exact == 0) fail("no completion met its timeout in the same cycle");
     cfg_timeout[1] = TsW'(100000);
 
+    pop_at_timeout();
+
     // far host lost, entries in every state
     cfg_timeout[2] = TsW'(1);
     for (int n = 0; n < 6; n++) begin
@@ -1924,11 +1999,22 @@ module lbn_cpl_tracker_tb #(
     o_idx[3] = -1;
     if (count_state(0, M_QUARANTINE) == 0 || count_state(0, M_EXPIRED) == 0)
       fail("link reset setup has no quarantined or expired entry");
+    // grants at the pins in the cycle before the reset and in the reset cycle
+    alloc_one(2, 64, grant_before);
+    alloc_one(2, 64, grant_at);
+    wait_cycles(4);
     for (int h = 0; h < NumHosts; h++) begin
       lost_mode[h] = 1'b1;
       for (int k = 0; k < TrkEntries; k++) m_doomed[h][k] = (m_state[h][k] != M_FREE);
     end
+    grant(2, grant_before, 3, 8);
     link_reset = 1'b1;
+    arb_trk_grant_valid = 1'b1;
+    arb_trk_grant_host = HostW'(2);
+    arb_trk_grant_idx = TrkIdxW'(grant_at);
+    arb_trk_grant_hdr = RingHdrW'(3);
+    arb_trk_grant_slots = (RingSlotW + 1)'(8);
+    m_state[2][grant_at] = M_SENT;
     alloc_one(1, 64, i);
     link_reset = 1'b0;
     m_doomed[1][i] = 1'b1;
@@ -1975,6 +2061,20 @@ module lbn_cpl_tracker_tb #(
       complete_all(h, e);
     end
     checkpoint("after link_reset entries completed");
+    // the host keeps no reservation of a grant made around the reset, so its clear releases
+    // only what its entries hold
+    drain_all();
+    for (int k = 0; k < TrkEntries; k++) begin
+      if (m_state[2][k] != M_FREE) begin
+        exp_unres_hdr[2] += m_resv_hdr[2][k];
+        exp_unres_slots[2] += m_resv_slots[2][k];
+        free_entry(2, k);
+      end
+    end
+    hs_ctrl[2].local_down = 1'b1;
+    wait_cycles(3);
+    hs_ctrl[2].local_down = 1'b0;
+    checkpoint("local down after link_reset");
     random_traffic(4000);
     drain_all();
     checkpoint("end");
