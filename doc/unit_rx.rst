@@ -321,7 +321,9 @@ scan operations, and a flop array of entry states.
      - Granted, some completions arrived
    * - EXPIRED
      - Timed out before the grant, ``trk_arb_expired`` set, waits for the
-       arbiter's discard
+       arbiter's discard. An entry discarded before its expire operation
+       ran is EXPIRED with its timeout still owed, and that operation sends
+       its abort and frees it
    * - QUARANTINE
      - Timed out after the grant, waits until the remaining bytes have arrived
    * - LATE_OWED
@@ -347,6 +349,29 @@ local-down clear load indices 0 and 1 into the prefetch registers, so the head
 is valid in the first cycle. ``trk_ing_free_count`` counts the counter, the
 RAM, a read in flight and the prefetch registers, and is never above zero
 while the head is empty.
+
+Grant
+~~~~~
+
+The tracker registers ``arb_trk_grant_*`` per host, because the index and
+sizes arrive late from the arbiter and fan out to every entry. A host applies
+a grant one cycle after the arbiter sends it, and finds the entry QUEUED. A
+grant never reaches a host in the cycle of its ``hs_ctrl.local_down``, since
+the arbiter grants only while the host is up. A grant that arrives in a cycle
+of ``link_reset`` is not registered, because the credit manager drops its
+reservation in that cycle.
+
+``trk_arb_expired`` is set for an EXPIRED entry and for a QUEUED entry whose
+timeout the scan has decided, from the cycle after the decision. The arbiter
+sends an NP only when its bit was clear in the cycle of the decision, so the
+timeout was decided no earlier than the cycle in which the grant reaches the
+tracker. The expire operation of that timeout reaches stage 1 at least three
+cycles after the decision, one cycle after the host has applied the grant,
+and it quarantines the entry as a sent one. The arbiter discards an NP whose
+bit is set. The discard can reach the entry before its expire operation, and
+then moves it from QUEUED to EXPIRED and leaves the timeout owed. The expire
+operation sends the abort, releases the entry's header and frees it. Each
+case gives exactly one Completer Abort.
 
 Reservation
 ~~~~~~~~~~~
@@ -475,7 +500,7 @@ two-stage pipeline per host. Stage 0 chooses an operation and reads the three
 entry RAMs. Stage 1 reads the state flops, decides, writes the dynamic RAM and
 the state, pushes the free list and the Completer Abort queue, and registers
 the lookup answer, which reaches the deframer two cycles after its request.
-The dynamic RAM word written in stage 1 and a grant of the same or the
+The dynamic RAM word written in stage 1 and a grant applied in the same or the
 previous cycle are forwarded to the next operation. An allocation is not
 forwarded. An entry goes back to the free list only when no scan operation of
 it is queued. An operation that would free an entry whose scan operation is
@@ -497,12 +522,14 @@ meets a later use of its entry.
      - Table of open completion outcomes
    * - Discard
      - Arbiter, eight-entry queue
-     - EXPIRED to FREE, otherwise nothing
+     - EXPIRED to FREE, QUEUED with its timeout decided to EXPIRED,
+       otherwise nothing
    * - Expire
      - Scanner, through the abort queue of the scan, issued only with room
        for its abort
      - For a timed-out entry, QUEUED to EXPIRED, SENT or PARTIAL to
-       QUARANTINE, LATE_OWED to QUARANTINE or FREE, one Completer Abort.
+       QUARANTINE, LATE_OWED to QUARANTINE or FREE, EXPIRED (discarded
+       first) to FREE, one Completer Abort.
        ENDED to FREE
    * - Far lost
      - Scanner during a sweep, same queues
@@ -685,7 +712,9 @@ Host and link events
        after its first beat, so it is treated as open at the edge. No lookup
        comes after the edge, because ``hs_ctrl.up`` falls in the cycle
        ``hs_ctrl.far_lost`` rises and the deframer looks a completion up only
-       while its host is up at the prefix.
+       while its host is up at the prefix. A grant decided before the edge
+       can be applied in the cycle after it. Its entry is marked as QUEUED
+       and swept as SENT, with one abort and the whole reservation released.
    * - ``hs_ctrl.local_down`` rising
      - Every entry of the host is freed at once with no completion, queued
        aborts are dropped, no abort is offered in the edge cycle, and the
@@ -696,12 +725,18 @@ Host and link events
        PARTIAL and CLOSING entries get exactly one Completer Abort each, which
        counts the bytes of a completion that was open on the link. EXPIRED and
        QUARANTINE entries are freed without one, since their late
-       completions and discards can no longer arrive. The marked entries
+       completions and discards can no longer arrive. An EXPIRED entry whose
+       timeout is still owed gets its abort from its expire operation. A grant
+       that reaches the tracker in the reset cycle is dropped, as in the
+       credit manager, and its entry is swept as QUEUED. A grant applied in
+       the reset cycle meets a marked entry and adds nothing to the host's
+       reservation total, which the reset clears. The marked entries
        release no reservation, because the credit manager clears its own
        reservations at the reset, and reservations waiting to leave on
        ``trk_cm_unreserve_*`` are dropped.
 
-``trk_hs_sent_empty`` is registered. It is high when the host has no entry in
+``trk_hs_sent_empty`` is driven from flops. It is high when the host has no
+grant in the tracker's register or applied in the previous cycle, no entry in
 SENT, PARTIAL or CLOSING, no entry waiting for a far-lost or link-reset sweep, no
 timed-out entry whose abort is still owed, and no Completer Abort waiting for
 the egress. The host state manager therefore sees
@@ -748,12 +783,18 @@ FAIL line.
        completion sent at every offset across its own timeout window, each
        request allocated at the same scan position, exactly one outcome each,
        with the lookup in stage 1 in the cycle of the timeout at least once
-       and the outcome checked against the cycle order at every offset. Far
-       lost and local down. Link reset with queued, sent, partial, expired and
-       quarantined entries on every host and an allocation in the reset
-       cycle, checked for exactly one Completer Abort per live entry, freed
+       and the outcome checked against the cycle order at every offset.
+       Sixteen requests of host 3 popped in the cycle in which the scan decides
+       their timeout (sends only) or in the next, the first that shows the
+       expired bit, alternately sent and discarded. A send must be
+       quarantined by its timeout, and a discard must leave one abort and one
+       header released. Far lost and local down. Link reset with queued,
+       sent, partial, expired and quarantined entries on every host, an
+       allocation in the reset cycle and grants at the pins in the cycle
+       before it and in it, checked for exactly one Completer Abort per live entry, freed
        quarantine, no reservation release and ``trk_hs_sent_empty`` low
-       while an abort is owed. Completions open on the link: a share released
+       while an abort is owed, and a local down of the granted host after the
+       sweep that must release only what its entries hold. Completions open on the link: a share released
        no earlier than 6 cycles after the lookup of a whole completion or the
        end of an open one, and never before that end; an end and the next
        completion of the request in one beat; a stray lookup of a closing

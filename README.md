@@ -195,6 +195,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The core clock misses 533 MHz in the full top, and the full-size run takes 96 to 146 minutes | The full-size run on the sources of the previous landing, which hold the registered grant loop, the registered tracker operations of the deframer, the egress pick from flops and the registered `host_link_up` and `host_hot_reset`, misses by 357.8 ps between registers with 3,130 failing endpoints (15,061 and -966.2 ps before those changes), and the ports meet (+12.7 ps). The grant loop no longer fails. The paths left are the host state re-initialization flag through the register file ring selection and the ingress partition apply into the ID-based ordering tables of the ingress stores (-357.8 ps, 49 cells), the arbiter packer entry into the tracker host reservation count (-219.9 ps), the egress tracker head start into the egress queue counters (-111.8 ps) and the deframer data class into the same counters (-12.4 ps). The abort queues and held link-up credits of this landing were not synthesized. |
+| The core clock misses 533 MHz in the full top, and the full-size run takes 96 to 146 minutes | The full-size run on the sources of the previous landing, which hold the registered grant loop, the registered tracker operations of the deframer, the egress pick from flops and the registered `host_link_up` and `host_hot_reset`, misses by 357.8 ps between registers with 3,130 failing endpoints (15,061 and -966.2 ps before those changes), and the ports meet (+12.7 ps). The grant loop no longer fails. The paths left are the host state re-initialization flag through the register file ring selection and the ingress partition apply into the ID-based ordering tables of the ingress stores (-357.8 ps, 49 cells), the arbiter packer entry into the tracker host reservation count (-219.9 ps), the egress tracker head start into the egress queue counters (-111.8 ps) and the deframer data class into the same counters (-12.4 ps). The abort queues and held link-up credits of this landing were not synthesized. The tracker now registers the arbiter's grant before its hosts apply it (Receive side, Completion tracker, Grant), which ends the arbiter packer entry path at that register. The full top has not been synthesized with this change. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 2,469 s on 8 cores, within the 45-minute figure but above half an hour, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
