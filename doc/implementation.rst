@@ -640,6 +640,24 @@ same unit mapped with the speed script kept 269 ps from ``posted_popped_q`` to
 with 876 s of CPU in Yosys. The unit is 40,680 um2, of which 22,015 um2 are
 its 80 tiles.
 
+The tracker registers the arbiter's grant before its hosts apply it, because in
+the full top the grant index left the arbiter's packer entry register through
+about 450 ps of fanout buffering and then ran through the grant decode, the
+512-to-1 state read and the reservation counters (-219.9 ps). ``make synth
+UNIT=lbn_cpl_tracker`` was run on the sources with the register, with
+``NUM_CORES=2`` at a load average of about 21, and took 86 minutes. The unit
+has 629,625 cells and 128 macros. On its netlist the paths that start at the
+grant register keep 210.7 ps of setup at WC (``arb_grant_idx_q`` to a host's
+free-list count) and 7.8 ps of hold at BC (the grant RAM write address), and
+the ports into the register keep 1,108.6 ps of setup at WC. The unit misses its
+clock on two other paths at WC: by 53.3 ps from ``p1_idx_q`` to a host's
+free-list read pointer (stage 1), and by 225.7 ps from the ``cfg_timeout`` port
+through the timeout decision into ``resv_total_slots_q``. Hold misses by
+10.0 ps at both corners from the ``ing_trk_alloc`` port into the static RAM
+write data. The tracker was not synthesized as a unit on this landing without
+the register, so these three paths cannot be compared with the sources before
+it. The full top was not synthesized with the register.
+
 Units
 ~~~~~
 
