@@ -337,7 +337,14 @@ module lbn_cpl_tracker_tb #(
 
   task automatic grant(input int h, input int i, input int resv_hdr, input int resv_slots);
     if (m_state[h][i] != M_QUEUED) fail("test grants an entry that is not queued");
-    if (trk_arb_expired[h][i]) fail("grant of an expired entry");
+    if (trk_arb_expired[h][i])
+      fail($sformatf(
+           "grant of an expired entry, host %0d entry %0d allocated in cycle %0d, timeout decided in cycle %0d",
+           h,
+           i,
+           m_alloc_cycle[h][i],
+           m_decided[h][i]
+           ));
     arb_trk_grant_valid = 1'b1;
     arb_trk_grant_host = HostW'(h);
     arb_trk_grant_idx = TrkIdxW'(i);
@@ -935,8 +942,10 @@ module lbn_cpl_tracker_tb #(
         alloc_one(h, $urandom_range(1, 4) * (($urandom_range(0, 1) != 0) ? 1 : $urandom_range(
                   1, 1024)), i);
       end else if (kind <= 4) begin
+        // the arbiter sends no request whose timeout shows
         i = pick_state(h, M_QUEUED);
-        if (i >= 0) grant(h, i, $urandom_range(0, 8), $urandom_range(0, 40));
+        if (i >= 0 && !trk_arb_expired[h][i])
+          grant(h, i, $urandom_range(0, 8), $urandom_range(0, 40));
       end else if (kind <= 7) begin
         i = pick_state(h, M_SENT);
         if (i >= 0 && (cycle - m_alloc_cycle[h][i]) > 4) complete_part(h, i, 1'b1, last);
@@ -979,6 +988,10 @@ module lbn_cpl_tracker_tb #(
   task automatic drain_all();
     for (int h = 0; h < NumHosts; h++) begin
       for (int i = 0; i < TrkEntries; i++) begin
+        // a request whose timeout shows is discarded once its abort has left
+        if (m_state[h][i] == M_QUEUED && trk_arb_expired[h][i]) begin
+          while (m_state[h][i] == M_QUEUED) step();
+        end
         if (m_state[h][i] == M_QUEUED) grant(h, i, 1, 4);
         if (m_state[h][i] == M_SENT) complete_all(h, i);
         if (m_state[h][i] == M_QUARANTINE) late_drain(h, i);
@@ -1636,6 +1649,8 @@ module lbn_cpl_tracker_tb #(
     int i;
     int sends = 0;
     int discards = 0;
+    logic [TsW-1:0] timeout_before;
+    timeout_before = cfg_timeout[3];
     cfg_timeout[3] = TsW'(1);
     for (int n = 0; n < 16; n++) begin
       bit send;
@@ -1689,7 +1704,7 @@ module lbn_cpl_tracker_tb #(
       end
       wait_cycles($urandom_range(0, 9));
     end
-    cfg_timeout[3] = TsW'(100000);
+    cfg_timeout[3] = timeout_before;
     checkpoint("pop at the timeout");
     $display("pop at the timeout: %0d sends quarantined, %0d discards aborted once", sends,
              discards);
