@@ -207,6 +207,20 @@ module trk_exactly_once
   // deframer: at most one completion of the host open on the link
   logic dfr_open_q;
 
+  // expired bits as the arbiter saw them
+  logic [Entries-1:0] expired_q;
+  logic [Entries-1:0] expired_qq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired_q  <= '0;
+      expired_qq <= '0;
+    end else begin
+      expired_q  <= expired;
+      expired_qq <= expired_q;
+    end
+  end
+
   // environment: one reset, then the rules of the ingress, the arbiter and the deframer
   always_ff @(posedge clk) init_q <= 1'b0;
 
@@ -235,12 +249,18 @@ module trk_exactly_once
     if (down_edge) begin
       assume (down_gap_q == '0);
     end
-    // the arbiter sees a request at least two cycles after its allocation
+    // The arbiter sees a request at least two cycles after its allocation, and the host applies
+    // a grant two cycles after the arbiter decided it on a clear expired bit. A timeout decided
+    // since then leaves the entry QUEUED with its timeout pending, not yet EXPIRED.
     if (grant_valid) begin
-      assume (queued_q[grant_idx] && queued_old_q[grant_idx] && !expired[grant_idx]);
+      assume (queued_q[grant_idx] && queued_old_q[grant_idx] && !expired_qq[grant_idx]);
+      assume (!expired[grant_idx]
+          || ((dut.state_q[grant_idx] == TRK_QUEUED) && dut.pending_q[grant_idx]));
     end
+    // an entry popped by one decision is either granted or discarded
     if (discard_valid) begin
       assume (queued_q[discard_idx] && expired[discard_idx]);
+      assume (!grant_valid || (grant_idx != discard_idx));
     end
 
     // A completion of the host starts only once the previous one has ended, possibly in the
