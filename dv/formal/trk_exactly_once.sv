@@ -1085,6 +1085,7 @@ module trk_exactly_once
       cover (delivered && fin_q[1].last && (lost_edge || lost_pipe_q[0]));
       cover (died && died_cpl.last && lost_edge);
       cover ((times_out & test_q) != '0);
+      cover (grant_valid && (dut.state_q[grant_idx] == TRK_QUEUED) && dut.pending_q[grant_idx]);
     end
     if (UNREACHED && rst_n && !init_q && !down_edge) begin
       cover (repeated != '0);
