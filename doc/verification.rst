@@ -1647,8 +1647,12 @@ The harness assumes the following:
 * allocation only from a non-empty free list, and never with an original tag
   whose request is still open (a requester does not reuse a tag before its
   completion),
-* a grant only of an entry queued for at least two cycles and not expired,
-  and a discard only of a queued and expired entry,
+* a grant only of an entry queued for at least two cycles whose expired bit
+  was clear two cycles before the grant, and which is either not expired or
+  QUEUED with its timeout pending in the grant cycle (the host applies a
+  grant two cycles after the arbiter decides it),
+* a discard only of a queued and expired entry, and never of the entry
+  granted in the same cycle,
 * a local-down edge at least 8 cycles after the previous one, because the
   queues tell their entries apart by a one-bit generation,
 * a change of the test bit only while no request is open and not in the cycle
@@ -1747,6 +1751,20 @@ wall time). The ``BOUND`` constants (13 cycles after the latest timeout, 25
 after an edge) were not rederived for the added push cycle, and the ``bound``
 task was not run on this tracker.
 
+The tracker now registers the arbiter's grant, so a host applies a grant two
+cycles after the arbiter decided it, and a timeout decided in between finds
+the entry QUEUED with its timeout pending when the grant arrives. The harness
+therefore checks the grant against the expired bit of two cycles before and
+has a cover for such a grant. Each task was then run on its own with
+``nice -n 10`` at a load average of 18 to 26. ``cover`` passed (11 covers by
+step 11, the new one at step 7, 319 s of wall time), and so did ``window``
+(354 s) and ``once`` (814 s, of which step 13 took 9 minutes). On a copy of
+the harness without the condition of the grant cycle, a check that no grant
+meets an EXPIRED entry passed at depth 18 (1,271 s), so that condition removes
+no trace of that depth. The same check with the expired bit of two cycles
+before also left out failed at step 10. ``bound`` and ``unreached`` were not
+run on this tracker.
+
 ``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset. ``cover`` must
 reach every cover statement of its group within its depth, and ``unreached``
@@ -1788,8 +1806,9 @@ timeout fails it.
        open on the link, a match that reads a forwarded dynamic word, the
        abort of a request swept after an edge, a last completion counted with
        a far-lost edge one or two cycles after its end, a last completion
-       killed by a far-lost edge and a timeout decided in test mode, all by
-       step 10 and none in the cycle of a local-down edge
+       killed by a far-lost edge, a timeout decided in test mode and a grant
+       that meets a QUEUED entry with its timeout pending, all by step 11
+       and none in the cycle of a local-down edge
    * - ``unreached``
      - covers that must stay unreached
      - 15
