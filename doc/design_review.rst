@@ -904,3 +904,81 @@ still fails and stays listed.
        that take the pipeline as held cycles, list QUEUED strays in the
        residual limit, and give the flag's reset and clear with the rule.
      - not built, text of the change
+
+Second core-clock changes
+-------------------------
+
+The full-size run on the first core-clock sources left three groups of failing
+paths in the core clock: the ingress partition apply behind the host
+re-initialization flag, the arbiter's grant into the tracker hosts, and the
+egress pick into the store's queue counters. Each change moves a decision
+into a register, and each was reviewed from the specification and its change
+note alone before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The host link drops for one cycle with a new ingress partition
+       committed and the store empty. The partition is chosen in the cycle
+       the ingress sees the link down and the store applies it in the next
+       one, which is already a link-up cycle, while the text said the store
+       takes a partition only while the link is down.
+     - low
+     - Text only. The host ingress unit and the register reference say that
+       the partition is chosen while the link is down and applied in the
+       next cycle, which may be the first link-up cycle, and that no TLP can
+       reach the store before it holds that partition.
+     - ``lbn_ingress_chk`` (``a_apply_chosen``, ``a_apply_ring``),
+       ``top_align_partition_1``
+   * - M2
+     - An NP is granted in the cycle the scan decides its timeout, or in the
+       cycle after. The exactly-once proof assumed that a granted entry is
+       never reported expired in the host's grant cycle, so it never
+       explored a grant that meets a queued entry with its timeout decided.
+     - medium
+     - The tracker checker compares the grant at the pins with the expired
+       bits of the cycle before. The proof assumes the bit clear two cycles
+       before the host's grant, the arbiter's decision cycle, and allows it
+       set in the grant cycle only for a queued entry with its timeout
+       decided.
+     - ``lbn_cpl_tracker_tb`` (``pop_at_timeout``), ``make formal`` cover
+       of that grant (tasks cover, window and once run on these sources)
+   * - M3
+     - A grant reaches the tracker pins in the cycle before a link reset.
+       Registered, it would be applied after the reset had cleared the
+       host's reservation totals, so the next local down would release
+       space the credit manager no longer holds.
+     - medium
+     - The grant register is not loaded in a link-reset cycle, as the
+       credit manager drops a grant of that cycle. The entry stays queued
+       and the link-reset sweep ends it with one Completer Abort.
+     - ``lbn_cpl_tracker_tb`` (grants in the cycle before and in the cycle
+       of a link reset, then a local down), ``top_align_np_grant_1``
+   * - M4
+     - A write pauses with its last two to four slots missing while the
+       reader holds it, and a Completer Abort of a timed-out read waits
+       behind it. With the local pick blocked whenever four or fewer slots
+       were left, the abort would wait for the pause and miss the
+       completion deadline.
+     - high
+     - The local pick beside the reader is blocked only when the next cycle
+       leaves one read whose slots are all written, from a flag set a cycle
+       ahead.
+     - ``lbn_rx_tb`` (local completion beside a write paused with two and
+       with four slots missing)
+   * - M5
+     - A local Completer Abort in the Cpl ring waits until every earlier
+       completion of that ring is written, so a split read completion
+       paused by the far controller holds it back. This is the design
+       before these changes as well.
+     - medium
+     - Not fixed. Listed in the known issues.
+     - ``top_cut_abort_behind_paused_1`` (listed known failure, abort 1,153
+       cycles late), ``top_cut_abort_behind_whole_1`` (control, passes)
