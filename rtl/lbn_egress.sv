@@ -504,7 +504,8 @@ module lbn_egress
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
       candidate[c] = pick_eligible[c] && hdr_free
           && (!reader_busy || (local_head[c] && local_pass))
-          && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
+          && (head_dead[c] || (drop_class[c] ? (head_done[c] || local_head[c])
+          : (credit_ok[c] && (head_first[c] || local_head[c]))));
     end
     pick = 1'b0;
     pick_class = '0;

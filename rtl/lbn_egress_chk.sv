@@ -166,7 +166,7 @@ module lbn_egress_chk
   ));
 
   // headers go out in data order: only a local completion without data passes a tlp whose data
-  // is still coming, and every header has its first port beat in the store
+  // is still coming, and every other header has its first port beat in the store
   a_offer_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       send |-> (reads_left_q == '0)
@@ -174,7 +174,16 @@ module lbn_egress_chk
 
   a_offer_first_beat :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      send |-> head_first[pick_class] && !head_dead[pick_class]);
+      send |-> (head_first[pick_class]
+      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)))
+      && !head_dead[pick_class]);
+
+  // an abort marks only the entry of the last link tlp, which a local completion may reuse
+  for (genvar c = 0; c < NumClasses; c++) begin : g_local_live
+    a_local_never_dead :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        head_valid[c] && head[c].local_cpl |-> !head_dead[c]);
+  end
 
   // a dead tlp stops reading at once
   a_dead_no_read :

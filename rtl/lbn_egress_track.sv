@@ -56,6 +56,9 @@ module lbn_egress_track
   logic [NumClasses-1:0][RingHdrW-1:0] commit_ptr_next;
   logic [NumClasses-1:0][RingHdrW-1:0] last_ptr;
   logic [NumClasses-1:0][RingHdrW-1:0] remote_ptr_q;
+  logic [NumClasses-1:0] remote_live_q;
+  logic [NumClasses-1:0] remote_live_next;
+  logic [NumClasses-1:0] mark_dead;
 
   function automatic logic [RingHdrW-1:0] ptr_next(input logic [RingHdrW-1:0] ptr,
                                                    input logic [RingHdrW-1:0] size);
@@ -100,6 +103,12 @@ module lbn_egress_track
       written_next[c] = wr_abort ? committed_next[c] : written_q[c] + CUM_W'(wrote[c]);
       commit_ptr_next[c] = commit[c] ? ptr_next(commit_ptr_q[c], hdr_size_q[c]) : commit_ptr_q[c];
       last_ptr[c] = (commit[c] && !wr_hdr_local) ? commit_ptr_q[c] : remote_ptr_q[c];
+      // A local completion can pass a popped link TLP that still waits for data, so the ring
+      // can come round and commit into that TLP's entry. Its dead mark is then dropped, the
+      // reader already ends that TLP by itself.
+      remote_live_next[c] = commit[c] ? (!wr_hdr_local || (remote_live_q[c]
+          && (commit_ptr_q[c] != remote_ptr_q[c]))) : remote_live_q[c];
+      mark_dead[c] = dying[c] && remote_live_next[c];
     end
   end
 
@@ -107,6 +116,7 @@ module lbn_egress_track
     if (!rst_n) begin
       commit_ptr_q <= '0;
       remote_ptr_q <= '0;
+      remote_live_q <= '0;
       pop_ptr_q <= '0;
       committed_q <= '0;
       written_q <= '0;
@@ -114,6 +124,7 @@ module lbn_egress_track
     end else if (apply) begin
       commit_ptr_q <= '0;
       remote_ptr_q <= '0;
+      remote_live_q <= '0;
       pop_ptr_q <= '0;
       committed_q <= '0;
       written_q <= '0;
@@ -121,6 +132,7 @@ module lbn_egress_track
     end else begin
       commit_ptr_q <= commit_ptr_next;
       remote_ptr_q <= last_ptr;
+      remote_live_q <= remote_live_next;
       committed_q <= committed_next;
       written_q <= written_next;
       for (int c = 0; c < NumClasses; c++) begin
@@ -140,7 +152,7 @@ module lbn_egress_track
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      if (dying[c]) begin
+      if (mark_dead[c]) begin
         dead_q[hdr_base_q[c]+HdrAddrW'(last_ptr[c])] <= 1'b1;
       end
     end
@@ -204,13 +216,13 @@ module lbn_egress_track
 
     always_comb begin
       dead_cur = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
-      if (dying[c] && (last_ptr[c] == pop_ptr_q[c])) begin
+      if (mark_dead[c] && (last_ptr[c] == pop_ptr_q[c])) begin
         dead_cur = 1'b1;
       end else if (commit[c] && (commit_ptr_q[c] == pop_ptr_q[c])) begin
         dead_cur = 1'b0;
       end
       dead_next = dead_q[hdr_base_q[c]+HdrAddrW'(next_ptr)];
-      if (dying[c] && (last_ptr[c] == next_ptr)) begin
+      if (mark_dead[c] && (last_ptr[c] == next_ptr)) begin
         dead_next = 1'b1;
       end else if (commit[c] && (commit_ptr_q[c] == next_ptr)) begin
         dead_next = 1'b0;
