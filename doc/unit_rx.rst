@@ -184,7 +184,10 @@ becomes eligible only through a P pop, or that arrives while P TLPs are held,
 goes one cycle later than the store's rule would allow. On an idle link no P
 TLP is held, so the latency is that of the store's rule.
 A head is offered once its first port beat (two slots, or all of a shorter
-TLP) is in the store. A class that lacks credits does not block the others.
+TLP) is in the store. A local completion without data is not held by this
+test, so it can follow a TLP of its ring whose header has gone to the port
+while that TLP still waits for data. A class that lacks credits does not block
+the others.
 The pick reads this test, and the test that all data of the head is in the
 store (used when the head is dropped), from one register per class. Both are
 formed a cycle ahead for the head of the next cycle, from the written count of
@@ -209,7 +212,11 @@ A local completion therefore never waits for data that has not arrived.
 ``lbn_egress_track`` follows the store writes. Per class it counts slots
 committed, written and popped since the last partition load, and it keeps one
 dead flag per header entry. An abort marks the last committed TLP of a class
-dead when some of its slots are missing. A dead head is popped and released
+dead when some of its slots are missing. Local completions that pass a popped
+TLP are released before it, so the ring can come round and commit a local
+completion into the header entry of that TLP while it is still being read. The
+mark is not written once this has happened, and the reader ends the TLP as
+described below. A dead head is popped and released
 without going to the port. The dead flag of each head is held in a register
 for the pick. The flags at the current and at the next pop position are both
 read, the flag writes of the cycle are applied to them, and the pop selects
