@@ -76,6 +76,19 @@ module lbn_egress
     return id[15:12] ^ id[11:8] ^ id[7:4] ^ id[3:0];
   endfunction
 
+  localparam int CplKeyW = 26;
+
+  // requester and tag of a completion, the local one for a request and its link one share both
+  function automatic logic [CplKeyW-1:0] cpl_key(input logic [95:0] hdr);
+    /* verilator lint_off UNUSEDSIGNAL */
+    tlp_dw0_t dw0;
+    tlp_cpl_dw2_t dw2;
+    logic [31:0] dw1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    {dw2, dw1, dw0} = hdr;
+    return {dw2.requester_id, dw0.tag9, dw0.tag8, dw2.tag};
+  endfunction
+
   function automatic hdr_entry_t local_entry(input tlp_hdr_t hdr);
     hdr_entry_t entry;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -456,8 +469,12 @@ module lbn_egress
   logic reader_may_end_q;
   logic local_pass;
   logic [NumClasses-1:0] local_head;
+  logic [NumClasses-1:0] own_cpl_read;
+  logic [CplKeyW-1:0] rd_key_q;
 
-  // a local completion has no data, so it may go while an earlier tlp still waits for data
+  // A local completion has no data, so it may go while an earlier TLP still waits for data. It
+  // never passes a completion with its own requester and tag, because the abort that cuts that
+  // completion can reach the store after the Completer Abort, which must follow the cut.
   assign hdr_free = !hdr_valid_q || host_egr_hdr_ready;
   assign reader_busy = (reads_left_q != '0);
 
@@ -502,8 +519,9 @@ module lbn_egress
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
+      own_cpl_read[c] = (rd_class_q == CLASS_CPL) && (cpl_key(head[c].hdr[95:0]) == rd_key_q);
       candidate[c] = pick_eligible[c] && hdr_free
-          && (!reader_busy || (local_head[c] && local_pass))
+          && (!reader_busy || (local_head[c] && local_pass && !own_cpl_read[c]))
           && (head_dead[c] || (drop_class[c] ? (head_done[c] || local_head[c])
           : (credit_ok[c] && (head_first[c] || local_head[c]))));
     end
@@ -674,6 +692,7 @@ module lbn_egress
       rd_ptr_q <= head[pick_class].data_ptr;
       tlp_local_q <= head[pick_class].local_cpl;
       tlp_slots_q <= head[pick_class].data_slots;
+      rd_key_q <= cpl_key(head[pick_class].hdr[95:0]);
       next_pos_q <= head_start[pick_class];
       end_pos_q <= head_start[pick_class] + CumW'(head[pick_class].data_slots);
     end else if (rd_req) begin

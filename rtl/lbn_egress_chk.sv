@@ -178,6 +178,30 @@ module lbn_egress_chk
       || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)))
       && !head_dead[pick_class]);
 
+  // a local completion never passes a completion of its own request in the reader
+  localparam int CplKeyW = 26;
+
+  function automatic logic [CplKeyW-1:0] req_tag(input tlp_hdr_t hdr);
+    return {hdr[95:80], hdr[23], hdr[19], hdr[79:72]};
+  endfunction
+
+  logic [CplKeyW-1:0] read_key_q;
+  logic read_cpl_q;
+
+  always_ff @(posedge clk) begin
+    if (send && (head[pick_class].data_slots != '0)) begin
+      read_key_q <= req_tag(head[pick_class].hdr);
+      read_cpl_q <= (pick_class == CLASS_CPL);
+    end
+  end
+
+  a_local_after_own_cpl :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send && (reads_left_q != '0) && read_cpl_q
+      |-> req_tag(
+      head[pick_class].hdr
+  ) != read_key_q);
+
   // an abort marks only the entry of the last link tlp, which a local completion may reuse
   for (genvar c = 0; c < NumClasses; c++) begin : g_local_live
     a_local_never_dead :
