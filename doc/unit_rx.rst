@@ -207,7 +207,13 @@ not picked in a cycle in which the current TLP ends, because both would enter
 the release pipeline. The pick reads this from a register that is set a cycle
 ahead when at most one read of the current TLP is left and all of its slots
 are in the store, and from the register that marks a discontinue beat as owed.
-A local completion therefore never waits for data that has not arrived.
+A local completion therefore never waits for data that has not arrived. The
+exception is a completion in the reader with the requester ID and tag of the
+local completion. The Completer Abort of a timed-out request must follow the
+discontinue beat of its cut completion, and the deframer can hold that abort
+back for a while, so the local completion waits until the reader has ended.
+The requester ID and tag of the TLP being read are kept in a register from
+the start of its reads.
 
 ``lbn_egress_track`` follows the store writes. Per class it counts slots
 committed, written and popped since the last partition load, and it keeps one
@@ -838,6 +844,11 @@ FAIL line.
        within 40 cycles, while the write still waits. Against a copy of the
        RTL that lets a local completion pass the reader only while more than
        four slots are left to read, the UR waits for the rest of the write.
+       The phase is repeated with a 32 DW completion of host 1 in place of
+       the write, so the UR sits behind it in the Cpl ring. A Completer Abort
+       with the requester ID and tag of that completion is then offered. It
+       must still be held 40 cycles later and must leave only after the last
+       beat of the completion.
        The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions

@@ -2191,9 +2191,14 @@ module lbn_rx_tb;
     $display("ido phase: posted write at %0d, local completion at %0d", p_at, ur_at);
   endtask
 
-  // A write of host 1 pauses after its header went out, with its last slots still missing. A
-  // local completion offered meanwhile goes to the port at once and does not wait for the rest.
-  task automatic local_beside_pause_phase(input int missing);
+  function automatic string tlp_name(input int cls);
+    return (cls == CLASS_CPL) ? "completion" : "write";
+  endfunction
+
+  // A write or a completion of host 1 pauses after its header went out, with its last slots
+  // still missing. A local completion offered meanwhile goes to the port at once and does not
+  // wait for the rest, also from behind a completion of its own ring.
+  task automatic local_beside_pause_phase(input int cls, input int missing);
     item_t it;
     prefix_t p;
     tlp_hdr_t ur;
@@ -2202,26 +2207,28 @@ module lbn_rx_tb;
     bit taken;
     gen_items.delete();
     cur_slot = 0;
-    it = directed_item(CLASS_P, 32);
+    it = directed_item(cls, 32);
+    it.split = (cls == CLASS_CPL);
     first = slots_of(it.len_dw) - missing;
 
     p = '0;
     p.kind = PFX_TLP;
     p.host = 1;
-    p.tlp_class = CLASS_P;
+    p.tlp_class = ClassW'(cls);
     p.length_dw = LenW'(it.len_dw);
     p.seg_slots = SegSlotsW'(first);
-    start_segment(1, CLASS_P);
-    put_slot({it.hdr[95:0], p}, 1, CLASS_P, 1'b1);
+    start_segment(1, cls);
+    put_slot({it.hdr[95:0], p}, 1, cls, 1'b1);
     it.beat = (slots.size() - 1) / BeatSlots;
     it.last_beat = it.beat;
-    for (int j = 0; j < first; j++) put_slot(data_slot(it, j), 1, CLASS_P, 1'b0);
+    for (int j = 0; j < first; j++) put_slot(data_slot(it, j), 1, cls, 1'b0);
     pad_flit();
     gen_items.push_back(it);
     expected[1].push_back(it);
-    p_order[1].push_back(it.seq);
-    exp_rel_count[1][CLASS_P]++;
-    exp_rel_slots[1][CLASS_P] += slots_of(it.len_dw);
+    if (cls == CLASS_P) p_order[1].push_back(it.seq);
+    if (cls == CLASS_CPL) cpl_lookups.push_back(it);
+    exp_rel_count[1][cls]++;
+    exp_rel_slots[1][cls] += slots_of(it.len_dw);
     send_stream();
 
     // header taken and the first slots read, completion credit back from earlier phases
@@ -2230,7 +2237,7 @@ module lbn_rx_tb;
       @(posedge clk);
       cycles++;
     end
-    if (in_flight[1].size() == 0) fail("pause phase: the write header never left");
+    if (in_flight[1].size() == 0) fail("pause phase: the paused header never left");
     repeat (20) @(posedge clk);
     #0.5;
     ur = random_hdr(CLASS_CPL, 1'b0, 0);
@@ -2248,30 +2255,63 @@ module lbn_rx_tb;
       cycles++;
     end
     if (cpl_local[1].size() != 0)
-      fail($sformatf("pause phase: local completion held behind a write missing %0d slots",
-                     missing));
-    if (in_flight[1].size() == 0) fail("pause phase: the write ended before its last segment");
-    $display("pause phase: local completion out %0d cycles after it was taken, %0d slots missing",
-             cycles, missing);
+      fail($sformatf("pause phase: local completion held behind a %s missing %0d slots",
+                     tlp_name(cls), missing));
+    if (in_flight[1].size() == 0) fail("pause phase: the paused tlp ended before its last segment");
+    $display("pause phase: local completion out %0d cycles after it was taken, %s missing %0d slots",
+             cycles, tlp_name(cls), missing);
     #0.5;
 
-    // the rest of the write
+    // the abort of the paused completion's own request waits for its last beat
+    if (cls == CLASS_CPL) begin
+      tlp_hdr_t ca;
+      ca = random_hdr(CLASS_CPL, 1'b0, 0);
+      ca[95:72] = it.out_hdr[95:72];
+      ca[23] = it.out_hdr[23];
+      ca[19] = it.out_hdr[19];
+      trk_eg_ca_valid[1] = 1'b1;
+      trk_eg_ca_hdr[1] = ca;
+      do begin
+        @(negedge clk);
+        taken = eg_trk_ca_ready[1];
+        @(posedge clk);
+      end while (!taken);
+      #0.5 trk_eg_ca_valid[1] = 1'b0;
+      repeat (40) @(posedge clk);
+      #0.5;
+      if (cpl_local[1].size() != 1)
+        fail("pause phase: abort passed the paused completion of its own request");
+    end
+
+    // the rest of the paused tlp
     gen_items.delete();
     p = '0;
     p.kind = PFX_TLP;
     p.host = 1;
-    p.tlp_class = CLASS_P;
+    p.tlp_class = ClassW'(cls);
     p.cont = 1'b1;
     p.seg_end = 1'b1;
     p.seg_slots = SegSlotsW'(missing);
-    start_segment(1, CLASS_P);
-    put_slot({96'd0, p}, 1, CLASS_P, 1'b1);
-    for (int j = first; j < slots_of(it.len_dw); j++) put_slot(data_slot(it, j), 1, CLASS_P, 1'b0);
+    start_segment(1, cls);
+    put_slot({96'd0, p}, 1, cls, 1'b1);
+    for (int j = first; j < slots_of(it.len_dw); j++) put_slot(data_slot(it, j), 1, cls, 1'b0);
     pad_flit();
     send_stream();
+    if (cls == CLASS_CPL) begin
+      cycles = 0;
+      while (cpl_local[1].size() != 0 && cycles < 2000) begin
+        @(posedge clk);
+        #0.1;
+        cycles++;
+      end
+      if (cpl_local[1].size() != 0) fail("pause phase: abort never left");
+      if (in_flight[1].size() != 0)
+        fail("pause phase: abort left before the last beat of the completion of its request");
+    end
     wait_idle();
     p_order[1].delete();
-    check_phase($sformatf("local completion beside a write missing %0d slots", missing));
+    check_phase($sformatf("local completion beside a %s missing %0d slots", tlp_name(cls),
+                          missing));
   endtask
 
   // header-only tlp on an idle link, beat in to header out
@@ -2381,8 +2421,10 @@ module lbn_rx_tb;
     host_up_down_phase();
     for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
     ido_local_phase();
-    local_beside_pause_phase(2);
-    local_beside_pause_phase(4);
+    local_beside_pause_phase(CLASS_P, 2);
+    local_beside_pause_phase(CLASS_P, 4);
+    local_beside_pause_phase(CLASS_CPL, 2);
+    local_beside_pause_phase(CLASS_CPL, 4);
     cut_busy_phase();
     cut_straddle_phase();
     cpl_before_loss_phase();
