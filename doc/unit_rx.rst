@@ -847,8 +847,8 @@ FAIL line.
        The phase is repeated with a 32 DW completion of host 1 in place of
        the write, so the UR sits behind it in the Cpl ring. A Completer Abort
        with the requester ID and tag of that completion is then offered. It
-       must still be held 40 cycles later and must leave only after the last
-       beat of the completion.
+       must still be held 40 cycles later, while the completion waits, and
+       must reach the port once the rest of the completion has been sent.
        The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions

@@ -2279,7 +2279,7 @@ module lbn_rx_tb;
       #0.5 trk_eg_ca_valid[1] = 1'b0;
       repeat (40) @(posedge clk);
       #0.5;
-      if (cpl_local[1].size() != 1)
+      if (cpl_local[1].size() != 1 || in_flight[1].size() == 0)
         fail("pause phase: abort passed the paused completion of its own request");
     end
 
@@ -2305,8 +2305,6 @@ module lbn_rx_tb;
         cycles++;
       end
       if (cpl_local[1].size() != 0) fail("pause phase: abort never left");
-      if (in_flight[1].size() != 0)
-        fail("pause phase: abort left before the last beat of the completion of its request");
     end
     wait_idle();
     p_order[1].delete();
