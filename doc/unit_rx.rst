@@ -849,6 +849,10 @@ FAIL line.
        with the requester ID and tag of that completion is then offered. It
        must still be held 40 cycles later, while the completion waits, and
        must reach the port once the rest of the completion has been sent.
+       Against a copy of the RTL whose pick still needs the arrival test for
+       a local completion, the UR is held behind the completion missing 2
+       slots. Against a copy without the requester ID and tag compare (and
+       with its assertion off), the abort passes the completion.
        The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions
