@@ -1223,14 +1223,13 @@ count. A long pause is 12,000 cycles and a short one 300.
 perf`` runs it with ``perf``.
 
 ``cut_abort_behind_paused`` and ``cut_abort_behind_whole`` were run with seed
-1 on these sources (the test runner with ``TESTS='^top_cut_abort_behind_'``).
-``cut_abort_behind_whole`` passes. Its abort is offered 5,769 cycles after the
-read's header handshake, against the bound of 6,144. ``cut_abort_behind_paused``
-fails and is listed as a known failure. Its abort is offered at 7,297 cycles,
-1,153 past the bound with the port idle before it, and 12 cycles before the
-last data beat of the paused read arrives at 7,309. The paused read receives
-its 512 bytes whole in both tests, with no completion cut, and TIMEOUT_COUNT
-reads 1 and LATE_CPL_COUNT 0.
+1 (the test runner with ``TESTS`` naming both). Both pass. In each the abort is
+offered 5,769 cycles after the read's header handshake, against the bound of
+6,144, so the pause no longer delays it. The paused read receives its 512
+bytes whole, with no completion cut, and TIMEOUT_COUNT reads 1 and
+LATE_CPL_COUNT 0. On the sources before the pick change,
+``cut_abort_behind_paused`` failed with the abort at 7,297 cycles, 12 cycles
+before the last data beat of the paused read.
 
 On the cut-through RTL, in the run of ``make test`` before landing (seed 1),
 every cut-through test passed except ``cut_cpl_behind_paused``. Its bound on
