@@ -184,7 +184,10 @@ becomes eligible only through a P pop, or that arrives while P TLPs are held,
 goes one cycle later than the store's rule would allow. On an idle link no P
 TLP is held, so the latency is that of the store's rule.
 A head is offered once its first port beat (two slots, or all of a shorter
-TLP) is in the store. A class that lacks credits does not block the others.
+TLP) is in the store. A local completion without data is not held by this
+test, so it can follow a TLP of its ring whose header has gone to the port
+while that TLP still waits for data. A class that lacks credits does not block
+the others.
 The pick reads this test, and the test that all data of the head is in the
 store (used when the head is dropped), from one register per class. Both are
 formed a cycle ahead for the head of the next cycle, from the written count of
@@ -204,12 +207,22 @@ not picked in a cycle in which the current TLP ends, because both would enter
 the release pipeline. The pick reads this from a register that is set a cycle
 ahead when at most one read of the current TLP is left and all of its slots
 are in the store, and from the register that marks a discontinue beat as owed.
-A local completion therefore never waits for data that has not arrived.
+A local completion therefore never waits for data that has not arrived. The
+exception is a completion in the reader with the requester ID and tag of the
+local completion. The Completer Abort of a timed-out request must follow the
+discontinue beat of its cut completion, and the deframer can hold that abort
+back for a while, so the local completion waits until the reader has ended.
+The requester ID and tag of the TLP being read are kept in a register from
+the start of its reads.
 
 ``lbn_egress_track`` follows the store writes. Per class it counts slots
 committed, written and popped since the last partition load, and it keeps one
 dead flag per header entry. An abort marks the last committed TLP of a class
-dead when some of its slots are missing. A dead head is popped and released
+dead when some of its slots are missing. Local completions that pass a popped
+TLP are released before it, so the ring can come round and commit a local
+completion into the header entry of that TLP while it is still being read. The
+mark is not written once this has happened, and the reader ends the TLP as
+described below. A dead head is popped and released
 without going to the port. The dead flag of each head is held in a register
 for the pick. The flags at the current and at the next pop position are both
 read, the flag writes of the cycle are applied to them, and the pop selects
@@ -872,6 +885,15 @@ FAIL line.
        within 40 cycles, while the write still waits. Against a copy of the
        RTL that lets a local completion pass the reader only while more than
        four slots are left to read, the UR waits for the rest of the write.
+       The phase is repeated with a 32 DW completion of host 1 in place of
+       the write, so the UR sits behind it in the Cpl ring. A Completer Abort
+       with the requester ID and tag of that completion is then offered. It
+       must still be held 40 cycles later, while the completion waits, and
+       must reach the port once the rest of the completion has been sent.
+       Against a copy of the RTL whose pick still needs the arrival test for
+       a local completion, the UR is held behind the completion missing 2
+       slots. Against a copy without the requester ID and tag compare (and
+       with its assertion off), the abort passes the completion.
        The lookup's open
        and split flags and the end and nullify signals for the tracker are
        checked against the stream in every phase. A phase cuts completions
