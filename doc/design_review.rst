@@ -979,6 +979,42 @@ note alone before the RTL was merged.
        paused by the far controller holds it back. This is the design
        before these changes as well.
      - medium
-     - Not fixed. Listed in the known issues.
-     - ``top_cut_abort_behind_paused_1`` (listed known failure, abort 1,153
-       cycles late), ``top_cut_abort_behind_whole_1`` (control, passes)
+     - A local completion without data no longer needs the arrival flags of
+       its ring, so it passes the missing data of an earlier TLP whose
+       header is already at the port (rows M6 to M8 follow from this fix).
+     - ``top_cut_abort_behind_paused_1`` (abort at 5,769 cycles against
+       6,144, it was 7,297 before the fix), ``top_cut_abort_behind_whole_1``
+       (control), ``lbn_rx_tb``
+   * - M6
+     - A read times out while its own completion is paused at the port, and
+       the deframer holds the cut of that completion behind a TLP of another
+       class that crosses into a beat lost to a CRC error. The Completer
+       Abort reaches the store first and, with the relaxed pick, would be
+       offered before the completion's discontinue beat.
+     - high
+     - The reader keeps the requester ID and tag of its TLP from a register,
+       and a local completion does not pass a completion in the reader with
+       the same requester ID and tag.
+     - ``lbn_rx_tb`` (abort held behind a paused completion of its own
+       request, UR passing it), ``lbn_egress_chk`` (``a_local_after_own_cpl``)
+   * - M7
+     - A posted write of the same host reaches the egress store during the
+       pause. The abort is ordered behind it, and the write waits for the
+       paused completion, so the abort still misses the completion deadline.
+     - medium
+     - Not fixed. Whether local completions stay ordered behind posted
+       writes is a design decision (a mutant test requires that order), so
+       the case is listed in the known issues.
+     - no test yet
+   * - M8
+     - Found while writing the change and confirmed by the review. Local
+       completions are now released before a paused TLP, so the ring can
+       come round and commit a local completion into that TLP's header
+       entry. An abort of the paused TLP would then mark the local
+       completion dead, and it would be dropped.
+     - medium
+     - A per-class flag records whether the last link TLP's entry still
+       holds it, and the dead mark is written only then. The paused TLP
+       still ends with its discontinue beat through the reader.
+     - ``lbn_egress_chk`` (``a_local_never_dead``); no directed test of the
+       wrap
