@@ -1699,23 +1699,61 @@ its status and tag, nor the reservation releases.
        request older than its latest timeout is still waiting for it
    * - ``BOUND``
      - every request whose last completion is not open on the link has ended
-       (a Completer Abort taken or its last completion counted) 23 cycles
-       after its allocation (19 in test mode), plus one cycle for every cycle
+       (a Completer Abort taken or its last completion counted) 24 cycles
+       after its allocation (20 in test mode), plus one cycle for every cycle
        in which the abort ready was low or the host's pipeline took a lookup,
        a nullify marker or a discard. When an open completion of the request
        dies, the bound is at least 6 cycles after that. At a far-lost edge or
-       link reset the bound of every request is at least 25 cycles after the
+       link reset the bound of every request is at least 27 cycles after the
        edge
 
-The end bound lies 13 cycles after the latest timeout. The operations that
-one visit wants are pushed as one word into the host's decision queue, which
-is served in visit order, and an entry never has more than one operation
-queued. A timeout therefore finds at most the operations of the other 7
-entries ahead of it, so its operation reaches the head in the next cycle and
-is taken up to 8 cycles after the visit. The abort then needs one cycle in the
-pipeline and at most 3 in the abort queue. Operations of the side queue are
-taken only in cycles in which the decision queue offers none, so they do not
-delay an abort.
+The ``BOUND`` constants follow the path of one abort through the host at 8
+entries. A request allocated in cycle A is ``t - A`` cycles old in cycle t,
+and it ends in the cycle in which its Completer Abort is taken, so its bound
+is its age in that cycle. The held cycles are left out of the count below,
+because the property adds them.
+
+.. list-table:: Cycles from the allocation to the abort taken
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Latest visit that decides the timeout
+     - 10 (6 in test mode)
+   * - Word of the visit pushed into the abort queue of its bucket
+     - 1
+   * - Word at the head of its queue and named by the registered choice
+     - 1
+   * - Operations of the other 7 entries taken first
+     - 7
+   * - Stage 1 pushes the abort
+     - 1
+   * - Abort at the head of the abort queue
+     - 1
+   * - Aborts waiting ahead of it
+     - 3
+   * - End bound
+     - 24 (20 in test mode)
+
+The words of a visit are written one cycle after the visit. A word written
+into an empty queue goes straight to its prefetch registers, and the choice of
+the next cycle is made from the heads that cycle will show, so stage 0 can
+take the operation 2 cycles after the visit. Every entry has at most one scan
+operation queued. Without an edge, an entry whose operation is taken in the
+wait cannot queue a second abort operation in it, because a new request of
+that entry times out no earlier than 5 cycles after its allocation. At most the operations
+of the other 7 entries are therefore taken first. The count does not depend
+on the order of the queues, which matters at 8 entries: a bucket is a half
+pass, here one cycle, so the bucket order holds only across 8 cycles. The
+choice is made a cycle ahead for both outcomes of the word in service, so
+stage 0 takes an operation in every cycle while one waits in any abort queue,
+and operations of the side queue are taken only in cycles in which none
+does. Scan operations are issued only while two places of the abort queue are
+free, so at most 3 aborts wait ahead of the new one while the port takes one
+in every cycle. The wait from the visit to stage 0 is 2 + 7 = 9 cycles, and
+from stage 0 to the abort taken 1 + 1 + 3 = 5 cycles. Both figures are one
+cycle more than on the tracker with one decision queue, whose bounds were 23,
+19 and 25 cycles, because the push now follows the visit by a cycle.
 
 The count given in Receive side, Timeout scan (at most 127 operations ahead of
 a timeout in the full tracker, and 1 at 8 entries) is not used. An entry
@@ -1727,24 +1765,28 @@ operation was taken in the cycle before, and an operation queued, or still
 queued, for an entry freed in the same cycle. On the tracker before this rule
 the first was reached at step 8.
 
-After a far-lost edge or link reset every live entry is marked in the next
-cycle. An operation queued before the edge may end without an abort, for
-example the expire operation of a CLOSING entry whose completion died with the
-edge. The sweep then visits the entry within one pass of 2 cycles and
-queues its operation behind the others once more. The sweep bound of 25
-cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
-the pipeline and the abort queue. Requests met by an edge, and those
-allocated while the host is down at the deframer, are all inside ``BOUND``.
+After a far-lost edge or link reset in cycle E every live entry is marked in
+cycle E + 1. An operation of the entry queued before the edge is taken up to 9
+cycles after its visit, which came no later than E, and it can end without an
+abort, for example the expire operation of a CLOSING entry whose completion
+died with the edge. The entry is not visited in the stage 1 cycle of that
+operation, and the next visit comes within a pass of 2 cycles. The sweep
+operation then waits as a timeout does. The sweep bound is 1 + 9 + 1 + 2 + 9 +
+5 = 27 cycles after the edge. Requests met by an edge, and those allocated
+while the host is down at the deframer, are all inside ``BOUND``.
 
-The argument above was written for one decision queue per host. The tracker
-now has four abort queues chosen by allocation bucket, pushes the words of a
-visit one cycle later and serves the oldest bucket first. The ``once``,
-``window``, ``cover`` and ``unreached`` tasks passed on it, at a load average
-of 30 to 50 (``once`` 1,438 s of process time, about 83 minutes of wall time,
-``window`` 47 minutes, ``cover`` 12 minutes and ``unreached`` 25 minutes of
-wall time). The ``BOUND`` constants (13 cycles after the latest timeout, 25
-after an edge) were not rederived for the added push cycle, and the ``bound``
-task was not run on this tracker.
+A request allocated in step 1, the first step after reset, is 24 cycles old in
+step 25, so a late abort fails at step 26 in normal mode and at step 22 in
+test mode. ``bound`` runs to depth 28 (steps 0 to 27), which reaches the end
+bound of requests allocated in steps 1 and 2, or 1 to 6 in test mode. A
+request allocated in step 1 and met by an edge in step 2 has the bound 1 + 27
+= 28, so a late sweep abort could fail no earlier than step 30. The longest
+sweep path, with an operation queued before the edge, needs a timeout decided
+before the edge, which comes no earlier than step 6, so it could fail no
+earlier than step 34. At depth 28 the sweep bound therefore only widens the
+end bound of requests met by an edge and is not checked itself. Depth 31 would
+reach its shorter paths, but step 27 alone took 27 minutes, so it was not run
+to the end (see below).
 
 ``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
 where a depth of N checks every trace of N cycles from reset. ``cover`` must
@@ -1775,10 +1817,8 @@ timeout fails it.
    * - ``bound``
      - ``BOUND``
      - 28
-     - the end bound of requests allocated in the first 3 cycles after
-       reset, or in the first 7 in test mode, the sweep bound of an edge in
-       the first cycle after reset, and the timeouts and aborts of requests
-       allocated in the first 12
+     - the end bound of requests allocated in steps 1 and 2, or 1 to 6 in
+       test mode, but not the sweep bound
    * - ``cover``
      - covers
      - 24

@@ -53,10 +53,11 @@ module trk_exactly_once
   localparam int NormalLatest = NormalPasses * LaneEntries + LaneEntries;
   localparam int TestEarliest = TestPasses * LaneEntries + 1;
   localparam int TestLatest = TestPasses * LaneEntries + LaneEntries;
-  // The decision queue holds at most one operation per entry, so a timeout finds at most the
-  // other entries' operations ahead of it. It reaches the head in the next cycle, then needs a
-  // pipeline cycle and three places of the abort queue.
-  localparam int QueueWait = 1 + (Entries - 1);
+  // Every entry owes at most one scan operation, so a timeout finds at most the other entries'
+  // operations ahead of it in the abort queues. Its word is pushed in the cycle after the visit and
+  // can be chosen in the cycle after that, then needs a pipeline cycle and three places of the
+  // abort queue.
+  localparam int QueueWait = 2 + (Entries - 1);
   localparam int NormalEnd = NormalLatest + QueueWait + 1 + 3 + 1;
   localparam int TestEnd = TestLatest + QueueWait + 1 + 3 + 1;
   // A far-lost edge or link reset marks the entry in the next cycle. An operation queued before
