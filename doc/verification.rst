@@ -1788,10 +1788,11 @@ end bound of requests met by an edge and is not checked itself. Depth 31 would
 reach its shorter paths, but step 27 alone took 27 minutes, so it was not run
 to the end (see below).
 
-``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
-where a depth of N checks every trace of N cycles from reset. ``cover`` must
-reach every cover statement of its group within its depth, and ``unreached``
-must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
+``make formal`` runs five tasks of the job, ``bound`` with ``smtbmc --syn
+--nopresat bitwuzla`` and the others with ``smtbmc bitwuzla``. Three are
+bounded checks, where a depth of N checks every trace of N cycles from reset.
+``cover`` must reach every cover statement of its group within its depth, and
+``unreached`` must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
 when the engine ends with every one of its covers listed as unreached, and
 reports how many covers and steps that was. A reached cover, an error or a
 timeout fails it.
@@ -1835,6 +1836,33 @@ timeout fails it.
      - no second operation queued for an entry whose operation was taken
        in the cycle before, and no operation queued for an entry in the
        cycle it is freed
+
+With ``--syn`` the model passes through logic synthesis before it reaches the
+solver, and ``--nopresat`` drops the check at every step that the assumptions
+can still be met. That check cannot fail in this harness, because every
+assumption is conditioned on an input that can stay quiet (allocation, grant,
+discard, lookup, end, nullify, a change of the test bit and a local-down edge),
+so every trace can be continued. The setting is kept to ``bound``, where it
+pays. On ``once`` it passed at depth 14 in 2,893 s of wall time and 1,713 s
+of process time at a load average of 18 to 24, against 1,438 s of process
+time with ``smtbmc bitwuzla`` on this tracker, so ``once`` keeps the plain
+engine.
+
+On this tracker ``bound`` passed at depth 28 (``sby -f -j 2 --prefix
+build/formal/trk_exactly_once dv/formal/trk_exactly_once.sby bound`` at
+``nice -n 10``) in 2,902 s of wall time and 1,736 s of process time, at a load
+average of 18 to 24. Steps 0 to 25 took 12 minutes, step 26 8 minutes and
+step 27 28 minutes. A run to depth 31 with the same engine passed steps 0 to
+27 in 46 minutes (step 26 7 minutes, step 27 27 minutes) and was stopped in
+step 28. Other engines were compared on the same task at depth 21 or 31 at a
+load average of 5 to 24. ``smtbmc --syn --nopresat bitwuzla`` took 211 s to
+depth 21. ``smtbmc yices`` took 62 s for step 14 alone and ``btor btormc`` 111 s
+for step 17, both about twice as long at every further step.
+``smtbmc --syn --nopresat yices`` was faster up to step 24 but took 330 s for
+step 25 against 155 s, ``smtbmc --syn --nopresat boolector`` ran level with
+bitwuzla to step 22, and ``abc pdr`` in prove mode reached frame 10 in 8
+minutes and was stopped. With the ``WINDOW`` group added to ``bound`` step 11
+took 105 s against 12 s without it, so that run was stopped.
 
 After the rule of one scan operation per entry, each task was run on its own
 with ``sby -f`` at a load average of 23 to 44. ``cover`` passed (10 covers by
@@ -1942,7 +1970,12 @@ The abort queue group is the one that names the queue's internals
 bucket needs only that group rewritten, one word list per queue. The other
 groups read ``u_free_list``, ``g_queue``, ``u_discard_fifo``, the scan stamp
 RAMs in ``g_lane``, the static and dynamic RAMs, ``served_q``, the entry
-flags and the open completion register.
+flags and the open completion register. On the tracker with four abort
+queues the scan queue group is out of date as well. It still reads
+``g_queue`` 0 and 1 as a decision queue of 8 words and a side queue of 2,
+while ``g_queue`` now holds the four abort queues, whose words carry a bucket,
+and the side queue is ``u_side_queue``. ``induct`` was not run on this
+tracker.
 
 Other engines were tried on the same tree. ``abc pdr`` on ``once`` reached
 frame 8 in 156 s and was stopped. ``abc bmc3`` on ``bound`` checked depth 25

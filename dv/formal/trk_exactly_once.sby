@@ -22,7 +22,11 @@ induct: depth 6
 multiclock off
 
 [engines]
-~induct: smtbmc bitwuzla
+once: smtbmc bitwuzla
+window: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+unreached: smtbmc bitwuzla
+bound: smtbmc --syn --nopresat bitwuzla
 induct: smtbmc yices
 
 [script]
