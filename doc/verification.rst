@@ -1789,7 +1789,8 @@ reach its shorter paths, but step 27 alone took 27 minutes, so it was not run
 to the end (see below).
 
 ``make formal`` runs five tasks of the job, ``bound`` with ``smtbmc --syn
---nopresat bitwuzla`` and the others with ``smtbmc bitwuzla``. Three are
+--nopresat bitwuzla``, ``once`` with ``smtbmc --nopresat bitwuzla`` and the
+others with ``smtbmc bitwuzla``. Three are
 bounded checks, where a depth of N checks every trace of N cycles from reset.
 ``cover`` must reach every cover statement of its group within its depth, and
 ``unreached`` must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
@@ -1842,11 +1843,15 @@ solver, and ``--nopresat`` drops the check at every step that the assumptions
 can still be met. That check cannot fail in this harness, because every
 assumption is conditioned on an input that can stay quiet (allocation, grant,
 discard, lookup, end, nullify, a change of the test bit and a local-down edge),
-so every trace can be continued. The setting is kept to ``bound``, where it
-pays. On ``once`` it passed at depth 14 in 2,893 s of wall time and 1,713 s
-of process time at a load average of 18 to 24, against 1,438 s of process
-time with ``smtbmc bitwuzla`` on this tracker, so ``once`` keeps the plain
-engine.
+so every trace can be continued. On ``once`` the synthesis did not pay: with
+both options it passed at depth 14 in 2,893 s of wall time and 1,713 s of
+process time at a load average of 18 to 24, and with ``--nopresat`` alone in
+1,161 s of wall time and 987 s of process time at a load average of 11 to 18,
+against 1,438 s of process time (about 83 minutes of wall time) with
+``smtbmc bitwuzla`` on this tracker. ``once`` therefore runs with
+``--nopresat`` only, and with the job file as committed it passed in 857 s of
+wall time and 851 s of process time at a load average of 6 to 14. ``window``, ``cover`` and ``unreached`` were not tried
+with either option.
 
 On this tracker ``bound`` passed at depth 28 (``sby -f -j 2 --prefix
 build/formal/trk_exactly_once dv/formal/trk_exactly_once.sby bound`` at

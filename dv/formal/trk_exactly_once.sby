@@ -22,7 +22,7 @@ induct: depth 6
 multiclock off
 
 [engines]
-once: smtbmc bitwuzla
+once: smtbmc --nopresat bitwuzla
 window: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 unreached: smtbmc bitwuzla
