@@ -2003,18 +2003,19 @@ job. The two faults are deliberate test bugs and never part of the product.
    * - A late last completion of a quarantined entry queues a second
        Completer Abort
      - ``once``
-     - FAIL at step 6 in 10 s, an abort given to a request that had already
+     - FAIL at step 6 in 12 s, an abort given to a request that had already
        ended
    * - The expire operation of a queued or sent entry queues no abort
      - ``bound``
-     - FAIL at step 22 in 428 s, a request still open past its end bound
+     - FAIL at step 22 in 277 s, a request still open past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
 table file), to keep the run time down. With the end bound of 24 cycles (20 in
 test mode) and ``smtbmc --syn --nopresat bitwuzla`` for ``bound``, both fault
 texts matched the tracker with four abort queues exactly once, the first
-fault failed ``once`` at step 6 in 31 s and the second ``bound`` at step 22,
-and the script took 8 minutes at a load average of 16 to 20. The script runs the faulty copies without writing traces, because a
+fault failed ``once`` (``smtbmc --nopresat bitwuzla``) at step 6 in 12 s and
+the second ``bound`` at step 22, and the script took 5 minutes at a load
+average of 5 to 9. The script runs the faulty copies without writing traces, because a
 27-step trace took longer to write than the search.
 
 The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
