@@ -1844,23 +1844,61 @@ its status and tag, nor the reservation releases.
        request older than its latest timeout is still waiting for it
    * - ``BOUND``
      - every request whose last completion is not open on the link has ended
-       (a Completer Abort taken or its last completion counted) 23 cycles
-       after its allocation (19 in test mode), plus one cycle for every cycle
+       (a Completer Abort taken or its last completion counted) 24 cycles
+       after its allocation (20 in test mode), plus one cycle for every cycle
        in which the abort ready was low or the host's pipeline took a lookup,
        a nullify marker or a discard. When an open completion of the request
        dies, the bound is at least 6 cycles after that. At a far-lost edge or
-       link reset the bound of every request is at least 25 cycles after the
+       link reset the bound of every request is at least 27 cycles after the
        edge
 
-The end bound lies 13 cycles after the latest timeout. The operations that
-one visit wants are pushed as one word into the host's decision queue, which
-is served in visit order, and an entry never has more than one operation
-queued. A timeout therefore finds at most the operations of the other 7
-entries ahead of it, so its operation reaches the head in the next cycle and
-is taken up to 8 cycles after the visit. The abort then needs one cycle in the
-pipeline and at most 3 in the abort queue. Operations of the side queue are
-taken only in cycles in which the decision queue offers none, so they do not
-delay an abort.
+The ``BOUND`` constants follow the path of one abort through the host at 8
+entries. A request allocated in cycle A is ``t - A`` cycles old in cycle t,
+and it ends in the cycle in which its Completer Abort is taken, so its bound
+is its age in that cycle. The held cycles are left out of the count below,
+because the property adds them.
+
+.. list-table:: Cycles from the allocation to the abort taken
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Latest visit that decides the timeout
+     - 10 (6 in test mode)
+   * - Word of the visit pushed into the abort queue of its bucket
+     - 1
+   * - Word at the head of its queue and named by the registered choice
+     - 1
+   * - Operations of the other 7 entries taken first
+     - 7
+   * - Stage 1 pushes the abort
+     - 1
+   * - Abort at the head of the abort queue
+     - 1
+   * - Aborts waiting ahead of it
+     - 3
+   * - End bound
+     - 24 (20 in test mode)
+
+The words of a visit are written one cycle after the visit. A word written
+into an empty queue goes straight to its prefetch registers, and the choice of
+the next cycle is made from the heads that cycle will show, so stage 0 can
+take the operation 2 cycles after the visit. Every entry has at most one scan
+operation queued. Without an edge, an entry whose operation is taken in the
+wait cannot queue a second abort operation in it, because a new request of
+that entry times out no earlier than 5 cycles after its allocation. At most the operations
+of the other 7 entries are therefore taken first. The count does not depend
+on the order of the queues, which matters at 8 entries: a bucket is a half
+pass, here one cycle, so the bucket order holds only across 8 cycles. The
+choice is made a cycle ahead for both outcomes of the word in service, so
+stage 0 takes an operation in every cycle while one waits in any abort queue,
+and operations of the side queue are taken only in cycles in which none
+does. Scan operations are issued only while two places of the abort queue are
+free, so at most 3 aborts wait ahead of the new one while the port takes one
+in every cycle. The wait from the visit to stage 0 is 2 + 7 = 9 cycles, and
+from stage 0 to the abort taken 1 + 1 + 3 = 5 cycles. Both figures are one
+cycle more than on the tracker with one decision queue, whose bounds were 23,
+19 and 25 cycles, because the push now follows the visit by a cycle.
 
 The count given in Receive side, Timeout scan (at most 127 operations ahead of
 a timeout in the full tracker, and 1 at 8 entries) is not used. An entry
@@ -1872,24 +1910,28 @@ operation was taken in the cycle before, and an operation queued, or still
 queued, for an entry freed in the same cycle. On the tracker before this rule
 the first was reached at step 8.
 
-After a far-lost edge or link reset every live entry is marked in the next
-cycle. An operation queued before the edge may end without an abort, for
-example the expire operation of a CLOSING entry whose completion died with the
-edge. The sweep then visits the entry within one pass of 2 cycles and
-queues its operation behind the others once more. The sweep bound of 25
-cycles allows for both waits, 1 + 8 + 1 + 2 + 8 cycles and the 5 cycles of
-the pipeline and the abort queue. Requests met by an edge, and those
-allocated while the host is down at the deframer, are all inside ``BOUND``.
+After a far-lost edge or link reset in cycle E every live entry is marked in
+cycle E + 1. An operation of the entry queued before the edge is taken up to 9
+cycles after its visit, which came no later than E, and it can end without an
+abort, for example the expire operation of a CLOSING entry whose completion
+died with the edge. The entry is not visited in the stage 1 cycle of that
+operation, and the next visit comes within a pass of 2 cycles. The sweep
+operation then waits as a timeout does. The sweep bound is 1 + 9 + 1 + 2 + 9 +
+5 = 27 cycles after the edge. Requests met by an edge, and those allocated
+while the host is down at the deframer, are all inside ``BOUND``.
 
-The argument above was written for one decision queue per host. The tracker
-now has four abort queues chosen by allocation bucket, pushes the words of a
-visit one cycle later and serves the oldest bucket first. The ``once``,
-``window``, ``cover`` and ``unreached`` tasks passed on it, at a load average
-of 30 to 50 (``once`` 1,438 s of process time, about 83 minutes of wall time,
-``window`` 47 minutes, ``cover`` 12 minutes and ``unreached`` 25 minutes of
-wall time). The ``BOUND`` constants (13 cycles after the latest timeout, 25
-after an edge) were not rederived for the added push cycle, and the ``bound``
-task was not run on this tracker.
+A request allocated in step 1, the first step after reset, is 24 cycles old in
+step 25, so a late abort fails at step 26 in normal mode and at step 22 in
+test mode. ``bound`` runs to depth 28 (steps 0 to 27), which reaches the end
+bound of requests allocated in steps 1 and 2, or 1 to 6 in test mode. A
+request allocated in step 1 and met by an edge in step 2 has the bound 1 + 27
+= 28, so a late sweep abort could fail no earlier than step 30. The longest
+sweep path, with an operation queued before the edge, needs a timeout decided
+before the edge, which comes no earlier than step 6, so it could fail no
+earlier than step 34. At depth 28 the sweep bound therefore only widens the
+end bound of requests met by an edge and is not checked itself. Depth 31 would
+reach its shorter paths, but step 27 alone took 27 minutes, so it was not run
+to the end (see below).
 
 The tracker now registers the arbiter's grant, so a host applies a grant two
 cycles after the arbiter decided it, and a timeout decided in between finds
@@ -1903,12 +1945,17 @@ the harness without the condition of the grant cycle, a check that no grant
 meets an EXPIRED entry passed at depth 18 (1,271 s), so that condition removes
 no trace of that depth. The same check with the expired bit of two cycles
 before also left out failed at step 10. ``bound`` and ``unreached`` were not
-run on this tracker.
+run on this tracker, and the end-bound figures below were measured on the
+tracker before the grant register. These runs used the harness before the
+rederived end-bound constants below, and the two changes were merged after
+them.
 
-``make formal`` runs five tasks of the job with ``smtbmc bitwuzla``. Three are bounded checks,
-where a depth of N checks every trace of N cycles from reset. ``cover`` must
-reach every cover statement of its group within its depth, and ``unreached``
-must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
+``make formal`` runs five tasks of the job, ``bound`` with ``smtbmc --syn
+--nopresat bitwuzla``, ``once`` with ``smtbmc --nopresat bitwuzla`` and the
+others with ``smtbmc bitwuzla``. Three are
+bounded checks, where a depth of N checks every trace of N cycles from reset.
+``cover`` must reach every cover statement of its group within its depth, and
+``unreached`` must reach none of its own. ``dv/formal/run.sh`` passes ``unreached`` only
 when the engine ends with every one of its covers listed as unreached, and
 reports how many covers and steps that was. A reached cover, an error or a
 timeout fails it.
@@ -1934,10 +1981,8 @@ timeout fails it.
    * - ``bound``
      - ``BOUND``
      - 28
-     - the end bound of requests allocated in the first 3 cycles after
-       reset, or in the first 7 in test mode, the sweep bound of an edge in
-       the first cycle after reset, and the timeouts and aborts of requests
-       allocated in the first 12
+     - the end bound of requests allocated in steps 1 and 2, or 1 to 6 in
+       test mode, but not the sweep bound
    * - ``cover``
      - covers
      - 24
@@ -1955,6 +2000,37 @@ timeout fails it.
      - no second operation queued for an entry whose operation was taken
        in the cycle before, and no operation queued for an entry in the
        cycle it is freed
+
+With ``--syn`` the model passes through logic synthesis before it reaches the
+solver, and ``--nopresat`` drops the check at every step that the assumptions
+can still be met. That check cannot fail in this harness, because every
+assumption is conditioned on an input that can stay quiet (allocation, grant,
+discard, lookup, end, nullify, a change of the test bit and a local-down edge),
+so every trace can be continued. On ``once`` the synthesis did not pay: with
+both options it passed at depth 14 in 2,893 s of wall time and 1,713 s of
+process time at a load average of 18 to 24, and with ``--nopresat`` alone in
+1,161 s of wall time and 987 s of process time at a load average of 11 to 18,
+against 1,438 s of process time (about 83 minutes of wall time) with
+``smtbmc bitwuzla`` on this tracker. ``once`` therefore runs with
+``--nopresat`` only, and with the job file as committed it passed in 857 s of
+wall time and 851 s of process time at a load average of 6 to 14. ``window``, ``cover`` and ``unreached`` were not tried
+with either option.
+
+On this tracker ``bound`` passed at depth 28 (``sby -f -j 2 --prefix
+build/formal/trk_exactly_once dv/formal/trk_exactly_once.sby bound`` at
+``nice -n 10``) in 2,902 s of wall time and 1,736 s of process time, at a load
+average of 18 to 24. Steps 0 to 25 took 12 minutes, step 26 8 minutes and
+step 27 28 minutes. A run to depth 31 with the same engine passed steps 0 to
+27 in 46 minutes (step 26 7 minutes, step 27 27 minutes) and was stopped in
+step 28. Other engines were compared on the same task at depth 21 or 31 at a
+load average of 5 to 24. ``smtbmc --syn --nopresat bitwuzla`` took 211 s to
+depth 21. ``smtbmc yices`` took 62 s for step 14 alone and ``btor btormc`` 111 s
+for step 17, both about twice as long at every further step.
+``smtbmc --syn --nopresat yices`` was faster up to step 24 but took 330 s for
+step 25 against 155 s, ``smtbmc --syn --nopresat boolector`` ran level with
+bitwuzla to step 22, and ``abc pdr`` in prove mode reached frame 10 in 8
+minutes and was stopped. With the ``WINDOW`` group added to ``bound`` step 11
+took 105 s against 12 s without it, so that run was stopped.
 
 After the rule of one scan operation per entry, each task was run on its own
 with ``sby -f`` at a load average of 23 to 44. ``cover`` passed (10 covers by
@@ -2062,7 +2138,12 @@ The abort queue group is the one that names the queue's internals
 bucket needs only that group rewritten, one word list per queue. The other
 groups read ``u_free_list``, ``g_queue``, ``u_discard_fifo``, the scan stamp
 RAMs in ``g_lane``, the static and dynamic RAMs, ``served_q``, the entry
-flags and the open completion register.
+flags and the open completion register. On the tracker with four abort
+queues the scan queue group is out of date as well. It still reads
+``g_queue`` 0 and 1 as a decision queue of 8 words and a side queue of 2,
+while ``g_queue`` now holds the four abort queues, whose words carry a bucket,
+and the side queue is ``u_side_queue``. ``induct`` was not run on this
+tracker.
 
 Other engines were tried on the same tree. ``abc pdr`` on ``once`` reached
 frame 8 in 156 s and was stopped. ``abc bmc3`` on ``bound`` checked depth 25
@@ -2085,17 +2166,19 @@ job. The two faults are deliberate test bugs and never part of the product.
    * - A late last completion of a quarantined entry queues a second
        Completer Abort
      - ``once``
-     - FAIL at step 6 in 10 s, an abort given to a request that had already
+     - FAIL at step 6 in 12 s, an abort given to a request that had already
        ended
    * - The expire operation of a queued or sent entry queues no abort
      - ``bound``
-     - FAIL at step 21 in 148 s, a request allocated in test mode still open
-       past its end bound
+     - FAIL at step 22 in 277 s, a request still open past its end bound
 
 Each fault is run against the task that must catch it (column Task of the
-table file), to keep the run time down. Both fault texts match the four-lane
-tracker exactly once unchanged, and the script took 161 s at a load average
-of 20 to 40. The script runs the faulty copies without writing traces, because a
+table file), to keep the run time down. With the end bound of 24 cycles (20 in
+test mode) and ``smtbmc --syn --nopresat bitwuzla`` for ``bound``, both fault
+texts matched the tracker with four abort queues exactly once, the first
+fault failed ``once`` (``smtbmc --nopresat bitwuzla``) at step 6 in 12 s and
+the second ``bound`` at step 22, and the script took 5 minutes at a load
+average of 5 to 9. The script runs the faulty copies without writing traces, because a
 27-step trace took longer to write than the search.
 
 The same rules run in simulation in ``lbn_trk_host_chk`` at any size.
