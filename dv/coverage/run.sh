@@ -8,10 +8,19 @@ jobs=${JOBS:-$(nproc)}
 only=${TESTS:-.}
 limit=${COVER_TIMEOUT:-2400}
 known=dv/tests/cases/known_failures.txt
+# the options of the test runner, except -Og for the fast code: it halves the
+# compile time of the top-level build against -O1 on a loaded machine
 flags=(--binary --build-jobs "${VJOBS:-4}" --output-groups 0 --timing --assert -Wno-fatal -Wno-lint
-       -Wno-style -Irtl -LDFLAGS -lz -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+       -Wno-style -Irtl -LDFLAGS -lz -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-O0
        -MAKEFLAGS OPT_GLOBAL=-O1 --x-assign unique --x-initial unique
        --coverage-line --coverage-user)
+# the coverage builds share one ccache, kept apart from that of the tests
+if command -v ccache >/dev/null; then
+  flags+=(-MAKEFLAGS OBJCACHE=ccache)
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$out")/ccache}
+fi
+# the top-level test sequences are compiled without optimization (build.mk)
+flags+=(-MAKEFLAGS -f -MAKEFLAGS "$PWD/dv/coverage/build.mk")
 for tool in verilator verilator_coverage; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool not found"; exit 1; }
 done
@@ -22,13 +31,33 @@ if [ "${COVER_KEEP:-0}" != 1 ]; then
 fi
 mkdir -p "$out/dat" "$out/logs" "$out/lists"
 
+# Testbench and checker files get no line points, except those that hold a
+# cover point. Their points are not in the figures, and without them the C++
+# of the top-level build shrinks and keeps the same point numbers in the
+# design modules when a test is added, so that ccache can serve those files.
+for f in dv/tb/*.sv dv/tb/*.svh dv/unit/*.sv rtl/*_chk.sv; do
+  grep -q "cover property" "$f" || echo "coverage_off -file \"*$f\""
+done | { echo '`verilator_config'; cat; } >"$out/coverage_off.vlt"
+flags+=("$out/coverage_off.vlt")
+
 compile() {
   local name=$1 list=$2 top=${1%@*} defines=()
   if [ "$name" != "$top" ]; then
     mapfile -t defines < <(grep '^+define+' "rtl/${name#*@}.f")
   fi
-  verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$out/$name" -o sim \
+  timed "$name" verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$out/$name" -o sim \
     -f "$list" >"$out/logs/$name.build.log" 2>&1
+}
+
+# wall seconds, processor seconds and peak memory of each build
+timed() {
+  local name=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -o "$out/logs/$name.time" -f "%e %U %S %M" "$@"
+  else
+    "$@"
+  fi
 }
 
 run_case() {
@@ -102,6 +131,10 @@ for b in "${builds[@]}"; do
 done
 wait
 echo "coverage: ${#builds[@]} builds took $((SECONDS - start)) s"
+for b in "${builds[@]}"; do
+  t="$out/logs/${b%%|*}.time"
+  [ -s "$t" ] && awk -v n="${b%%|*}" 'END { printf "  %-34s %6.0f s wall, %6.0f s processor, %5.0f MB peak\n", n, $1, $2 + $3, $4 / 1024 }' "$t"
+done
 
 # a run that fails or writes no data fails the target, unless it is a known failure
 start=$SECONDS
