@@ -147,7 +147,7 @@ echo "annotated sources in $out/annotated (lines starting with % were never reac
 echo
 printf '%-28s %10s  %-34s %s\n' "cover point" count source runs
 grep "page"$'\x02'"v_user/" "$out/merged/all.dat" | awk -v sep="$sep" '
-    { match($0, sep "o\002[^" sep "]*"); name = substr($0, RSTART + 3, RLENGTH - 3)
+    { match($0, sep "o\002[^" sep "\047]*"); name = substr($0, RSTART + 3, RLENGTH - 3)
       match($0, sep "f\002[^" sep "]*"); file = substr($0, RSTART + 3, RLENGTH - 3)
       match($0, sep "l\002[0-9]+"); line = substr($0, RSTART + 3, RLENGTH - 3)
       print name, file ":" line, $NF }' | sort >"$out/merged/covers.txt"
@@ -155,7 +155,7 @@ for dat in "$out"/merged/*.dat; do
   run=$(basename "$dat" .dat)
   case $run in all | design | rtl | excluded) continue ;; esac
   grep "page"$'\x02'"v_user/" "$dat" | awk -v sep="$sep" -v run="$run" '$NF > 0 {
-      match($0, sep "o\002[^" sep "]*"); print substr($0, RSTART + 3, RLENGTH - 3), run }'
+      match($0, sep "o\002[^" sep "\047]*"); print substr($0, RSTART + 3, RLENGTH - 3), run }'
 done | sort -u >"$out/merged/cover_runs.txt"
 covers=0
 covers_hit=0
