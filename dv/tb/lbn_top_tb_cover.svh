@@ -78,7 +78,7 @@
       assign replayed = g_die[d].u_mon.replayed_tlps[h];
 
       c_hot_reset_replay :
-      cover property (@(posedge clk_tx[d]) host_hot_reset[d][h] && (replayed > $past(replayed)));
+      cover property (@(posedge clk_tx[d]) host_hot_reset[d][h] && (replayed > g_past[d].g_host[h].replayed_q));
 
       // ingress errors
       c_ingress_malformed :
@@ -139,50 +139,64 @@
 
       c_host_down_up :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsDown && host_state == HsUp);
+          g_past[d].g_host[h].host_state_q == HsDown && host_state == HsUp);
       c_host_up_notify :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsUp && host_state == HsQuiesceNotify);
+          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsQuiesceNotify);
       c_host_up_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsUp && host_state == HsQuiesceDrain);
+          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsQuiesceDrain);
       c_host_notify_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsQuiesceNotify && host_state == HsQuiesceDrain);
+          g_past[d].g_host[h].host_state_q == HsQuiesceNotify && host_state == HsQuiesceDrain);
       c_host_drain_hold :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsQuiesceDrain && host_state == HsQuiesceHold);
+          g_past[d].g_host[h].host_state_q == HsQuiesceDrain && host_state == HsQuiesceHold);
       c_host_hold_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsQuiesceHold && host_state == HsQuiesceDrain);
+          g_past[d].g_host[h].host_state_q == HsQuiesceHold && host_state == HsQuiesceDrain);
       c_host_hold_finish :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsQuiesceHold && host_state == HsQuiesceFinish);
+          g_past[d].g_host[h].host_state_q == HsQuiesceHold && host_state == HsQuiesceFinish);
       c_host_finish_up :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsQuiesceFinish && host_state == HsUp);
+          g_past[d].g_host[h].host_state_q == HsQuiesceFinish && host_state == HsUp);
       c_host_up_down :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsUp && host_state == HsDown);
+          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsDown);
       c_host_up_far_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsUp && host_state == HsFarDrain);
+          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsFarDrain);
       c_host_far_drain_ack :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsFarDrain && host_state == HsFarAck);
+          g_past[d].g_host[h].host_state_q == HsFarDrain && host_state == HsFarAck);
       c_host_far_drain_down :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsFarDrain && host_state == HsDown);
+          g_past[d].g_host[h].host_state_q == HsFarDrain && host_state == HsDown);
       c_host_far_ack_down :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) == HsFarAck && host_state == HsDown);
+          g_past[d].g_host[h].host_state_q == HsFarAck && host_state == HsDown);
       c_host_quiesce_down :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
+          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
           host_state == HsDown);
       c_host_quiesce_far_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          $past(host_state) inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
+          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
           host_state == HsFarDrain);
+    end
+  end
+
+  // Verilator 5.052 gives every host of the loop above the $past of host 0, so the
+  // values of the previous cycle are kept here, in a loop of their own to keep the
+  // line of every cover point
+  for (genvar d = 0; d < NumDies; d++) begin : g_past
+    for (genvar h = 0; h < NumHosts; h++) begin : g_host
+      int replayed_q;
+      logic [2:0] host_state_q;
+
+      always @(posedge clk_tx[d]) replayed_q <= g_die[d].u_mon.replayed_tlps[h];
+
+      always @(posedge clk_core[d]) host_state_q <= g_die[d].u_d2d.u_host_state.g_host[h].state_q;
     end
   end
