@@ -422,6 +422,13 @@ the registers.
        toward die B. The monitor must see host 1 TLPs replayed after the
        reset, hosts 0, 2 and 3 must lose nothing, and host 1 is checked again
        without losses once its tunnel is back.
+   * - ``hot_reset_replay_late``
+     - Die A host 1 sends 256-byte writes alone, a bit error is injected
+       toward die B and host 1 enters hot reset 40 cycles later, before the
+       NAK can return with a 200 ns round trip. The replay must start after
+       the reset, and the monitor must see host 1 TLPs replayed in clock
+       cycles in which host 1 is still in hot reset. Host 0 must lose nothing,
+       and host 1 is checked again without losses once its tunnel is back.
    * - ``split_crc``
      - A bit error in four flits that open with the rest of a TLP. Die B must
        count at least four CRC errors and die A a replay.

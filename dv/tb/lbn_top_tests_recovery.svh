@@ -492,6 +492,65 @@
   endtask
 
   // crc errors in the flit that carries the second part of a tlp
+  // The error comes first and the hot reset follows before the NAK is back, so the
+  // replay resends host 1 TLPs that left before the reset while the host is held in it.
+  task automatic test_hot_reset_replay_late();
+    lbn_tb_host_ctl ctl = get_host(0, 1);
+    int lead_cycles = 40;
+    int replays_before;
+    int held_replays = 0;
+    int cycles = 0;
+    bit seen;
+    set_word_delay(50);
+    full_rate_hosts();
+    bring_up();
+    sb.loss_allowed[0][1] = 1;
+    sb.loss_allowed[1][1] = 1;
+    queue_writes(0, 4'h2, 800, GEN_MWR32, 256);
+    queue_writes(0, 4'h1, 50, GEN_MWR64, 64);
+    wait_core(0, 2500);
+
+    g_die[0].u_mon.mark();
+    replays_before = g_die[0].u_mon.replays;
+    g_die[0].u_phy.start_burst(1, 1);
+    wait_core(0, lead_cycles);
+    if (g_die[0].u_mon.replays != replays_before)
+      tb_error($sformatf("replay started within %0d cycles of the error, before the hot reset",
+                         lead_cycles));
+    ctl.hot_reset = 1;
+    ctl.link_up   = 0;
+    fork
+      begin
+        int last = g_die[0].u_mon.replayed_tlps[1];
+        repeat (600) begin
+          @(posedge clk_tx[0]);
+          if (host_hot_reset[0][1] && g_die[0].u_mon.replayed_tlps[1] > last) held_replays++;
+          last = g_die[0].u_mon.replayed_tlps[1];
+        end
+      end
+      wait_replay(2000, seen);
+    join
+    ctl.hot_reset = 0;
+    ctl.link_up   = 1;
+    while (!(host_far_link_up[0][1] && host_far_link_up[1][1]) && cycles < 100_000) begin
+      wait_core(0);
+      cycles++;
+    end
+    $display("die A lanes: %0d host 1 TLPs replayed after the error, %0d while host 1 was held in hot reset, tunnel back after %0d cycles",
+             g_die[0].u_mon.replayed_tlps[1], held_replays, cycles);
+    if (!seen) tb_error("no replay after the injected error");
+    if (held_replays == 0) tb_error("no host 1 TLP was replayed while host 1 was in hot reset");
+    if (cycles >= 100_000) tb_error("host 1 tunnel did not come back after its hot reset");
+    drain(300_000);
+
+    sb.allow_loss(0);
+    sb.far_up(0, 1);
+    sb.far_up(1, 1);
+    queue_random(0, 1, 200, 0);
+    queue_random(1, 1, 200, 0);
+    drain(300_000);
+  endtask
+
   task automatic test_split_crc();
     int crc[NumDies];
     int replays[NumDies];
@@ -689,6 +748,7 @@
       "seq_wrap_full": fork test_seq_wrap_full(); join
       "cpl_timeout_race": fork test_cpl_timeout_race(); join
       "hot_reset_replay": fork test_hot_reset_replay(); join
+      "hot_reset_replay_late": fork test_hot_reset_replay_late(); join
       "split_crc": fork test_split_crc(); join
       "lane_swap_replay": fork test_lane_swap_replay(); join
       "tx_fifo_reset_tx": fork test_tx_fifo_reset("tx"); join
