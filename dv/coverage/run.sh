@@ -33,8 +33,7 @@ mkdir -p "$out/dat" "$out/logs" "$out/lists"
 
 # Testbench and checker files get no line points, except those that hold a
 # cover point. Their points are not in the figures, and without them the C++
-# of the top-level build shrinks and keeps the same point numbers in the
-# design modules when a test is added, so that ccache can serve those files.
+# of the top-level build shrinks by about 7%.
 for f in dv/tb/*.sv dv/tb/*.svh dv/unit/*.sv rtl/*_chk.sv; do
   grep -q "cover property" "$f" || echo "coverage_off -file \"*$f\""
 done | { echo '`verilator_config'; cat; } >"$out/coverage_off.vlt"

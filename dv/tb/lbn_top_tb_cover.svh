@@ -187,9 +187,9 @@
     end
   end
 
-  // Verilator 5.052 gives every host of the loop above the $past of host 0, so the
-  // values of the previous cycle are kept here, in a loop of their own to keep the
-  // line of every cover point
+  // in the loop above, $past of a host-local signal returns that of host 0 (seen
+  // in the C++ of Verilator 5.052), so the values of the previous cycle are kept
+  // here, in a loop of their own to keep the line of every cover point
   for (genvar d = 0; d < NumDies; d++) begin : g_past
     for (genvar h = 0; h < NumHosts; h++) begin : g_host
       int replayed_q;
