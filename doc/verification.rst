@@ -2331,7 +2331,19 @@ cover points of the test plan with Verilator's own coverage.
 ``dv/coverage/run.sh`` builds every unit testbench, and with ``COVER_TOP`` the
 top-level testbench in the default build and in the option builds its list
 names, with ``--coverage-line`` and ``--coverage-user`` added to the options of
-the test runner. It runs each case once with the runner's plusargs
+the test runner. Three build settings differ from the test runner, to keep the
+top-level coverage build within reach of a loaded machine. The fast code is
+compiled with ``-Og`` instead of ``-O1``, which halves its compile time. The
+test sequences of the top-level testbench (the C++ of the ``lbn_top_tb``
+module) are compiled like the slow code, without optimization, through
+``dv/coverage/build.mk``, because they run once per case. A Verilator control
+file written by the runner turns off the line points of every testbench and
+checker file that holds no cover point, which makes the C++ of the top-level
+build 7% smaller (191 MB instead of 204 MB). The coverage builds
+use their own ``ccache`` (``build/coverage/ccache``). It gave no hit on the
+model files of a second verilation of the top-level testbench, because every
+object depends on the precompiled header, which is built again. Each
+case runs once with the test runner's plusargs
 (``+verilator+rand+reset+2 +verilator+seed+7``) and hands the data to
 ``dv/coverage/report.sh``, which merges the data of all runs, unit and
 top-level together, with ``verilator_coverage --write``.
@@ -2341,8 +2353,9 @@ own, with a written reason for every exclusion, and a nonzero count on every
 cover point. The design files are ``rtl/*.sv`` without the bound checkers
 (``rtl/*_chk.sv``). A line point is a block of statements and a branch point is
 one arm of an ``if``, a ``case`` or a conditional operator, as Verilator counts
-them. Points in the checkers, the testbenches and the RAM macro models are
-measured but left out of the figures. Code that a build define removes, or a
+them. The RAM macro models and the files that keep line points for their
+cover points (``dv/tb/lbn_top_tb_cover.svh``, ``rtl/lbn_trk_host_chk.sv``)
+are measured but left out of the figures. Code that a build define removes, or a
 generate branch that an option turns off, has points only in a build that
 keeps it, so the option builds of ``rtl/lbn_d2d_*.f`` run with coverage
 measure the code that only they reach (``lbn_ram_macro_tb`` defines
@@ -2378,9 +2391,12 @@ host or class is therefore one point with the sum of its counts.
 
 ``dv/coverage/top_tests.txt`` holds the top-level tests chosen to reach the
 cover points and the option-only code, in the format of the runner's lists.
-The full top-level list is not run with coverage because a coverage build of
-the top-level testbench takes 15 to 25 minutes and about 2 GB, and the long
-tests run slower under the counters.
+The full top-level list is not run with coverage, because the long tests run
+several times slower under the counters. With the settings above the default
+top-level coverage build took 1,397 s of wall time at a load average of about
+20 on 8 cores, and its verilation peaked at 1.46 GB. Before them, with
+``-O1`` for all fast code, the same build had compiled 50 of its 243 C++ files
+after 20 minutes and was stopped.
 
 The target fails when a tool is missing, a build or a run fails, a run that
 passed writes no data, or ``verilator_coverage`` cannot merge the data. The
@@ -2473,22 +2489,38 @@ internal signals of each die, and are reached only by top-level tests.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The measurement could not be completed on the shared 8-core machine (load
-average 30 to 48, memory full). The coverage build of the top-level testbench
-was stopped three times by the kernel's out-of-memory killer during
-verilation, and a fourth build could not finish in the time left, so no
-top-level test and no option build has run with coverage. The unit
-testbenches that were built ran on their own with the runner's plusargs:
-``lbn_arbiter_tb``, ``lbn_cpl_tracker_tb``, ``lbn_crc32_tb``,
-``lbn_credit_mgr_tb``, ``lbn_flit_packer_tb``, ``lbn_host_state_tb``,
-``lbn_ingress_flush_tb``, ``lbn_ingress_tb``, ``lbn_link_tx_tb`` and
-``lbn_phy_tb`` passed, and ``lbn_cpl_tracker_deadline_tb`` failed as listed in
-the known failures and wrote no data. ``lbn_ram_macro_tb``, ``lbn_regs_tb``,
-``lbn_rx_tb``, ``lbn_tlp_store_tb`` and ``lbn_wrappers_tb`` were not built.
-The figures below were taken with ``dv/coverage/report.sh`` on the data of
-those ten runs. The report ends with status 2, because files are not measured,
-``lbn_ram_1r1w.sv`` is below 90% without the RAM testbenches, and there is no
-cover point in the data.
+The figures below come from ``make coverage COVER_TOP=1 VJOBS=2 JOBS=2`` on
+the shared 8-core machine at a load average of about 20, with ``nice -n 5``.
+It built the 17 unit testbenches and the two top-level builds of
+``dv/coverage/top_tests.txt`` (default and ``lbn_d2d_minimal``) and ran the
+unit cases. To save time the 25 top-level cases that the list then held ran
+on the same binaries with the same plusargs, two at a time, while the unit
+testbenches were still being built, and ``dv/coverage/report.sh`` merged all
+the data. The six cases added to the list since then (``hot_reset_replay_late``,
+``mgmt_link_down``, ``quiesce_cross_count``, ``quiesce_stopped_crc``,
+``model_cpl_at_host_down`` and ``core_reset_after_hot_reset``) run only on the
+rebuild described below.
+``lbn_cpl_tracker_stray_tb`` failed as listed in the known failures and wrote
+no data. Every other unit case and every top-level case passed.
+``cpl_timeout_max`` was stopped by the 2,400 s limit on its first run, after
+939 s of processor time, and passed on a second run with a 6,000 s limit
+(2,590 s of wall time).
+
+The cover points of the host loop in ``dv/tb/lbn_top_tb_cover.svh`` used
+``$past`` on signals declared in the loop, and the C++ of Verilator 5.052
+compares every host with the previous value of host 0. In the first build
+``c_host_*`` and ``c_hot_reset_replay`` therefore counted coincidences
+between hosts (``c_host_up_drain`` 11,547 times in four runs) and missed
+real events (``c_hot_reset_replay`` stayed at zero although
+``hot_reset_replay`` saw a host 1 TLP replayed during its hot reset). The
+previous values are now kept in registers of their own, the points of the
+host loop were removed from the data of the first build, and the tests that
+reach them ran again on a rebuild of the default top-level testbench:
+hot_reset_replay, hot_reset_replay_late, mgmt_link_down, quiesce_partition, quiesce_quarantined, model_second_quiesce, quiesce_cross_count, quiesce_stopped_crc, model_cpl_at_host_down, core_reset_after_hot_reset, model_ring_write_hot_reset, reset_core and hot_reset.
+
+The design files reach 2,555 of 2,604 line and branch points (98.1%). Every
+file is at 90% or more except ``lbn_mgmt.sv``, and every cover point outside
+the host loop is reached.
 
 .. list-table:: Line and branch coverage of the design files (``make coverage``)
    :header-rows: 1
@@ -2497,217 +2529,351 @@ cover point in the data.
      - Line points hit
      - Branch points hit
      - Lines and branches
-     - Testbenches
    * - ``lbn_arbiter.sv``
      - 68 of 68
      - 87 of 88
      - 99.4%
-     - lbn_arbiter_tb
    * - ``lbn_cpl_tracker.sv``
      - 9 of 9
      - 8 of 8
      - 100.0%
-     - lbn_cpl_tracker_tb
    * - ``lbn_crc32.sv``
      - 6 of 6
      - 10 of 10
      - 100.0%
-     - lbn_crc32_tb, lbn_link_tx_tb, lbn_phy_tb
    * - ``lbn_credit_mgr.sv``
-     - 51 of 52
-     - 60 of 62
-     - 97.4%
-     - lbn_arbiter_tb, lbn_credit_mgr_tb
+     - 52 of 52
+     - 61 of 62
+     - 99.1%
    * - ``lbn_d2d.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 1 of 1
+     - 2 of 2
+     - 100.0%
    * - ``lbn_deframer.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 70 of 71
+     - 87 of 88
+     - 98.7%
    * - ``lbn_egress.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 76 of 77
+     - 62 of 62
+     - 99.3%
    * - ``lbn_egress_track.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 22 of 23
+     - 26 of 26
+     - 98.0%
    * - ``lbn_firewall.sv``
      - 5 of 5
      - 10 of 10
      - 100.0%
-     - lbn_ingress_flush_tb, lbn_ingress_tb
    * - ``lbn_flit_fifo.sv``
-     - 11 of 12
+     - 12 of 12
      - 20 of 20
-     - 96.9%
-     - lbn_link_tx_tb, lbn_phy_tb
+     - 100.0%
    * - ``lbn_flit_packer.sv``
      - 77 of 77
      - 84 of 86
      - 98.8%
-     - lbn_flit_packer_tb
    * - ``lbn_host_state.sv``
      - 110 of 111
-     - 100 of 102
-     - 98.6%
-     - lbn_host_state_tb
+     - 101 of 102
+     - 99.1%
    * - ``lbn_ingress.sv``
-     - 83 of 83
-     - 106 of 120
-     - 93.1%
-     - lbn_ingress_flush_tb, lbn_ingress_tb
+     - 84 of 84
+     - 109 of 122
+     - 93.7%
    * - ``lbn_lane_align.sv``
-     - 14 of 16
+     - 15 of 16
      - 8 of 8
-     - 91.7%
-     - lbn_phy_tb
+     - 95.8%
    * - ``lbn_lane_map.sv``
      - 11 of 11
      - 10 of 10
      - 100.0%
-     - lbn_phy_tb
    * - ``lbn_link_rx.sv``
      - 26 of 26
      - 26 of 26
      - 100.0%
-     - lbn_link_tx_tb
    * - ``lbn_link_tx.sv``
      - 40 of 40
      - 84 of 84
      - 100.0%
-     - lbn_link_tx_tb
    * - ``lbn_mgmt.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 28 of 32
+     - 34 of 38
+     - 88.6%, below 90%
    * - ``lbn_order_queue.sv``
      - 33 of 33
      - 54 of 54
      - 100.0%
-     - lbn_ingress_tb
    * - ``lbn_phy_pkg.sv``
      - no point
      - no point
      - excluded
-     - not counted
    * - ``lbn_phy_rx.sv``
      - 69 of 72
      - 84 of 84
      - 98.1%
-     - lbn_phy_tb
    * - ``lbn_phy_rx_watch.sv``
      - 17 of 17
      - 12 of 12
      - 100.0%
-     - lbn_phy_tb
    * - ``lbn_phy_tx.sv``
      - 26 of 30
      - 40 of 40
      - 94.3%
-     - lbn_phy_tb
    * - ``lbn_pkg.sv``
      - no point
      - no point
      - excluded
-     - not counted
    * - ``lbn_ram_1r1w.sv``
-     - 3 of 3
-     - 5 of 6
-     - 88.9%
-     - lbn_cpl_tracker_tb, lbn_ingress_tb
-   * - ``lbn_ram_1rw.sv``
-     - 2 of 2
-     - 4 of 4
-     - 100.0%
-     - lbn_link_tx_tb
-   * - ``lbn_ram_fifo.sv``
-     - 4 of 4
+     - 5 of 5
      - 12 of 12
      - 100.0%
-     - lbn_cpl_tracker_tb
+   * - ``lbn_ram_1rw.sv``
+     - 4 of 4
+     - 10 of 10
+     - 100.0%
+   * - ``lbn_ram_fifo.sv``
+     - 4 of 4
+     - 16 of 16
+     - 100.0%
    * - ``lbn_regs.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 75 of 76
+     - 61 of 62
+     - 98.6%
    * - ``lbn_regs_events.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 23 of 23
+     - 25 of 26
+     - 98.0%
    * - ``lbn_replay_buf.sv``
      - 0 of 0
      - 2 of 2
      - 100.0%
-     - lbn_link_tx_tb
    * - ``lbn_rst_sync.sv``
      - 1 of 1
      - 2 of 2
      - 100.0%
-     - lbn_phy_tb
    * - ``lbn_sync_bit.sv``
      - 1 of 1
      - 2 of 2
      - 100.0%
-     - lbn_link_tx_tb, lbn_phy_tb
    * - ``lbn_sync_fifo.sv``
      - 8 of 8
      - 16 of 16
      - 100.0%
-     - lbn_cpl_tracker_tb, lbn_flit_packer_tb, lbn_ingress_flush_tb, lbn_ingress_tb, lbn_link_tx_tb
    * - ``lbn_sync_handshake.sv``
-     - not measured
-     - not measured
-     - not measured
-     - none
+     - 7 of 7
+     - 10 of 10
+     - 100.0%
    * - ``lbn_tlp_store.sv``
      - no point
      - no point
      - excluded
-     - not counted
    * - ``lbn_tlp_store_core.sv``
      - 33 of 33
-     - 43 of 44
-     - 98.7%
-     - lbn_ingress_tb
+     - 44 of 44
+     - 100.0%
    * - ``lbn_train_ctrl.sv``
      - 34 of 34
      - 31 of 34
      - 95.6%
-     - lbn_phy_tb
    * - ``lbn_trk_free_list.sv``
      - 6 of 6
      - 14 of 14
      - 100.0%
-     - lbn_cpl_tracker_tb
    * - ``lbn_trk_host.sv``
-     - 81 of 81
-     - 102 of 106
-     - 97.9%
-     - lbn_cpl_tracker_tb
+     - 101 of 101
+     - 132 of 136
+     - 98.3%
    * - ``lbn_trk_pkg.sv``
-     - none
-     - none
-     - excluded, no point
-     -
+     - no point
+     - no point
+     - excluded
 
-The measured files reach 1,865 of 1,907 line and branch points (97.8%).
-``lbn_ingress.sv`` has 93.1% and ``lbn_phy_tx.sv`` 94.3%, and
-``lbn_firewall.sv`` gets its points only from ``lbn_ingress_tb``, because
-``lbn_ingress_flush_tb`` builds the ingress without the firewall.
+.. list-table:: Cover points (``make coverage``)
+   :header-rows: 1
 
-No cover point has a count yet. The cover points of the testbench are reached
-only by top-level tests, and ``c_cpl_at_timeout`` was added to the tracker
-checker after the tracker testbenches had been built. The tests expected to
-reach each point are listed below. None of them has been run with coverage.
+   * - Cover point
+     - Count
+     - Runs that reached it
+   * - ``c_boundary_cpl_3dw``
+     - 14715
+     - 25 runs
+   * - ``c_boundary_cpl_4dw``
+     - 50
+     - 25 runs
+   * - ``c_boundary_np_3dw``
+     - 171
+     - 25 runs
+   * - ``c_boundary_np_4dw``
+     - 313
+     - 25 runs
+   * - ``c_boundary_p_3dw``
+     - 60234
+     - 25 runs
+   * - ``c_boundary_p_4dw``
+     - 6558
+     - 25 runs
+   * - ``c_cpl_at_timeout``
+     - 1
+     - lbn_cpl_tracker_tb
+   * - ``c_cpl_timeout_10us``
+     - 336
+     - cpl_timeout_min, cpl_timeout_race, quiesce_quarantined
+   * - ``c_cpl_timeout_64ms``
+     - 1
+     - cpl_timeout_max
+   * - ``c_degrade_x8``
+     - 1
+     - lane_degrade_x8
+   * - ``c_ingress_firewall``
+     - 217
+     - firewall
+   * - ``c_ingress_malformed``
+     - 337
+     - ingress_errors, traffic_random, traffic_random (minimal)
+   * - ``c_ingress_poisoned``
+     - 1402
+     - 20 runs
+   * - ``c_ingress_unsupported``
+     - 186
+     - ingress_errors, traffic_random, traffic_random (minimal)
+   * - ``c_lane_swap_replay``
+     - 3
+     - lane_degrade_x8, lane_spare_traffic, lane_swap_replay
+   * - ``c_mgmt_retry``
+     - 16
+     - mgmt_retry_limit, mgmt_retry_traffic
+   * - ``c_mgmt_retry_answered``
+     - 8
+     - mgmt_retry_traffic
+   * - ``c_nak_mid_replay``
+     - 9
+     - lane_degrade_x8, lane_spare_traffic, lane_swap_replay, mgmt_retry_traffic, nak_mid_replay
+   * - ``c_partition_change``
+     - 2
+     - quiesce_partition
+   * - ``c_pass_ido_cpl``
+     - 32
+     - 7 runs
+   * - ``c_pass_ido_np``
+     - 23
+     - 7 runs
+   * - ``c_pass_ro_cpl``
+     - 200
+     - model_ring_write_hot_reset, quiesce_partition, reset_core, seq_wrap_full, traffic_random
+   * - ``c_seq_wrap_full``
+     - 745
+     - mgmt_retry_traffic, seq_wrap_full
+   * - ``c_spare_swap``
+     - 3
+     - lane_degrade_x8, lane_spare_traffic, lane_swap_replay
+   * - ``c_split_crc``
+     - 105
+     - 9 runs
+
+The 16 points of the host loop (``c_host_*`` and ``c_hot_reset_replay``)
+have no figure yet. The rebuild with the registers had not finished its runs
+when these figures were taken, so the table above does not list them.
+
+``lbn_mgmt.sv`` misses 8 of its 70 points. Two are the ``default`` arms of the
+requester's and the target's state ``case``, whose enum values all have their
+own arm, so they cannot be reached. The others need a link loss while the
+management channel is busy, which no test of the list makes: a link reset or
+a link down while a request waits for the packer, a link reset while the
+target's response waits for the packer, and the purge of requests queued in
+the target at a link reset. ``mgmt_link_down`` takes the link down before
+the remote read is sent. A test that retrains the link while remote accesses
+stream both ways would reach them, and is not written yet.
+
+.. list-table:: Builds of the measurement (``make coverage``)
+   :header-rows: 1
+
+   * - Build
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - ``lbn_top_tb@lbn_d2d_minimal``
+     - 1,362 s
+     - 811 s
+     - 1,450 MB
+   * - ``lbn_top_tb``
+     - 1,397 s
+     - 836 s
+     - 1,464 MB
+   * - ``lbn_arbiter_tb``
+     - 54 s
+     - 46 s
+     - 343 MB
+   * - ``lbn_cpl_tracker_deadline_tb``
+     - 426 s
+     - 222 s
+     - 1,043 MB
+   * - ``lbn_cpl_tracker_stray_tb``
+     - 443 s
+     - 224 s
+     - 1,044 MB
+   * - ``lbn_cpl_tracker_tb``
+     - 3,150 s
+     - 326 s
+     - 1,044 MB
+   * - ``lbn_crc32_tb``
+     - 300 s
+     - 30 s
+     - 342 MB
+   * - ``lbn_credit_mgr_tb``
+     - 309 s
+     - 30 s
+     - 338 MB
+   * - ``lbn_flit_packer_tb``
+     - 362 s
+     - 42 s
+     - 343 MB
+   * - ``lbn_host_state_tb``
+     - 374 s
+     - 43 s
+     - 339 MB
+   * - ``lbn_ingress_flush_tb``
+     - 348 s
+     - 42 s
+     - 337 MB
+   * - ``lbn_ingress_tb``
+     - 1,719 s
+     - 217 s
+     - 1,707 MB
+   * - ``lbn_link_tx_tb``
+     - 304 s
+     - 53 s
+     - 348 MB
+   * - ``lbn_phy_tb``
+     - 387 s
+     - 118 s
+     - 393 MB
+   * - ``lbn_ram_macro_tb``
+     - 43 s
+     - 8 s
+     - 244 MB
+   * - ``lbn_regs_tb``
+     - 217 s
+     - 63 s
+     - 354 MB
+   * - ``lbn_rx_tb``
+     - 317 s
+     - 148 s
+     - 390 MB
+   * - ``lbn_tlp_store_tb``
+     - 184 s
+     - 101 s
+     - 383 MB
+   * - ``lbn_wrappers_tb``
+     - 23 s
+     - 33 s
+     - 342 MB
+
+The default top-level build reused the objects of the test sequences that a
+stopped build with the same flags had compiled, so its processor time is
+below that of a build from nothing. The unit builds took up to 10 times their
+processor time in wall time because the machine was loaded.
 
 .. list-table:: Cover points and the tests expected to reach them
    :header-rows: 1
@@ -2721,7 +2887,7 @@ reach each point are listed below. None of them has been run with coverage.
    * - ``c_cpl_at_timeout``
      - ``cpl_timeout_race``, ``lbn_cpl_tracker_tb``
    * - ``c_hot_reset_replay``
-     - ``hot_reset_replay``
+     - ``hot_reset_replay``, ``hot_reset_replay_late``
    * - ``c_split_crc``
      - ``split_crc``
    * - ``c_lane_swap_replay``
@@ -2733,6 +2899,8 @@ reach each point are listed below. None of them has been run with coverage.
    * - ``c_host_*``
      - ``hot_reset``, ``reset_core``, ``quiesce_partition``,
        ``quiesce_quarantined``, ``model_second_quiesce``,
+       ``quiesce_cross_count``, ``quiesce_stopped_crc``,
+       ``model_cpl_at_host_down``, ``core_reset_after_hot_reset``,
        ``model_ring_write_hot_reset``
    * - ``c_pass_*``
      - ``order_pass``
@@ -2747,5 +2915,4 @@ reach each point are listed below. None of them has been run with coverage.
 
 These are the tests of ``dv/coverage/top_tests.txt``, together with
 ``order_pass``, ``firewall`` and ``traffic_random`` in ``lbn_d2d_minimal`` for
-the code that only the option builds reach. The complete measurement is
-``make coverage COVER_TOP=1 VJOBS=2 JOBS=2``.
+the code that only the option builds reach.
