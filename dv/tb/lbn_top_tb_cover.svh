@@ -78,7 +78,7 @@
       assign replayed = g_die[d].u_mon.replayed_tlps[h];
 
       c_hot_reset_replay :
-      cover property (@(posedge clk_tx[d]) host_hot_reset[d][h] && (replayed > g_past[d].g_host[h].replayed_q));
+      cover property (@(posedge clk_tx[d]) host_hot_reset[d][h] && (g_past[d].g_host[h].replayed_q > g_past[d].g_host[h].replayed_qq));
 
       // ingress errors
       c_ingress_malformed :
@@ -193,9 +193,15 @@
   for (genvar d = 0; d < NumDies; d++) begin : g_past
     for (genvar h = 0; h < NumHosts; h++) begin : g_host
       int replayed_q;
+      int replayed_qq;
       logic [2:0] host_state_q;
 
-      always @(posedge clk_tx[d]) replayed_q <= g_die[d].u_mon.replayed_tlps[h];
+      // the monitor counts with blocking updates on the rising edge, so the count is
+      // taken on the falling edge, where it has settled
+      always @(negedge clk_tx[d]) begin
+        replayed_qq <= replayed_q;
+        replayed_q  <= g_die[d].u_mon.replayed_tlps[h];
+      end
 
       always @(posedge clk_core[d]) host_state_q <= g_die[d].u_d2d.u_host_state.g_host[h].state_q;
     end
