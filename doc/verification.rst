@@ -2512,15 +2512,19 @@ compares every host with the previous value of host 0. In the first build
 ``c_host_*`` and ``c_hot_reset_replay`` therefore counted coincidences
 between hosts (``c_host_up_drain`` 11,547 times in four runs) and missed
 real events (``c_hot_reset_replay`` stayed at zero although
-``hot_reset_replay`` saw a host 1 TLP replayed during its hot reset). The
+``hot_reset_replay`` saw a host 1 TLP replayed after the hot reset began). The
 previous values are now kept in registers of their own, the points of the
-host loop were removed from the data of the first build, and the tests that
-reach them ran again on a rebuild of the default top-level testbench:
-hot_reset_replay, hot_reset_replay_late, mgmt_link_down, quiesce_partition, quiesce_quarantined, model_second_quiesce, quiesce_cross_count, quiesce_stopped_crc, model_cpl_at_host_down, core_reset_after_hot_reset, model_ring_write_hot_reset, reset_core and hot_reset.
+host loop are removed from the data of the first build, and the tests that
+reach them run again on a rebuild of the default top-level testbench
+(``hot_reset_replay``, ``hot_reset_replay_late``, ``mgmt_link_down``,
+``quiesce_partition``, ``quiesce_quarantined``, ``model_second_quiesce``,
+``quiesce_cross_count``, ``quiesce_stopped_crc``, ``model_cpl_at_host_down``,
+``core_reset_after_hot_reset``, ``model_ring_write_hot_reset``,
+``reset_core`` and ``hot_reset``).
 
 The design files reach 2,555 of 2,604 line and branch points (98.1%). Every
-file is at 90% or more except ``lbn_mgmt.sv``, and every cover point outside
-the host loop is reached.
+file is at 90% or more except ``lbn_mgmt.sv``. 40 of the 41 cover points are
+reached.
 
 .. list-table:: Line and branch coverage of the design files (``make coverage``)
    :header-rows: 1
@@ -2697,23 +2701,23 @@ the host loop is reached.
      - Count
      - Runs that reached it
    * - ``c_boundary_cpl_3dw``
-     - 14715
-     - 25 runs
+     - 16108
+     - 31 runs
    * - ``c_boundary_cpl_4dw``
-     - 50
-     - 25 runs
+     - 62
+     - 31 runs
    * - ``c_boundary_np_3dw``
-     - 171
-     - 25 runs
+     - 190
+     - 31 runs
    * - ``c_boundary_np_4dw``
-     - 313
-     - 25 runs
+     - 337
+     - 31 runs
    * - ``c_boundary_p_3dw``
-     - 60234
-     - 25 runs
+     - 76580
+     - 31 runs
    * - ``c_boundary_p_4dw``
-     - 6558
-     - 25 runs
+     - 7356
+     - 31 runs
    * - ``c_cpl_at_timeout``
      - 1
      - lbn_cpl_tracker_tb
@@ -2726,6 +2730,54 @@ the host loop is reached.
    * - ``c_degrade_x8``
      - 1
      - lane_degrade_x8
+   * - ``c_host_down_up``
+     - 144
+     - 13 runs
+   * - ``c_host_drain_hold``
+     - 26
+     - model_second_quiesce, quiesce_cross_count, quiesce_partition, quiesce_stopped_crc
+   * - ``c_host_far_ack_down``
+     - 8
+     - 8 runs
+   * - ``c_host_far_drain_ack``
+     - 8
+     - 8 runs
+   * - ``c_host_far_drain_down``
+     - 13
+     - core_reset_after_hot_reset, mgmt_link_down, quiesce_quarantined, reset_core
+   * - ``c_host_finish_up``
+     - 20
+     - model_second_quiesce, quiesce_cross_count, quiesce_partition, quiesce_stopped_crc
+   * - ``c_host_hold_drain``
+     - 6
+     - quiesce_cross_count
+   * - ``c_host_hold_finish``
+     - 20
+     - model_second_quiesce, quiesce_cross_count, quiesce_partition, quiesce_stopped_crc
+   * - ``c_host_notify_drain``
+     - 19
+     - model_cpl_at_host_down, model_second_quiesce, quiesce_cross_count, quiesce_partition, quiesce_quarantined, quiesce_stopped_crc
+   * - ``c_host_quiesce_down``
+     - 1
+     - model_cpl_at_host_down
+   * - ``c_host_quiesce_far_drain``
+     - 3
+     - model_cpl_at_host_down, quiesce_quarantined
+   * - ``c_host_up_down``
+     - 6
+     - core_reset_after_hot_reset, hot_reset, hot_reset_replay, hot_reset_replay_late, model_ring_write_hot_reset, quiesce_partition
+   * - ``c_host_up_drain``
+     - 5
+     - model_cpl_at_host_down, model_second_quiesce, quiesce_partition, quiesce_quarantined
+   * - ``c_host_up_far_drain``
+     - 18
+     - 8 runs
+   * - ``c_host_up_notify``
+     - 19
+     - model_cpl_at_host_down, model_second_quiesce, quiesce_cross_count, quiesce_partition, quiesce_quarantined, quiesce_stopped_crc
+   * - ``c_hot_reset_replay``
+     - 0
+     - none
    * - ``c_ingress_firewall``
      - 217
      - firewall
@@ -2733,8 +2785,8 @@ the host loop is reached.
      - 337
      - ingress_errors, traffic_random, traffic_random (minimal)
    * - ``c_ingress_poisoned``
-     - 1402
-     - 20 runs
+     - 1782
+     - 25 runs
    * - ``c_ingress_unsupported``
      - 186
      - ingress_errors, traffic_random, traffic_random (minimal)
@@ -2754,14 +2806,14 @@ the host loop is reached.
      - 2
      - quiesce_partition
    * - ``c_pass_ido_cpl``
-     - 32
-     - 7 runs
+     - 37
+     - 9 runs
    * - ``c_pass_ido_np``
-     - 23
-     - 7 runs
+     - 29
+     - 10 runs
    * - ``c_pass_ro_cpl``
-     - 200
-     - model_ring_write_hot_reset, quiesce_partition, reset_core, seq_wrap_full, traffic_random
+     - 213
+     - 7 runs
    * - ``c_seq_wrap_full``
      - 745
      - mgmt_retry_traffic, seq_wrap_full
@@ -2769,12 +2821,24 @@ the host loop is reached.
      - 3
      - lane_degrade_x8, lane_spare_traffic, lane_swap_replay
    * - ``c_split_crc``
-     - 105
-     - 9 runs
+     - 121
+     - 11 runs
 
-The 16 points of the host loop (``c_host_*`` and ``c_hot_reset_replay``)
-have no figure yet. The rebuild with the registers had not finished its runs
-when these figures were taken, so the table above does not list them.
+Of the reruns on the rebuild, ``core_reset_after_hot_reset``, ``hot_reset``,
+``hot_reset_replay``, ``hot_reset_replay_late``, ``mgmt_link_down``,
+``model_cpl_at_host_down``, ``model_ring_write_hot_reset``,
+``model_second_quiesce``, ``quiesce_cross_count``, ``quiesce_partition``,
+``quiesce_quarantined``, ``quiesce_stopped_crc`` and ``reset_core`` passed and
+wrote data. With them 15 of the 16 points of the host loop are reached, and
+``c_hot_reset_replay`` stayed at zero.
+
+``c_hot_reset_replay`` stays at zero because its previous count was taken on
+the same rising edge on which the flit monitor counts with blocking updates,
+so the register already held the new count. The event itself is reached:
+``hot_reset_replay_late`` counted 6 host 1 TLPs replayed in clock cycles in
+which host 1 was in hot reset. The count is now taken on the falling edge.
+That change has passed a lint run of the top-level testbench only and has
+not been run with coverage.
 
 ``lbn_mgmt.sv`` misses 8 of its 70 points. Two are the ``default`` arms of the
 requester's and the target's state ``case``, whose enum values all have their
@@ -2872,7 +2936,9 @@ stream both ways would reach them, and is not written yet.
 
 The default top-level build reused the objects of the test sequences that a
 stopped build with the same flags had compiled, so its processor time is
-below that of a build from nothing. The unit builds took up to 10 times their
+below that of a build from nothing. The rebuild with the fixed cover points,
+which compiled every file, took 1,298 s of wall time and 1,227 s of processor
+time at 1,470 MB. The unit builds took up to 10 times their
 processor time in wall time because the machine was loaded.
 
 .. list-table:: Cover points and the tests expected to reach them
