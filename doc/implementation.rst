@@ -263,6 +263,71 @@ a port budget.
 Full top
 ~~~~~~~~
 
+``make synth`` on ``lbn_d2d`` (``NUM_CORES=4``) ran on the RTL of this
+landing without the egress change for local completions beside a paused TLP
+(design review rows M6 to M8), which was merged after the run started. It held
+the registered ingress partition apply, the tracker's grant register and the
+egress pick from registered arrival flags, and the abort queues and held
+link-up credits of the previous landing. It ran on 22 December 2026 from
+04:15 to 05:43 UTC, 88 minutes, beside a layout run and up to eight test
+builds (load average 13 to 24). Yosys took 82 minutes (3,980 s of CPU) and
+the run peaked at 6.5 GB. The synthesis check reported no problem.
+
+.. list-table:: Full top after synthesis (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,397,878
+   * - ``fakeregfile_128x64`` macros
+     - 296 (the abort queues add 48)
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 267,324 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - BC internal
+     - BC port
+   * - ``clk_core``
+     - -69.3
+     - 30.1
+     - 938.6
+     - 693.0
+   * - ``clk_tx``
+     - 1064.2
+     - 1502.0
+     - 1549.8
+     - 1555.3
+   * - ``clk_rx``
+     - 817.7
+     - 1470.0
+     - 1432.4
+     - 1485.9
+
+``clk_core`` misses at WC by 69.3 ps between registers (it was 357.8 ps on the
+previous landing). The ten worst paths all start at the stage-1 entry index
+of a tracker host (``u_cpl_tracker/g_host[*].u_host/p1_idx_q``) and end in
+the host's reservation totals (``resv_total_slots_q``, ``resv_total_hdr_q``,
+-69.3 to -56.1 ps) and the free list's read pointer and RAM count
+(``u_free_list.rd_ptr_q``, ``ram_count_q``, -62.6 to -49.3 ps). The worst has
+54 cells: the index decode and the entry state read of stage 1 decide the
+entry's release, which feeds the totals and the free-list push in the same
+cycle. The ingress apply, the arbiter grant and the egress pick paths of the
+previous run no longer appear among the worst paths, and the ports and both
+word clocks meet. The worst BC hold slack is -1.3 ps on the ingress header
+tile write data, as before, and is left to hold repair after clock tree
+synthesis. The number of failing endpoints was not counted for this run.
+
+Full top, previous landing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make synth`` on ``lbn_d2d`` ran on the sources of the previous landing, which
 hold the core-clock changes (registered grant loop, receive pipeline and host
 status registers) but not the tracker's abort queues or the held link-up
