@@ -179,9 +179,9 @@ their own, and their unit figures in the implementation notes (Implementation,
 Results) are from earlier landings. The layout of `lbn_phy_tx` was run on
 earlier sources, which leave that unit unchanged. A layout of `lbn_phy_rx` was
 stopped by the out-of-memory killer in detailed routing, in the first
-iteration at 80% with 8,823 violations left and 15.2 GB in use, after 2 hours
-beside the full-size synthesis and the test builds. No other unit has been
-placed and routed to sign-off.
+iteration at 80% with 8,823 violations left and 15.2 GB in use, after 2 hours,
+first beside the full-size synthesis and at the end beside the pre-landing
+test builds. No other unit has been placed and routed to sign-off.
 
 ## Known issues
 
