@@ -1955,7 +1955,8 @@ before also left out failed at step 10. ``bound`` and ``unreached`` were not
 run on this tracker, and the end-bound figures below were measured on the
 tracker before the grant register. These runs used the harness before the
 rederived end-bound constants below, and the two changes were merged after
-them.
+them. On the merged harness only ``cover`` was run again, and it passed in
+366 s. ``once``, ``window``, ``bound`` and ``unreached`` were not run on it.
 
 ``make formal`` runs five tasks of the job, ``bound`` with ``smtbmc --syn
 --nopresat bitwuzla``, ``once`` with ``smtbmc --nopresat bitwuzla`` and the
