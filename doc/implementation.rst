@@ -323,7 +323,11 @@ cycle. The ingress apply, the arbiter grant and the egress pick paths of the
 previous run no longer appear among the worst paths, and the ports and both
 word clocks meet. The worst BC hold slack is -1.3 ps on the ingress header
 tile write data, as before, and is left to hold repair after clock tree
-synthesis. The number of failing endpoints was not counted for this run.
+synthesis. ``find_timing_paths`` in OpenROAD, one path per endpoint, counts 65
+failing endpoints (3,130 on the previous landing), every one of them reached
+from ``p1_idx_q``: 18 in ``resv_total_slots_q``, 15 in ``resv_total_hdr_q``,
+17 in the free list's RAM count, 10 in its read pointer, 4 at its RAM tile and
+one in its prefetch flags.
 
 Full top, previous landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

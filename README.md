@@ -142,7 +142,7 @@ it.
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, this landing (without the egress change for local completions beside a paused TLP) | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal (tracker host stage-1 entry index into its reservation totals and free list), +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps, BC hold -1.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner, this landing (without the egress change for local completions beside a paused TLP) | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal (tracker host stage-1 entry index into its reservation totals and free list), 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps, BC hold -1.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, sources of the previous landing (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
 | same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
 | full-size cells and area, this landing | | 1,397,878 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,324 um2 (previous landing 1,327,859 cells and 244,862 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
@@ -199,6 +199,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The core clock misses 533 MHz in the full top by 69.3 ps, after two full attempts | The second full-size run, on this landing's RTL without the egress change for local completions beside a paused TLP, misses by 69.3 ps between registers (-357.8 ps on the previous landing, -966.2 ps before the core-clock changes), and the ports (+30.1 ps) and both word clocks meet. The paths left are inside each tracker host: the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`, -69.3 to -56.1 ps) and the free list's read pointer and RAM count (-62.6 to -49.3 ps) in the same cycle, 54 cells on the worst path. The ingress partition apply, the arbiter grant and the egress pick paths of the first attempt no longer fail. The failing endpoints of this run were not counted. The egress change merged after the run adds a 26-bit compare from flops beside the pick (`make synth UNIT=lbn_egress`: +385.8 ps internal at WC) and was not synthesized in the full top. Implementation, Results, Full top. |
+| The core clock misses 533 MHz in the full top by 69.3 ps, after two full attempts | The second full-size run, on this landing's RTL without the egress change for local completions beside a paused TLP, misses by 69.3 ps between registers (-357.8 ps on the previous landing, -966.2 ps before the core-clock changes), and the ports (+30.1 ps) and both word clocks meet. The paths left are inside each tracker host: the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`, -69.3 to -56.1 ps) and the free list's read pointer and RAM count (-62.6 to -49.3 ps) in the same cycle, 54 cells on the worst path. The ingress partition apply, the arbiter grant and the egress pick paths of the first attempt no longer fail. All 65 failing endpoints (3,130 before) start at that index. The egress change merged after the run adds a 26-bit compare from flops beside the pick (`make synth UNIT=lbn_egress`: +385.8 ps internal at WC) and was not synthesized in the full top. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 2,469 s on 8 cores, within the 45-minute figure but above half an hour, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
