@@ -327,7 +327,7 @@ synthesis. ``find_timing_paths`` in OpenROAD, one path per endpoint, counts 65
 failing endpoints (3,130 on the previous landing), every one of them reached
 from ``p1_idx_q``: 18 in ``resv_total_slots_q``, 15 in ``resv_total_hdr_q``,
 17 in the free list's RAM count, 10 in its read pointer, 4 at its RAM tile and
-one in its prefetch flags.
+one in its ``fresh_q`` flags.
 
 Full top, previous landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
