@@ -1955,8 +1955,10 @@ before also left out failed at step 10. ``bound`` and ``unreached`` were not
 run on this tracker, and the end-bound figures below were measured on the
 tracker before the grant register. These runs used the harness before the
 rederived end-bound constants below, and the two changes were merged after
-them. On the merged harness only ``cover`` was run again, and it passed in
-366 s. ``once``, ``window``, ``bound`` and ``unreached`` were not run on it.
+them. On the merged harness ``cover`` (366 s), ``window`` (335 s) and
+``once`` (851 s) were run again, one process each at the lowest priority
+beside the test builds, and passed. ``bound`` and ``unreached`` were not run
+on it.
 
 ``make formal`` runs five tasks of the job, ``bound`` with ``smtbmc --syn
 --nopresat bitwuzla``, ``once`` with ``smtbmc --nopresat bitwuzla`` and the
