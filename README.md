@@ -86,22 +86,22 @@ platform's cell models. These run outside CI.
 ### CI steps
 
 The table gives the wall and processor time of each step of `.ci/run` in a clean
-clone with an empty HOME on 8 cores, on the sources of this landing, with one
-layout job at the lowest priority beside it for the last 40 minutes.
+clone with an empty HOME on 8 cores, on the sources of this landing. A layout
+job ran beside it for its first minutes and three single-process proof tasks
+at the lowest priority for most of it.
 
 | Step | Wall time | Processor time (user) | Run |
 |---|---|---|---|
-| `make lint` | 37 s | 207 s | `.ci/run` before landing |
-| `make elab` | 88 s | 539 s | same |
-| `make test` | 2,230 s | 16,989 s | same, 126 passed and 1 listed known failure |
-| `make mutants` | 114 s | 565 s | same, 30 killed, 0 survived, 5 retired rows not run |
-| all steps | 2,469 s | 18,300 s | same |
+| `make lint` | 32 s | 154 s | `.ci/run` before landing |
+| `make elab` | 161 s | 505 s | same |
+| `make test` | 2,794 s | 19,931 s | same, 132 passed and 1 listed known failure |
+| `make mutants` | 211 s | 1,282 s | same, 30 killed, 0 survived, 5 retired rows not run |
+| all steps | 3,203 s | 21,877 s | same |
 
-Within `make test` the default top-level build took 865 s of wall time and
-2,190 s of processor time, and each of the five option builds about 1,750 s of
-both, at about 1.4 GB each. The builds took 12,784 s of processor time in all
-and the cases 5,828 s of wall time. On 2 cores the processor time alone is
-above the 120-minute limit.
+Within `make test` the default top-level build took 1,075 s of wall time and
+2,314 s of processor time, and each of the five option builds about 2,100 s of
+wall and 2,030 s of processor time, at about 1.56 GB each. On 2 cores the
+processor time alone is above the 120-minute limit.
 
 `COVERAGE=1 make test` builds every testbench with line and user coverage and
 keeps the coverage file of each case in `build/coverage/<label>.dat`, so that one
