@@ -46,23 +46,12 @@ compile() {
   fi
   [ "$name" = lbn_top_tb ] && vjobs=(--build-jobs "$top_vjobs")
   rm -f "$build/$name/sim"
-  timed "$name" verilator "${flags[@]}" "${vjobs[@]}" "${defines[@]}" --top-module "$top" \
+  timed "$build/logs/$name.time" verilator "${flags[@]}" "${vjobs[@]}" "${defines[@]}" --top-module "$top" \
     -Mdir "$build/$name" -o sim -f "$list" >"$build/logs/$name.build.log" 2>&1
 }
 
 # wall and processor seconds of each build, for the summary at the end
-timed() {
-  local name=$1
-  shift
-  if [ -x /usr/bin/time ]; then
-    /usr/bin/time -o "$build/logs/$name.time" -f "%e %U %S %M" "$@"
-  else
-    local start=$SECONDS rc=0
-    "$@" || rc=$?
-    echo "$((SECONDS - start)) - - -" >"$build/logs/$name.time"
-    return $rc
-  fi
-}
+. dv/timed.sh
 
 run_case() {
   local bin=$1 log=$2 label=$3 start=$SECONDS

@@ -44,20 +44,12 @@ compile() {
   if [ "$name" != "$top" ]; then
     mapfile -t defines < <(grep '^+define+' "rtl/${name#*@}.f")
   fi
-  timed "$name" verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$out/$name" -o sim \
+  timed "$out/logs/$name.time" verilator "${flags[@]}" "${defines[@]}" --top-module "$top" -Mdir "$out/$name" -o sim \
     -f "$list" >"$out/logs/$name.build.log" 2>&1
 }
 
 # wall seconds, processor seconds and peak memory of each build
-timed() {
-  local name=$1
-  shift
-  if [ -x /usr/bin/time ]; then
-    /usr/bin/time -o "$out/logs/$name.time" -f "%e %U %S %M" "$@"
-  else
-    "$@"
-  fi
-}
+. dv/timed.sh
 
 run_case() {
   local bin=$1 log=$2 dat=$3
