@@ -871,31 +871,41 @@ module lbn_rx_tb;
     host_egr_cred_data_inc <= data_inc;
   end
 
+  // offer one local completion at a host's port and wait for its handshake
+  task automatic offer_ur(input int h, input tlp_hdr_t hdr);
+    bit taken;
+    ing_eg_ur_valid[h] = 1'b1;
+    ing_eg_ur_hdr[h]   = hdr;
+    do begin
+      @(negedge clk);
+      taken = eg_ing_ur_ready[h];
+      @(posedge clk);
+    end while (!taken);
+    #0.5 ing_eg_ur_valid[h] = 1'b0;
+  endtask
+
+  task automatic offer_ca(input int h, input tlp_hdr_t hdr);
+    bit taken;
+    trk_eg_ca_valid[h] = 1'b1;
+    trk_eg_ca_hdr[h]   = hdr;
+    do begin
+      @(negedge clk);
+      taken = eg_trk_ca_ready[h];
+      @(posedge clk);
+    end while (!taken);
+    #0.5 trk_eg_ca_valid[h] = 1'b0;
+  endtask
+
   task automatic inject_local(input int count);
     for (int n = 0; n < count; n++) begin
       int h;
-      bit taken;
       tlp_hdr_t hdr;
       h   = $urandom_range(0, NumHosts - 1);
       hdr = random_hdr(CLASS_CPL, 1'b0, 0);
       if ($urandom_range(0, 1) != 0) begin
-        ing_eg_ur_valid[h] = 1'b1;
-        ing_eg_ur_hdr[h]   = hdr;
-        do begin
-          @(negedge clk);
-          taken = eg_ing_ur_ready[h];
-          @(posedge clk);
-        end while (!taken);
-        #0.5 ing_eg_ur_valid[h] = 1'b0;
+        offer_ur(h, hdr);
       end else begin
-        trk_eg_ca_valid[h] = 1'b1;
-        trk_eg_ca_hdr[h]   = hdr;
-        do begin
-          @(negedge clk);
-          taken = eg_trk_ca_ready[h];
-          @(posedge clk);
-        end while (!taken);
-        #0.5 trk_eg_ca_valid[h] = 1'b0;
+        offer_ca(h, hdr);
       end
       repeat ($urandom_range(0, 40)) @(posedge clk);
       #0.5;
@@ -2124,7 +2134,6 @@ module lbn_rx_tb;
     tlp_dw0_t dw0;
     int p_at;
     int ur_at;
-    bit taken;
     gen_items.delete();
     cur_slot = 0;
     for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b1;
@@ -2168,14 +2177,7 @@ module lbn_rx_tb;
     dw0.attr_ido = 1'b1;
     ur[31:0] = dw0;
     ur[63:48] = 16'h1100;
-    ing_eg_ur_valid[0] = 1'b1;
-    ing_eg_ur_hdr[0] = ur;
-    do begin
-      @(negedge clk);
-      taken = eg_ing_ur_ready[0];
-      @(posedge clk);
-    end while (!taken);
-    #0.5 ing_eg_ur_valid[0] = 1'b0;
+    offer_ur(0, ur);
     repeat (20) @(posedge clk);
     #0.5 port_hold = 1'b0;
     wait_idle();
@@ -2204,7 +2206,6 @@ module lbn_rx_tb;
     tlp_hdr_t ur;
     int first;
     int cycles;
-    bit taken;
     gen_items.delete();
     cur_slot = 0;
     it = directed_item(cls, 32);
@@ -2241,14 +2242,7 @@ module lbn_rx_tb;
     repeat (20) @(posedge clk);
     #0.5;
     ur = random_hdr(CLASS_CPL, 1'b0, 0);
-    ing_eg_ur_valid[1] = 1'b1;
-    ing_eg_ur_hdr[1] = ur;
-    do begin
-      @(negedge clk);
-      taken = eg_ing_ur_ready[1];
-      @(posedge clk);
-    end while (!taken);
-    #0.5 ing_eg_ur_valid[1] = 1'b0;
+    offer_ur(1, ur);
     cycles = 0;
     while (cpl_local[1].size() != 0 && cycles < 40) begin
       @(posedge clk);
@@ -2269,14 +2263,7 @@ module lbn_rx_tb;
       ca[95:72] = it.out_hdr[95:72];
       ca[23] = it.out_hdr[23];
       ca[19] = it.out_hdr[19];
-      trk_eg_ca_valid[1] = 1'b1;
-      trk_eg_ca_hdr[1] = ca;
-      do begin
-        @(negedge clk);
-        taken = eg_trk_ca_ready[1];
-        @(posedge clk);
-      end while (!taken);
-      #0.5 trk_eg_ca_valid[1] = 1'b0;
+      offer_ca(1, ca);
       repeat (40) @(posedge clk);
       #0.5;
       if (cpl_local[1].size() != 1 || in_flight[1].size() == 0)
