@@ -254,8 +254,10 @@ Ingress data credits of an incomplete TLP are released as its slots are read
 by the packer, and its header credit with its last segment. When a TLP ends
 with a nullify, its unread slots are freed and every data credit of its Length
 not yet released is returned with its header credit. Later beats of the TLP
-are taken from the port and dropped up to its last marker, also across a
-down and up of its host, and are never written.
+are taken from the port and dropped up to its last marker and are never
+written. A down of its own host ends this, because the controller then starts
+afresh with a header and the ingress takes data only after a header, so beats
+of a TLP cut by the host's own down are never taken.
 
 An open TLP is one that has entered its ring and whose last segment has not
 been sent. It ends with a nullify marker only in these cases:

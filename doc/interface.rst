@@ -181,7 +181,10 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
    * - ``host_far_hot_reset``
      - out
      - 1
-     - the far host went down; hold the local function in hot reset
+     - the far host went down; hold the function behind this port in hot
+       reset. It resets the function, not the port: ``host_link_up`` and
+       ``host_hot_reset`` must not follow it, because the tunnel comes back
+       only while the local host is up
    * - ``host_err_irq``
      - out
      - 1
@@ -199,8 +202,9 @@ depend on valid.
 On ingress the controller presents each TLP's header on the header channel and,
 for a TLP with data, its payload on the data channel as consecutive beats, the
 last with ``host_ing_data_last``. The data of a TLP follows its header in the
-order of the headers. The adapter may take the header before, with or after the
-data.
+order of the headers. The controller may offer a TLP's data before its header
+is taken, and must not wait for a data beat to be taken before it offers the
+header, because the adapter takes a TLP's data only after its header.
 
 A pause in the controller's data is legal and never ends a TLP. A TLP whose
 last beat carries ``host_ing_data_discontinue`` is abandoned by the
@@ -244,7 +248,9 @@ cycle where the host is down, or was down in the cycle before, the four
 channels of the host are idle: ``host_ing_hdr_ready``, ``host_ing_data_ready``,
 ``host_egr_hdr_valid`` and ``host_egr_data_valid`` are low and no transfer is
 made, including the first cycle in which the host is down. A host that is down
-for one cycle therefore sees its channels idle for two.
+for one cycle therefore sees its channels idle for two. After a down the
+controller starts afresh with a header, as a PCIe controller does, and never
+sends the rest of a TLP that the down cut.
 
 Header and payload layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,12 +292,17 @@ credits are not returned, and the ingress port stays closed until they have
 been sent or nullified. The controller
 must never send a TLP without credits for it. The adapter returns credits on
 ``host_ing_cred_hdr_inc`` and ``host_ing_cred_data_inc`` as TLPs leave the
-ingress store. Data credits of a forwarded TLP return as its segments leave,
+ingress store. The controller counts the releases made from the cycle in which
+it samples its initial credits on, and ignores those made while the host is
+down and in the first cycle of ``host_link_up`` high, which belong to TLPs
+taken before the down. Data credits of a forwarded TLP return as its segments leave,
 and its header credit with its last segment. A TLP ended with a nullify
 returns every data credit of its Length and its header credit. An NP header credit is released only when a completion tracker
 entry and an egress completion header entry are set aside for it, so an NP
 accepted within credits never waits at the port and never blocks the P and Cpl
-TLPs behind it. While the host is quiesced, P and NP credits are held back and
+TLPs behind it. After the initial NP header credit (at most 32), further NP
+header credits are released, up to the NP ring's header entries, as tracker
+entries and completion header entries allow. While the host is quiesced, P and NP credits are held back and
 Cpl credits keep flowing. When the far host is lost while the local link stays
 up, the adapter drops the TLPs it holds for the host and returns their credits
 as for TLPs that leave the store (NP header credits by the rule above).
@@ -301,7 +312,11 @@ Egress. The controller's initial credits are sampled in the second cycle of
 controller returns credits on ``host_egr_cred_hdr_inc`` and
 ``host_egr_cred_data_inc``. The adapter sends a TLP of a class only when the
 controller has header and data credits for it, so a class without credits never
-blocks the other classes.
+blocks the other classes, with one exception. A completion from the far die
+without RO or IDO waits while an earlier posted TLP of its port waits for P
+credits, as the ordering rules require. Locally made completions (UR and
+Completer Abort) are not bound by the ordering rules and do not wait for
+posted TLPs.
 
 TLP types and classes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -335,7 +350,9 @@ TLP types and classes
      - Cpl
 
 Maximum payload is 512 bytes and the maximum read request is 4 KB. TLP prefixes
-(Fmt 100b), MRdLk, CplLk and every other Fmt and Type are unsupported. The
+(Fmt 100b), MRdLk, CplLk and every other Fmt and Type are unsupported. A TLP
+prefix is taken on one P header credit, which is returned when it is
+dropped. The
 adapter does not split completions.
 
 Ingress checks
@@ -394,6 +411,10 @@ being sent.
      - forwarded with EP set
      - poisoned
      - none
+
+A TLP that meets several conditions counts under the first row that applies
+(unsupported, then the malformed rows, then firewall). A discontinued TLP
+counts under none, and a dropped TLP is not counted as poisoned.
 
 A UR completion is returned on the same host's egress port. It has status UR,
 no data, completer ID 0, the requester ID and tag of the request, and the lower
@@ -463,13 +484,15 @@ data slots of its worst-case completions (64-byte read completion boundary,
 S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
 when n > 1. An NP is sent only if at least two header entries of the ring stay
 free after it, and a credit is given only while at least one entry is free.
+Credits can therefore take the last two entries, and every entry can be in
+use.
 
 With the egress completion ring at H header entries and D data slots, no
 completion waiting in it, and R entries held at ingress (NPs queued but not
 sent, plus NP header credits the host has not used), a host never has more
 than N reads of one size sent and outstanding::
 
-   N = min(512 - R, floor((H - R) / n), floor(D / S))
+   N = min(512 - R, floor((H - R - 2) / n), floor(D / S))
 
 While a read is queued, sending stops only when the next read does not fit,
 that is when fewer than n + 1 header entries or fewer than S data slots are
@@ -529,8 +552,10 @@ The completion that ends a request, real or a Completer Abort, is offered at
 the requester's port (``host_egr_hdr_valid`` rising) within its timeout plus
 one scan period, that is 512 x (T + 1) cycles after the request's header was
 taken at that port, provided the port is idle (offering neither a header nor a
-data beat) in at least one cycle of the last 192 cycles before that bound. A
-port that stays occupied with earlier TLPs through those cycles holds the
+data beat) with a completion header credit available in at least one cycle of
+the last 192 cycles before that bound. A cycle in which a completion from the
+far die waits behind a posted TLP that waits for P credits counts as occupied.
+A port that stays occupied with earlier TLPs through those cycles holds the
 completion back like any other completion queued behind them. For an NP with
 data both times count from its last data beat.
 

@@ -46,7 +46,7 @@ ignore writes.
        cycle sets its bit again
    * - WO
      - 0
-     - each 1 in byte 0 starts the action of that bit
+     - each 1 in byte 0, with its strobe set, starts the action of that bit
    * - WC
      - current count
      - any write clears the counter, whatever the data and strobes, and an
@@ -99,7 +99,8 @@ Global registers
      - from training
      - [0] LINK_UP, [1] TRAINING, [2] WIDTH_X8, [3] X8_UPPER (the upper half
        of the lanes carries the x8 link), [4] SPARE_USED, [12:8] SPARE_FOR
-       (logical lane replaced by the spare)
+       (logical lane replaced by the spare). Bits 2 to 12 describe the map of
+       the lanes this die receives, which is its own decision
    * - 0x00C
      - LANE_GOOD
      - RO
@@ -146,7 +147,9 @@ Global registers
      - LANE_ERR\ *n*
      - RO
      - from training
-     - [15:0] error count of physical lane ``n`` (0 to 16)
+     - [15:0] lane-check word errors and spare parity errors of physical
+       lane ``n`` (0 to 16), counted since the receive domain's reset, stops
+       at 0xFFFF
    * - 0x0A0
      - CRC_ERR_COUNT
      - WC
@@ -156,7 +159,8 @@ Global registers
      - SEQ_ERR_COUNT
      - WC
      - 0
-     - [31:0] sequence gaps seen by the link receiver
+     - [31:0] DATA flits with a good CRC whose sequence number is ahead of
+       the expected one
    * - 0x0A8
      - NAK_SENT_COUNT
      - WC
@@ -171,7 +175,8 @@ Global registers
      - RX_REPLAY_COUNT
      - WC
      - 0
-     - [31:0] replay events reported by the link receiver
+     - [31:0] NAK events received from the far die (a good flit whose NAK
+       bit is set with a NAK identifier not seen before)
    * - 0x0B4
      - DUPLICATE_COUNT
      - WC
@@ -280,7 +285,9 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - ING_LOG_HDR\ *n*
      - RO
      - 0
-     - DW ``n`` (0 to 3) of the header of the last ingress error
+     - DW ``n`` (0 to 3) of the header of the last ingress error. For a
+       3 DW header, HDR3 holds the DW3 that the port carried, which the
+       ingress otherwise ignores
    * - 0x40
      - DRR_QUANTUM
      - RW
@@ -356,10 +363,12 @@ check rules that span registers, which software must keep:
 * the P and Cpl data rings of both stores hold one TLP of the largest payload
   in use (MAX_PAYLOAD bytes / 16 slots, on both dies), because a larger TLP
   waits for ever,
-* EGR_RING_CPL.HDR is at least the NP header credit, min(32,
-  ING_RING_NP.HDR), plus 2, because every NP credit given to the controller
-  reserves a header of that ring and an NP is sent only while two more stay
-  free.
+* EGR_RING_CPL.HDR is at least the initial NP header credit, min(32,
+  ING_RING_NP.HDR), plus 2, because the initial credits are given at link-up
+  without a check, each reserves a header of that ring, and an NP is sent
+  only while two more stay free. Later NP header credits, up to
+  ING_RING_NP.HDR, are given only while a header of that ring is free, so
+  they need no room in this rule.
 
 Write a ring register whole. A change made byte by byte can pass through a
 refused value.
@@ -399,7 +408,8 @@ Shadow configuration
      - MAX_PAYLOAD
      - RW
      - 2
-     - [2:0] maximum payload, PCIe encoding (0 is 128 bytes, 2 is 512 bytes)
+     - [2:0] maximum payload, PCIe encoding (0 is 128 bytes, 2 is 512
+       bytes). Codes 3 to 7 act as 2 and read back as written
    * - 0x108
      - ACK_COALESCE
      - RW
@@ -439,7 +449,10 @@ Shadow configuration
      - EXPIRED_LIMIT
      - RW
      - 256
-     - [9:0] expired requests after which the far host is declared lost
+     - [9:0] expired requests after which the far host is declared lost,
+       1 to 512. 0 turns the limit off. Then, as with a value above 512, a
+       host whose far function stops answering keeps its quarantined entries
+       until a quiesce or a host down
    * - 0x124
      - TEST_CTRL
      - RW
@@ -452,8 +465,9 @@ The RW configuration registers, global and per host, are a shadow copy. The
 logic uses an active copy that changes only when software writes 1 to
 COMMIT.APPLY. COMMIT_STATUS.PENDING is then set until the next flit boundary of
 the link transmitter, where every shadow register except the ring partitions is
-copied to the active copy in one cycle. Note that no flit boundary occurs while
-the link is down, so a commit stays pending until the link runs. Shadow writes
+copied to the active copy in one cycle. While the link is down and no flit is
+in issue, every cycle is a flit boundary, so a commit made then takes effect at
+once and PENDING clears in the next cycle. No flit is ever split. Shadow writes
 made after the commit and before the boundary are taken by that boundary.
 
 Ring partitions follow a second step. At the commit boundary the shadow
@@ -476,9 +490,11 @@ with the rules above, and its ``pslverr`` is returned on this die. A request
 that gets no response within REPLAY_TIMER cycles is sent again with the same
 tag, up to 4 times. The far die keeps its last response per tag and answers a
 repeated request with the stored response, so a write is applied exactly once.
-``pslverr`` is returned after the fifth attempt without a response. It is
-returned at once when the link is down before the request is sent, and when the
-link is reset while the request waits.
+``pslverr`` is returned after the fifth attempt without a response, that is
+after five REPLAY_TIMER periods. It is returned at once when the link is down
+before the first copy is sent, and when the link is reset while the access
+waits. A retrain that keeps the link layer ends no access, because a copy in
+the replay buffer is delivered after it.
 
 Local and remote accesses share one access port of the register file. When a
 local APB access and a request from the far die ask for it in the same cycle,
