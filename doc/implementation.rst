@@ -32,8 +32,9 @@ a time and refuses ``lbn_d2d``. Both targets run outside CI. The full ORFS outpu
 ``build/<syn|pnr>/<module>.log``, and the target prints the timing summary:
 the cell count, the macro count per macro type, and the worst setup and hold
 slack per clock and corner. Internal paths (register or macro to register or
-macro) and port paths are given on separate lines, because port paths carry
-the budgets of the constraints below. The path report lists the ten worst
+macro), port paths and, in a run with more than one clock, crossing paths are
+given on separate lines, because port and crossing paths carry the budgets
+and bounds of the constraints below. The path report lists the ten worst
 setup paths of each group at the slow corner with fanout, load and slew. It
 then lists, for each group, the worst setup path of each pair of top-level
 start and end instances among the group's 2,000 worst endpoints, because the
@@ -123,9 +124,20 @@ Constraints
      - ``clk_rx``
      - 2000
 
-The three clocks are asynchronous to each other and are declared as
-asynchronous clock groups. Every crossing between them goes through an
-``lbn_`` synchronizer or flit FIFO.
+The three clocks are asynchronous to each other. Every crossing between them
+goes through an ``lbn_`` synchronizer or flit FIFO, and every path from one
+clock to another has a maximum delay of the shorter of the two periods (1,875
+ps between ``clk_core`` and a word clock, 2,000 ps between the word clocks),
+counted from the launching flop's clock pin, and no hold check. The bound
+keeps the bits of a gray pointer within one period of the faster clock of each
+other at the synchronizer, and the flit storage of a FIFO settled before the
+second read edge after its pointer, where the read side first uses it. The
+timing report gives the worst crossing per capture clock and corner on a line
+of its own, and ``syn/pnr_report.py`` fails a layout whose crossing slack is
+negative or missing.
+
+Every clock has a setup uncertainty of 50 ps and a hold uncertainty of 15 ps,
+for source jitter and, before the clock tree, its skew.
 
 In a unit run the unit's clock port is given the clock of the domain that the
 top connects it to. ``lbn_phy_tx`` runs on ``clk_tx``. ``lbn_phy_rx`` and
@@ -171,12 +183,15 @@ cycle, which covers a host controller or APB master that launches from a flop
 and decodes a little before the boundary. The PHY values cover the PHY's
 clock-to-output and setup and the route to the PHY edge. The minimum input
 delay is a flop clock-to-output with no wire credited. The minimum output
-delay of -20 ps is a receiver hold time of about 20 ps.
+delay of -20 ps is a receiver hold time of about 20 ps. Every input except
+the clocks is driven by a ``BUFx2_ASAP7_75t_R`` and every output drives 4 fF,
+a few cell inputs and a short wire, so port transitions are not ideal.
 
 The reset inputs ``rst_core_n``, ``rst_tx_n`` and ``rst_rx_n`` (and
 ``rst_n_in`` of ``lbn_rst_sync`` in its own run) have a false path. They are
 asserted asynchronously and are released into each domain only through
-``lbn_rst_sync``. No other timing exception is used.
+``lbn_rst_sync``. Besides these and the crossing bounds, no timing exception
+is used.
 
 Recovery and removal checks are disabled in the post-synthesis report, because
 the reset nets are not buffered before placement. Hold slack after synthesis is

@@ -89,7 +89,21 @@ budget. The logic outside the block may use the budgets below, in ps.
 A core input launched from a flop of the host controller or the APB master
 can therefore spend 30% of the 1,875 ps cycle outside the block, and a core
 output leaves the receiving logic 30% of the cycle. The PHY budgets cover the
-PHY's clock-to-output and setup and the route to the PHY edge.
+PHY's clock-to-output and setup and the route to the PHY edge. The block is
+signed off with these budgets and the conditions below, and the logic outside
+must meet them.
+
+.. list-table:: Sign-off conditions at the ports
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Input drive, every input except the clocks
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load, every output
+     - 4 fF
+   * - Clock uncertainty, setup and hold, every clock
+     - 50 ps and 15 ps
 
 Host ports
 ----------

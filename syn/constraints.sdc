@@ -38,18 +38,33 @@ foreach {clock ports} $clock_ports {
   }
 }
 
-# asynchronous domains
+# clock uncertainty in ps
+# Source jitter, and before the clock tree an allowance for its skew.
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 15 [all_clocks]
+
+# clock crossings
 # The clocks have no phase relation. Every crossing goes through lbn_sync_bit,
-# lbn_sync_handshake, lbn_rst_sync or the gray pointers of lbn_flit_fifo, so no
-# path between them is timed.
-set clock_groups {}
+# lbn_sync_handshake, lbn_rst_sync or the gray pointers and flit storage of
+# lbn_flit_fifo. A crossing path is bounded by the shorter period of its two
+# clocks from the launching flop's clock pin and has no hold check. The bound
+# keeps the bits of a gray pointer within one period of the faster clock of
+# each other, and the flit storage settled before the second read edge after
+# its pointer, where the read side first uses it.
+set domains {}
 foreach clock {clk_core clk_tx clk_rx} {
   if {[llength [get_clocks -quiet $clock]] > 0} {
-    lappend clock_groups -group [get_clocks $clock]
+    lappend domains $clock
   }
 }
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$clock_groups
+foreach from $domains {
+  foreach to $domains {
+    if {$from ne $to} {
+      set bound [expr {min($period($from), $period($to))}]
+      set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $bound
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    }
+  }
 }
 
 # port delays in ps: input max, input min, output max, output min
@@ -102,6 +117,12 @@ foreach port [all_outputs] {
     set_output_delay -min $out_min -clock $clock $port
   }
 }
+
+# port drive and load
+# Every input is driven by a BUFx2 cell of the logic outside the block, and
+# every output drives 4 fF, a few cell inputs and a short wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
 
 # reset synchronizer inputs
 # These resets are asserted asynchronously and are released only through lbn_rst_sync.

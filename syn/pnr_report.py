@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 SLACK = re.compile(
-    r"^(WC|BC) +(\S+) +(setup|hold) +(internal|port) +(none|-?\d+\.\d+)(  \S+ -> \S+)?$")
+    r"^(WC|BC) +(\S+) +(setup|hold) +(internal|port|crossing) +(none|-?\d+\.\d+)(  \S+ -> \S+)?$")
 DESIGN = re.compile(r"^design (\S+) stage (\S+) cells (\d+) macros (\d+)$")
 MACRO = re.compile(r"^macro (\S+) (\d+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
@@ -75,6 +75,9 @@ def main():
                 for kind in ("internal", "port"):
                     if (corner, clock, check, kind) not in slack:
                         fail(f"{timing.name} has no {corner} {clock} {check} {kind} line")
+            # a unit with more than one clock is checked on its crossing bounds as well
+            if len(clocks) > 1 and (corner, clock, "setup", "crossing") not in slack:
+                fail(f"{timing.name} has no {corner} {clock} setup crossing line")
 
     # summary
     print(f"unit {unit}")
@@ -88,6 +91,10 @@ def main():
                 values = [slack[(corner, clock, check, kind)] for kind in ("internal", "port")]
                 text = ["none" if v is None else f"{v:.1f}" for v in values]
                 print(f"{corner} {clock:<9} {check:<5} internal {text[0]:>8}  port {text[1]:>8}")
+            if len(clocks) > 1:
+                value = slack[(corner, clock, "setup", "crossing")]
+                text = "none" if value is None else f"{value:.1f}"
+                print(f"{corner} {clock:<9} setup crossing {text:>8}")
 
     # sign-off
     misses = []

@@ -61,11 +61,23 @@ if {$stage eq "6_final"} {
 group_path -name ports -from [all_inputs -no_clocks]
 group_path -name ports -to [all_outputs]
 
+# Crossings carry the bound of the constraints instead of a clock relation, so
+# they are kept apart as well, setup only.
+set clock_names [lmap clock [all_clocks] {get_name $clock}]
+foreach from $clock_names {
+  foreach to $clock_names {
+    if {$from ne $to} {
+      group_path -name crossing -from [get_clocks $from] -to [get_clocks $to]
+    }
+  }
+}
+set crossings [expr {[llength $clock_names] > 1}]
+
 proc worst_path {out corner clock check group} {
   set delay [expr {$check eq "setup" ? "max" : "min"}]
   set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group \
                -to [get_clocks $clock] -group_path_count 1]
-  set kind [expr {$group eq "ports" ? "port" : "internal"}]
+  set kind [expr {$group in {ports crossing} ? [string trimright $group s] : "internal"}]
   if {[llength $paths] == 0} {
     puts $out [format "%-3s %-9s %-5s %-8s %10s" $corner $clock $check $kind "none"]
     return
@@ -84,6 +96,9 @@ foreach corner {WC BC} {
     foreach check {setup hold} {
       worst_path $out $corner $name $check $name
       worst_path $out $corner $name $check ports
+    }
+    if {$crossings} {
+      worst_path $out $corner $name setup crossing
     }
   }
 }
@@ -108,7 +123,7 @@ proc instance_of {pin} {
 
 set out [open $detail a]
 puts $out "\nWorst setup path per start and end instance (WC)"
-foreach group [concat [lmap clock [all_clocks] {get_name $clock}] ports] {
+foreach group [concat $clock_names ports [expr {$crossings ? "crossing" : ""}]] {
   set paths [find_timing_paths -path_delay max -corner WC -path_group $group \
                -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
   array unset seen
