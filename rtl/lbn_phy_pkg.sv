@@ -57,7 +57,7 @@ package lbn_phy_pkg;
     logic [LaneIdxW-1:0]  lane;
   } train_info_t;
 
-  // core to both word domains, fields settle one cycle before req toggles
+  // core to both word domains, fields settle one cycle before req toggles, fresh is a level
   typedef struct packed {
     logic           req;
     logic           rx_snap_ack;

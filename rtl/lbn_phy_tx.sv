@@ -33,16 +33,19 @@ module lbn_phy_tx
   } tx_mode_e;
 
   // control from the core, taken when the synchronized request moves
-  logic           ctrl_req_s;
-  logic           ctrl_ack_q;
-  logic           ctrl_data_q;
-  train_state_e   ctrl_state_q;
-  logic           ctrl_fresh_q;
-  lane_decision_t ctrl_decision_q;
-  lane_map_t      ctrl_map_q;
-  logic           armed_q;
-  lane_map_t      map_q;
-  lane_map_t      map;
+  logic                 ctrl_req_s;
+  logic                 ctrl_ack_q;
+  logic                 ctrl_data_q;
+  train_state_e         ctrl_state_q;
+  lane_decision_t       ctrl_decision_q;
+  lane_map_t            ctrl_map_q;
+  logic                 armed_q;
+  lane_map_t            map_q;
+  lane_map_t            map;
+  logic                 fresh_s;
+  logic           [2:0] warm_q;
+  logic                 warm;
+  logic                 ctrl_take;
 
   lbn_sync_bit u_req_sync (
       .clk  (clk),
@@ -51,30 +54,55 @@ module lbn_phy_tx
       .q    (ctrl_req_s)
   );
 
+  lbn_sync_bit u_fresh_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (tc_ptx_ctrl.fresh),
+      .q    (fresh_s)
+  );
+
+  // The synchronizers show the core only from the second edge after reset, so
+  // the lanes stay invalid until then. A command found pending at that point
+  // was issued before this reset and is acknowledged without being taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_ack_q      <= 1'b0;
+      warm_q <= '0;
+    end else begin
+      warm_q <= {warm_q[1:0], 1'b1};
+    end
+  end
+
+  assign warm      = warm_q[1];
+  assign ctrl_take = (ctrl_req_s != ctrl_ack_q) && warm_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_ack_q <= 1'b0;
+    end else if (ctrl_req_s != ctrl_ack_q) begin
+      ctrl_ack_q <= ctrl_req_s;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ctrl_data_q     <= 1'b0;
       ctrl_state_q    <= TS_HUNT;
-      ctrl_fresh_q    <= 1'b0;
       ctrl_decision_q <= '0;
       ctrl_map_q      <= '0;
-    end else if (ctrl_req_s != ctrl_ack_q) begin
-      ctrl_ack_q      <= ctrl_req_s;
+    end else if (ctrl_take) begin
       ctrl_data_q     <= tc_ptx_ctrl.tx_data;
       ctrl_state_q    <= tc_ptx_ctrl.tx_state;
-      ctrl_fresh_q    <= tc_ptx_ctrl.fresh;
       ctrl_decision_q <= tc_ptx_ctrl.decision;
       ctrl_map_q      <= tc_ptx_ctrl.tx_map;
     end
   end
 
   // After a reset of this domain alone the core may still be asking for data.
-  // Flits start only after a training command has been seen since reset.
+  // Flits start only after a training command has been taken since reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
-    end else if (ctrl_req_s != ctrl_ack_q && !tc_ptx_ctrl.tx_data) begin
+    end else if (ctrl_take && !tc_ptx_ctrl.tx_data) begin
       armed_q <= 1'b1;
     end
   end
@@ -122,7 +150,7 @@ module lbn_phy_tx
     end else begin
       case (mode_q)
         TX_TRAIN: begin
-          set_word_q <= set_word_q + 1'b1;
+          set_word_q <= set_word_q + SetIdxW'(warm);
           if (set_word_q == LastSetWord && ctrl_data_q && armed_q) begin
             mode_q <= TX_SOD;
           end
@@ -219,15 +247,25 @@ module lbn_phy_tx
     endcase
   endfunction
 
+  // advertisement held from word 0 to the end of the set
+  train_adv_t                 set_adv_q;
   train_info_t [NumLanes-1:0] info;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_adv_q <= '0;
+    end else if (mode_q != TX_DATA && set_word_q == '0) begin
+      set_adv_q.decision <= ctrl_decision_q;
+      set_adv_q.fresh    <= fresh_s;
+      set_adv_q.state    <= (mode_q == TX_SOD) ? TS_SOD : ctrl_state_q;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumLanes; p++) begin
-      info[p].tag          = TrainTag;
-      info[p].adv.decision = ctrl_decision_q;
-      info[p].adv.fresh    = ctrl_fresh_q;
-      info[p].adv.state    = (mode_q == TX_SOD) ? TS_SOD : ctrl_state_q;
-      info[p].lane         = LaneIdxW'(p);
+      info[p].tag  = TrainTag;
+      info[p].adv  = set_adv_q;
+      info[p].lane = LaneIdxW'(p);
     end
   end
 
@@ -240,7 +278,7 @@ module lbn_phy_tx
     tx_valid_d = data_lanes_of(map);
     tx_valid_d[SpareLane] = 1'b1;
     if (mode_q != TX_DATA) begin
-      tx_valid_d = '1;
+      tx_valid_d = {NumLanes{warm}};
       for (int p = 0; p < NumLanes; p++) begin
         tx_data_d[p] = train_word(set_word_q, info[p]);
       end

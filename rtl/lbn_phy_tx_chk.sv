@@ -19,7 +19,11 @@ module lbn_phy_tx_chk
     input logic                                ctrl_ack_q,
     input logic                                armed_q,
     input logic      [                2:0]     flit_word_q,
-    input lane_map_t                           map
+    input lane_map_t                           map,
+    input logic                                warm,
+    input logic      [          SetIdxW-1:0]   set_word_q,
+    input train_adv_t                          set_adv_q,
+    input logic      [NumLanes-1:0][LaneW-1:0] tx_data_d
 );
 
   // first edge skipped, flops still hold their random start values
@@ -60,7 +64,18 @@ module lbn_phy_tx_chk
 
   // lanes
   a_training_all_lanes :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !ptx_tc_stat.sending |=> &phy_tx_valid);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !ptx_tc_stat.sending && warm |=> &phy_tx_valid);
+  a_quiet_until_warm :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !warm |=> phy_tx_valid == '0);
+
+  // ordered sets, one advertisement per set and word 3 the complement of word 1
+  a_set_info_held :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !ptx_tc_stat.sending && set_word_q != '0 |=> $stable(set_adv_q));
+  a_word3_complement :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      !ptx_tc_stat.sending && warm && set_word_q == SetIdxW'(3) |-> tx_data_d == ~$past(tx_data_d, 2));
   a_map_held_in_flit :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ptx_tc_stat.sending && (flit_word_q != '0) |-> $stable(map));

@@ -109,6 +109,7 @@ module lbn_train_ctrl
   logic      pend_q;
   logic      issue;
   logic      busy;
+  logic      local_fresh_q;
 
   assign busy = pend_q || (tx_stat_s.ctrl_ack != req_q) || (snap_q.ctrl_ack != req_q);
 
@@ -130,13 +131,13 @@ module lbn_train_ctrl
     tc_ptx_ctrl             = ctrl_q;
     tc_ptx_ctrl.req         = req_q;
     tc_ptx_ctrl.rx_snap_ack = snap_ack_q;
+    tc_ptx_ctrl.fresh       = local_fresh_q;
   end
 
   // training sequence
   train_fsm_e                     state_q;
   logic           [   TimerW-1:0] timer_q;
   logic           [SodTimerW-1:0] sod_timer_q;
-  logic                           local_fresh_q;
   logic                           far_fresh_q;
   logic                           link_up_q;
   logic                           link_reset_q;
@@ -172,7 +173,6 @@ module lbn_train_ctrl
         issue              = !busy;
         ctrl_next          = '0;
         ctrl_next.tx_state = TS_HUNT;
-        ctrl_next.fresh    = local_fresh_q;
         ctrl_next.rx_cmd   = RX_IDLE;
       end
       T_HUNT_GO: begin

@@ -31,7 +31,23 @@ module lbn_train_ctrl_chk
     fields             = tc_ptx_ctrl;
     fields.req         = 1'b0;
     fields.rx_snap_ack = 1'b0;
+    fields.fresh       = 1'b0;
   end
+
+  // fresh from reset until the link first comes up
+  logic up_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_seen_q <= 1'b0;
+    end else if (tc_link_up) begin
+      up_seen_q <= 1'b1;
+    end
+  end
+
+  a_fresh_until_up :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      tc_ptx_ctrl.fresh == !(tc_link_up || up_seen_q));
 
   // control to the word domains: fields settle, then req moves, then nothing until acknowledged
   a_req_follows_fields :

@@ -143,7 +143,6 @@ module lbn_phy_tb_end
       .wr_side      (1'b0),
       .rd_clk       (clk_tx),
       .rd_rst_n     (txfifo_tx_rst_n),
-      .rd_flush     (1'b0),
       .rd_valid     (fifo_ptx_valid),
       .rd_ready     (ptx_fifo_ready),
       .rd_beat      (fifo_ptx_beat),
@@ -167,7 +166,6 @@ module lbn_phy_tb_end
       .wr_side      (prx_fifo_crc_ok),
       .rd_clk       (clk_core),
       .rd_rst_n     (rxfifo_core_rst_n),
-      .rd_flush     (1'b0),
       .rd_valid     (fifo_lrx_valid),
       .rd_ready     (1'b1),
       .rd_beat      (fifo_lrx_beat),
@@ -611,6 +609,79 @@ module lbn_phy_tb_pair
     end
   end
 
+  // Training words as sent: word 3 of every ordered set is the complement of word 1 on every
+  // lane, and the info is true of the sending core within the latency of its crossing.
+  localparam int InfoLatency = 16;
+
+  logic [1:0] core_fresh;
+
+  for (genvar d = 0; d < 2; d++) begin : g_train_words
+    logic [3:0][NumLanes-1:0][LaneW-1:0] words;
+    logic [3:0][NumLanes-1:0]            valids;
+    logic [InfoLatency-1:0]              fresh_seen;
+    logic [InfoLatency-1:0][3:0]         states_seen;
+    logic                                link_up_q;
+    int                                  sets;
+
+    // fresh from the core reset until this core first brings the link up
+    always @(posedge clk_core[d] or negedge rst_core_n[d]) begin
+      if (!rst_core_n[d]) begin
+        core_fresh[d] <= 1'b1;
+        link_up_q     <= 1'b0;
+      end else begin
+        link_up_q <= link_up[d];
+        if (link_up[d] && !link_up_q) begin
+          core_fresh[d] <= 1'b0;
+        end
+      end
+    end
+
+    // training states allowed for the core state, one bit per code
+    function automatic logic [3:0] states_of(input int core_state);
+      case (core_state)
+        0, 1, 2: return 4'b0001;
+        3:       return 4'b0010;
+        4:       return 4'b0100;
+        5:       return 4'b1100;
+        default: return 4'b0000;
+      endcase
+    endfunction
+
+    initial sets = 0;
+
+    always @(posedge clk_tx[d]) begin
+      words       <= {tx_data[d], words[3:1]};
+      valids      <= {tx_valid[d], valids[3:1]};
+      fresh_seen  <= {fresh_seen[InfoLatency-2:0], core_fresh[d]};
+      states_seen <= {states_seen[InfoLatency-2:0],
+                      states_of(int'(g_end[d].u_end.u_train_ctrl.state_q))};
+      for (int l = 0; l < NumLanes; l++) begin
+        train_info_t info;
+        logic [3:0]  allowed;
+        if (valids[0][l] && valids[1][l] && valids[2][l] && valids[3][l] &&
+            words[0][l] == TrainMarkerA &&
+            words[2][l] == TrainMarkerB) begin
+          info = train_info_t'(words[1][l]);
+          allowed = '0;
+          for (int i = 0; i < InfoLatency; i++) allowed |= states_seen[i];
+          if (words[3][l] != ~words[1][l]) begin
+            fail($sformatf("die %0d lane %0d: word 3 %h is not the complement of word 1 %h", d, l,
+                           words[3][l], words[1][l]));
+          end
+          if (!(info.adv.fresh ? |fresh_seen : !(&fresh_seen))) begin
+            fail($sformatf("die %0d lane %0d: info fresh %0d but the core has%s brought the link up",
+                           d, l, info.adv.fresh, core_fresh[d] ? " not" : ""));
+          end
+          if (!allowed[info.adv.state]) begin
+            fail($sformatf("die %0d lane %0d: info state %0d while the core is in state %0d", d, l,
+                           info.adv.state, g_end[d].u_end.u_train_ctrl.state_q));
+          end
+          if (l == 0) sets++;
+        end
+      end
+    end
+  end
+
   // watchdog
   longint cycle;
 
@@ -762,6 +833,9 @@ module lbn_phy_tb_pair
       repair_sequence();
     end else begin
       no_repair_sequence();
+    end
+    if (g_train_words[0].sets == 0 || g_train_words[1].sets == 0) begin
+      fail("no ordered set was checked");
     end
     done = 1'b1;
   end
