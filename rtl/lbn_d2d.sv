@@ -72,10 +72,6 @@ module lbn_d2d
   logic core_rst_n;
   logic tx_rst_n;
   logic rx_rst_n;
-  logic txfifo_core_rst_n;
-  logic rxfifo_rx_rst_n;
-  logic rx_alive_core_n;
-  logic core_alive_tx_n;
 
   lbn_rst_sync u_core_rst_sync (
       .clk      (clk_core),
@@ -93,37 +89,6 @@ module lbn_d2d
       .clk      (clk_rx),
       .rst_n_in (rst_rx_n),
       .rst_n_out(rx_rst_n)
-  );
-
-  // the flit fifos empty on a reset of either side
-  lbn_rst_sync u_txfifo_core_rst_sync (
-      .clk      (clk_core),
-      .rst_n_in (rst_core_n & rst_tx_n),
-      .rst_n_out(txfifo_core_rst_n)
-  );
-
-  // A core reset alone flushes the transmit side of the tx fifo at a flit
-  // boundary, so the flit on the lanes is sent to its end. The fifo holds its
-  // core side in reset until that flit is out.
-  lbn_rst_sync u_core_alive_tx_sync (
-      .clk      (clk_tx),
-      .rst_n_in (rst_core_n),
-      .rst_n_out(core_alive_tx_n)
-  );
-
-  lbn_rst_sync u_rxfifo_rx_rst_sync (
-      .clk      (clk_rx),
-      .rst_n_in (rst_core_n & rst_rx_n),
-      .rst_n_out(rxfifo_rx_rst_n)
-  );
-
-  // a receive-domain reset alone flushes the core side of the rx fifo at a
-  // flit boundary instead of resetting it, so a flit already accepted by the
-  // link layer is read to its end
-  lbn_rst_sync u_rx_alive_core_sync (
-      .clk      (clk_core),
-      .rst_n_in (rst_rx_n),
-      .rst_n_out(rx_alive_core_n)
   );
 
   // configuration and control plane
@@ -744,14 +709,13 @@ module lbn_d2d
       .FLITS (3)
   ) u_tx_fifo (
       .wr_clk       (clk_core),
-      .wr_rst_n     (txfifo_core_rst_n),
+      .wr_rst_n     (core_rst_n),
       .wr_valid     (ltx_fifo_valid),
       .wr_ready     (fifo_ltx_ready),
       .wr_beat      (ltx_fifo_beat),
       .wr_side      (1'b0),
       .rd_clk       (clk_tx),
       .rd_rst_n     (tx_rst_n),
-      .rd_flush     (!core_alive_tx_n),
       .rd_valid     (fifo_ptx_valid),
       .rd_ready     (ptx_fifo_ready),
       .rd_beat      (fifo_ptx_beat),
@@ -791,14 +755,13 @@ module lbn_d2d
       .FLITS (3)
   ) u_rx_fifo (
       .wr_clk       (clk_rx),
-      .wr_rst_n     (rxfifo_rx_rst_n),
+      .wr_rst_n     (rx_rst_n),
       .wr_valid     (prx_fifo_valid),
       .wr_ready     (fifo_prx_ready),
       .wr_beat      (prx_fifo_beat),
       .wr_side      (prx_fifo_crc_ok),
       .rd_clk       (clk_core),
       .rd_rst_n     (core_rst_n),
-      .rd_flush     (!rx_alive_core_n),
       .rd_valid     (fifo_lrx_valid),
       .rd_ready     (lrx_fifo_ready),
       .rd_beat      (fifo_lrx_beat),

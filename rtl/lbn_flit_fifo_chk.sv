@@ -12,14 +12,17 @@ module lbn_flit_fifo_chk #(
     input logic [       SIDE_W-1:0] wr_side,
     input logic                     rd_clk,
     input logic                     rd_rst_n,
-    input logic                     rd_flush,
     input logic                     rd_valid,
     input logic                     rd_ready,
     input logic [       BEAT_W-1:0] rd_beat,
     input logic [       SIDE_W-1:0] rd_side,
     input logic [$clog2(BEATS)-1:0] rd_beat_idx,
     input logic                     wr_flit_space,
-    input logic                     rd_flit_avail
+    input logic                     rd_flit_avail,
+    input logic                     wr_flush,
+    input logic                     wr_open_q,
+    input logic                     rd_flush,
+    input logic                     rd_open_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -46,9 +49,13 @@ module lbn_flit_fifo_chk #(
   assign wr_take = wr_valid && wr_ready;
   assign rd_take = rd_valid && rd_ready;
 
-  // whole flits written and read since reset
+  // whole flits written and read since the pointers were last cleared
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
+      wr_beats_q     <= 0;
+      wr_flits_q     <= 0;
+      wr_committed_q <= 1'b0;
+    end else if (wr_flush) begin
       wr_beats_q     <= 0;
       wr_flits_q     <= 0;
       wr_committed_q <= 1'b0;
@@ -98,16 +105,23 @@ module lbn_flit_fifo_chk #(
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) !$isunknown(
       wr_valid
   ));
+  // the read counts restart at a read reset before the write side flushes
   a_wr_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n || !rd_open_q)
       wr_flits_q - rd_flits_q + longint'(wr_beats_q != 0) <= FLITS);
   a_wr_space_gives_ready :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
       wr_beats_q == 0 && wr_flit_space |-> wr_ready);
   a_wr_committed_flit :
-  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) wr_committed_q |-> wr_ready);
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n || wr_flush)
+      wr_committed_q |-> wr_ready);
   a_wr_closed_in_reset :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q) !wr_rst_n |-> !wr_ready && !wr_flit_space);
+  a_wr_closed_in_flush :
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
+      wr_flush || !wr_open_q |-> !wr_ready && !wr_flit_space);
+  a_wr_open_stays :
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) wr_open_q |=> wr_open_q);
 
   // read side
   a_rd_ready_known :
@@ -115,7 +129,12 @@ module lbn_flit_fifo_chk #(
       rd_ready
   ));
   a_rd_whole_flit :
-  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) rd_valid |-> rd_flits_q < wr_flits_q);
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req || !wr_open_q)
+      rd_valid |-> rd_flits_q < wr_flits_q);
+  a_rd_closed :
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n) !rd_open_q |-> !rd_valid);
+  a_rd_open_stays :
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n) rd_open_q |=> rd_open_q);
   a_rd_avail :
   assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n || flush_req) rd_flit_avail == rd_valid);
   a_rd_no_underflow :

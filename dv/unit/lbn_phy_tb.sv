@@ -55,10 +55,6 @@ module lbn_phy_tb_end
   logic core_rst_n;
   logic tx_rst_n;
   logic rx_rst_n;
-  logic txfifo_core_rst_n;
-  logic txfifo_tx_rst_n;
-  logic rxfifo_rx_rst_n;
-  logic rxfifo_core_rst_n;
 
   lbn_rst_sync u_core_rst (
       .clk      (clk_core),
@@ -76,30 +72,6 @@ module lbn_phy_tb_end
       .clk      (clk_rx),
       .rst_n_in (rst_rx_n),
       .rst_n_out(rx_rst_n)
-  );
-
-  lbn_rst_sync u_txfifo_core_rst (
-      .clk      (clk_core),
-      .rst_n_in (rst_core_n & rst_tx_n),
-      .rst_n_out(txfifo_core_rst_n)
-  );
-
-  lbn_rst_sync u_txfifo_tx_rst (
-      .clk      (clk_tx),
-      .rst_n_in (rst_core_n & rst_tx_n),
-      .rst_n_out(txfifo_tx_rst_n)
-  );
-
-  lbn_rst_sync u_rxfifo_rx_rst (
-      .clk      (clk_rx),
-      .rst_n_in (rst_core_n & rst_rx_n),
-      .rst_n_out(rxfifo_rx_rst_n)
-  );
-
-  lbn_rst_sync u_rxfifo_core_rst (
-      .clk      (clk_core),
-      .rst_n_in (rst_core_n & rst_rx_n),
-      .rst_n_out(rxfifo_core_rst_n)
   );
 
   // design under test
@@ -136,13 +108,13 @@ module lbn_phy_tb_end
       .FLITS (3)
   ) u_tx_fifo (
       .wr_clk       (clk_core),
-      .wr_rst_n     (txfifo_core_rst_n),
+      .wr_rst_n     (core_rst_n),
       .wr_valid     (ltx_fifo_valid),
       .wr_ready     (fifo_ltx_ready),
       .wr_beat      (ltx_fifo_beat),
       .wr_side      (1'b0),
       .rd_clk       (clk_tx),
-      .rd_rst_n     (txfifo_tx_rst_n),
+      .rd_rst_n     (tx_rst_n),
       .rd_valid     (fifo_ptx_valid),
       .rd_ready     (ptx_fifo_ready),
       .rd_beat      (fifo_ptx_beat),
@@ -159,13 +131,13 @@ module lbn_phy_tb_end
       .FLITS (3)
   ) u_rx_fifo (
       .wr_clk       (clk_rx),
-      .wr_rst_n     (rxfifo_rx_rst_n),
+      .wr_rst_n     (rx_rst_n),
       .wr_valid     (prx_fifo_valid),
       .wr_ready     (fifo_prx_ready),
       .wr_beat      (prx_fifo_beat),
       .wr_side      (prx_fifo_crc_ok),
       .rd_clk       (clk_core),
-      .rd_rst_n     (rxfifo_core_rst_n),
+      .rd_rst_n     (core_rst_n),
       .rd_valid     (fifo_lrx_valid),
       .rd_ready     (1'b1),
       .rd_beat      (fifo_lrx_beat),

@@ -693,7 +693,6 @@ module lbn_wrappers_tb;
         .wr_side      (wr_side),
         .rd_clk       (rd_clk),
         .rd_rst_n     (rd_rst_n),
-        .rd_flush     (1'b0),
         .rd_valid     (rd_valid),
         .rd_ready     (rd_ready),
         .rd_beat      (rd_beat),
@@ -874,11 +873,11 @@ module lbn_wrappers_tb;
     end
   end
 
-  // Flit fifo as the top wires it: both sides are reset by the core reset
-  // and by the word clock reset, each through its own synchronizer. A flit
-  // left half written must never leave, and whole flits must follow. A reset
-  // of the writer alone flushes the reader, which the rx fifo sees on a
-  // receive reset.
+  // Flit fifo as the top wires it: each side is reset by the reset of its own
+  // domain through its own synchronizer. A flit left half written must never
+  // leave, and whole flits must follow. A reset of the writer alone flushes the
+  // reader, which the rx fifo sees on a receive reset, and a reset of the
+  // reader alone flushes the writer.
   localparam int CutBeatW = 64;
 
   logic                cut_core_rst_n;
@@ -893,7 +892,6 @@ module lbn_wrappers_tb;
   logic [         1:0] cut_rd_beat_idx;
   logic                cut_wr_flit_space;
   logic                cut_rd_flit_avail;
-  logic                cut_core_alive_n;
   logic                cut_rd_ready;
   int                  cut_wr_left;
   int                  cut_wr_index;
@@ -904,7 +902,7 @@ module lbn_wrappers_tb;
 
   lbn_rst_sync u_cut_wr_rst (
       .clk      (clk_core),
-      .rst_n_in (cut_core_rst_n & cut_word_rst_n),
+      .rst_n_in (cut_core_rst_n),
       .rst_n_out(cut_wr_rst_n)
   );
 
@@ -912,12 +910,6 @@ module lbn_wrappers_tb;
       .clk      (clk_word),
       .rst_n_in (cut_word_rst_n),
       .rst_n_out(cut_rd_rst_n)
-  );
-
-  lbn_rst_sync u_cut_core_alive (
-      .clk      (clk_word),
-      .rst_n_in (cut_core_rst_n),
-      .rst_n_out(cut_core_alive_n)
   );
 
   lbn_flit_fifo #(
@@ -934,7 +926,6 @@ module lbn_wrappers_tb;
       .wr_side      (1'b0),
       .rd_clk       (clk_word),
       .rd_rst_n     (cut_rd_rst_n),
-      .rd_flush     (!cut_core_alive_n),
       .rd_valid     (cut_rd_valid),
       .rd_ready     (cut_rd_ready),
       .rd_beat      (cut_rd_beat),
@@ -949,6 +940,12 @@ module lbn_wrappers_tb;
     if (!cut_wr_rst_n) begin
       if (cut_wr_ready || cut_wr_flit_space) fail("cut flit fifo open during reset");
       if (cut_wr_index != 0) cut_wr_id++;
+      cut_wr_index = 0;
+      cut_wr_left  = 0;
+      cut_wr_valid <= 1'b0;
+    end else if (cut_wr_index != 0 && !cut_wr_ready) begin
+      // a flush under a flit drops it, as the link layer does
+      cut_wr_id++;
       cut_wr_index = 0;
       cut_wr_left  = 0;
       cut_wr_valid <= 1'b0;
@@ -997,6 +994,17 @@ module lbn_wrappers_tb;
     end
   end
 
+  task automatic cut_wait_open(input string what);
+    int waited;
+    waited = 0;
+    wait (cut_wr_rst_n && cut_rd_rst_n);
+    while (!cut_wr_flit_space) begin
+      @(posedge clk_core);
+      waited++;
+      if (waited > 40) fail($sformatf("cut flit fifo: writer still closed %s", what));
+    end
+  endtask
+
   task automatic cut_whole_flits(input string what, input int count);
     int target;
     int waited;
@@ -1036,8 +1044,7 @@ module lbn_wrappers_tb;
     #5000.0;
     cut_core_rst_n = 1'b1;
     cut_word_rst_n = 1'b1;
-    wait (cut_wr_rst_n && cut_rd_rst_n);
-    repeat (4) @(posedge clk_core);
+    cut_wait_open("after reset");
 
     for (int d = 0; d < 2; d++) begin
       cut_whole_flits("before the cut", CutFlits);
@@ -1057,8 +1064,7 @@ module lbn_wrappers_tb;
       #($urandom_range(4000) + 100.0);
       cut_core_rst_n = 1'b1;
       cut_word_rst_n = 1'b1;
-      wait (cut_wr_rst_n && cut_rd_rst_n);
-      repeat (4) @(posedge clk_core);
+      cut_wait_open(d == 0 ? "after a core reset" : "after a word clock reset");
       if (cut_queue.size() != 0) fail("cut flit fifo: a whole flit was still queued at the reset");
       cut_whole_flits(d == 0 ? "after a core reset" : "after a word clock reset", CutFlits);
     end
@@ -1073,7 +1079,7 @@ module lbn_wrappers_tb;
       cut_core_rst_n = 1'b0;
       #($urandom_range(4000) + 100.0);
       cut_core_rst_n = 1'b1;
-      wait (cut_wr_rst_n && cut_rd_rst_n);
+      cut_wait_open("after a core reset while streaming");
       repeat (20) @(posedge clk_word);
       if (cut_rd_index != 0) fail("cut flit fifo left a flit unfinished at a core reset");
       // whole flits not yet started are dropped by the reset like the partial one
@@ -1093,7 +1099,7 @@ module lbn_wrappers_tb;
       cut_core_rst_n = 1'b0;
       #($urandom_range(300) + 20.0);
       cut_core_rst_n = 1'b1;
-      wait (cut_wr_rst_n && cut_rd_rst_n && cut_core_alive_n);
+      wait (cut_wr_rst_n && cut_rd_rst_n && !u_cut_fifo.rd_flush);
       repeat (8) @(posedge clk_word);
       @(negedge clk_word);
       cut_rd_ready = 1'b1;
