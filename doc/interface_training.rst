@@ -302,8 +302,9 @@ Resets
      - Link reset. Both flit FIFOs are emptied, the die reports ``fresh`` and
        both dies pulse ``tc_link_reset`` before the link comes up.
    * - transmit word domain
-     - The TX FIFO is emptied and the transmitter sends training words at
-       once. It sends no flit until the core has issued a training command,
+     - The TX FIFO is emptied and the transmitter sends training words from
+       the second word clock after its reset, with ``TS_HUNT`` and no
+       decision until the core's next command. It sends no flit until the core has issued a training command,
        so both dies retrain with the link layer kept.
    * - receive word domain
      - The RX FIFO is emptied, alignment and the per-lane error counts are
@@ -319,7 +320,9 @@ The core drives one control word (``ptx_ctrl_t``) to both word domains. Its
 fields change only when both word domains have acknowledged the previous
 value, and the ``req`` bit toggles one core cycle after the fields settle.
 Each word domain synchronizes ``req`` and takes the fields when it differs
-from its own acknowledge bit. The transmit domain returns its acknowledge and
+from its own acknowledge bit. The ``fresh`` bit is the exception. It is a
+level that the transmit domain synchronizes on its own, high from the core
+reset until the link first comes up. The transmit domain returns its acknowledge and
 a sending flag as two synchronized bits (``ptx_stat_t``). The receive domain
 returns a snapshot of its status (``prx_stat_t``) with its own ``snap_req``
 toggle and keeps the snapshot still until the core echoes the toggle in

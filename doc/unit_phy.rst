@@ -18,14 +18,45 @@ Transmitter
 The transmitter reads beat 0 of a flit only at a flit boundary and only when
 ``fifo_ptx_flit_avail`` is high, then takes one beat per word clock (one per
 two word clocks in x8). A core reset does not cut the flit being read. The
-read side of the TX FIFO is reset only by the transmit word reset, and a core
-reset flushes it at the next flit boundary while the write side is held in
-reset until that flit has left. A beat missing in the middle of a flit, which
+read side of the TX FIFO is reset only by the transmit word reset. A core
+reset reaches it as a flush, raised at a word clock edge and applied at the
+next flit boundary, and the write side stays closed until that flit has left.
+A beat missing in the middle of a flit, which
 no reset sequence should cause, goes out as zeros. The lane map is taken with
 word 0 of a flit and held to its last word, because a retrain can change the
 map while a flit is on the lanes. The stripe, lane
 map and spare parity are computed in one word clock and registered at the
 output, so a beat reaches the lanes one word clock after it is read.
+
+The advertisement of an ordered set (state, ``fresh`` and decision) is loaded
+into a register in word 0 and held to word 3, so words 1 and 3 always carry
+the same info and a control word taken inside a set takes effect with the
+next set. ``fresh`` is not part of the command. It comes from the training
+control as a level, high from the core reset until the link first comes up,
+and has its own synchronizer. Both synchronizers hold their reset values for
+two word clocks after a transmit word reset, so the lanes stay invalid for
+those two word clocks. A command found pending in the second one was issued
+before the reset. It is acknowledged without being taken, and the transmitter
+advertises ``TS_HUNT`` without a decision until the core's next command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word of the set
+     - Content
+     - Source
+   * - 0
+     - marker A
+     - constant, advertisement register loaded
+   * - 1
+     - info
+     - advertisement register, lane number, tag
+   * - 2
+     - marker B
+     - constant
+   * - 3
+     - complement of the info
+     - advertisement register, lane number, tag
 
 Receiver
 --------
@@ -91,6 +122,17 @@ in order and with the right verdict. It replays from the far receiver's
 expected sequence number after a retrain or a bad flit. The test runs the
 lane-repair build and, in parallel, a build without lane repair.
 
+A monitor on each die's transmit lanes finds every ordered set (marker A,
+then marker B two words later, all four words valid) and checks on every lane
+that word 3 is the complement of word 1. It also checks that the advertised
+``fresh`` is what the testbench tracks for that core (high from its core
+reset until its link first comes up), and that the advertised state belongs
+to the training control state (hunt in the start and hunt states,
+``TS_DECIDED``, ``TS_READY``, and ``TS_READY`` or ``TS_SOD`` while the
+start-of-data set is due). Each is allowed to lag the core by 16 word clocks,
+the crossing of the control word. The monitor runs through every case below,
+power-up, retrains and the word domain resets included.
+
 .. list-table::
    :header-rows: 1
 
@@ -134,8 +176,8 @@ under 4,000 core cycles. The lost start-of-data case must come up within
     -f dv/unit/lbn_phy_tb.f && build/lbn_phy_tb/sim
 
 ``lbn_wrappers_tb`` also drives a TX flit FIFO wired as ``lbn_d2d`` wires it.
-The write side is reset by the core reset and the transmit word reset, the read
-side by the transmit word reset alone and flushed by the core reset. One and
+The write side is reset by the core reset and the read side by the transmit
+word reset, and each side is flushed by a reset of the other. One and
 then three beats of a flit are left in the FIFO and the core reset and then the
 transmit word reset is pulsed. No beat of the cut flit may be read, and six
 whole flits must pass afterwards. The core reset is then pulsed four times

@@ -332,21 +332,51 @@ before beat 0, and ``wr_ready`` then stays high for all beats of that flit.
 written. A freed slot reaches the write side on the second write edge after the
 last beat of its flit is read.
 
-Both resets must be asserted together whenever either domain is reset, each
-released through its own ``lbn_rst_sync``, so that the FIFO empties. The one
-exception is ``rd_flush``. When the write side is reset alone, the read side
-can be flushed instead of reset. The reader may finish the flit it has
-started, and at the next flit boundary the read pointers return to zero and
-``rd_valid`` stays low. A flush seen inside a flit is kept until that boundary
-even when ``rd_flush`` falls first, as it does after a reset shorter than the
-rest of the flit. The write side is held in reset until the flush is done, so
-it cannot refill a slot that the reader has not left. ``rd_flush`` drives that
-reset without a register and must come from an ``lbn_rst_sync``. The write side
-opens on the second write edge after both its reset and the flush have ended. Both FIFOs of
-``lbn_d2d`` use the flush, the transmit FIFO on a core reset and the receive
-FIFO on a receive-domain reset, because the reader has already accepted a flit
-once it reads beat 0. ``rd_valid`` is low in the first read cycle after reset
-ends.
+Each side is reset by the synchronized reset of its own domain, and the two
+can be reset together or apart. A reset of one side reaches the other only at
+a clock edge of the other side. A catcher (``lbn_rst_sync``, 6 stages, clocked
+by this side, reset by the other side's reset) feeds a two-stage
+``lbn_sync_bit``. The catcher is the only flop of one side reset from the
+other domain, and its output goes to nothing but that synchronizer. It makes
+sure that a reset shorter than a clock period is seen. The resulting flush is
+high from the second or third edge after the other side's reset falls to at
+least the 11th edge after it rises, which includes a tail of 3 edges after the
+synchronizer falls. Edge counts here are minimums, and a metastable sample
+adds one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Other side reset
+     - This side
+     - Outputs
+   * - read side
+     - write side flushed: nothing is taken and the write pointers return to
+       zero at every edge of the flush
+     - ``wr_ready`` and ``wr_flit_space`` low
+   * - write side
+     - read side flushed: the flit whose beat 0 was read is read to its end,
+       then the read pointers return to zero
+     - ``rd_valid`` low from the flit boundary
+
+The reader may finish a flit it has started because its beats stay in
+storage, which no reset touches, and the write side does not open before the
+flush is done. A flush seen inside a flit is kept until the boundary even when
+the flush falls first. A writer that is cut inside a flit by a flush must drop
+the rest of that flit.
+
+The Gray pointer that a side shows the other is not cleared by its reset,
+because an asynchronous clear would reach the other side as a multi-bit jump
+at any time. After its own reset a side clears it once it has seen the other
+side's busy flag high, which is then flushing. The busy flag of the write
+side is its flush, and that of the read side is its kept flush request, each
+registered. A side opens after its own reset only when it has seen the other
+side's busy flag high and then low for 3 edges in a row. By then the other
+side's pointers are zero and its pointer has crossed. While the other side's
+clock is stopped the flag does not move and the side stays closed. A side in
+reset or not yet open shows ``rd_valid``, or ``wr_ready`` and
+``wr_flit_space``, low, and ``rd_valid`` is low in the first read cycle after
+reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -402,10 +432,6 @@ ends.
      - in
      - 1
      - read clock and reset
-   * - ``rd_flush``
-     - in
-     - 1
-     - flush the read side at the next flit boundary
    * - ``rd_valid``
      - out
      - 1
@@ -517,6 +543,15 @@ Verification
        flits started on ``wr_flit_space``, long read stalls that must leave
        exactly ``FLITS`` flits stored, and resets of both sides in mid
        traffic.
+   * - ``lbn_flit_fifo_reset_tb``
+     - Both flit FIFOs wired as ``lbn_d2d`` wires them, with 90 resets of one
+       domain at a time (transmit, receive, core) in mid traffic, each
+       falling at a random point of the core cycle and lasting from 10 ps to
+       12 ns. Every output of each side may move only at an edge of that
+       side's clock, except under that side's own reset. Flits must leave
+       whole, in order, at most once, and flow again after each reset. Last, a
+       core reset with the receive clock stopped must show no flit to the
+       core until the clock runs again.
    * - ``lbn_crc32_tb``
      - All-zero, all-one and constant flits, single set bits across the first
        24 bytes and the last byte of every beat plus random positions, random
