@@ -206,8 +206,9 @@ payload in bits 127:32 (bit numbers below are relative to bit 32).
    * - 5
      - epoch
      - DOWN_ACK: the sender's credit epoch for the host after this
-       exchange, which the receiver takes as its own. Zero in every other
-       type.
+       exchange, which the receiver takes as its own. It is 0 when the
+       exchange is crossed, that is when each die sent its HOST_DOWN before
+       its DOWN_ACK for the other's HOST_DOWN. Zero in every other type.
    * - 95:6
      - reserved
      - zero

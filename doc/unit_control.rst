@@ -26,15 +26,17 @@ it.
    * - ``up``, ``ing_accept``, ``host_far_link_up``
      - in UP and QUIESCE
    * - ``up_armed``
-     - in DOWN once HOST_UP has been sent, while the local host is up and no
-       DOWN_ACK is awaited, so that a received HOST_UP brings the host up
+     - in DOWN once HOST_UP has been sent, while the local host is up, no
+       HOST_DOWN is owed and no DOWN_ACK is awaited, so that a received
+       HOST_UP brings the host up
    * - ``ing_flush``
      - while the local host is down (``host_hot_reset`` or not
        ``host_link_up``), and while draining for a far host that went down
        or was lost in a link reset
    * - ``egr_flush``
-     - while the local host is down, and from the end of the drain time until
-       DOWN_ACK is sent
+     - while the local host is down, from a local down of a host that was up,
+       draining or had sent HOST_UP until the host is UP again, and from the
+       end of the drain time until DOWN_ACK is sent
    * - ``stop_req_credits``
      - in QUIESCE
    * - ``arb_hold``
@@ -84,7 +86,22 @@ Host down
 When the local host goes down (hot reset or link-down), the die stops the
 ingress, flushes both directions and sends HOST_DOWN. It then waits for
 DOWN_ACK, pulses ``local_down`` and ``reinit`` on its arrival, and sends
-HOST_UP again once its host is back. While it waits, ``credit_mute`` makes the
+HOST_UP again once its host is back.
+
+The down is an event, so a down of one or two cycles is handled like a long
+one. While the far die may take the host for up (HOST_UP sent or in the
+output register, and no HOST_DOWN or DOWN_ACK sent since), every cycle of
+local down records that HOST_DOWN is owed, in any state, and the record is
+kept until HOST_DOWN is sent, also when the host is back or the
+packer cannot take the message while the link is down. The host does not
+return to UP, and sends no HOST_UP, while HOST_DOWN is owed or DOWN_ACK is
+awaited. From the down until the host is UP again the egress is flushed,
+so completions and Completer Aborts of requests made by the old controller,
+which the tracker only forgets at ``local_down``, never reach the port. A
+down during a drain for a received HOST_DOWN sends HOST_DOWN ahead of
+DOWN_ACK. A down in the same cycle as the far host is declared lost sends no
+HOST_DOWN, because the flagged DOWN_ACK of that drain ends the tunnel on the
+far die as well. While it waits, ``credit_mute`` makes the
 credit manager send the host's credit channels with the valid bit clear and
 hold the host's far limits and consumed counts at 0, so no update crosses in
 either direction. This is needed because the far die may already hold the
@@ -112,13 +129,17 @@ low until the far-lost sweep has handed every Completer Abort to the egress,
 so the drain also waits for the aborts of requests that were still queued.
 
 Both hosts can go down at once. Each die then answers the other's HOST_DOWN
-while it waits for its own DOWN_ACK, and both see two re-initializations. A
-die that receives HOST_DOWN while it waits for DOWN_ACK knows that the
-exchange is crossed, and the far die knows it too, because each sent its
-HOST_DOWN before the other's arrived. In a crossed exchange both DOWN_ACK
-messages carry epoch 0, whatever the epochs were, so both dies end in epoch 0
-in any order of the four events, also when a quiesce had re-initialized only
-one of them. Both dies are muted from their own HOST_DOWN until the
+while it waits for its own DOWN_ACK, and both see two re-initializations. The
+exchange is crossed when each die sends its HOST_DOWN before its DOWN_ACK for
+the other's, and both dies see this alike because messages keep their order.
+A die marks it when HOST_DOWN arrives in or after the cycle in which the
+packer takes its own and before its DOWN_ACK arrives, and when the packer
+takes its own HOST_DOWN after the far one arrived and before its DOWN_ACK
+for it is sent. A HOST_DOWN that is still in the output register when the
+far one arrives is therefore counted at its send. In a crossed exchange both
+DOWN_ACK messages carry epoch 0, whatever the epochs were, so both dies end
+in epoch 0 in any order of the four events, also when a quiesce had
+re-initialized only one of them. Both dies are muted from their own HOST_DOWN until the
 re-initialization after the DOWN_ACK they receive, so no update of an earlier
 epoch is applied on either side. The Rumur model does not cover the crossed
 exchange.
@@ -177,7 +198,11 @@ port. The die raises
 ``host_far_hot_reset`` and returns to DOWN without DOWN_ACK and without
 ``reinit``, since the far die has no tunnel state left to answer it. HOST_UP is
 sent again once the link is up. A HOST_DOWN received during this drain turns
-it into the normal host-down exchange. Hosts that were DOWN stay in DOWN.
+it into the normal host-down exchange. A host in DOWN whose local host went
+down since it was last UP drains in the same way, because the tracker sweep
+ends the old controller's requests with Completer Aborts that must be flushed
+before the host comes up. Other hosts that were DOWN stay in DOWN, and a
+HOST_DOWN still owed is dropped with the far die's state.
 
 Quiesce
 ~~~~~~~
@@ -286,7 +311,20 @@ FAIL line.
        10 cycles before the timer while the egress holds their abort (timer
        restarted, abort not flushed) and 40 cycles before it (flushed at the
        timer). A link reset with NPs owed on all four hosts, each abandoned
-       once without an egress flush. Against
+       once without an egress flush. Downs of one and two cycles, by link-down
+       and by hot reset, with reads outstanding and their completions on the
+       way, checked for one HOST_DOWN, DOWN_ACK and far hot reset, the host
+       down and its egress flushed until ``local_down``, and no completion at
+       the port. A down while the link is down, HOST_DOWN held by the packer
+       for 330 cycles. A down while the link is down followed by a link
+       reset, and a down during the drain of a link reset, checked for no
+       Completer Abort at the port. A down 0, 1 and 20 cycles after the far
+       HOST_DOWN arrived, checked for no Completer Abort at the port after the
+       down and a crossed exchange. Crossed HOST_DOWN messages with the own
+       one taken by the packer in the cycle the far one arrives, 3 cycles
+       after it (held in the output register) and 1 cycle before it, each die
+       sending DOWN_ACK before the other's arrives, checked for epoch 0 on
+       both dies and traffic after the rejoin. Against
        copies of the RTL with each of the three fixes taken out, the bound
        checker ``a_flagged_ack_not_local`` fires, the crossed test fails on
        unequal epochs and the back-to-back quiesce does not finish.

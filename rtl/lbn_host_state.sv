@@ -108,6 +108,9 @@ module lbn_host_state
     logic                              ack_drain_q;
     logic                              ack_reinit_q;
     logic                              crossed_q;
+    logic                              ack_owed_q;
+    logic                              down_owed_q;
+    logic                              down_flush_q;
     logic                              quiesce_next_q;
     logic                              drained_next_q;
     logic                              link_lost;
@@ -133,6 +136,9 @@ module lbn_host_state
     logic                              quarantine_lost;
     logic                              host_lost;
     logic                              local_fall;
+    logic                              down_due;
+    logic                              down_sent;
+    logic                              up_loaded;
     logic                              quiesce_repeat;
     logic                              quiesce_clear;
     logic                              far_settled;
@@ -151,8 +157,10 @@ module lbn_host_state
                            (state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH);
     assign in_far = (state_q == HS_FAR_DRAIN) || (state_q == HS_FAR_ACK);
 
-    // a link reset loses the far host of every tunnel that was up or draining
-    assign link_lost = link_reset && (is_up || in_far);
+    // A link reset loses the far host of every tunnel that was up or draining, and of one
+    // whose local host went down since it was last up, because the tracker sweep then ends
+    // the old requests with aborts that the drain must flush.
+    assign link_lost = link_reset && (is_up || in_far || down_flush_q);
 
     assign my_sent = sent_valid && (out_msg_q.host == HostW'(h));
     assign my_rcvd = rcv_valid && (dfr_hs_ctrl.host == HostW'(h));
@@ -167,6 +175,10 @@ module lbn_host_state
     assign expired_rise = hs_stat[h].trk_expired_over && !expired_over_q && is_up;
     assign host_lost = expired_rise || quarantine_lost;
     assign local_fall = is_up && !local_ok;
+    assign down_sent = my_sent && (sent_type == CTRL_HOST_DOWN);
+    assign up_loaded = out_valid_q && (out_msg_q.host == HostW'(h)) &&
+        (out_msg_q.payload.msg_type == CTRL_HOST_UP);
+    assign down_due = down_owed_q || (!local_ok && up_sent_q);
 
     assign far_settled = drain_timer_q >= 16'(FarSettleCycles);
     assign far_empty = hs_stat[h].ing_empty && hs_stat[h].egr_empty && hs_stat[h].trk_sent_empty
@@ -201,13 +213,23 @@ module lbn_host_state
       req_msg = '0;
       unique case (state_q)
         HS_FAR_ACK: begin
-          req              = 1'b1;
-          req_msg.msg_type = CTRL_DOWN_ACK;
-          req_msg.flag     = lost_q;
-          req_msg.epoch    = crossed_q ? 1'b0 : !epoch_q;
+          req = 1'b1;
+          if (down_due) begin
+            req_msg.msg_type = CTRL_HOST_DOWN;
+          end else begin
+            req_msg.msg_type = CTRL_DOWN_ACK;
+            req_msg.flag     = lost_q;
+            req_msg.epoch    = crossed_q ? 1'b0 : !epoch_q;
+          end
+        end
+        HS_FAR_DRAIN: begin
+          if (down_due) begin
+            req = 1'b1;
+            req_msg.msg_type = CTRL_HOST_DOWN;
+          end
         end
         HS_DOWN: begin
-          if (up_sent_q && !local_ok) begin
+          if (down_due) begin
             req = 1'b1;
             req_msg.msg_type = CTRL_HOST_DOWN;
           end else if (!up_sent_q && !down_wait_q && local_ok && link_up) begin
@@ -244,7 +266,7 @@ module lbn_host_state
       state_d = state_q;
       unique case (state_q)
         HS_DOWN: begin
-          if (up_sent_q && up_rcvd_q && local_ok && !down_wait_q) begin
+          if (up_sent_q && up_rcvd_q && local_ok && !down_wait_q && !down_owed_q) begin
             state_d = HS_UP;
           end
         end
@@ -346,15 +368,54 @@ module lbn_host_state
 
     // Both hosts went down at once. Each die then sends DOWN_ACK with epoch 0 whatever its
     // own epoch, because the two epochs may differ after a quiesce that finished on one die.
+    // The exchange is crossed when each die sent its HOST_DOWN before its DOWN_ACK for the
+    // other, which both dies see alike whatever the order of the four events.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         crossed_q <= 1'b0;
       end else if (link_reset) begin
         crossed_q <= 1'b0;
-      end else if (rcv_host_down && down_wait_q) begin
+      end else if ((rcv_host_down && (down_wait_q || down_sent)) || (down_sent && ack_owed_q)) begin
         crossed_q <= 1'b1;
       end else if (my_sent && (sent_type == CTRL_DOWN_ACK)) begin
         crossed_q <= 1'b0;
+      end
+    end
+
+    // far HOST_DOWN not answered yet
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ack_owed_q <= 1'b0;
+      end else if (link_reset) begin
+        ack_owed_q <= 1'b0;
+      end else if (rcv_host_down) begin
+        ack_owed_q <= 1'b1;
+      end else if (my_sent && (sent_type == CTRL_DOWN_ACK)) begin
+        ack_owed_q <= 1'b0;
+      end
+    end
+
+    // A local down is kept until its HOST_DOWN is sent, however short it was, if the far die
+    // may take the host for up. A far host declared lost in the same cycle needs none,
+    // because its flagged DOWN_ACK ends the far side as well.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        down_owed_q <= 1'b0;
+      end else if (link_reset || down_sent) begin
+        down_owed_q <= 1'b0;
+      end else if (!local_ok && (up_sent_q || up_loaded) && !host_lost) begin
+        down_owed_q <= 1'b1;
+      end
+    end
+
+    // the old controller's completions and aborts are flushed until the host is up again
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        down_flush_q <= 1'b0;
+      end else if (!local_ok && (is_up || in_far || up_sent_q)) begin
+        down_flush_q <= 1'b1;
+      end else if (!link_reset && (state_d == HS_UP)) begin
+        down_flush_q <= 1'b0;
       end
     end
 
@@ -651,10 +712,11 @@ module lbn_host_state
 
     // outputs
     assign hs_ctrl[h].up = is_up;
-    assign hs_ctrl[h].up_armed = (state_q == HS_DOWN) && up_sent_q && local_ok && !down_wait_q;
+    assign hs_ctrl[h].up_armed = (state_q == HS_DOWN) && up_sent_q && local_ok && !down_wait_q &&
+        !down_owed_q;
     assign hs_ctrl[h].ing_accept = is_up;
     assign hs_ctrl[h].ing_flush = !local_ok || in_far;
-    assign hs_ctrl[h].egr_flush = !local_ok || drain_expired_q;
+    assign hs_ctrl[h].egr_flush = !local_ok || drain_expired_q || down_flush_q;
     assign hs_ctrl[h].stop_req_credits = in_quiesce;
     assign hs_ctrl[h].arb_hold = {NumClasses{(state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH)}};
     assign hs_ctrl[h].reinit = reinit_q;

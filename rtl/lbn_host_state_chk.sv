@@ -131,6 +131,57 @@ module lbn_host_state_chk
     a_abandon_once :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         hs_ing_abandon[h] |-> !abandon_seen_q);
+
+    // A local down while up owes HOST_DOWN before the next HOST_UP, and the host stays down
+    // with its egress flushed until the DOWN_ACK. A DOWN_ACK sent by this die also closes
+    // both, because a far host declared lost in the cycle of the down gets one instead.
+    logic host_down;
+    logic sent_down;
+    logic sent_up;
+    logic sent_ack;
+    logic rcvd_local_ack;
+    logic down_owed_q;
+    logic down_open_q;
+
+    assign host_down = !host_link_up[h] || host_hot_reset[h];
+    assign sent_down = hs_pk_ctrl_valid && pk_hs_ctrl_ready && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_HOST_DOWN);
+    assign sent_up = hs_pk_ctrl_valid && pk_hs_ctrl_ready && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_HOST_UP);
+    assign sent_ack = hs_pk_ctrl_valid && pk_hs_ctrl_ready && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_DOWN_ACK);
+    assign rcvd_local_ack = dfr_hs_ctrl_valid && (dfr_hs_ctrl.host == HostW'(h)) &&
+        (dfr_hs_ctrl.payload.msg_type == CTRL_DOWN_ACK) && !dfr_hs_ctrl.payload.flag;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        down_owed_q <= 1'b0;
+        down_open_q <= 1'b0;
+      end else if (link_reset) begin
+        down_owed_q <= 1'b0;
+        down_open_q <= 1'b0;
+      end else begin
+        if (sent_down || sent_ack) begin
+          down_owed_q <= 1'b0;
+        end else if (host_down && hs_ctrl[h].up) begin
+          down_owed_q <= 1'b1;
+        end
+        if (rcvd_local_ack || sent_ack) begin
+          down_open_q <= 1'b0;
+        end else if (host_down && hs_ctrl[h].up) begin
+          down_open_q <= 1'b1;
+        end
+      end
+    end
+
+    a_down_before_up :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) sent_up |-> !down_owed_q);
+    a_no_up_with_down_owed :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl[h].up |-> !down_open_q);
+    a_flush_until_ack :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        down_open_q |-> hs_ctrl[h].egr_flush);
   end
 
 endmodule

@@ -12,6 +12,9 @@ module lbn_host_state_tb;
   localparam int RANDOM_QUIESCES = 12;
   localparam int unsigned SEED = 32'h4057_a7e1;
   localparam int Dies = 2;
+  localparam int TxRandom = 0;
+  localparam int TxHold = 1;
+  localparam int TxTake = 2;
 
   typedef struct {
     bit        is_tlp;
@@ -82,6 +85,7 @@ module lbn_host_state_tb;
   bit    quarantine          [Dies][NumHosts];
   bit    open_tlp            [Dies][NumHosts];
   bit    hold_rx             [Dies];
+  int    tx_mode             [Dies];
   bit    down_open           [Dies][NumHosts];
   bit    ack_seen            [Dies][NumHosts];
   bit    ack_epoch           [Dies][NumHosts];
@@ -109,6 +113,11 @@ module lbn_host_state_tb;
   int    abandons            [Dies][NumHosts];
   int    late_aborts         [Dies][NumHosts];
   int    egr_flush_cycles    [Dies][NumHosts];
+  int    port_tlp            [Dies][NumHosts];
+  int    port_ca             [Dies][NumHosts];
+  longint down_taken_cycle   [Dies][NumHosts];
+  longint down_seen_cycle    [Dies][NumHosts];
+  string only;
 
   task automatic fail(input string reason);
     $display("FAIL lbn_host_state_tb: %s (cycle %0d)", reason, cycle);
@@ -171,7 +180,10 @@ module lbn_host_state_tb;
           if (t == int'(CTRL_DOWN_ACK) && !far_hot_reset[d][h]) begin
             fail($sformatf("die %0d host %0d sent DOWN_ACK before raising far hot reset", d, h));
           end
-          if (t == int'(CTRL_HOST_DOWN)) down_open[d][h] = 1'b1;
+          if (t == int'(CTRL_HOST_DOWN)) begin
+            down_open[d][h] = 1'b1;
+            down_taken_cycle[d][h] = cycle;
+          end
           if (t == int'(CTRL_DOWN_ACK) && pk_msg[d].payload.flag) lost_mute_arm[d][h] = 1'b1;
           if (t != int'(CTRL_DOWN_ACK) && pk_msg[d].payload.epoch) begin
             fail($sformatf("die %0d host %0d sent an epoch outside DOWN_ACK", d, h));
@@ -186,7 +198,10 @@ module lbn_host_state_tb;
             inject_after_drained[d][h] = 0;
           end
         end
-        pk_ready[d] <= ($urandom_range(3) != 0);
+        // the packer takes messages at random, never, or always
+        if (tx_mode[d] == TxHold) pk_ready[d] <= 1'b0;
+        else if (tx_mode[d] == TxTake) pk_ready[d] <= 1'b1;
+        else pk_ready[d] <= ($urandom_range(3) != 0);
 
         for (int h = 0; h < NumHosts; h++) begin
           // grants go behind anything accepted in the same cycle; link credits
@@ -236,8 +251,13 @@ module lbn_host_state_tb;
             egr_tlp[d][h] = 0;
             egr_ca[d][h]  = 0;
           end else if (drain_on[d][h] && $urandom_range(2) == 0) begin
-            if (egr_ca[d][h] > 0) egr_ca[d][h]--;
-            else if (egr_tlp[d][h] > 0) egr_tlp[d][h]--;
+            if (egr_ca[d][h] > 0) begin
+              egr_ca[d][h]--;
+              port_ca[d][h]++;
+            end else if (egr_tlp[d][h] > 0) begin
+              egr_tlp[d][h]--;
+              port_tlp[d][h]++;
+            end
           end
 
           // tracker, a link reset aborts every outstanding read on its own
@@ -291,6 +311,10 @@ module lbn_host_state_tb;
           if (dfr_valid[d] && dfr_msg[d].host == HostW'(h) &&
               dfr_msg[d].payload.msg_type == CTRL_HOST_UP) begin
             lost_mute[d][h] = 1'b0;
+          end
+          if (dfr_valid[d] && dfr_msg[d].host == HostW'(h) &&
+              dfr_msg[d].payload.msg_type == CTRL_HOST_DOWN) begin
+            down_seen_cycle[d][h] = cycle;
           end
           if (lost_mute[d][h] && !hs_ctrl[d][h].credit_mute) begin
             fail($sformatf("die %0d host %0d unmuted after a flagged DOWN_ACK before HOST_UP", d,
@@ -376,6 +400,7 @@ module lbn_host_state_tb;
   task automatic clear_model();
     for (int d = 0; d < Dies; d++) begin
       hold_rx[d] = 1'b0;
+      tx_mode[d] = TxRandom;
       for (int h = 0; h < NumHosts; h++) begin
         ing_q[d][h] = 0;
         egr_tlp[d][h] = 0;
@@ -406,6 +431,10 @@ module lbn_host_state_tb;
         abandons[d][h] = 0;
         late_aborts[d][h] = 0;
         egr_flush_cycles[d][h] = 0;
+        port_tlp[d][h] = 0;
+        port_ca[d][h] = 0;
+        down_taken_cycle[d][h] = -1;
+        down_seen_cycle[d][h] = -1;
         for (int t = 0; t < 8; t++) begin
           sent_count[d][h][t] = 0;
           last_sent_flag[d][h][t] = 1'b0;
@@ -1188,8 +1217,310 @@ module lbn_host_state_tb;
     $display("link reset with owed requests: every host abandoned them once at the timer");
   endtask
 
+
+  // local host down of die 0, by link-down or hot reset
+  task automatic set_down(input int host, input bit hot_reset, input bit down);
+    if (hot_reset) host_hot_reset[0][host] = down;
+    else host_link_up[0][host] = !down;
+  endtask
+
+  // from a local down until its DOWN_ACK the host stays down and its egress flushed
+  task automatic wait_down_ack(input int host, input string what);
+    int n = 0;
+    while (local_downs[0][host] == 0) begin
+      if (hs_ctrl[0][host].up) fail($sformatf("%s: host up again before its DOWN_ACK", what));
+      if (!hs_ctrl[0][host].egr_flush)
+        fail($sformatf("%s: egress not flushed before DOWN_ACK", what));
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: no DOWN_ACK", what));
+    end
+  endtask
+
+  task automatic check_one_exchange(input int host, input string what);
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 1 || local_downs[0][host] != 1 ||
+        sent_count[1][host][CTRL_DOWN_ACK] != 1 || far_resets[1][host] == 0) begin
+      fail($sformatf("%s: %0d HOST_DOWN, %0d local_down, %0d DOWN_ACK, %0d far hot resets", what,
+                     sent_count[0][host][CTRL_HOST_DOWN], local_downs[0][host],
+                     sent_count[1][host][CTRL_DOWN_ACK], far_resets[1][host]));
+    end
+  endtask
+
+  // Die 0 has reads outstanding at die 1 and their completions are on the way when its host
+  // goes down for one or two cycles. The down gets the full exchange and the completions
+  // never reach the port.
+  task automatic test_short_down(input int host, input int length, input bit hot_reset);
+    string what;
+    what = $sformatf("%0d-cycle %s", length, hot_reset ? "hot reset" : "link-down");
+    clear_model();
+    wait_all_up(host, {what, " setup"});
+    settle();
+    @(negedge clk);
+    trk_out[0][host] = OUTSTANDING_READS;
+    for (int i = 0; i < 8; i++) begin
+      chan[1].push_back('{is_tlp: 1'b1, host: host, msg: '0, due: cycle + 3 + 4 * i});
+    end
+    set_down(host, hot_reset, 1'b1);
+    repeat (length) @(negedge clk);
+    set_down(host, hot_reset, 1'b0);
+    wait_down_ack(host, what);
+    wait_all_up(host, {what, " rejoin"});
+    settle();
+    check_one_exchange(host, what);
+    if (port_tlp[0][host] != 0 || port_ca[0][host] != 0)
+      fail($sformatf("%s: %0d completions and %0d aborts of old reads reached the port", what,
+                     port_tlp[0][host], port_ca[0][host]));
+    check_epochs(what);
+    check_traffic(host, what);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, what);
+    end
+    $display("%s: full host-down exchange, old completions dropped", what);
+  endtask
+
+  // The host goes down while the link is down and comes back before it is up again, so its
+  // HOST_DOWN waits for the packer the whole time.
+  task automatic test_down_link_down(input int host);
+    string what = "down while the link is down";
+    clear_model();
+    wait_all_up(host, {what, " setup"});
+    settle();
+    @(negedge clk);
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d] = 1'b0;
+      tx_mode[d] = TxHold;
+    end
+    set_down(host, 1'b1, 1'b1);
+    repeat (6) @(negedge clk);
+    set_down(host, 1'b1, 1'b0);
+    repeat (324) begin
+      @(negedge clk);
+      if (hs_ctrl[0][host].up) fail($sformatf("%s: host up again with its HOST_DOWN unsent", what));
+    end
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d] = 1'b1;
+      tx_mode[d] = TxRandom;
+    end
+    wait_down_ack(host, what);
+    wait_all_up(host, {what, " rejoin"});
+    settle();
+    check_one_exchange(host, what);
+    check_epochs(what);
+    check_traffic(host, what);
+    $display("%s: HOST_DOWN sent once the link was back, then the rejoin", what);
+  endtask
+
+  // die 1 restarts while die 0's host is down and back, so its old reads end in aborts
+  // that must not reach its port
+  task automatic link_restart();
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d]    <= 1'b0;
+      link_reset[d] <= 1'b1;
+    end
+    @(posedge clk);
+    for (int d = 0; d < Dies; d++) link_reset[d] <= 1'b0;
+    chan[0].delete();
+    chan[1].delete();
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_q[1][h]      = 0;
+      egr_tlp[1][h]    = 0;
+      egr_ca[1][h]     = 0;
+      trk_out[1][h]    = 0;
+      ca_pending[1][h] = 0;
+    end
+  endtask
+
+  task automatic test_down_link_reset(input int host);
+    string what = "down before a link reset";
+    clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " setup"});
+    settle();
+    @(negedge clk);
+    trk_out[0][host] = 3 * OUTSTANDING_READS;
+    for (int d = 0; d < Dies; d++) begin
+      link_up[d] = 1'b0;
+      tx_mode[d] = TxHold;
+    end
+    set_down(host, 1'b0, 1'b1);
+    repeat (6) @(negedge clk);
+    set_down(host, 1'b0, 1'b0);
+    repeat (100) @(negedge clk);
+    if (hs_ctrl[0][host].up) fail($sformatf("%s: host up again with its HOST_DOWN unsent", what));
+    @(posedge clk);
+    link_restart();
+    for (int d = 0; d < Dies; d++) begin
+      tx_mode[d] = TxRandom;
+      link_up[d] <= 1'b1;
+    end
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " rejoin"});
+    settle();
+    if (port_ca[0][host] != 0)
+      fail($sformatf("%s: %0d aborts of old reads reached the port", what, port_ca[0][host]));
+    check_traffic(host, what);
+    $display("%s: aborts of the old reads dropped, host back up", what);
+  endtask
+
+  // die 0's host goes down during the drain for a link reset
+  task automatic test_down_in_link_drain(input int host);
+    string what = "down during a link-reset drain";
+    int mark;
+    clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " setup"});
+    settle();
+    trk_out[0][host] = 3 * OUTSTANDING_READS;
+    @(posedge clk);
+    link_restart();
+    @(negedge clk);
+    @(negedge clk);
+    if (rg_state[0][host] != 2'd3) fail($sformatf("%s: not draining", what));
+    mark = port_ca[0][host];
+    set_down(host, 1'b1, 1'b1);
+    repeat (39) @(negedge clk);
+    set_down(host, 1'b1, 1'b0);
+    repeat (50) @(negedge clk);
+    for (int d = 0; d < Dies; d++) link_up[d] = 1'b1;
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " rejoin"});
+    settle();
+    if (port_ca[0][host] != mark)
+      fail($sformatf("%s: %0d aborts of old reads reached the port after the down", what,
+                     port_ca[0][host] - mark));
+    check_traffic(host, what);
+    $display("%s: aborts after the down dropped", what);
+  endtask
+
+  // Die 1's host goes down, and die 0's host hot-resets for 39 cycles starting `lag` cycles
+  // after die 1's HOST_DOWN reached die 0. Die 0 has reads outstanding at die 1.
+  task automatic test_down_in_far_drain(input int host, input int lag);
+    string what;
+    int mark;
+    longint down_cycle;
+    bit held = 1'b0;
+    int n = 0;
+    what = $sformatf("down %0d cycles into the far drain", lag);
+    clear_model();
+    wait_all_up(host, {what, " setup"});
+    settle();
+    @(negedge clk);
+    trk_out[0][host] = 3 * OUTSTANDING_READS;
+    hold_rx[0] = 1'b1;
+    host_hot_reset[1][host] = 1'b1;
+    while (!(chan[1].size() > 0 && chan[1][0].msg.payload.msg_type == CTRL_HOST_DOWN &&
+             chan[1][0].due <= cycle)) begin
+      @(negedge clk);
+    end
+    hold_rx[0] = 1'b0;
+    repeat (lag + 1) @(negedge clk);
+    mark = port_ca[0][host];
+    down_cycle = cycle;
+    host_hot_reset[0][host] = 1'b1;
+
+    // once die 1 has the HOST_DOWN of die 0, each die sends its DOWN_ACK before the other's
+    // arrives
+    repeat (39) begin
+      @(negedge clk);
+      if (down_seen_cycle[1][host] >= 0 && !held) begin
+        for (int d = 0; d < Dies; d++) hold_rx[d] = 1'b1;
+        held = 1'b1;
+      end
+    end
+    host_hot_reset[0][host] = 1'b0;
+    if (down_cycle != down_seen_cycle[0][host] + lag)
+      fail($sformatf("%s: down came %0d cycles after the far HOST_DOWN", what,
+                     down_cycle - down_seen_cycle[0][host]));
+    while (held && (sent_count[0][host][CTRL_DOWN_ACK] == 0 ||
+                    sent_count[1][host][CTRL_DOWN_ACK] == 0)) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: DOWN_ACK not sent by both", what));
+    end
+    for (int d = 0; d < Dies; d++) hold_rx[d] = 1'b0;
+    repeat (150) @(negedge clk);
+    host_hot_reset[1][host] = 1'b0;
+    wait_all_up(host, {what, " rejoin"});
+    settle();
+    if (port_ca[0][host] != mark)
+      fail($sformatf("%s: %0d aborts of old reads reached the port after the down", what,
+                     port_ca[0][host] - mark));
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 1 || local_downs[0][host] != 1)
+      fail($sformatf("%s: %0d HOST_DOWN, %0d local_down on die 0", what,
+                     sent_count[0][host][CTRL_HOST_DOWN], local_downs[0][host]));
+    check_epochs(what);
+    if (hs_ctrl[0][host].epoch != 1'b0) fail($sformatf("%s: crossed exchange not in epoch 0", what));
+    check_traffic(host, what);
+    $display("%s: aborts after the down dropped, exchange crossed", what);
+  endtask
+
+  // Both hosts go down, die 1's HOST_DOWN waits at die 0's input and die 0's own HOST_DOWN
+  // waits for the packer. The packer then takes it `lead` cycles after the far one arrives
+  // (negative: before).
+  task automatic test_crossed_order(input int host, input int lead);
+    string what;
+    int n = 0;
+    what = $sformatf("crossed HOST_DOWN taken %0d cycles after the far one", lead);
+    clear_model();
+    wait_all_up(host, {what, " setup"});
+    settle();
+    @(negedge clk);
+    hold_rx[0] = 1'b1;
+    tx_mode[0] = TxHold;
+    host_hot_reset[1][host] = 1'b1;
+    host_hot_reset[0][host] = 1'b1;
+    while (!(chan[1].size() > 0 && chan[1][0].msg.payload.msg_type == CTRL_HOST_DOWN &&
+             chan[1][0].due <= cycle && pk_valid[0] && pk_msg[0].host == HostW'(host) &&
+             pk_msg[0].payload.msg_type == CTRL_HOST_DOWN)) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: HOST_DOWN messages not ready", what));
+    end
+    if (lead >= 0) begin
+      hold_rx[0] = 1'b0;
+      repeat (lead) @(negedge clk);
+      tx_mode[0] = TxTake;
+    end else begin
+      tx_mode[0] = TxTake;
+      repeat (-lead) @(negedge clk);
+      hold_rx[0] = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    tx_mode[0] = TxRandom;
+    if (down_taken_cycle[0][host] != down_seen_cycle[0][host] + lead)
+      fail($sformatf("%s: taken at %0d, far one seen at %0d", what, down_taken_cycle[0][host],
+                     down_seen_cycle[0][host]));
+
+    // each die sends its DOWN_ACK before the other's arrives
+    while (down_seen_cycle[1][host] < down_taken_cycle[0][host]) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: HOST_DOWN of die 0 not received", what));
+    end
+    for (int d = 0; d < Dies; d++) hold_rx[d] = 1'b1;
+    while (sent_count[0][host][CTRL_DOWN_ACK] == 0 || sent_count[1][host][CTRL_DOWN_ACK] == 0)
+        begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: DOWN_ACK not sent by both", what));
+    end
+    for (int d = 0; d < Dies; d++) hold_rx[d] = 1'b0;
+    repeat (120) @(negedge clk);
+    host_hot_reset[0][host] = 1'b0;
+    repeat (30) @(negedge clk);
+    host_hot_reset[1][host] = 1'b0;
+    wait_all_up(host, {what, " rejoin"});
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      if (sent_count[d][host][CTRL_HOST_DOWN] != 1 || sent_count[d][host][CTRL_DOWN_ACK] != 1 ||
+          local_downs[d][host] != 1 || sent_count[d][host][CTRL_DOWN_ACK] != 1 ||
+          last_sent_flag[d][host][CTRL_DOWN_ACK])
+        fail($sformatf("%s: die %0d messages or local_down count", what, d));
+    end
+    check_epochs(what);
+    if (hs_ctrl[0][host].epoch != 1'b0) fail($sformatf("%s: crossed exchange not in epoch 0", what));
+    check_traffic(host, what);
+    $display("%s: both dies in epoch 0, traffic flows", what);
+  endtask
+
+  function automatic bit selected(input string name);
+    return (only == "") || (only == name);
+  endfunction
+
   initial begin
     $display("lbn_host_state_tb seed %0d", SEED);
+    if (!$value$plusargs("only=%s", only)) only = "";
     void'($urandom(SEED));
     cycle = 0;
     max_latency = 12;
@@ -1207,25 +1538,43 @@ module lbn_host_state_tb;
     end
     clear_model();
 
+    // +only=NAME runs bring-up and that test alone
     test_bring_up();
-    test_hot_reset();
-    test_drain_timeout();
-    test_drain_open_tlp();
-    test_quiesce_crossing();
-    test_quiesce_random();
-    test_expired_over();
-    test_crossed_down();
-    test_reset_after_reinit();
-    test_quiesce_quarantine();
-    test_crossed_unequal();
-    test_quiesce_back_to_back();
-    test_link_reset();
-    test_drain_abandon(3, 0);
-    test_drain_abandon(0, 1);
-    test_drain_owed_window(1, 6);
-    test_drain_owed_window(1, 10);
-    test_drain_owed_window(2, 40);
-    test_link_reset_abandon();
+    if (selected("hot_reset")) test_hot_reset();
+    if (selected("drain_timeout")) test_drain_timeout();
+    if (selected("drain_open_tlp")) test_drain_open_tlp();
+    if (selected("quiesce_crossing")) test_quiesce_crossing();
+    if (selected("quiesce_random")) test_quiesce_random();
+    if (selected("expired_over")) test_expired_over();
+    if (selected("crossed_down")) test_crossed_down();
+    if (selected("reset_after_reinit")) test_reset_after_reinit();
+    if (selected("quiesce_quarantine")) test_quiesce_quarantine();
+    if (selected("crossed_unequal")) test_crossed_unequal();
+    if (selected("quiesce_back_to_back")) test_quiesce_back_to_back();
+    if (selected("link_reset")) test_link_reset();
+    if (selected("drain_abandon")) begin
+      test_drain_abandon(3, 0);
+      test_drain_abandon(0, 1);
+    end
+    if (selected("drain_owed_window")) begin
+      test_drain_owed_window(1, 6);
+      test_drain_owed_window(1, 10);
+      test_drain_owed_window(2, 40);
+    end
+    if (selected("link_reset_abandon")) test_link_reset_abandon();
+    if (selected("short_down_hot_1")) test_short_down(1, 1, 1'b1);
+    if (selected("short_down_hot_2")) test_short_down(2, 2, 1'b1);
+    if (selected("short_down_link_1")) test_short_down(3, 1, 1'b0);
+    if (selected("short_down_link_2")) test_short_down(0, 2, 1'b0);
+    if (selected("down_link_down")) test_down_link_down(2);
+    if (selected("down_link_reset")) test_down_link_reset(1);
+    if (selected("down_in_link_drain")) test_down_in_link_drain(3);
+    if (selected("down_in_far_drain_0")) test_down_in_far_drain(0, 0);
+    if (selected("down_in_far_drain_1")) test_down_in_far_drain(0, 1);
+    if (selected("down_in_far_drain_20")) test_down_in_far_drain(2, 20);
+    if (selected("crossed_same_cycle")) test_crossed_order(1, 0);
+    if (selected("crossed_loaded")) test_crossed_order(3, 3);
+    if (selected("crossed_taken_first")) test_crossed_order(0, -1);
 
     $display("PASS lbn_host_state_tb");
     $finish;
