@@ -99,7 +99,7 @@ awaited. From the down until the host is UP again the egress is flushed,
 so completions and Completer Aborts of requests made by the old controller,
 which the tracker only forgets at ``local_down``, never reach the port. A
 down during a drain for a received HOST_DOWN sends HOST_DOWN ahead of
-DOWN_ACK. A down in the same cycle as the far host is declared lost sends no
+DOWN_ACK unless DOWN_ACK is already in the output register. A down in the same cycle as the far host is declared lost sends no
 HOST_DOWN, because the flagged DOWN_ACK of that drain ends the tunnel on the
 far die as well. While it waits, ``credit_mute`` makes the
 credit manager send the host's credit channels with the valid bit clear and
@@ -141,7 +141,8 @@ DOWN_ACK messages carry epoch 0, whatever the epochs were, so both dies end
 in epoch 0 in any order of the four events, also when a quiesce had
 re-initialized only one of them. Both dies are muted from their own HOST_DOWN until the
 re-initialization after the DOWN_ACK they receive, so no update of an earlier
-epoch is applied on either side. The Rumur model does not cover the crossed
+epoch is applied on either side. A ``reinit`` while the die's own HOST_DOWN
+is still owed or awaits its DOWN_ACK never ends the mute. The Rumur model does not cover the crossed
 exchange.
 
 When ``trk_expired_over`` rises for a host in UP or QUIESCE, the far host is
@@ -324,7 +325,11 @@ FAIL line.
        one taken by the packer in the cycle the far one arrives, 3 cycles
        after it (held in the output register) and 1 cycle before it, each die
        sending DOWN_ACK before the other's arrives, checked for epoch 0 on
-       both dies and traffic after the rejoin. Against
+       both dies and traffic after the rejoin. A one-cycle down at the end of
+       the drain for a far HOST_DOWN, from epoch 1, once with DOWN_ACK in the
+       output register (sent first, both dies back in epoch 1) and once with
+       another host's message holding the register (HOST_DOWN first, crossed,
+       epoch 0). Against
        copies of the RTL with each of the three fixes taken out, the bound
        checker ``a_flagged_ack_not_local`` fires, the crossed test fails on
        unequal epochs and the back-to-back quiesce does not finish.

@@ -678,7 +678,7 @@ module lbn_host_state
         mute_q <= 1'b1;
       end else if (rcv_lost_ack) begin
         mute_q <= 1'b1;
-      end else if (reinit_q && !down_wait_q && !ack_reinit_q) begin
+      end else if (reinit_q && !down_wait_q && !ack_reinit_q && !down_owed_q) begin
         mute_q <= 1'b0;
       end
     end

@@ -1514,6 +1514,67 @@ module lbn_host_state_tb;
     $display("%s: both dies in epoch 0, traffic flows", what);
   endtask
 
+  // Die 1's host goes down and die 0's host goes down for one cycle at the end of its drain,
+  // either once its DOWN_ACK is in the output register (sent first, exchange not crossed) or
+  // while another host's message holds the register (HOST_DOWN first, exchange crossed).
+  task automatic test_down_at_ack(input int host, input bit loaded);
+    string what;
+    int other = (host + 1) % NumHosts;
+    int n = 0;
+    what = loaded ? "down with DOWN_ACK loaded" : "down with DOWN_ACK waiting";
+    clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " setup"});
+    settle();
+
+    // start in epoch 1, so that two exchanges in a row and a crossed one end apart
+    if (hs_ctrl[0][host].epoch == 1'b0) quiesce_once(0, host, {what, " setup"});
+    settle();
+    clear_model();
+    if (hs_ctrl[0][host].epoch != 1'b1 || hs_ctrl[1][host].epoch != 1'b1)
+      fail($sformatf("%s: not in epoch 1", what));
+    @(negedge clk);
+    host_hot_reset[1][host] = 1'b1;
+    while (far_losts[0][host] == 0) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: no far_lost", what));
+    end
+    tx_mode[0] = TxHold;
+    if (!loaded) begin
+      host_hot_reset[0][other] = 1'b1;
+      while (!(pk_valid[0] && pk_msg[0].host == HostW'(other))) begin
+        @(negedge clk);
+        if (++n > STEP_LIMIT) fail($sformatf("%s: other host sends nothing", what));
+      end
+    end
+    while (!far_hot_reset[0][host]) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: drain does not end", what));
+    end
+    repeat (2) @(negedge clk);
+    if (loaded != (pk_valid[0] && pk_msg[0].host == HostW'(host) &&
+                   pk_msg[0].payload.msg_type == CTRL_DOWN_ACK))
+      fail($sformatf("%s: output register not as intended", what));
+    host_hot_reset[0][host] = 1'b1;
+    @(negedge clk);
+    host_hot_reset[0][host] = 1'b0;
+    @(negedge clk);
+    tx_mode[0] = TxRandom;
+    repeat (150) @(negedge clk);
+    host_hot_reset[1][host]  = 1'b0;
+    host_hot_reset[0][other] = 1'b0;
+    wait_all_up(host, {what, " rejoin"});
+    wait_all_up(other, {what, " rejoin"});
+    settle();
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 1 || local_downs[0][host] != 1 ||
+        sent_count[0][host][CTRL_DOWN_ACK] != 1 || sent_count[1][host][CTRL_DOWN_ACK] != 1)
+      fail($sformatf("%s: messages or local_down count", what));
+    check_epochs(what);
+    if (hs_ctrl[0][host].epoch != (loaded ? 1'b1 : 1'b0))
+      fail($sformatf("%s: ended in epoch %0d", what, hs_ctrl[0][host].epoch));
+    check_traffic(host, what);
+    $display("%s: both dies in epoch %0d", what, hs_ctrl[0][host].epoch);
+  endtask
+
   function automatic bit selected(input string name);
     return (only == "") || (only == name);
   endfunction
@@ -1575,6 +1636,8 @@ module lbn_host_state_tb;
     if (selected("crossed_same_cycle")) test_crossed_order(1, 0);
     if (selected("crossed_loaded")) test_crossed_order(3, 3);
     if (selected("crossed_taken_first")) test_crossed_order(0, -1);
+    if (selected("down_at_ack_loaded")) test_down_at_ack(2, 1'b1);
+    if (selected("down_at_ack_waiting")) test_down_at_ack(1, 1'b0);
 
     $display("PASS lbn_host_state_tb");
     $finish;
