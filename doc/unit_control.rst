@@ -86,22 +86,7 @@ Host down
 When the local host goes down (hot reset or link-down), the die stops the
 ingress, flushes both directions and sends HOST_DOWN. It then waits for
 DOWN_ACK, pulses ``local_down`` and ``reinit`` on its arrival, and sends
-HOST_UP again once its host is back.
-
-The down is an event, so a down of one or two cycles is handled like a long
-one. While the far die may take the host for up (HOST_UP sent or in the
-output register, and no HOST_DOWN or DOWN_ACK sent since), every cycle of
-local down records that HOST_DOWN is owed, in any state, and the record is
-kept until HOST_DOWN is sent, also when the host is back or the
-packer cannot take the message while the link is down. The host does not
-return to UP, and sends no HOST_UP, while HOST_DOWN is owed or DOWN_ACK is
-awaited. From the down until the host is UP again the egress is flushed,
-so completions and Completer Aborts of requests made by the old controller,
-which the tracker only forgets at ``local_down``, never reach the port. A
-down during a drain for a received HOST_DOWN sends HOST_DOWN ahead of
-DOWN_ACK unless DOWN_ACK is already in the output register. A down in the same cycle as the far host is declared lost sends no
-HOST_DOWN, because the flagged DOWN_ACK of that drain ends the tunnel on the
-far die as well. While it waits, ``credit_mute`` makes the
+HOST_UP again once its host is back. While it waits, ``credit_mute`` makes the
 credit manager send the host's credit channels with the valid bit clear and
 hold the host's far limits and consumed counts at 0, so no update crosses in
 either direction. This is needed because the far die may already hold the
@@ -109,6 +94,21 @@ epoch that this die had before the reset (a quiesce that finished on the far
 die only), and would otherwise apply this die's old limits after its own
 re-initialization. The mute ends only after the ``reinit`` pulse, when the
 credit manager has taken the new epoch and reset its advertisement.
+
+The down is an event, so a down of one or two cycles is handled like a long
+one. While the far die may take the host for up, every cycle of local down
+records that HOST_DOWN is owed, in any state, and the record is kept until
+HOST_DOWN is sent, also when the host is back or the packer cannot take the
+message while the link is down. The far die may take the host for up from the
+load of HOST_UP until this die sends HOST_DOWN or DOWN_ACK, receives a flagged
+DOWN_ACK or declares the far host lost, because the flagged DOWN_ACK of a
+declared loss ends the tunnel on the far die as well. The host does not return
+to UP, and sends no HOST_UP, while HOST_DOWN is owed or DOWN_ACK is awaited.
+From the down until the host is UP again the egress is flushed, so completions
+and Completer Aborts of requests made by the old controller, which the tracker
+only forgets at ``local_down``, never reach the port. A down during a drain for
+a received HOST_DOWN sends HOST_DOWN ahead of DOWN_ACK unless DOWN_ACK is
+already in the output register.
 
 The die that receives HOST_DOWN pulses ``far_lost``, stops and flushes the
 ingress of the host and enters DRAIN. It waits for its ingress, egress and sent
@@ -131,18 +131,18 @@ so the drain also waits for the aborts of requests that were still queued.
 Both hosts can go down at once. Each die then answers the other's HOST_DOWN
 while it waits for its own DOWN_ACK, and both see two re-initializations. The
 exchange is crossed when each die sends its HOST_DOWN before its DOWN_ACK for
-the other's, and both dies see this alike because messages keep their order.
-A die marks it when HOST_DOWN arrives in or after the cycle in which the
-packer takes its own and before its DOWN_ACK arrives, and when the packer
-takes its own HOST_DOWN after the far one arrived and before its DOWN_ACK
-for it is sent. A HOST_DOWN that is still in the output register when the
-far one arrives is therefore counted at its send. In a crossed exchange both
-DOWN_ACK messages carry epoch 0, whatever the epochs were, so both dies end
-in epoch 0 in any order of the four events, also when a quiesce had
-re-initialized only one of them. Both dies are muted from their own HOST_DOWN until the
-re-initialization after the DOWN_ACK they receive, so no update of an earlier
-epoch is applied on either side. A ``reinit`` while the die's own HOST_DOWN
-is still owed or awaits its DOWN_ACK never ends the mute. The Rumur model does not cover the crossed
+the other's, and both dies see this alike because messages keep their order. A
+die marks it when HOST_DOWN arrives in or after the cycle in which the packer
+takes its own and before its DOWN_ACK arrives, and when the packer takes its
+own HOST_DOWN after the far one arrived and before its DOWN_ACK for it is sent.
+A HOST_DOWN that is still in the output register when the far one arrives is
+therefore counted at its send. In a crossed exchange both DOWN_ACK messages
+carry epoch 0, whatever the epochs were, so both dies end in epoch 0 in any
+order of the four events, also when a quiesce had re-initialized only one of
+them. Both dies are muted from their own HOST_DOWN until the re-initialization
+after the DOWN_ACK they receive, so no update of an earlier epoch is applied on
+either side. A ``reinit`` while the die's own HOST_DOWN is still owed or awaits
+its DOWN_ACK never ends the mute. The Rumur model does not cover the crossed
 exchange.
 
 When ``trk_expired_over`` rises for a host in UP or QUIESCE, the far host is
