@@ -89,6 +89,8 @@ module lbn_tb_host
   bit tunnel_seen = 0;
   bit port_flushed = 0;
   bit hot_reset_q = 0;
+  bit link_up_q = 0;
+  bit far_draining = 0;
   bit egr_beat_held = 0;
   beat_t egr_beat_offered;
 
@@ -458,6 +460,14 @@ module lbn_tb_host
         begin
       tunnel_seen = 0;
       sb.far_lost(DIE, HOST);
+      far_draining = ctl.present_until_far_reset && !far_hot_reset;
+      if (!far_draining) begin
+        cpl_queue.delete();
+        cpl_due.delete();
+      end
+    end
+    if (far_draining && (far_hot_reset || far_link_up || !rst_n)) begin
+      far_draining = 0;
       cpl_queue.delete();
       cpl_due.delete();
     end
@@ -539,11 +549,13 @@ module lbn_tb_host
     ctl.egr_open = (egr_wait_data.size() > 0 && egr_wait_data[0].payload.size() > 0) ? 1 : 0;
 
     // the port still transfers in the cycle the controller enters hot reset
-    if (ctl.hot_reset && !hot_reset_q) begin
+    if ((ctl.hot_reset && !hot_reset_q) ||
+        (ctl.reset_on_link_down && !ctl.link_up && link_up_q && !ctl.hot_reset)) begin
       port_reset();
       sb.host_reset(DIE, HOST);
     end
     hot_reset_q = ctl.hot_reset;
+    link_up_q   = ctl.link_up;
 
     // egress credit release
     while (!ctl.hold_credits && releases.size() > 0 && releases[0].due <= cycle) begin
@@ -559,14 +571,23 @@ module lbn_tb_host
       release_data[c] -= data_step;
     end
 
+    if (ctl.cpls_in_order) begin
+      while (cpl_queue.size() > 0) begin
+        ctl.send_queue.push_back(cpl_queue.pop_front());
+        void'(cpl_due.pop_front());
+      end
+    end
+
     // commit completions ahead of requests
-    if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset) begin
+    if (ctl.ing_cred_valid && (far_link_up || far_draining) && !ctl.hot_reset) begin
       while (cpl_queue.size() > 0 && cpl_due[0] <= cycle && !ctl.hold_completions &&
              hdr_pending.size() < 4) begin
         if (!try_commit(cpl_queue[0])) break;
         void'(cpl_queue.pop_front());
         void'(cpl_due.pop_front());
       end
+    end
+    if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset) begin
       while (ctl.send_queue.size() > 0 && hdr_pending.size() < 4) begin
         if (!try_commit(ctl.send_queue[0])) break;
         void'(ctl.send_queue.pop_front());

@@ -237,6 +237,9 @@ package lbn_tb_pkg;
     // egress, the adapter ended it with discontinue
     bit cut = 0;
 
+    // ingress, fills the DWs of the last beat past the Length, which the adapter ignores
+    logic [DwW-1:0] tail_fill = '0;
+
     function new(input tlp_hdr_t hdr_value = '0);
       uid   = next_uid++;
       hdr   = hdr_value;
@@ -262,6 +265,7 @@ package lbn_tb_pkg;
       result.pause_beat = pause_beat;
       result.pause_cycles = pause_cycles;
       result.resume_cycle = resume_cycle;
+      result.tail_fill = tail_fill;
       return result;
     endfunction
 
@@ -270,6 +274,7 @@ package lbn_tb_pkg;
       for (int i = 0; i < BeatDw; i++) begin
         int dw = index * BeatDw + i;
         if (dw < payload.size()) value[i*DwW+:DwW] = payload[dw];
+        else if (tail_fill != '0) value[i*DwW+:DwW] = tail_fill ^ DwW'(i);
       end
       return value;
     endfunction
@@ -312,6 +317,15 @@ package lbn_tb_pkg;
     bit link_up = 0;
     bit hot_reset = 0;
     longint cycle = 0;
+
+    // a link-down alone also resets the controller's transaction state
+    bit reset_on_link_down = 0;
+    // completions already queued are still presented after host_far_link_up falls, until
+    // host_far_hot_reset rises
+    bit present_until_far_reset = 0;
+    // completions join the send queue behind the requests already in it, so none passes an
+    // earlier posted request
+    bit cpls_in_order = 0;
 
     // completions this completer pauses or abandons, applied to the next ones it builds
     int cpl_pause_count = 0;

@@ -1117,6 +1117,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_audit.svh"
 `include "lbn_top_tests_farnp.svh"
 `include "lbn_top_tests_align.svh"
+`include "lbn_top_tests_repair.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1166,6 +1167,7 @@ module lbn_top_tb;
         if (!test_found) fork run_audit_test(test_name, test_found); join
         if (!test_found) fork run_farnp_test(test_name, test_found); join
         if (!test_found) fork run_align_test(test_name, test_found); join
+        if (!test_found) fork run_repair_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
