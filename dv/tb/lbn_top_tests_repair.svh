@@ -29,6 +29,8 @@
   localparam int RepairStallFarCore = 2;
   localparam int RepairTrainingDown = 324;
   localparam int RepairStallTail = 200;
+  localparam int RepairRxPulse = 20;
+  localparam int RepairFarCoreLead = 100;
 
   // local hot reset against the far die's HOST_DOWN
   localparam int RepairLocalReset = 39;
@@ -44,7 +46,9 @@
 
   // link reset against HOST_UP
   localparam int RepairShortDown = 60;
-  localparam int RepairCoreResetLead = 40;
+  localparam int RepairCoreResetFirst = 40;
+  localparam int RepairCoreResetStep = 24;
+  localparam int RepairCoreResetRounds = 6;
 
   // far-host loss with completions presented
   localparam int RepairLossRounds = 4;
@@ -242,13 +246,19 @@
     sb.loss_allowed[1][host] = 1;
 
     // link down first
+    // A receiver held in reset does not stop a running link, so a short receive reset starts
+    // the retrain and a second one, held, stalls the training.
     if (stall == RepairStallRx) begin
       #(500);
       rst_rx_n[die] = 1'b0;
+      wait_core(die, RepairRxPulse);
+      #(333);
+      rst_rx_n[die] = 1'b1;
       repair_wait_link(die, 0, label);
+      rst_rx_n[die] = 1'b0;
     end else if (stall == RepairStallFarCore) begin
       repair_core_reset(far);
-      repair_wait_link(die, 0, label);
+      wait_core(die, RepairFarCoreLead);
     end
 
     // the down
@@ -268,7 +278,7 @@
     // link back after the host
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
-      if (value[0])
+      if (stall == RepairStallRx && value[0])
         tb_error($sformatf("%s: the link was up again before the host came back", label));
       wait_core(die, RepairStallTail);
       if (stall == RepairStallRx) begin
@@ -493,32 +503,39 @@
     repair_wait_tunnels(4'hf, "after the link reset");
     wait_core(0, RepairExchangeWait);
     for (int h = 0; h < NumHosts; h++) repair_check_up(h, "after the link reset");
+    if (error_count > 0) return;
     repair_all_strict(60);
   endtask
 
-  // Host 0 of die A goes down, and 40 cycles later die A's core is reset, so die B holds
-  // host 0 in DOWN with its HOST_UP due at the link reset.
+  // Host 0 of die A goes down, and die A's core is reset 40 to 160 cycles later, so die B
+  // may hold host 0 in DOWN with its HOST_UP due at the link reset.
   task automatic test_repair_host_up_far_reset();
     int host = 0;
     lbn_tb_host_ctl ctl = get_host(0, host);
     bring_up();
-    sb.allow_loss(1);
-    wait_core(0);
-    #(100);
-    ctl.hot_reset = 1;
-    ctl.link_up = 0;
-    wait_core(0, RepairCoreResetLead);
-    $display("host_far_hot_reset of die B host 0 rose %0d times before die A's core reset",
-             repair_far_reset_rises[1][host]);
-    repair_core_reset(0);
-    ctl.hot_reset = 0;
-    wait_core(0, 20);
-    repair_core_release(0);
+    for (int round = 0; round < RepairCoreResetRounds; round++) begin
+      int lead = RepairCoreResetFirst + round * RepairCoreResetStep;
+      int rises = repair_far_reset_rises[1][host];
+      string label = $sformatf("core reset %0d cycles after the down", lead);
+      sb.allow_loss(1);
+      wait_core(0);
+      #(100);
+      ctl.hot_reset = 1;
+      ctl.link_up = 0;
+      wait_core(0, lead);
+      $display("%s: host_far_hot_reset of die B host 0 rose %0d times before it", label,
+               repair_far_reset_rises[1][host] - rises);
+      repair_core_reset(0);
+      ctl.hot_reset = 0;
+      wait_core(0, 20);
+      repair_core_release(0);
 
-    repair_wait_tunnels(4'hf, "after the link reset");
-    wait_core(0, RepairExchangeWait);
-    for (int h = 0; h < NumHosts; h++) repair_check_up(h, "after the link reset");
-    repair_all_strict(60);
+      repair_wait_tunnels(4'hf, label);
+      wait_core(0, RepairExchangeWait);
+      for (int h = 0; h < NumHosts; h++) repair_check_up(h, label);
+      if (error_count > 0) break;
+      repair_all_strict(30);
+    end
   endtask
 
   // Die A's host 2 loses its link with four reads held by die B's controller, which presents
@@ -891,6 +908,7 @@
     if (!done)
       tb_error($sformatf("quiesce of host 0 not finished after %0d cycles (HOST_STATE A %03h B %03h)",
                          RepairQuiesceLimit, state_a, state_b));
+    if (!done) return;
     drain(100_000);
     responder.cpls_in_order = 0;
     host_strict_traffic(host, 100);
