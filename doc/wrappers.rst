@@ -365,10 +365,12 @@ flush is done. A flush seen inside a flit is kept until the boundary even when
 the flush falls first. A writer that is cut inside a flit by a flush must drop
 the rest of that flit.
 
-The Gray pointer that a side shows the other is not cleared by its reset,
-because an asynchronous clear would reach the other side as a multi-bit jump
-at any time. After its own reset a side clears it once it has seen the other
-side's busy flag high, which is then flushing. The busy flag of the write
+The Gray pointer that a side shows the other is not cleared by its reset and
+is held through it, because a clear then would reach the other side as a
+multi-bit jump, possibly an edge before that side's flush. After its own reset
+a side clears it once it has seen the other side's busy flag high, which is
+then flushing. The flush for a reset of the other side clears it only while
+this side is open. The busy flag of the write
 side is its flush, and that of the read side is its kept flush request, each
 registered. A side opens after its own reset only when it has seen the other
 side's busy flag high and then low for 3 edges in a row. By then the other

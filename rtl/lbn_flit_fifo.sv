@@ -229,8 +229,10 @@ module lbn_flit_fifo #(
     end
   end
 
+  // A side in its own reset holds the pointer it shows, because a jump to zero
+  // taken then can reach the other side an edge before that side's flush.
   always_ff @(posedge wr_clk) begin
-    if (wr_flush || (wr_busy_seen_q && !wr_open_q)) begin
+    if ((wr_flush && wr_open_q) || (wr_busy_seen_q && !wr_open_q)) begin
       wr_gray_q <= '0;
     end else if (wr_take && wr_last) begin
       wr_gray_q <= bin_to_gray(wr_flit_q + 1'b1);
@@ -316,7 +318,7 @@ module lbn_flit_fifo #(
   end
 
   always_ff @(posedge rd_clk) begin
-    if (rd_flush_now || (rd_busy_seen_q && !rd_open_q)) begin
+    if ((rd_flush_now && rd_open_q) || (rd_busy_seen_q && !rd_open_q)) begin
       rd_gray_q <= '0;
     end else if (rd_take && rd_last) begin
       rd_gray_q <= bin_to_gray(rd_flit_q + 1'b1);

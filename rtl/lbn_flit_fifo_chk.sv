@@ -22,7 +22,11 @@ module lbn_flit_fifo_chk #(
     input logic                     wr_flush,
     input logic                     wr_open_q,
     input logic                     rd_flush,
-    input logic                     rd_open_q
+    input logic                     rd_open_q,
+    input logic [  $clog2(FLITS):0] wr_gray_q,
+    input logic                     wr_busy_seen_q,
+    input logic [  $clog2(FLITS):0] rd_gray_q,
+    input logic                     rd_busy_seen_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -120,6 +124,12 @@ module lbn_flit_fifo_chk #(
   a_wr_closed_in_flush :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n)
       wr_flush || !wr_open_q |-> !wr_ready && !wr_flit_space);
+  // the pointer a side shows is held through its own reset until the busy handshake
+  a_wr_pointer_held :
+  assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q)
+      !wr_rst_n || (!wr_open_q && !wr_busy_seen_q) |=> $stable(
+      wr_gray_q
+  ));
   a_wr_open_stays :
   assert property (@(posedge wr_clk) disable iff (!wr_clk_armed_q || !wr_rst_n) wr_open_q |=> wr_open_q);
 
@@ -133,6 +143,11 @@ module lbn_flit_fifo_chk #(
       rd_valid |-> rd_flits_q < wr_flits_q);
   a_rd_closed :
   assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n) !rd_open_q |-> !rd_valid);
+  a_rd_pointer_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q)
+      !rd_rst_n || (!rd_open_q && !rd_busy_seen_q) |=> $stable(
+      rd_gray_q
+  ));
   a_rd_open_stays :
   assert property (@(posedge rd_clk) disable iff (!rd_clk_armed_q || !rd_rst_n) rd_open_q |=> rd_open_q);
   a_rd_avail :
