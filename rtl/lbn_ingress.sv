@@ -88,6 +88,7 @@ module lbn_ingress
   localparam int NpInitMax = 32;
   localparam int PromiseMax = 255;
   localparam int MaxCreditInc = (1 << PortCredIncW) - 1;
+  localparam int PortDws = PortDataW / 32;
 
   typedef struct packed {
     tlp_hdr_t               hdr;
@@ -306,6 +307,7 @@ module lbn_ingress
   trk_alloc_t                                        alloc_q;
   ing_event_t                                        event_q;
   tlp_hdr_t                                          log_hdr_q;
+  logic         [  PortDataW-1:0]                    beat_mask;
   logic                                              ur_push;
   logic                                              ur_push_ready;
   logic                                              ur_room;
@@ -749,6 +751,18 @@ module lbn_ingress
     end
   end
 
+  // data words past the Length of the last beat
+  always_comb begin
+    beat_mask = '1;
+    if (length_end && (tlp_q.length_dw[2:0] != '0)) begin
+      for (int w = 0; w < PortDws; w++) begin
+        if (3'(w) >= tlp_q.length_dw[2:0]) begin
+          beat_mask[32*w+:32] = '0;
+        end
+      end
+    end
+  end
+
   // store writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -788,7 +802,7 @@ module lbn_ingress
     if (data_fire) begin
       st_data_class_q <= tlp_q.tlp_class;
       st_data_count_q <= (slots_left_q >= DataSlotsW'(PortSlots)) ? 3'(PortSlots) : 3'd1;
-      st_data_q       <= host_ing_data;
+      st_data_q       <= host_ing_data & beat_mask;
     end
     if (hdr_load) begin
       st_hdr_q <= '{

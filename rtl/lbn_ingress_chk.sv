@@ -114,6 +114,11 @@ module lbn_ingress_chk
   a_data_upper_zero :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_data_valid |-> ing_st_data[BeatW-1:PortDataW] == '0);
+  // a beat of one slot ends the length, so its second slot is zero
+  a_data_past_length :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      ing_st_data_valid && (ing_st_data_count == 3'd1)
+      |-> ing_st_data[PortDataW-1:PortDataW/2] == '0);
   a_open_with_data :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_st_hdr_open |-> ing_st_hdr_valid && ing_st_data_valid
