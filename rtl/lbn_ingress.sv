@@ -306,6 +306,7 @@ module lbn_ingress
   logic                                              alloc_valid_q;
   trk_alloc_t                                        alloc_q;
   ing_event_t                                        event_q;
+  ing_event_t                                        event_next;
   tlp_hdr_t                                          log_hdr_q;
   logic         [  PortDataW-1:0]                    beat_mask;
   logic                                              ur_push;
@@ -751,6 +752,17 @@ module lbn_ingress
     end
   end
 
+  // events, logged with the header as the port carried it
+  always_comb begin
+    event_next = '0;
+    event_next.unsupported = !flush && finish && !discontinued && tlp_q.unsupported;
+    event_next.malformed = !flush && ((finish && !discontinued && !tlp_q.unsupported
+        && (tlp_q.malformed || count_bad)) || open_malformed);
+    event_next.firewall = !flush && finish && !discontinued && !tlp_q.unsupported
+        && !tlp_q.malformed && !count_bad && fw_reject;
+    event_next.poisoned = !flush && ((finish && !drop) || open_good_end) && tlp_q.poisoned;
+  end
+
   // data words past the Length of the last beat
   always_comb begin
     beat_mask = '1;
@@ -775,6 +787,7 @@ module lbn_ingress
       st_abort_q       <= 1'b0;
       alloc_valid_q    <= 1'b0;
       event_q          <= '0;
+      log_hdr_q        <= '0;
       drop_credit_q    <= 1'b0;
       np_disc_q        <= 1'b0;
     end else begin
@@ -787,14 +800,12 @@ module lbn_ingress
       discard_credit_q <= st_ing_discarded;
       st_abort_q <= flush || (finish && drop);
       alloc_valid_q <= !flush && finish && !drop && (tlp_q.tlp_class == CLASS_NP);
-      event_q.unsupported <= !flush && finish && !discontinued && tlp_q.unsupported;
-      event_q.malformed <= !flush && ((finish && !discontinued && !tlp_q.unsupported
-          && (tlp_q.malformed || count_bad)) || open_malformed);
-      event_q.firewall <= !flush && finish && !discontinued && !tlp_q.unsupported
-          && !tlp_q.malformed && !count_bad && fw_reject;
-      event_q.poisoned <= !flush && ((finish && !drop) || open_good_end) && tlp_q.poisoned;
+      event_q <= event_next;
       drop_credit_q <= !flush && finish && drop;
       np_disc_q <= !flush && finish && discontinued && (tlp_q.tlp_class == CLASS_NP);
+      if (event_next != '0) begin
+        log_hdr_q <= tlp_q.hdr;
+      end
     end
   end
 
@@ -837,9 +848,6 @@ module lbn_ingress
       };
       drop_class_q <= tlp_q.tlp_class;
       drop_slots_q <= tlp_q.with_data ? tlp_q.credit_slots : '0;
-    end
-    if ((finish && drop) || open_malformed) begin
-      log_hdr_q <= tlp_q.hdr;
     end
   end
 
