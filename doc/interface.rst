@@ -558,9 +558,9 @@ When the far host is lost (its hot reset, link-down, or a link reset), every
 outstanding request toward it is answered with exactly one Completer Abort,
 including an NP that was taken at the host port and had neither a tracker entry
 nor a UR completion yet, unless that NP was discontinued.
-Every NP taken before the loss therefore gets exactly one completion, real or
-synthesized, and under the port condition above no completion that ends a
-request is offered after its timeout plus one scan period.
+Every NP therefore gets exactly one completion, real or synthesized, and under
+the port condition above no completion that ends a request is offered after its
+timeout plus one scan period.
 
 An NP with data whose last beat had not been taken at the loss is answered
 one cycle after that beat is taken. If the beat has not been taken when the
@@ -580,19 +580,6 @@ abort has entered the egress. A controller that takes no completion for
 DRAIN_TIME cycles after the timer loses the abort to the egress flush, as it
 loses every other completion held for it then. A last beat taken in the cycle
 after the timer ends, or earlier, is answered at that beat as before.
-
-No TLP of a lost tunnel crosses the link in the next one. From the loss until
-``host_far_link_up`` rises again, the ingress port takes every TLP that the
-controller presents, with its data beats, and drops it, also while the local
-host goes down and after it comes back. A header presented in that time and
-still presented when ``host_far_link_up`` rises is dropped when it is taken.
-Such a TLP is neither checked, counted nor logged, takes no tracker entry, gets
-no completion, and its credits are returned as for a TLP that leaves the store.
-A header taken in the cycle of the loss is cut off as described above. Every
-drain for a far host loss, on the die that declares the loss and after a link
-reset as well, ends with ``host_far_hot_reset`` raised, and it falls in the
-cycle in which ``host_far_link_up`` rises, so every request dropped this way
-belongs to a function that is reset before the host is up again.
 
 A request that timed out after it was sent is quarantined. Its tag stays out of
 use until its late completions have all arrived, so that a late completion

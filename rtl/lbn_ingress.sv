@@ -267,13 +267,6 @@ module lbn_ingress
   logic                                              decode_valid_next;
   logic                                              flush;
 
-  // headers presented during a far host loss
-  logic                                              loss_window_q;
-  logic                                              stale_hdr_q;
-  logic                                              stale_hdr_next;
-  logic                                              stale_fire;
-  logic                                              stale_fire_q;
-
   // cut-through of P and Cpl with more than one beat
   logic                                              committed_q;
   logic                                              nulled_q;
@@ -349,7 +342,7 @@ module lbn_ingress
   logic                                              abort_tail_decode_q;
   logic                                              abort_push;
   logic                                              abort_from_decode;
-  logic         [            2:0]                    promise_back;
+  logic         [            1:0]                    promise_back;
 
   // nps abandoned at the drain timer
   logic                                              abandon_write;
@@ -462,31 +455,10 @@ module lbn_ingress
   assign host_ing_hdr_ready = hdr_ready_q;
   assign host_ing_data_ready = data_ready_q;
 
-  // Headers presented from a far-lost pulse until the host is up again are taken and dropped
-  // whole, also after the host is up, so that no TLP of the lost tunnel crosses in the next one.
-  // A local down does not end the window, because the drain still ends with the far hot reset.
-  // The header taken in the pulse cycle is cut off by the flush instead. A stale header waits for
-  // the abort of an abandoned np, which is built from the decode register.
-  assign stale_hdr_next = host_link_up && host_ing_hdr_valid && !hdr_fire
-      && (hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept) || stale_hdr_q);
-  assign stale_fire = hdr_fire && stale_hdr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      loss_window_q <= 1'b0;
-      stale_hdr_q   <= 1'b0;
-      stale_fire_q  <= 1'b0;
-    end else begin
-      loss_window_q <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
-      stale_hdr_q   <= stale_hdr_next;
-      stale_fire_q  <= stale_fire;
-    end
-  end
-
   // decode stage
   assign decode_advance = decode_valid_q && !tail_drop
       && ((state_q == W_IDLE) || finish || open_done);
-  assign decode_valid_next = (hdr_fire && !stale_fire) || (decode_valid_q && !decode_advance);
+  assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,10 +572,10 @@ module lbn_ingress
     tlp_dw0_t fire_dw0;
     /* verilator lint_on UNUSEDSIGNAL */
     fire_dw0   = tlp_dw0_t'(host_ing_hdr[31:0]);
-    tails_next = tails_q - 2'(tail_end) + 2'(hdr_fire && fire_dw0.fmt[1] && (flush || stale_fire));
+    tails_next = tails_q - 2'(tail_end);
     if (flush) begin
       tails_next = tails_next + 2'((state_q == W_RECV) && !last_beat)
-          + 2'(decode_valid_q && decode_q.with_data);
+          + 2'((decode_valid_q && decode_q.with_data) || (hdr_fire && fire_dw0.fmt[1]));
     end
   end
 
@@ -704,7 +676,7 @@ module lbn_ingress
       abort_tail_decode_q <= 1'b0;
       tail_stale_q        <= 1'b0;
     end else begin
-      cut_decode_q <= flush && (decode_valid_q || (hdr_fire && !stale_fire));
+      cut_decode_q <= flush && (decode_valid_q || hdr_fire);
       if (flush && (state_q == W_RECV) && !last_beat) begin
         tail_write_q    <= 1'b1;
         tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
@@ -773,9 +745,8 @@ module lbn_ingress
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
-          && (tails_next == '0) && (cpl_fill <= 3'd2))
-          || (stale_hdr_next && !reload_hold_next && (tails_next == '0) && !late_abort_decode_q);
+      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
+          && (tails_next == '0) && (cpl_fill <= 3'd2);
       data_ready_q <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && (state_next == W_RECV))
           || (host_link_up && (tails_next != '0));
     end
@@ -999,12 +970,10 @@ module lbn_ingress
       logic rel_here;
       logic drop_here;
       logic discard_here;
-      logic stale_here;
       held = hs_ctrl.stop_req_credits && (ClassW'(c) != CLASS_CPL);
       rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
       drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
       discard_here = discard_credit_q && (discard_class_q == ClassW'(c));
-      stale_here = stale_fire_q && (decode_q.tlp_class == ClassW'(c));
 
       data_out[c] = (pend_data_q[c] > PendDataW'(MaxCreditInc)) ? PortCredIncW'(MaxCreditInc) :
           PortCredIncW'(pend_data_q[c]);
@@ -1013,14 +982,12 @@ module lbn_ingress
       end
       pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
           + (drop_here ? PendDataW'(drop_slots_q) : '0)
-          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c])
-          + lost_data[c] + (stale_here ? PendDataW'(decode_q.credit_slots) : '0);
+          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c]) + lost_data[c];
 
       // np header credits follow the promise rule instead
       hdr_out[c] = !held && (pend_hdr_q[c] != '0);
       pend_hdr_next[c] = pend_hdr_q[c] + (rel_here ? PendHdrW'(st_ing_rel_hdrs) : '0)
-          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c]
-          + PendHdrW'(stale_here);
+          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c];
       if (ClassW'(c) == CLASS_NP) begin
         hdr_out[c] = np_release;
         pend_hdr_next[c] = '0;
@@ -1121,9 +1088,8 @@ module lbn_ingress
   end
 
   // a dropped or cut-off np keeps its promise until its completion enters the egress or is
-  // discarded, a discontinued or stale one gives it back at once
-  assign promise_back = 3'(np_disc_q) + 3'(cut_write_disc) + 3'(tail_disc)
-      + 3'(stale_fire_q && (decode_q.tlp_class == CLASS_NP));
+  // discarded, a discontinued one gives it back at once
+  assign promise_back = 2'(np_disc_q) + 2'(cut_write_disc) + 2'(tail_disc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

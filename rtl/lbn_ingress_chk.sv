@@ -70,7 +70,7 @@ module lbn_ingress_chk
     input logic                                           abort_tail_q,
     input logic                                           ur_discard,
     input logic                                           ur_drop,
-    input logic       [           2:0]                    promise_back,
+    input logic       [           1:0]                    promise_back,
     input logic                                           late_push,
     input logic                                           late_write_q,
     input logic                                           late_decode_q,
@@ -79,13 +79,7 @@ module lbn_ingress_chk
     input logic                                           load_pending_q,
     input logic                                           reload_hold_q,
     input ring_cfg_t                                      applied_ring_q,
-    input logic                                           apply_next,
-
-    // far host loss
-    input logic                                           loss_window_q,
-    input logic                                           stale_hdr_q,
-    input logic                                           stale_fire,
-    input logic                                           decode_valid_q
+    input logic                                           apply_next
 );
 
   // first edge skipped, flops still hold their random start values
@@ -105,23 +99,13 @@ module lbn_ingress_chk
   // port
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
-  // a closed port takes only the tails of dropped TLPs and headers of a far host loss
+  // the tail of a TLP cut off by a flush is still taken
   a_ready_accept :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
       hs_ctrl.ing_accept
-  ) |-> (!host_ing_hdr_ready || stale_hdr_q) && (!host_ing_data_ready || $past(
-      tails_next != '0
+  ) |-> !host_ing_hdr_ready && (!host_ing_data_ready || $past(
+      tail_drop || hs_ctrl.ing_flush
   )));
-
-  // headers of a far host loss never reach the decode stage, and nothing is written while the
-  // loss lasts
-  a_stale_alone :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      stale_fire |-> !decode_valid_q && !late_abort_decode_q ##1 !decode_valid_q);
-  a_loss_no_write :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      loss_window_q && !hs_ctrl.ing_accept |-> !ing_st_hdr_valid && !ing_st_data_valid
-                                              && !ing_trk_alloc_valid && !ur_push);
 
   // store writes
   a_data_count :
