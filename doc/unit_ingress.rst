@@ -14,7 +14,8 @@ Ingress
 A header accepted on the header channel is decoded in the next cycle and then
 moves to the write stage, which owns the data channel until the TLP's last
 beat. Data beats are written to the store as they arrive, two slots per
-256-bit beat and one or two for the last beat. A P or Cpl whose header passes
+256-bit beat and one or two for the last beat, and the data words of the last
+beat past the Length are written as zero. A P or Cpl whose header passes
 its checks and whose first beat neither carries the last marker nor ends its
 Length is committed with that first beat (``ing_st_hdr_open``), so it enters
 its ring before its data is complete. The store allocates its whole Length at
@@ -67,7 +68,9 @@ unsupported, malformed and firewall is counted. A TLP that fails a check is
 counted and logged in the cycle it is dropped, which for an NP is the cycle its
 UR is queued. A TLP that a flush cuts off before that cycle is neither counted
 nor logged, and an NP cut off this way gets a Completer Abort instead of its
-UR, as described under the flush.
+UR, as described under the flush. From the cycle of every event pulse,
+poisoned included, ``ing_rg_log_hdr`` holds the header of that TLP as the port
+carried it (DW3 of a 3 DW header included), and it resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +470,8 @@ flushes with the link up (the far host loss and the link reset), an NP that
 was cut off before its allocation or its drop event must get a Completer
 Abort, a UR is accepted only for an NP whose drop event was seen, and the
 credit check waits for every such completion. Against the RTL without the
-aborts the first flush with the link up fails.
+aborts the first flush with the link up fails. Every store read also checks
+that the data words past the Length read zero.
 
 The ingress flush testbench (``dv/unit/lbn_ingress_flush_tb.sv``) drives one
 port without a store. A write of two beats is cut off by a flush of 8 cycles in
@@ -505,6 +509,12 @@ taken in the pulse cycle gets its abort, or nothing when discontinued, and
 counts no late beat. A FetchAdd whose controller went down in the flush is
 neither reported as owed nor answered. On the RTL with the abandon taken out
 the first of these cases fails.
+
+Three cases send a 3 DW write of 3 DW, a write of 11 DW and a FetchAdd whose
+last beat carries nonzero words past the Length, and the store must see them
+as zero. Three cases read the header log after reset (zero) and at the event
+of a poisoned write of one beat, of a poisoned write committed at its first
+beat and of a malformed read, where it must hold the whole header.
 
 .. list-table::
    :header-rows: 1

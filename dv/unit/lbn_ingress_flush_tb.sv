@@ -169,6 +169,9 @@ module lbn_ingress_flush_tb;
   int     abandon_left;
   int     late_beats;
   int     owed_cycles;
+  logic   [PortDataW-1:0] beat_data[$];
+  tlp_hdr_t event_hdr[$];
+  ing_event_t event_seen[$];
 
   // a memory write whose tag also marks every data word
   function automatic tlp_t mwr(input int length_dw, input logic [7:0] tag);
@@ -241,6 +244,15 @@ module lbn_ingress_flush_tb;
     t.np         = 1'b1;
     t.disc       = 1'b0;
     t.gap        = 0;
+    return t;
+  endfunction
+
+  // a write with EP set and a nonzero DW3, which a 3 DW header carries but does not use
+  function automatic tlp_t mwr_poisoned(input int length_dw, input logic [7:0] tag);
+    tlp_t t;
+    t             = mwr(length_dw, tag);
+    t.hdr[14]     = 1'b1;
+    t.hdr[127:96] = 32'h5a5a_0000 | 32'(tag);
     return t;
   endfunction
 
@@ -343,6 +355,11 @@ module lbn_ingress_flush_tb;
       end
       if (st_hdr_valid) stored_tag.push_back(st_hdr.hdr[47:40]);
       if (st_data_valid) beat_tag.push_back(st_data[31:24]);
+      if (st_data_valid) beat_data.push_back(st_data[PortDataW-1:0]);
+      if (event_pulse != '0) begin
+        event_hdr.push_back(log_hdr);
+        event_seen.push_back(event_pulse);
+      end
       if (event_pulse.malformed) malformed_seen++;
       if (late_beat) late_beats++;
       if (np_owed) owed_cycles++;
@@ -395,6 +412,79 @@ module lbn_ingress_flush_tb;
     end
   end
 
+  // reset the port and the controller model
+  task automatic restart(input bit hold_cpl, input bit local_down, input int abandon_at);
+    rst_n <= 1'b0;
+    hdr_q.delete();
+    beat_q.delete();
+    stored_tag.delete();
+    beat_tag.delete();
+    beat_data.delete();
+    event_hdr.delete();
+    event_seen.delete();
+    np_seen.delete();
+    beat_idx       = 0;
+    taken          = 0;
+    beats_taken    = 0;
+    flush_left     = 0;
+    armed          = 1'b0;
+    malformed_seen = 0;
+    data_hold      = 0;
+    strange_cpl    = 0;
+    down_flush     = local_down;
+    ur_ready       = !hold_cpl;
+    abandon_after  = abandon_at;
+    abandon_left   = 0;
+    late_beats     = 0;
+    owed_cycles    = 0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(negedge clk);
+    np_credits = int'(cred_hdr_init[CLASS_NP]);
+  endtask
+
+  // Data words past the Length of the last beat must reach the store as zero.
+  task automatic run_mask_case(input string name, input tlp_t t);
+    int length;
+    int dw;
+    restart(0, 0, 0);
+    hdr_q.push_back(t);
+    repeat (40) @(negedge clk);
+    length = (t.hdr[9:0] == '0) ? 1024 : int'(t.hdr[9:0]);
+    if (beat_data.size() != t.beats) fail($sformatf("%s: %0d beats stored, expected %0d", name,
+                                                    beat_data.size(), t.beats));
+    dw = 0;
+    foreach (beat_data[b]) begin
+      for (int j = 0; j < PortDataW / 32; j++) begin
+        logic [31:0] want;
+        want = (dw < length) ? {t.hdr[47:40], 8'(b), 16'h0} : 32'h0;
+        if (beat_data[b][32*j+:32] !== want) begin
+          fail($sformatf("%s: beat %0d DW %0d stored as %h, expected %h", name, b, j,
+                         beat_data[b][32*j+:32], want));
+        end
+        dw++;
+      end
+    end
+    $display("%s: nothing past the Length was stored", name);
+  endtask
+
+  // The header log reads zero after reset and holds the whole header, DW3 included, of every
+  // TLP that raises an ingress event.
+  task automatic run_log_case(input string name, input tlp_t t, input ing_event_t want);
+    restart(0, 0, 0);
+    if (log_hdr !== '0) fail($sformatf("%s: header log reads %h after reset", name, log_hdr));
+    hdr_q.push_back(t);
+    repeat (40) @(negedge clk);
+    if (event_seen.size() != 1 || event_seen[0] != want) begin
+      fail($sformatf("%s: %0d events, first %b, expected %b", name, event_seen.size(),
+                     event_seen.size() != 0 ? event_seen[0] : '0, want));
+    end
+    if (event_hdr[0] !== t.hdr) begin
+      fail($sformatf("%s: header log %h at the event, expected %h", name, event_hdr[0], t.hdr));
+    end
+    $display("%s: the header log holds the TLP", name);
+  endtask
+
   // Headers cut off by the flush are sent before it, the header of tag 8'hb0 after it. That one
   // must reach the store alone with its own beat. Every request among the cut headers must end
   // as listed: with a tracker entry, exactly one completer abort, its UR, or nothing.
@@ -415,30 +505,7 @@ module lbn_ingress_flush_tb;
                                   input bit local_down, input int abandon_at,
                                   input int want_late);
     int guard;
-    rst_n <= 1'b0;
-    hdr_q.delete();
-    beat_q.delete();
-    stored_tag.delete();
-    beat_tag.delete();
-    np_seen.delete();
-    beat_idx       = 0;
-    taken          = 0;
-    beats_taken    = 0;
-    flush_left     = 0;
-    armed          = 1'b0;
-    malformed_seen = 0;
-    data_hold      = 0;
-    strange_cpl    = 0;
-    down_flush     = local_down;
-    ur_ready       = !hold_cpl;
-    abandon_after  = abandon_at;
-    abandon_left   = 0;
-    late_beats     = 0;
-    owed_cycles    = 0;
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(negedge clk);
-    np_credits = int'(cred_hdr_init[CLASS_NP]);
+    restart(hold_cpl, local_down, abandon_at);
 
     // flush in the cycle that the last header is taken, while it is in the decode register,
     // after that many beats of the TLP in the write stage, or that many cycles after the last
@@ -633,6 +700,18 @@ module lbn_ingress_flush_tb;
                      '{fetch_add(8'hc2, 12, 1)}, AT_BEAT, 0, '{END_NONE}, 0, 0, -1, 0);
     run_abandon_case("FetchAdd past the local host down is not abandoned",
                      '{fetch_add(8'hc2, 40, 0)}, AT_BEAT, 0, '{END_NONE}, 0, 1, 6, 0);
+    // unused data words of the last beat
+    run_mask_case("3 DW write of 3 DW", mwr(3, 8'ha3));
+    run_mask_case("write of 11 DW", mwr(11, 8'ha4));
+    run_mask_case("FetchAdd of 2 DW", fetch_add(8'hc4, 0, 0));
+
+    // header log
+    run_log_case("poisoned 3 DW write of one beat", mwr_poisoned(4, 8'ha5),
+                 '{malformed: 1'b0, poisoned: 1'b1, firewall: 1'b0, unsupported: 1'b0});
+    run_log_case("poisoned write committed at its first beat", mwr_poisoned(24, 8'ha6),
+                 '{malformed: 1'b0, poisoned: 1'b1, firewall: 1'b0, unsupported: 1'b0});
+    run_log_case("malformed configuration read", bad_cfg_rd(8'hc6),
+                 '{malformed: 1'b1, poisoned: 1'b0, firewall: 1'b0, unsupported: 1'b0});
     $display("PASS lbn_ingress_flush_tb");
     $finish;
   end

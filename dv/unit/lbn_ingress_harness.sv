@@ -1404,6 +1404,10 @@ module lbn_ingress_harness
           if (dw < r.t.length && rd_data[128*k+32*i+:32] !== r.t.payload[dw]) begin
             fail($sformatf("payload dw %0d of %s", dw, r.t.kind.name()));
           end
+          if (dw >= r.t.length && rd_data[128*k+32*i+:32] !== '0) begin
+            fail($sformatf("dw %0d past the length of %s reads %h", dw, r.t.kind.name(),
+                           rd_data[128*k+32*i+:32]));
+          end
         end
       end
       data_checks++;
