@@ -605,6 +605,11 @@ data, or when it carries at least the remaining byte count.
      - Unchanged
      - ``stray_cpl``, header logged
 
+A late or stray event leaves its host together with the lookup response, and
+``trk_rg_log_hdr`` is the header of the response of that cycle. The register
+file therefore logs the header of the event it logs, in the cycle of the
+event.
+
 Timeout scan
 ~~~~~~~~~~~~
 
@@ -836,7 +841,8 @@ FAIL line.
        cycle must leave one abort that counts the completion's bytes and an
        end in that cycle must count. Free counts, events,
        expired bits and reservation totals are compared with the model at
-       quiet points.
+       quiet points. In the cycle of every late or stray event,
+       ``trk_rg_log_hdr`` must be the header of its completion.
    * - ``lbn_cpl_tracker_deadline_tb``
      - The tracker testbench with only its shared timestamp case. Host 0
        allocates one request per cycle for two passes, to the offset just

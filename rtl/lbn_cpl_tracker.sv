@@ -200,14 +200,9 @@ module lbn_cpl_tracker
     end
   end
 
-  // log of the last dropped completion
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_rg_log_hdr <= '0;
-    end else if (trk_dfr_rsp_valid && !trk_dfr_rsp_match) begin
-      trk_rg_log_hdr <= trk_dfr_rsp_hdr;
-    end
-  end
+  // The late and stray pulses leave the hosts with their lookup responses, so the register file
+  // takes the header from the response of the same cycle and keeps it.
+  assign trk_rg_log_hdr = trk_dfr_rsp_hdr;
 
   // reservation release, hosts take turns and each accumulates meanwhile
   always_ff @(posedge clk or negedge rst_n) begin

@@ -167,6 +167,7 @@ module lbn_cpl_tracker_tb #(
   int race_ca[NumHosts];
   longint cycle = 0;
   int checks = 0;
+  int log_checks = 0;
   bit lost_mode[NumHosts];
   longint lost_from = 0;
 
@@ -175,6 +176,7 @@ module lbn_cpl_tracker_tb #(
     bit       race;
     bit       match;
     tlp_hdr_t hdr;
+    tlp_hdr_t req;
     int       host;
     int       idx;
   } rsp_exp_t;
@@ -475,6 +477,7 @@ module lbn_cpl_tracker_tb #(
     e.race = race;
     e.match = 1'b0;
     e.hdr = hdr;
+    e.req = hdr;
     e.host = h;
     e.idx = in_range ? i : -1;
     // the end of the open completion in the same beat goes first
@@ -611,6 +614,13 @@ module lbn_cpl_tracker_tb #(
                  (e.idx >= 0) ? m_decided[e.host][e.idx] : -1
                  ));
           if (trk_dfr_rsp_hdr !== e.hdr) fail("response header differs");
+        end
+        // the register file takes the header in the cycle of the event
+        if (trk_rg_event[e.host].late_cpl || trk_rg_event[e.host].stray_cpl) begin
+          if (trk_rg_log_hdr !== e.req)
+            fail($sformatf(
+                 "logged header %h, the late or stray completion was %h", trk_rg_log_hdr, e.req));
+          log_checks++;
         end
         checks++;
       end else if (trk_dfr_rsp_valid) begin
@@ -2096,8 +2106,9 @@ module lbn_cpl_tracker_tb #(
     // after the drain, so that no timeout of another host falls into its checkpoints
     lost_open_tests();
 
-    $display("checks %0d, completer aborts %0d %0d %0d %0d", checks, ca_seen[0], ca_seen[1],
-             ca_seen[2], ca_seen[3]);
+    if (log_checks == 0) fail("no late or stray completion logged");
+    $display("checks %0d, log checks %0d, completer aborts %0d %0d %0d %0d", checks, log_checks,
+             ca_seen[0], ca_seen[1], ca_seen[2], ca_seen[3]);
   endtask
 
   initial begin
