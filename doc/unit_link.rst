@@ -136,8 +136,12 @@ flit was clear. The last bit is cleared while ``tc_link_up`` is low and by
 ``link_reset``, so a far die that holds the bit over several flits asks for one
 retrain each time the link is up. ``ack_due`` pulses each time
 ``cfg_ack_coalesce`` more flits have been accepted. ``cfg_crc_retrain_limit``
-consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The
-``replay`` bit of ``lrx_rg_event`` is always zero.
+consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). A good
+DATA or NOP flit whose NAK bit is set and whose ``nak_id`` differs from the last
+one taken pulses the ``replay`` bit of ``lrx_rg_event``, which RX_REPLAY_COUNT
+counts, so each NAK event of the far die counts once however many flits carry
+it. The last identifier is cleared by reset and by ``link_reset``, where the
+far die restarts its identifiers.
 
 Timers and limits
 -----------------
@@ -180,7 +184,9 @@ each way. It can corrupt (CRC bad), drop, block or delay flits per direction
 and inject forged NOP flits with a good CRC. Every flit leaving a die is checked
 against zlib's ``crc32`` over DPI and its slot 0 is checked. Every delivered flit
 must be the next one sent, and at the end of each phase every sent flit must be
-delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
+delivered and acknowledged. In every cycle the ``replay`` event of each link
+RX must match a model that reads slot 0 of every good flit at the RX FIFO
+output. The checkers ``lbn_link_tx_chk``,
 ``lbn_link_rx_chk`` and ``lbn_replay_buf_chk`` are bound. Run it with
 ``make test``. The phases and the scenarios each must reach are:
 
@@ -200,7 +206,8 @@ delivered and acknowledged. The checkers ``lbn_link_tx_chk``,
    * - 1 % corrupted and 0.2 % dropped flits
      - CRC error count equals corrupted flits, NAK during a replay, duplicates
    * - one dropped flit
-     - one sequence error and exactly one NAK replay, no timer replay
+     - one sequence error and exactly one NAK replay, no timer replay, one
+       far NAK event at the sender
    * - far flits blocked for 3,000 cycles
      - window full at 64, timer replay, ACK releasing flits ahead of a replay
    * - lost NAK

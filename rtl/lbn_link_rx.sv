@@ -198,7 +198,23 @@ module lbn_link_rx
     end
   end
 
-  // event pulses, replay is counted by the link tx
+  // far nak events, each counted at the first good flit that carries its identifier
+  logic              far_nak_new;
+  logic [NakIdW-1:0] far_nak_seen_q;
+
+  assign far_nak_new = flit_good && header.nak && (header.nak_id != far_nak_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_nak_seen_q <= '0;
+    end else if (link_reset) begin
+      far_nak_seen_q <= '0;
+    end else if (far_nak_new) begin
+      far_nak_seen_q <= header.nak_id;
+    end
+  end
+
+  // event pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
@@ -206,7 +222,7 @@ module lbn_link_rx
       event_q.crc_error <= flit_bad && !link_reset;
       event_q.seq_error <= flit_gap && !link_reset;
       event_q.nak_sent  <= nak_raise && !link_reset;
-      event_q.replay    <= 1'b0;
+      event_q.replay    <= far_nak_new && !link_reset;
       event_q.duplicate <= flit_duplicate && !link_reset;
     end
   end

@@ -72,6 +72,9 @@ module lbn_link_rx_chk
       lrx_dfr_valid && (lrx_dfr_beat_idx == '0) |-> lrx_ltx.local_ack_seq == delivered_header.seq);
   a_nak_due_sets_nak :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_ltx.nak_due |-> lrx_ltx.local_nak);
+  a_replay_with_nak :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_rg_event.replay |->
+      lrx_ltx.nak_valid);
   a_far_retrain_while_up :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) lrx_tc_far_retrain |-> $past(
       tc_link_up

@@ -590,6 +590,38 @@ module lbn_link_tx_tb;
     end
   end
 
+  // NAK events received: a good DATA or NOP flit with the NAK bit and an identifier other than
+  // the last one taken, counted by the link rx one cycle after beat 0
+  logic [NakIdW-1:0] far_nak_last[Sides];
+  bit rx_replay_due[Sides];
+  longint rx_replays[Sides];
+  longint rx_replay_checks;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < Sides; r++) begin
+      automatic flit_hdr_t header = flit_hdr_t'(lrx_beat[r][SlotW-1:0]);
+      automatic bit fresh;
+      if (core_rst_n[r]) begin
+        if (link_events[r].replay !== rx_replay_due[r]) begin
+          fail($sformatf("side %0d replay event %b, a new far NAK expected %b", r,
+                         link_events[r].replay, rx_replay_due[r]));
+        end
+        if (rx_replay_due[r]) rx_replays[r]++;
+        rx_replay_checks++;
+      end
+      fresh = lrx_valid[r] && (lrx_idx[r] == '0) && lrx_crc_ok[r] &&
+          (header.kind == FLIT_DATA || header.kind == FLIT_NOP) && header.nak &&
+          (header.nak_id != far_nak_last[r]);
+      if (!core_rst_n[r] || link_reset[r]) begin
+        far_nak_last[r]  = '0;
+        rx_replay_due[r] = 1'b0;
+      end else begin
+        rx_replay_due[r] = fresh;
+        if (fresh) far_nak_last[r] = header.nak_id;
+      end
+    end
+  end
+
   // packer handshake to the first write of beat 0, for first transmissions only
   for (genvar s = 0; s < Sides; s++) begin : g_latency
     flit_hdr_t written_header;
@@ -868,6 +900,7 @@ module lbn_link_tx_tb;
     longint dropped_before;
     longint seq_errors_before;
     longint nak_replays_before;
+    longint rx_replays_before;
     longint timer_replays_before;
     logic [1:0] cut_beat;
     longint nop_before;
@@ -893,6 +926,7 @@ module lbn_link_tx_tb;
     extra_delay = '{default: 0};
     credit_serial = '{default: 0};
     credit_seen = '{default: -1};
+    rx_replays = '{default: 0};
     // resets fall before the first clock edge so every asynchronous reset takes
     core_rst_n = '1;
     tx_fifo_rst_n = '1;
@@ -984,6 +1018,8 @@ module lbn_link_tx_tb;
       end
     end
     expect_nonzero("nak during a replay", cov_nak_mid_replay);
+    expect_nonzero("far NAK received", rx_replays[0]);
+    expect_nonzero("far NAK received", rx_replays[1]);
     expect_nonzero("duplicate dropped", cov_duplicate);
     if (crc_retrain_seen[0] + crc_retrain_seen[1] != 0) begin
       fail("retrain requested at a 1% error rate");
@@ -997,6 +1033,7 @@ module lbn_link_tx_tb;
     seq_errors_before = seq_errors[1];
     nak_replays_before = nak_replays[0];
     timer_replays_before = timer_replays[0];
+    rx_replays_before = rx_replays[0];
     drop_ppm[0] = PpmScale;
     while (dropped[0] == dropped_before) wait_cycles(1);
     drop_ppm[0] = 0;
@@ -1004,6 +1041,10 @@ module lbn_link_tx_tb;
     if (seq_errors[1] == seq_errors_before) fail("lost flit raised no sequence error");
     if (nak_replays[0] != nak_replays_before + 1 || timer_replays[0] != timer_replays_before) begin
       fail("lost flit not recovered by exactly one nak replay");
+    end
+    if (rx_replays[0] != rx_replays_before + 1) begin
+      fail($sformatf("lost flit: %0d far NAK events received, expected 1",
+                     rx_replays[0] - rx_replays_before));
     end
 
     // lost acks: the reverse direction goes silent, the window fills, the timer replays
@@ -1223,6 +1264,8 @@ module lbn_link_tx_tb;
     $display("  replays %0d / %0d, nak mid-replay %0d, timer %0d, retrain %0d, ack skip %0d",
              replays[0], replays[1], cov_nak_mid_replay, cov_timer_replay, cov_retrain_replay,
              cov_ack_skip);
+    $display("  far NAK events received %0d / %0d, %0d cycles checked", rx_replays[0],
+             rx_replays[1], rx_replay_checks);
     $display("  window full cycles %0d, wrap with full buffer %0d, output aborts %0d, nak idle %0d",
              cov_window_full, cov_wrap_full, cov_output_abort, cov_nak_idle);
     $display("PASS lbn_link_tx_tb");
