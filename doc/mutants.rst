@@ -290,6 +290,6 @@ now kill them, are kept below.
      - ``lbn_egress.sv`` 72
      - a local completion gets a different IDO hash from the deframer's P
        entries, so it can pass a posted write of the same ID
-     - ``lbn_rx_tb``: hold a posted write with requester ID ``0x1100`` at the
-       egress, then raise a local UR completion with IDO set and completer
-       ID ``0x1100``. It must leave after the write.
+     - none. Local completions are not ordered behind posted TLPs, so
+       the IDO hash of a local entry reaches no output of the egress, and
+       ``dv/mutants/run.sh 30`` reports the row as surviving.

@@ -174,11 +174,14 @@ commit and is committed from it in the next cycle without one.
 The dispatcher picks one head per cycle, round robin over the classes whose
 head is valid, eligible by the store's ordering rule and covered by the
 controller's credits (one header, and data credits equal to the data slots).
-The pick takes the ordering rule from flops. A P head is always eligible. An
-NP or Cpl head is eligible when the store holds no P TLP, counted in a
-register from the commits and P pops of the cycle before, or when the same head
-was eligible by the store's rule in the cycle before and was not popped. A P
-TLP committed after a head is younger than it, so the registered rule never
+The pick takes the ordering rule from flops. A P head is always eligible, and
+so is a local completion, because the ordering rules bind only TLPs that
+crossed the link. A local completion keeps its place among the completions of
+the Cpl ring, so a link completion ahead of it that waits for a P TLP still
+holds it. Every other NP or Cpl head is eligible when the store holds no P
+TLP, counted in a register from the commits and P pops of the cycle before, or
+when the same head was eligible by the store's rule in the cycle before and
+was not popped. A P TLP committed after a head is younger than it, so the registered rule never
 lets a head pass a P TLP that the store's rule holds it behind. A head that
 becomes eligible only through a P pop, or that arrives while P TLPs are held,
 goes one cycle later than the store's rule would allow. On an idle link no P
@@ -943,6 +946,14 @@ FAIL line.
        egress, or cleared by the re-initialization when that comes before
        the port is back. None may reach the port, and no TLP may return its
        credits twice. When the port is back first, every credit must return.
+       Host 1's controller starts with two P header credits and returns
+       none for 3,000 cycles while four 32-byte writes arrive, so two of them
+       wait in the store. A Completer Abort and then a UR with IDO set, whose
+       completer ID is the writes' requester ID, must each reach the port
+       within 40 cycles of being taken, ahead of the held writes, which then
+       arrive in order. Against a copy of the RTL that applies the store's
+       posted ordering to local completions, the abort waits for the P
+       credits.
        The far host of host 1 is lost 0 to 3 cycles
        after the beat that ends an open completion is in stage 1. The completion
        must be cut with one abort when the loss falls in that cycle, and must
@@ -963,6 +974,15 @@ built. The bucket order has removed the other miss. With 255 timeouts of one
 host sharing a timestamp and the abort port held for 64 cycles in their pass,
 29 aborts left late, by up to 29 cycles, in decision order. In bucket order
 none is late, and the least spare is 97 cycles (``lbn_cpl_tracker_deadline_tb``).
+
+A local completion keeps its place among the completions of its host in
+the Cpl ring. A link completion that waits for a P TLP under the ordering
+rules, because the controller gives no P credits, therefore holds the local
+completions written after it, and the completion deadline is missed for them
+as for that completion. The same holds when the completion ahead is an earlier
+completion of the timed-out request itself. Passing such a completion needs a
+queue of its own for local completions, ordered against the link completions
+of the same requester ID and tag, which is not built.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

@@ -481,7 +481,7 @@ module lbn_egress
   // The pick takes the ordering rule from flops. A head is eligible when the store holds no
   // posted TLP, or when the same head was eligible in the cycle before, because a posted TLP
   // that arrives behind it cannot make it wait. Other heads go a cycle later than the store
-  // rule allows.
+  // rule allows. A local completion never crossed the link, so no posted TLP holds it.
   localparam int PostedW = RingHdrW + 1;
 
   logic [PostedW-1:0] posted_held_q;
@@ -511,14 +511,19 @@ module lbn_egress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      pick_eligible[c] = head_valid[c]
-          && ((ClassW'(c) == CLASS_P) || ordered_q[c] || posted_none_q);
+      local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
     end
   end
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
+      pick_eligible[c] = head_valid[c]
+          && ((ClassW'(c) == CLASS_P) || ordered_q[c] || posted_none_q || local_head[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
       own_cpl_read[c] = (rd_class_q == CLASS_CPL) && (cpl_key(head[c].hdr[95:0]) == rd_key_q);
       candidate[c] = pick_eligible[c] && hdr_free
           && (!reader_busy || (local_head[c] && local_pass && !own_cpl_read[c]))

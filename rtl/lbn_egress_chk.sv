@@ -266,7 +266,8 @@ module lbn_egress_chk
       local_q
   ));
 
-  // the pick never passes a posted TLP that the store's ordering rule still waits for
+  // the pick never lets a link TLP pass a posted TLP that the store's ordering rule still waits
+  // for, and only a local completion without data is exempt
   logic [NumClasses-1:0] eligible_kept_q;
 
   always_ff @(posedge clk) begin
@@ -275,7 +276,8 @@ module lbn_egress_chk
 
   a_pick_ordered :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      pick |-> head_eligible[pick_class] || eligible_kept_q[pick_class]);
+      pick |-> head_eligible[pick_class] || eligible_kept_q[pick_class]
+      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)));
 
   a_posted_none_head :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

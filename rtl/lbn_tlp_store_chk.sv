@@ -107,10 +107,11 @@ module lbn_tlp_store_chk
     end
   end
 
+  // a local completion of the egress is not ordered behind posted TLPs
   always_comb begin
     order_violation = 1'b0;
     for (int c = 1; c < NumClasses; c++) begin
-      if (rd_pop[c] && rd_head_valid[c] && (stamps[c].size() != 0)) begin
+      if (rd_pop[c] && rd_head_valid[c] && !rd_head[c].local_cpl && (stamps[c].size() != 0)) begin
         if ((stamps[c][0] > posted_popped)
             && !(RO_EN && (c == CLASS_CPL) && rd_head[c].ro)
             && !(IDO_EN && rd_head[c].ido && ido_passed[c])) begin

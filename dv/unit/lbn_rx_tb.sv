@@ -190,6 +190,7 @@ module lbn_rx_tb;
   int reset_beat = -1;
   longint reset_cycle = -1;
   bit port_hold = 1'b0;
+  bit credit_hold[NumHosts][NumClasses];
   bit quiet_after_reset = 1'b0;
   bit in_hand[NumHosts];
   int aborts = 0;
@@ -415,6 +416,7 @@ module lbn_rx_tb;
       p.tlp_class = (it.kind == IT_MGMT) ? ClassW'(it.cls) : '0;
       start_segment(-1, 0);
       put_slot({it.payload, p}, -1, 0, 1'b1);
+      prefix_beat = (slots.size() - 1) / BeatSlots;
     end
   endfunction
 
@@ -849,7 +851,7 @@ module lbn_rx_tb;
       // the controller takes data only behind a header it has accepted
       data_ready[h] = ($urandom_range(0, 4) != 0) && (in_flight[h].size() != 0);
       for (int c = 0; c < NumClasses; c++) begin
-        if (host_link_up[h] && $urandom_range(0, 7) == 0) begin
+        if (host_link_up[h] && !credit_hold[h][c] && $urandom_range(0, 7) == 0) begin
           if (return_hdr[h][c] > 0) begin
             hdr_inc[h][c] = 1'b1;
             return_hdr[h][c]--;
@@ -2125,72 +2127,115 @@ module lbn_rx_tb;
     hs_ctrl[1].up = 1'b1;
   endtask
 
-  // a local completion with IDO set must wait for a posted write whose requester ID is its
-  // completer ID; the non-posted request in front leaves the round robin pointing at Cpl
-  task automatic ido_local_phase();
-    item_t np;
-    item_t p;
+  // The controller of host 1 starts with two P header credits and returns none for 3,000
+  // cycles, while four 32-byte writes of requester 0x1100 arrive, so two of them wait in the
+  // store. A Completer Abort and then a UR with IDO set and completer ID 0x1100 must each reach
+  // the port within 40 cycles of being taken, ahead of the held writes.
+  task automatic held_posted_phase();
+    item_t writes[4];
+    tlp_hdr_t ca;
     tlp_hdr_t ur;
     tlp_dw0_t dw0;
-    int p_at;
-    int ur_at;
+    int cycles;
+    int waiting;
+    longint hold_start;
+    logic [NumClasses-1:0][PortCredHdrW-1:0] saved_hdr_init;
+    logic [NumClasses-1:0][PortCredDataW-1:0] saved_data_init;
+
+    // controller link of host 1 back with two P credits, Cpl and P data infinite
+    saved_hdr_init = host_egr_cred_hdr_init[1];
+    saved_data_init = host_egr_cred_data_init[1];
+    host_link_up[1] = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    host_egr_cred_hdr_init[1][CLASS_P] = 2;
+    host_egr_cred_data_init[1][CLASS_P] = 0;
+    host_egr_cred_hdr_init[1][CLASS_CPL] = 0;
+    host_egr_cred_data_init[1][CLASS_CPL] = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit_infinite_hdr[1][c] = (host_egr_cred_hdr_init[1][c] == 0);
+      credit_infinite_data[1][c] = (host_egr_cred_data_init[1][c] == 0);
+    end
+    credit_hold[1][CLASS_P] = 1'b1;
+    restart_port(1);
+    repeat (4) @(posedge clk);
+    #0.5;
+
     gen_items.delete();
     cur_slot = 0;
-    for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = 1'b1;
-    np.kind = IT_TLP;
-    np.host = 0;
-    np.cls = CLASS_NP;
-    np.hdr_4dw = 1'b0;
-    np.len_dw = 0;
-    np.hdr = random_hdr(CLASS_NP, 1'b0, 0);
-    np.out_hdr = np.hdr;
-    np.drop = 1'b0;
-    np.local_cpl = 1'b0;
-    np.data.delete();
-    emit_item(np);
-    np.beat = prefix_beat;
-    np.last_beat = (slots.size() - 1) / BeatSlots;
-    gen_items.push_back(np);
-    p = np;
-    p.cls = CLASS_P;
-    p.len_dw = 2;
-    p.hdr = random_hdr(CLASS_P, 1'b0, 2);
-    p.hdr[63:48] = 16'h1100;
-    p.out_hdr = p.hdr;
-    p.data.delete();
-    p.data.push_back($urandom);
-    p.data.push_back($urandom);
-    emit_item(p);
-    p.beat = prefix_beat;
-    p.last_beat = (slots.size() - 1) / BeatSlots;
-    gen_items.push_back(p);
-    pad_flit();
-    register_items();
-    for (int h = 0; h < NumHosts; h++) port_log[h].delete();
-    port_log_on = 1'b1;
-    port_hold = 1'b1;
+    foreach (writes[n]) begin
+      writes[n] = directed_item(CLASS_P, 8);
+      writes[n].hdr[63:48] = 16'h1100;
+      writes[n].out_hdr = writes[n].hdr;
+      emit_whole(writes[n]);
+      gen_items.push_back(writes[n]);
+      expected[1].push_back(writes[n]);
+      p_order[1].push_back(writes[n].seq);
+      exp_rel_count[1][CLASS_P]++;
+      exp_rel_slots[1][CLASS_P] += slots_of(writes[n].len_dw);
+    end
     send_stream();
+
+    cycles = 0;
+    while (expected[1].size() > 2 && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (expected[1].size() != 2) fail("held writes phase: the first two writes never left");
+    hold_start = cycle;
     repeat (20) @(posedge clk);
     #0.5;
+
+    ca = random_hdr(CLASS_CPL, 1'b0, 0);
+    offer_ca(1, ca);
+    cycles = 0;
+    while (cpl_local[1].size() != 0 && cycles < 40) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cpl_local[1].size() != 0)
+      fail("held writes phase: Completer Abort held behind writes without controller credit");
+    $display("held writes phase: Completer Abort out %0d cycles after it was taken", cycles);
+    #0.5;
+
     ur = random_hdr(CLASS_CPL, 1'b0, 0);
     dw0 = ur[31:0];
     dw0.attr_ido = 1'b1;
     ur[31:0] = dw0;
     ur[63:48] = 16'h1100;
-    offer_ur(0, ur);
-    repeat (20) @(posedge clk);
-    #0.5 port_hold = 1'b0;
-    wait_idle();
-    port_log_on = 1'b0;
-    p_at  = -1;
-    ur_at = -1;
-    foreach (port_log[0][k]) begin
-      if (port_log[0][k] === p.out_hdr) p_at = k;
-      if (port_log[0][k] === ur) ur_at = k;
+    offer_ur(1, ur);
+    cycles = 0;
+    while (cpl_local[1].size() != 0 && cycles < 40) begin
+      @(posedge clk);
+      cycles++;
     end
-    if (p_at < 0 || ur_at < 0) fail("ido phase: posted write or local completion not seen");
-    if (ur_at < p_at) fail("ido phase: local completion with IDO passed a posted write of its ID");
-    $display("ido phase: posted write at %0d, local completion at %0d", p_at, ur_at);
+    if (cpl_local[1].size() != 0)
+      fail("held writes phase: UR held behind writes without controller credit");
+    $display("held writes phase: UR out %0d cycles after it was taken", cycles);
+
+    // the writes wait for their credits, then leave in order
+    while (cycle < hold_start + 3000) @(posedge clk);
+    #0.5;
+    waiting = 0;
+    foreach (expected[1][k]) if (expected[1][k].cls == CLASS_P) waiting++;
+    if (waiting != 2) fail($sformatf("held writes phase: %0d writes waiting, expected 2", waiting));
+    credit_hold[1][CLASS_P] = 1'b0;
+    wait_idle();
+    check_phase("local completions beside writes without controller credit");
+
+    // the earlier controller credits of host 1
+    host_link_up[1] = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    host_egr_cred_hdr_init[1] = saved_hdr_init;
+    host_egr_cred_data_init[1] = saved_data_init;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit_infinite_hdr[1][c] = (host_egr_cred_hdr_init[1][c] == 0);
+      credit_infinite_data[1][c] = (host_egr_cred_data_init[1][c] == 0);
+    end
+    restart_port(1);
+    repeat (4) @(posedge clk);
+    #0.5;
   endtask
 
   function automatic string tlp_name(input int cls);
@@ -2405,7 +2450,7 @@ module lbn_rx_tb;
     host_up_phase();
     host_up_down_phase();
     for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
-    ido_local_phase();
+    held_posted_phase();
     local_beside_pause_phase(CLASS_P, 2);
     local_beside_pause_phase(CLASS_P, 4);
     local_beside_pause_phase(CLASS_CPL, 2);
