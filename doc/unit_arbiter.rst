@@ -264,6 +264,9 @@ After ``link_reset`` the packer drops its planned beats, messages and pending
 releases, closes every waiting TLP without a nullify marker and drains both
 queues. Grants offered during the drain (up to ten cycles) are accepted and
 dropped, and an incomplete one raises ``pk_arb_done`` for its host.
+``pk_hs_ctrl_ready`` and ``pk_mg_ready`` are low in the link-reset cycle and
+during the drain, so a CTRL or MGMT message offered then stays with its sender
+and is taken in the first cycle after the drain.
 
 Throughput of one host
 ----------------------
@@ -301,7 +304,10 @@ lowers it between the two cycles without any grant. The packer testbench sends
 24 down, drained and stopped messages of all four hosts while one host's write
 is paused for 2,000 cycles, and every message must leave during the pause. It
 also holds the link so that a due nullify marker and a message of its host wait
-in the packer together, and the marker must leave first.
+in the packer together, and the marker must leave first. With two flits held
+in the output queue by the link TX, a CTRL and a MGMT message are offered in
+the link-reset cycle and in each of the 14 cycles after it, and each must leave
+exactly once.
 
 .. list-table::
    :header-rows: 1

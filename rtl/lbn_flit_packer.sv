@@ -242,8 +242,10 @@ module lbn_flit_packer
   end
 
   // message holding registers
-  assign pk_hs_ctrl_ready = !ctrl_held_q;
-  assign pk_mg_ready      = !mgmt_held_q;
+  // No message is taken in a link-reset cycle or while draining, because both registers are
+  // cleared then. The sender holds it until the drain ends.
+  assign pk_hs_ctrl_ready = !ctrl_held_q && !link_reset && !draining_q;
+  assign pk_mg_ready      = !mgmt_held_q && !link_reset && !draining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

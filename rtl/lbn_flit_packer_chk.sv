@@ -38,7 +38,8 @@ module lbn_flit_packer_chk
     // planner state
     input logic                take_open,
     input logic [   HostW-1:0] new_host,
-    input logic [NumHosts-1:0] wait_valid_q
+    input logic [NumHosts-1:0] wait_valid_q,
+    input logic                draining_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -208,6 +209,9 @@ module lbn_flit_packer_chk
   ) && $stable(
       pk_ltx_sof
   ));
+  a_no_message_taken_in_drain :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      link_reset || draining_q |-> !pk_hs_ctrl_ready && !pk_mg_ready);
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$isunknown(
       {pk_ltx_valid, pk_arb_ready, pk_hs_ctrl_ready, pk_mg_ready, pk_st_rd_req, pk_st_release}

@@ -190,6 +190,9 @@ module lbn_flit_packer_tb;
   tlp_c                                ctrl_after           [       $];
   ctrl_msg_t                           ctrl_directed        [       $];
   mgmt_msg_t                           mgmt_expect          [       $];
+  bit                                  msgs_by_case;
+  bit                                  ctrl_taken;
+  bit                                  mgmt_taken;
   tlp_c                                seg_tlp;
   int                                  seg_left;
   bit                                  seg_dw3;
@@ -552,7 +555,7 @@ module lbn_flit_packer_tb;
           grant_cycle = cycle;
         end
       end
-      if (hs_pk_ctrl_valid && pk_hs_ctrl_ready) begin
+      if (hs_pk_ctrl_valid && pk_hs_ctrl_ready && !msgs_by_case) begin
         int h;
         h = int'(hs_pk_ctrl.host);
         ctrl_expect.push_back(hs_pk_ctrl);
@@ -564,8 +567,23 @@ module lbn_flit_packer_tb;
           ctrl_after.push_back(null);
         end
       end
+      if (mg_pk_valid && pk_mg_ready && !msgs_by_case) begin
+        mgmt_expect.push_back(mg_pk_msg);
+      end
+    end
+  end
+
+  // messages driven by a case count as sent at any handshake, link-reset cycle included
+  always @(posedge clk) begin
+    if (rst_n && msgs_by_case) begin
+      if (hs_pk_ctrl_valid && pk_hs_ctrl_ready) begin
+        ctrl_expect.push_back(hs_pk_ctrl);
+        ctrl_after.push_back(null);
+        ctrl_taken = 1'b1;
+      end
       if (mg_pk_valid && pk_mg_ready) begin
         mgmt_expect.push_back(mg_pk_msg);
+        mgmt_taken = 1'b1;
       end
     end
   end
@@ -579,7 +597,17 @@ module lbn_flit_packer_tb;
         open_ring[ring_of(h, wr_tlp[h].tlp_class)] = 1'b0;
       end
     end
-    if (!rst_n || link_reset) begin
+    if (msgs_by_case) begin
+      if (!rst_n || link_reset || grant_q.size() == 0) begin
+        arb_pk_valid <= 1'b0;
+      end else if (!arb_pk_valid || pk_arb_ready_sampled) begin
+        arb_pk_valid   <= 1'b1;
+        arb_pk_host    <= HostW'(grant_q[0].host);
+        arb_pk_entry   <= entry_of(grant_q[0]);
+        arb_pk_discard <= 1'b0;
+        arb_pk_incomplete <= 1'b0;
+      end
+    end else if (!rst_n || link_reset) begin
       arb_pk_valid     <= 1'b0;
       hs_pk_ctrl_valid <= 1'b0;
       mg_pk_valid      <= 1'b0;
@@ -1163,6 +1191,87 @@ module lbn_flit_packer_tb;
     nullify_pct    = 0;
   endtask
 
+  // A CTRL and a MGMT message are offered in the link-reset cycle or in one of the cycles after
+  // it, while the packer throws away two flits held back by the link tx. Each sender holds its
+  // message until the packer takes it, and both must then leave exactly once.
+  task automatic reset_message_case();
+    int drain_cycles;
+    start_phase(GEN_IDLE, 0);
+    drain_cycles = 0;
+    for (int offset = 0; offset <= 14; offset++) begin
+      ctrl_msg_t c;
+      mgmt_msg_t m;
+      int        waited;
+      c                  = '0;
+      c.host             = HostW'(offset % NumHosts);
+      c.payload.msg_type = CTRL_HOST_UP;
+      c.payload.rsvd     = 91'(offset);
+      m                  = '0;
+      m.is_resp          = offset % 2;
+      m.payload          = mgmt_payload_t'({$urandom(), $urandom(), $urandom()});
+
+      // two flits of writes stuck behind the link tx
+      msgs_by_case       = 1'b1;
+      ready_low_pct      = 100;
+      for (int k = 0; k < 12; k++) begin
+        grant_q.push_back(make_tlp(k % NumHosts, CLASS_P, 1'b0, 16, 1'b1, 1'b0));
+      end
+      repeat (60) @(negedge clk);
+      if (int'(u_dut.out_count) != 2 * FlitBeats) begin
+        fail("link tx stall did not fill the output queue");
+      end
+
+      // link reset, message offered at the chosen cycle
+      clear_models();
+      link_reset  = 1'b1;
+      quiet_until = cycle + 14;
+      for (int k = 0; k <= offset; k++) begin
+        if (k == offset) begin
+          hs_pk_ctrl_valid = 1'b1;
+          hs_pk_ctrl       = c;
+          mg_pk_valid      = 1'b1;
+          mg_pk_msg        = m;
+          ctrl_taken       = 1'b0;
+          mgmt_taken       = 1'b0;
+        end
+        @(negedge clk);
+        link_reset = 1'b0;
+        if (offset == 14 && u_dut.draining_q) begin
+          drain_cycles++;
+        end
+      end
+      ready_low_pct = 0;
+      waited = 0;
+      while (hs_pk_ctrl_valid || mg_pk_valid) begin
+        if (ctrl_taken) begin
+          hs_pk_ctrl_valid = 1'b0;
+        end
+        if (mgmt_taken) begin
+          mg_pk_valid = 1'b0;
+        end
+        if (waited++ > 100) begin
+          fail($sformatf("messages offered %0d cycles after a link reset never taken", offset));
+        end
+        @(negedge clk);
+      end
+      repeat (40) @(negedge clk);
+      if (ctrl_expect.size() != 0 || mgmt_expect.size() != 0) begin
+        fail($sformatf(
+             "%0d ctrl and %0d mgmt messages taken %0d cycles after a link reset lost",
+             ctrl_expect.size(),
+             mgmt_expect.size(),
+             offset
+             ));
+      end
+      msgs_by_case = 1'b0;
+      clear_models();
+    end
+    if (drain_cycles < 2 * FlitBeats) begin
+      fail($sformatf("output queue drained in %0d cycles", drain_cycles));
+    end
+    $display("messages at a link reset: offsets 0 to 14, drain of %0d cycles", drain_cycles);
+  endtask
+
   task automatic efficiency_case(input gen_mode_e mode);
     real loss;
     used_slots      = 0;
@@ -1229,6 +1338,9 @@ module lbn_flit_packer_tb;
     hs_pk_ctrl       = '0;
     mg_pk_valid      = 1'b0;
     mg_pk_msg        = '0;
+    msgs_by_case     = 1'b0;
+    ctrl_taken       = 1'b0;
+    mgmt_taken       = 1'b0;
     ltx_pk_ready     = 1'b1;
     st_pk_rd_valid   = '0;
     st_pk_open_writing   = '0;
@@ -1268,6 +1380,7 @@ module lbn_flit_packer_tb;
     grant_gap_pct = 0;
     ready_low_pct = 0;
     discard_gap_case();
+    reset_message_case();
 
     // link reset and core reset in mid-traffic
     for (int k = 0; k < 4; k++) begin
