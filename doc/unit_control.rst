@@ -226,8 +226,15 @@ credit manager reports a free request buffer on the far die
 response with the current tag completes the access. After REPLAY_TIMER cycles
 without a response the same request is sent again, up to 4 times, and the
 access then ends with an error. A response to an older tag is dropped. An
-access ends with an error at once when the link is down before the request is
-sent, and when a link reset occurs while it waits.
+access ends with an error at once when the link is down before its first copy
+is sent, and when a link reset occurs while it waits.
+
+A retrain keeps the link layer, and a copy already sent is replayed after it,
+so a retrain does not end an access. A retry that comes due while the link is
+down waits for the link and is sent when it returns. Its REPLAY_TIMER period
+runs while it waits, and a period that ends with the link still down counts as
+an attempt. An access whose link never returns therefore ends with an error
+after five periods, the same as one that gets no response.
 
 The target has 2 request buffers. For each request it looks up its table of
 last responses, one entry per tag. A request equal to the stored one (same
@@ -304,5 +311,10 @@ FAIL line.
        channel. Reset values and access types of every register, holes, the
        first cycle after reset, shadow commit and partitions at reinit,
        TEST_CTRL through two commits, counters, interrupts and logs, remote
-       access with lost requests and responses, retries and link reset. Every
-       management slot is checked for zero reserved fields.
+       access with lost requests and responses, retries and link reset. A
+       retrain 0, 6 and 12 cycles after a request is sent, with the first copy
+       held until the link returns and a retry due while it is down, which
+       must end without an error and apply the write once. A link kept down,
+       which must end with an error no sooner than five periods, and a link
+       reset when the link returns, which must end the access at the reset.
+       Every management slot is checked for zero reserved fields.

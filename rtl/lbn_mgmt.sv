@@ -94,7 +94,10 @@ module lbn_mgmt
   logic        [  RetryW-1:0] rq_retries_q;
   logic                       rq_accept;
   logic                       rq_rsp_match;
+  logic                       rq_retry;
+  logic                       rq_link_lost;
   logic                       rq_timeout;
+  logic                       rq_give_up;
   logic                       rsp_valid_q;
   logic        [ApbDataW-1:0] rsp_rdata_q;
   logic                       rsp_err_q;
@@ -104,9 +107,17 @@ module lbn_mgmt
   assign rq_rsp_match    = dfr_mg_valid && dfr_mg_msg.is_resp &&
                            (dfr_mg_msg.payload.tag == rq_tag_q) &&
                            ((rq_state_q == RQ_SEND) || (rq_state_q == RQ_WAIT));
-  assign rq_timeout = (rq_state_q == RQ_WAIT) && (rq_timer_q >= cfg_retry_timer);
   assign load_req        = (rq_state_q == RQ_SEND) && !rq_rsp_match && link_up &&
                            cm_mg_credit_ok && out_free && !load_rsp && !link_reset;
+
+  // A retrain keeps the link layer, so an earlier copy is still delivered. A retry that finds
+  // the link down waits for it, and its period keeps running so that a link that never returns
+  // still ends the access.
+  assign rq_retry = (rq_state_q == RQ_SEND) && (rq_retries_q != '0);
+  assign rq_link_lost = (rq_state_q == RQ_SEND) && !rq_retry && !link_up;
+  assign rq_timeout = ((rq_state_q == RQ_WAIT) || (rq_retry && !link_up)) &&
+      (rq_timer_q >= cfg_retry_timer);
+  assign rq_give_up = rq_timeout && (rq_retries_q == RetryW'(RetryLimit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,23 +140,25 @@ module lbn_mgmt
           end
         end
         RQ_SEND: begin
-          if (rq_rsp_match || link_reset || !link_up) begin
+          if (rq_rsp_match || link_reset || rq_link_lost || rq_give_up) begin
             rq_state_q <= RQ_IDLE;
           end else if (load_req) begin
             rq_state_q <= RQ_WAIT;
             rq_timer_q <= '0;
+          end else if (rq_timeout) begin
+            rq_retries_q <= rq_retries_q + 1'b1;
+            rq_timer_q   <= '0;
+          end else if (rq_timer_q != 16'hffff) begin
+            rq_timer_q <= rq_timer_q + 1'b1;
           end
         end
         RQ_WAIT: begin
-          if (rq_rsp_match || link_reset) begin
+          if (rq_rsp_match || link_reset || rq_give_up) begin
             rq_state_q <= RQ_IDLE;
           end else if (rq_timeout) begin
-            if (rq_retries_q == RetryW'(RetryLimit)) begin
-              rq_state_q <= RQ_IDLE;
-            end else begin
-              rq_state_q   <= RQ_SEND;
-              rq_retries_q <= rq_retries_q + 1'b1;
-            end
+            rq_state_q   <= RQ_SEND;
+            rq_retries_q <= rq_retries_q + 1'b1;
+            rq_timer_q   <= '0;
           end else if (rq_timer_q != 16'hffff) begin
             rq_timer_q <= rq_timer_q + 1'b1;
           end
@@ -155,7 +168,7 @@ module lbn_mgmt
     end
   end
 
-  // response to the register file, an error when the link is down or retries run out
+  // response to the register file, an error when the link is lost or reset or retries run out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
@@ -171,9 +184,7 @@ module lbn_mgmt
         rsp_valid_q <= 1'b1;
         rsp_rdata_q <= dfr_mg_msg.payload.data;
         rsp_err_q   <= dfr_mg_msg.payload.write_or_err;
-      end else if (((rq_state_q == RQ_SEND) && (link_reset || !link_up)) ||
-                   ((rq_state_q == RQ_WAIT) && link_reset) ||
-                   (rq_timeout && (rq_retries_q == RetryW'(RetryLimit)))) begin
+      end else if (((rq_state_q != RQ_IDLE) && link_reset) || rq_link_lost || rq_give_up) begin
         rsp_valid_q <= 1'b1;
         rsp_rdata_q <= '0;
         rsp_err_q   <= 1'b1;

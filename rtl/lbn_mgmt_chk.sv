@@ -39,7 +39,8 @@ module lbn_mgmt_chk
     input logic mg_cm_req_freed,
 
     input logic tgt_push,
-    input logic tgt_push_ready
+    input logic tgt_push_ready,
+    input logic rq_rsp_match
 );
 
   // first edge skipped, flops still hold their random start values
@@ -47,8 +48,13 @@ module lbn_mgmt_chk
 
   always @(posedge clk) clk_armed_q <= 1'b1;
 
-  logic open_q;
-  logic tgt_open_q;
+  localparam int ElapsedW = 20;
+
+  logic                open_q;
+  logic                tgt_open_q;
+  logic                sent_q;
+  logic                reset_seen_q;
+  logic [ElapsedW-1:0] elapsed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +74,35 @@ module lbn_mgmt_chk
     end
   end
 
+  // time since the first copy of the open access was sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q       <= 1'b0;
+      reset_seen_q <= 1'b0;
+      elapsed_q    <= '0;
+    end else if (rg_mg_req_valid && mg_rg_req_ready) begin
+      sent_q       <= 1'b0;
+      reset_seen_q <= link_reset;
+      elapsed_q    <= '0;
+    end else begin
+      if (mg_cm_req_sent) begin
+        sent_q <= 1'b1;
+      end
+      if (link_reset) begin
+        reset_seen_q <= 1'b1;
+      end
+      if (sent_q && (elapsed_q != '1)) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+    end
+  end
+
   // requester
+  a_no_early_error :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      mg_rg_rsp_valid && mg_rg_rsp_err && sent_q && !reset_seen_q && !$past(
+      rq_rsp_match
+  ) |-> elapsed_q >= ElapsedW'(5 * 32'(cfg_retry_timer)));
   a_one_response :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) mg_rg_rsp_valid |-> open_q);
   a_no_accept_while_open :

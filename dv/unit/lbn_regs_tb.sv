@@ -1198,6 +1198,120 @@ module lbn_regs_tb;
              met[1]);
   endtask
 
+  // A retrain keeps the link layer, so a request already on the lanes is replayed after it.
+  // The far die holds the first copy until the link is back. The retry that comes due while the
+  // link is down must wait, and the write must be applied once with no PSLVERR. With the link
+  // kept down the access ends after five timer periods, and a link reset at the return ends
+  // it at the reset.
+  task automatic test_retrain();
+    logic [31:0] rdata;
+    logic err;
+    longint sent;
+    longint ended;
+    bit done;
+    for (int offset = 0; offset <= 12; offset += 6) begin
+      int h = offset % NumHosts;
+      for (int k = 0; k < NumHosts; k++) quiesce_pulses[1][k] = 0;
+      requests_seen[0] = 0;
+      hold_mgmt[1] = 1'b1;
+      done = 1'b0;
+      fork
+        begin
+          remote(1'b1, host_base(h) + 16'h04, 32'h1, rdata, err);
+          done = 1'b1;
+        end
+      join_none
+      while (requests_seen[0] == 0) @(posedge clk);
+      sent = cycle;
+      repeat (offset) @(posedge clk);
+      link_up[0] <= 1'b0;
+      link_up[1] <= 1'b0;
+      repeat (RETRY_TIMER + 60) @(posedge clk);
+      if (done) fail($sformatf("retrain at %0d: access ended while the link was down", offset));
+      link_up[0] <= 1'b1;
+      link_up[1] <= 1'b1;
+      hold_mgmt[1] = 1'b0;
+      while (!done) @(posedge clk);
+      if (err) fail($sformatf("retrain at %0d: PSLVERR after %0d cycles", offset, cycle - sent));
+      repeat (50) @(posedge clk);
+      if (quiesce_pulses[1][h] != 1) begin
+        fail($sformatf("retrain at %0d: write applied %0d times", offset, quiesce_pulses[1][h]));
+      end
+      if (requests_seen[0] != 2) begin
+        fail($sformatf("retrain at %0d: %0d copies sent, expected 2", offset, requests_seen[0]));
+      end
+    end
+
+    // link down for good, no link reset
+    hold_mgmt[1] = 1'b1;
+    requests_seen[0] = 0;
+    done = 1'b0;
+    fork
+      begin
+        remote(1'b0, 16'h004, '0, rdata, err);
+        done = 1'b1;
+      end
+    join_none
+    while (requests_seen[0] == 0) @(posedge clk);
+    sent = cycle;
+    link_up[0] <= 1'b0;
+    link_up[1] <= 1'b0;
+    while (!done) @(posedge clk);
+    if (!err || cycle - sent < (RETRY_LIMIT + 1) * RETRY_TIMER) begin
+      fail($sformatf("link kept down: access ended after %0d cycles, error %0d", cycle - sent, err
+           ));
+    end
+    link_up[0] <= 1'b1;
+    link_up[1] <= 1'b1;
+    hold_mgmt[1] = 1'b0;
+    repeat (100) @(posedge clk);
+    $display("retrain: link kept down, PSLVERR after %0d cycles", cycle - sent);
+
+    // link reset when the link returns, with a retry waiting
+    hold_mgmt[1] = 1'b1;
+    requests_seen[0] = 0;
+    done = 1'b0;
+    fork
+      begin
+        remote(1'b1, 16'h014, 32'h1, rdata, err);
+        done  = 1'b1;
+        ended = cycle;
+      end
+    join_none
+    while (requests_seen[0] == 0) @(posedge clk);
+    link_up[0] <= 1'b0;
+    link_up[1] <= 1'b0;
+    repeat (RETRY_TIMER + 60) @(posedge clk);
+    if (done) fail("retrain and link reset: access ended while the link was down");
+    link_reset[0] <= 1'b1;
+    link_reset[1] <= 1'b1;
+    sent = cycle;
+    @(posedge clk);
+    link_reset[0] <= 1'b0;
+    link_reset[1] <= 1'b0;
+    link_up[0] <= 1'b1;
+    link_up[1] <= 1'b1;
+    chan[0].delete();
+    chan[1].delete();
+    for (int d = 0; d < Dies; d++) begin
+      credits_used[d] = 0;
+      credits_back[d] = 0;
+    end
+    hold_mgmt[1] = 1'b0;
+    while (!done) @(posedge clk);
+    if (!err || ended - sent > 4) begin
+      fail($sformatf(
+           "retrain and link reset: access ended %0d cycles after the reset, error %0d",
+           ended - sent,
+           err
+           ));
+    end
+    repeat (10) @(posedge clk);
+    remote(1'b0, 16'h004, '0, rdata, err);
+    if (err || rdata !== 32'h0001_0000) fail("retrain: remote access afterwards");
+    $display("retrain: replayed copy answered, write applied once, link reset ends a retry");
+  endtask
+
   // a link reset ends a waiting access with an error and leaves both sides usable
   task automatic test_link_reset();
     logic [31:0] rdata;
@@ -1276,6 +1390,7 @@ module lbn_regs_tb;
     test_irq_and_logs();
     test_remote();
     test_collision();
+    test_retrain();
     test_link_reset();
 
     $display("PASS lbn_regs_tb");
