@@ -139,6 +139,61 @@ retrain each time the link is up. ``ack_due`` pulses each time
 consecutive bad flits pulse ``lrx_tc_retrain_req`` (0 disables it). The
 ``replay`` bit of ``lrx_rg_event`` is always zero.
 
+Hand-offs at a link reset
+-------------------------
+
+``tc_link_reset`` pulses for one cycle when the training ends, and
+``tc_link_up`` rises in the next cycle. It is low from the start of the
+training, so no flit is launched and no credit update or ACK leaves this die
+before the link reset. Every unit that hands work to a unit that a link reset
+empties is listed below with the reason that nothing is lost or counted
+twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hand-off
+     - At a link reset
+   * - host state manager to packer (``hs_pk_ctrl``)
+     - The packer takes no message in the link-reset cycle or during its drain.
+       The manager drops the message it holds at the link reset and keeps a
+       later one until the packer takes it.
+   * - management channel to packer (``mg_pk``)
+     - Same ready rule. The output register is cleared at the link reset, and
+       the requester ends the access it was waiting for with an error.
+   * - arbiter to packer (``arb_pk``)
+     - A grant shown in the link-reset cycle or during the drain is dropped.
+       It was decided before the reset, because every host leaves UP then and
+       no host is UP again before a HOST_UP, which waits for the drain. The
+       store empties on ``flush_all``, the credit manager clears its counters
+       and drops a grant of the link-reset cycle, and the tracker ends the NP
+       in its sweep.
+   * - tracker operations
+     - The deframer masks lookups, ends and nullifies in the link-reset cycle,
+       and the tracker loads no grant then. An entry allocated by the ingress
+       in that cycle is ended by ``far_lost`` in the next cycle.
+   * - deframer outputs
+     - The deframer drops the beats in its pipeline and holds back credit
+       returns and messages for one more cycle. An output in the link-reset
+       cycle comes from a flit that the far die sent after its own link reset
+       and replays, because no ACK left this die. Such a flit carries no TLP
+       and no MGMT message, since no host is UP and no MGMT credit has been
+       advertised yet. The host state manager drops a CTRL message of that
+       cycle, because its link reset goes first.
+   * - credit manager updates
+     - The link reset goes ahead of every update of its cycle and clears the
+       counters, and the advertisement is reloaded in the next cycle. A
+       ``mg_cm_req_sent`` or ``mg_cm_req_freed`` pulse of that cycle belongs
+       to a MGMT message that the link reset removes from the output register.
+       The far die repeats every update channel within 13 flit headers.
+   * - link TX to TX FIFO
+     - No flit is being written when the link reset comes, because nothing
+       was launched during the training. Launched flits that have not started
+       into the TX FIFO are dropped.
+   * - packer to ingress store (reads and releases)
+     - Planned beats and pending releases are cleared at the link reset, so
+       nothing reaches a store after ``flush_all`` has emptied it.
+
 Timers and limits
 -----------------
 
