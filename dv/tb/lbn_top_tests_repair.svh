@@ -31,6 +31,9 @@
   localparam int RepairStallTail = 200;
   localparam int RepairRxPulse = 20;
   localparam int RepairFarCoreLead = 100;
+  localparam int RepairRxRounds = 14;
+  localparam int RepairRxLeadFirst = 1000;
+  localparam int RepairRxLeadStep = 70;
 
   // local hot reset against the far die's HOST_DOWN
   localparam int RepairLocalReset = 39;
@@ -46,9 +49,9 @@
 
   // link reset against HOST_UP
   localparam int RepairShortDown = 60;
-  localparam int RepairCoreResetFirst = 40;
-  localparam int RepairCoreResetStep = 24;
-  localparam int RepairCoreResetRounds = 6;
+  localparam int RepairCoreResetFirst = 34;
+  localparam int RepairCoreResetStep = 3;
+  localparam int RepairCoreResetRounds = 43;
 
   // far-host loss with completions presented
   localparam int RepairLossRounds = 4;
@@ -78,6 +81,9 @@
   localparam int RepairQuiesceLimit = 20_000;
 
   localparam logic [DwW-1:0] RepairTailFill = 32'hbad0_0001;
+
+  // cycles before the host's return at which a stalled receiver is released, 0 for after it
+  int repair_rx_lead = 0;
 
   // port probes
   longint repair_cycle[NumDies] = '{0, 0};
@@ -235,6 +241,7 @@
     int reads = sb.received_class[far][host][CLASS_NP];
     int tunnels = (stall == RepairStallFarCore) ? 4'hf : (1 << host);
     logic [ApbDataW-1:0] value;
+    bit link_at_down = 0;
 
     far_ctl.hold_completions = 1;
     local_ctl.reset_on_link_down = 1;
@@ -261,6 +268,17 @@
       wait_core(die, RepairFarCoreLead);
     end
 
+    // the receiver released early, so the training may end near the host's return
+    if (stall == RepairStallRx && repair_rx_lead > down_cycles) begin
+      wait_core(die, repair_rx_lead - down_cycles);
+      #(333);
+      rst_rx_n[die] = 1'b1;
+    end
+    if (stall != RepairStallNone) begin
+      reg_read(die, RegLinkStatus, value);
+      link_at_down = value[0];
+    end
+
     // the down
     wait_core(die);
     #(100);
@@ -269,7 +287,14 @@
     repair_window[die][host] = 1;
     if (hot) local_ctl.hot_reset = 1;
     else local_ctl.link_up = 0;
-    wait_core(die, down_cycles);
+    if (stall == RepairStallRx && repair_rx_lead > 0 && repair_rx_lead <= down_cycles) begin
+      wait_core(die, down_cycles - repair_rx_lead);
+      #(333);
+      rst_rx_n[die] = 1'b1;
+      wait_core(die, repair_rx_lead);
+    end else begin
+      wait_core(die, down_cycles);
+    end
     #(100);
     local_ctl.hot_reset = 0;
     local_ctl.link_up   = 1;
@@ -278,13 +303,16 @@
     // link back after the host
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
-      if (stall == RepairStallRx && value[0])
-        tb_error($sformatf("%s: the link was up again before the host came back", label));
-      wait_core(die, RepairStallTail);
-      if (stall == RepairStallRx) begin
+      $display("%s: LINK_UP %0d when the host went down and %0d when it came back", label,
+               link_at_down, value[0]);
+      if (stall == RepairStallRx && repair_rx_lead <= 0 && (value[0] || link_at_down))
+        tb_error($sformatf("%s: the link was up during the host's down", label));
+      if (stall == RepairStallRx && repair_rx_lead <= 0) begin
+        wait_core(die, RepairStallTail);
         #(333);
         rst_rx_n[die] = 1'b1;
-      end else begin
+      end else if (stall == RepairStallFarCore) begin
+        wait_core(die, RepairStallTail);
         repair_core_release(far);
       end
       repair_wait_link(die, 1, label);
@@ -332,7 +360,12 @@
 
   task automatic test_repair_host_down_training();
     bring_up();
-    repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx, "down during a stalled training");
+    for (int round = 0; round < RepairRxRounds; round++) begin
+      repair_rx_lead = (round == 0) ? 0 : RepairRxLeadFirst - RepairRxLeadStep * (round - 1);
+      repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx,
+                        $sformatf("down during a stalled training, receiver released %0d cycles before the host's return",
+                                  repair_rx_lead));
+    end
     repair_down_round(0, 1, RepairTrainingDown, 0, RepairStallFarCore,
                       "down with the far core in reset");
   endtask
@@ -507,7 +540,7 @@
     repair_all_strict(60);
   endtask
 
-  // Host 0 of die A goes down, and die A's core is reset 40 to 160 cycles later, so die B
+  // Host 0 of die A goes down, and die A's core is reset 34 to 160 cycles later, so die B
   // may hold host 0 in DOWN with its HOST_UP due at the link reset.
   task automatic test_repair_host_up_far_reset();
     int host = 0;
@@ -534,7 +567,7 @@
       wait_core(0, RepairExchangeWait);
       for (int h = 0; h < NumHosts; h++) repair_check_up(h, label);
       if (error_count > 0) break;
-      repair_all_strict(30);
+      repair_all_strict(10);
     end
   endtask
 
