@@ -252,7 +252,6 @@
     sb.loss_allowed[0][host] = 1;
     sb.loss_allowed[1][host] = 1;
 
-    // link down first
     // A receiver held in reset does not stop a running link, so a short receive reset starts
     // the retrain and a second one, held, stalls the training.
     if (stall == RepairStallRx) begin
