@@ -10,5 +10,6 @@ dv/tb/lbn_tb_ref.sv
 dv/tb/lbn_tb_scoreboard.sv
 dv/tb/lbn_tb_phy.sv
 dv/tb/lbn_tb_flit_mon.sv
+dv/tb/lbn_tb_train_mon.sv
 dv/tb/lbn_tb_host.sv
 dv/tb/lbn_top_tb.sv

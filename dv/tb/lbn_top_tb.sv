@@ -136,6 +136,16 @@ module lbn_top_tb;
         .tx_valid(phy_tx_valid[d])
     );
 
+    lbn_tb_train_mon #(
+        .DIE(d)
+    ) u_train (
+        .clk       (clk_tx[d]),
+        .rst_tx_n  (rst_tx_n[d]),
+        .rst_core_n(rst_core_n[d]),
+        .tx_data   (phy_tx_data[d]),
+        .tx_valid  (phy_tx_valid[d])
+    );
+
     for (genvar h = 0; h < NumHosts; h++) begin : g_host
       lbn_tb_host #(
           .DIE (d),
@@ -1106,8 +1116,8 @@ module lbn_top_tb;
     end
   endtask
 
-  // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit, far-loss
-  // and cycle-alignment areas
+  // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit, far-loss,
+  // cycle-alignment and training-word areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
@@ -1117,6 +1127,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_audit.svh"
 `include "lbn_top_tests_farnp.svh"
 `include "lbn_top_tests_align.svh"
+`include "lbn_top_tests_train.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1166,6 +1177,7 @@ module lbn_top_tb;
         if (!test_found) fork run_audit_test(test_name, test_found); join
         if (!test_found) fork run_farnp_test(test_name, test_found); join
         if (!test_found) fork run_align_test(test_name, test_found); join
+        if (!test_found) fork run_train_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
