@@ -39,6 +39,9 @@ Environment
      - PHY model for one direction
    * - ``dv/tb/lbn_tb_flit_mon.sv``
      - flit monitor on the transmit lanes of one die
+   * - ``dv/tb/lbn_tb_train_mon.sv``
+     - training word monitor on the transmit lanes of one die, on with
+       ``+train_mon``
    * - ``dv/tb/lbn_tb_host.sv``
      - PCIe controller model for one host port
    * - ``dv/tb/lbn_tb_pkg.sv``
@@ -1230,6 +1233,53 @@ step were not in it.
        B, all eight ended with another host's TLP open there, and no TLP
        was cut. The fills took 113 writes and 176 reads before and after.
        198 s.
+
+Training word tests
+-------------------
+
+A training word monitor on the transmit lanes of each die finds every ordered
+set by marker A and marker B two words later on the same lane. Sets that
+overlap a sample with the die's ``rst_tx_n`` low are counted apart and not
+checked. Each set is checked as follows:
+
+* all 17 lanes carry it in the same word clock with their valid high,
+* word 3 is the complement of word 1 on every lane,
+* the info word has the tag 0x0789, the lane's own number and the same other
+  fields as on lane 0,
+* the first set after a transmit domain reset and the set after a
+  ``TS_SOD`` set are ``TS_HUNT``,
+* the state never goes back other than to ``TS_HUNT``, and ``valid`` is set
+  in every state after ``TS_HUNT``.
+
+``fresh`` is judged against the sending die's core. The test reads
+LINK_STATUS of each die every few cycles and passes LINK_UP to the monitor,
+and the monitor sees the core reset. A set is expected to carry ``fresh`` 1
+when it starts at least 16 word clocks before the last read of LINK_UP 0 since
+the core reset, and ``fresh`` 0 when it starts at least 16 word clocks after
+the first read of LINK_UP 1. The specification gives no latency from the core
+to the lanes, so sets between the two are not judged. The same margin applies
+after a core reset of a die whose link had been up. The monitor prints its
+counts at the end of the test.
+
+The test is listed in ``dv/tests/cases/top_tests_train.txt``, once in the
+default build and once without lane repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``train_words``
+     - Power-up and first bring-up of both dies, random traffic, a
+       LINK_CTRL.RETRAIN of die A, a pulse of die A's ``rst_tx_n`` and one
+       of die B's ``rst_rx_n``, each under traffic, and, with lane repair,
+       lane 5 toward die B stuck at 0, after which die B must use the spare
+       for lane 5. After every event both dies must be up again and the
+       scoreboard must have seen every TLP once and in order. LANE_ERR0 to
+       LANE_ERR16 of both dies must not have grown, apart from lane 5 of die
+       B after the stuck lane, and die B's counts start from 0 after its
+       receive reset. Each die must have sets judged as ``fresh`` 1 and as
+       ``fresh`` 0, and at least one ``TS_SOD`` set for every link-up.
 
 Cut-through tests
 -----------------
