@@ -1270,15 +1270,18 @@ default build and once without lane repair.
    * - Test
      - Stimulus and checks
    * - ``train_words``
-     - Power-up and first bring-up of both dies, random traffic, a
-       LINK_CTRL.RETRAIN of die A, a pulse of die A's ``rst_tx_n`` and one
-       of die B's ``rst_rx_n``, each under traffic, and, with lane repair,
-       lane 5 toward die B stuck at 0, after which die B must use the spare
-       for lane 5. After every event both dies must be up again and the
-       scoreboard must have seen every TLP once and in order. LANE_ERR0 to
-       LANE_ERR16 of both dies must not have grown, apart from lane 5 of die
-       B after the stuck lane, and die B's counts start from 0 after its
-       receive reset. Each die must have sets judged as ``fresh`` 1 and as
+     - Power-up and first bring-up of both dies, random traffic, then under
+       traffic a pulse of die A's ``rst_tx_n``, a LINK_CTRL.RETRAIN of die
+       A, a pulse of die B's ``rst_rx_n`` and, with lane repair, lane 5
+       toward die B stuck at 0, after which die B must use the spare for
+       lane 5. After every event both dies must be up again and the
+       scoreboard must have seen every TLP once and in order. No bring-up
+       may add to LANE_ERR0 to LANE_ERR16 of either die, apart from lane 5
+       of die B after the stuck lane. The counts start from 0 at power-up.
+       After the other events they are taken once both dies send
+       ``TS_HUNT`` again, because a die that joins from the far training
+       words counts spare parity errors on them until its own receiver is
+       told to train. Each die must have sets judged as ``fresh`` 1 and as
        ``fresh`` 0, and at least one ``TS_SOD`` set for every link-up.
 
 Cut-through tests

@@ -6,9 +6,11 @@
   localparam int TrainResetAfter = 2000;
   localparam int TrainStuckLane = 5;
   localparam int TrainNoLane = -1;
+  localparam int TrainSnapshotDelay = 16;
 
   int train_up_events[NumDies] = '{default: 0};
   bit train_link_up[NumDies] = '{default: 1'b0};
+  bit train_poll_hold = 1'b0;
 
   // LINK_STATUS.LINK_UP, read between the test's own accesses
   task automatic train_poll(input int die);
@@ -19,6 +21,7 @@
         train_link_up[die] = 1'b0;
         continue;
       end
+      if (train_poll_hold) continue;
       apb_read(die, RegLinkStatus, value);
       if (value[0] && !train_link_up[die]) train_up_events[die]++;
       train_link_up[die] = value[0];
@@ -47,12 +50,34 @@
     end
   endtask
 
-  task automatic train_snapshot(output int counts[NumDies][NumLanes]);
-    int die_counts[NumLanes];
-    for (int d = 0; d < NumDies; d++) begin
-      train_lane_errors(d, die_counts);
-      counts[d] = die_counts;
+  function automatic int train_hunt_sets(input int die);
+    if (die == 0) return g_die[0].u_train.sets_by_state[0];
+    return g_die[1].u_train.sets_by_state[0];
+  endfunction
+
+  // A die that joins from the far training words counts spare parity errors on them until its
+  // own receiver is told to train. The counts are therefore taken once both dies send TS_HUNT
+  // again, with the poll held so that both dies are read within the lane check.
+  task automatic train_snapshot(input string phase, input int hunts[NumDies],
+                                output int counts[NumDies][NumLanes]);
+    int counts_a[NumLanes];
+    int counts_b[NumLanes];
+    int cycles = 0;
+    while (!(train_hunt_sets(0) > hunts[0] && train_hunt_sets(1) > hunts[1])
+           && cycles < TrainUpLimit) begin
+      wait_core(0);
+      cycles++;
     end
+    if (cycles >= TrainUpLimit) tb_error($sformatf("%s: no TS_HUNT set from both dies", phase));
+    wait_core(0, TrainSnapshotDelay);
+    train_poll_hold = 1'b1;
+    fork
+      train_lane_errors(0, counts_a);
+      train_lane_errors(1, counts_b);
+    join
+    train_poll_hold = 1'b0;
+    counts[0] = counts_a;
+    counts[1] = counts_b;
   endtask
 
   // a bring-up on clean lanes adds no lane error on either receiver
@@ -80,6 +105,7 @@
   task automatic test_train_words();
     int baseline[NumDies][NumLanes];
     int events[NumDies];
+    int hunts[NumDies];
     logic [ApbDataW-1:0] value;
 
     sb.allow_loss(0);
@@ -110,19 +136,9 @@
     train_traffic();
     drain(250_000);
 
-    // software retrain under traffic
-    train_snapshot(baseline);
-    events = train_up_events;
-    train_traffic();
-    wait_core(0, TrainResetAfter);
-    apb_write(0, TrainLinkCtrl, 1);
-    train_wait_up("retrain", events);
-    drain(250_000);
-    train_check_lane_errors("retrain", baseline, TrainNoLane, TrainNoLane);
-
     // transmit domain of die A alone, away from the clock edge as in the reset tests
-    train_snapshot(baseline);
     events = train_up_events;
+    for (int d = 0; d < NumDies; d++) hunts[d] = train_hunt_sets(d);
     train_traffic();
     wait_core(0, TrainResetAfter);
     #(500);
@@ -130,13 +146,25 @@
     wait_core(0, 20);
     #(333);
     rst_tx_n[0] = 1'b1;
+    train_snapshot("rst_tx_n of die A", hunts, baseline);
     train_wait_up("rst_tx_n of die A", events);
     drain(250_000);
     train_check_lane_errors("rst_tx_n of die A", baseline, TrainNoLane, TrainNoLane);
 
-    // receive domain of die B alone, which also clears its own counters
-    train_snapshot(baseline);
+    // software retrain under traffic
     events = train_up_events;
+    for (int d = 0; d < NumDies; d++) hunts[d] = train_hunt_sets(d);
+    train_traffic();
+    wait_core(0, TrainResetAfter);
+    apb_write(0, TrainLinkCtrl, 1);
+    train_snapshot("retrain", hunts, baseline);
+    train_wait_up("retrain", events);
+    drain(250_000);
+    train_check_lane_errors("retrain", baseline, TrainNoLane, TrainNoLane);
+
+    // receive domain of die B alone, which also clears its own counters
+    events = train_up_events;
+    for (int d = 0; d < NumDies; d++) hunts[d] = train_hunt_sets(d);
     train_traffic();
     wait_core(1, TrainResetAfter);
     #(500);
@@ -144,18 +172,19 @@
     wait_core(1, 20);
     #(333);
     rst_rx_n[1] = 1'b1;
-    for (int l = 0; l < NumLanes; l++) baseline[1][l] = 0;
+    train_snapshot("rst_rx_n of die B", hunts, baseline);
     train_wait_up("rst_rx_n of die B", events);
     drain(250_000);
     train_check_lane_errors("rst_rx_n of die B", baseline, TrainNoLane, TrainNoLane);
 
     // stuck lane toward die B, which takes the spare for it
     if (LaneRepairEnDefault) begin
-      train_snapshot(baseline);
       events = train_up_events;
+      for (int d = 0; d < NumDies; d++) hunts[d] = train_hunt_sets(d);
       train_traffic();
       wait_core(0, TrainResetAfter);
       g_die[0].u_phy.stuck[TrainStuckLane] = 0;
+      train_snapshot("stuck lane", hunts, baseline);
       train_wait_up("stuck lane", events);
       drain(250_000);
       train_check_lane_errors("stuck lane", baseline, 1, TrainStuckLane);
