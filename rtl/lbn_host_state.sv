@@ -28,10 +28,11 @@ module lbn_host_state
     output logic [NumHosts-1:0][1:0] hs_rg_state
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HS_DOWN,
     HS_UP,
     HS_Q_NOTIFY,
+    HS_Q_ANSWER,
     HS_Q_DRAIN,
     HS_Q_HOLD,
     HS_Q_FINISH,
@@ -80,6 +81,10 @@ module lbn_host_state
     logic                              up_rcvd_q;
     logic                              down_wait_q;
     logic                              lost_q;
+    logic                              answered_sent_q;
+    logic                              answered_rcvd_q;
+    logic                              far_report_q;
+    logic                              reported_q;
     logic                              drained_sent_q;
     logic                              drained_rcvd_q;
     logic                              stopped_sent_q;
@@ -109,7 +114,7 @@ module lbn_host_state
     logic                              ack_reinit_q;
     logic                              crossed_q;
     logic                              quiesce_next_q;
-    logic                              drained_next_q;
+    logic                              answered_next_q;
     logic                              link_lost;
     logic                              far_done;
 
@@ -137,6 +142,9 @@ module lbn_host_state
     logic                              quiesce_clear;
     logic                              far_settled;
     logic                              far_empty;
+    logic                              late_request;
+    logic                              rcv_report;
+    logic                              rcv_late;
     logic                              drain_timeout;
     logic          [              1:0] reinit_inc;
     logic                              drained_load;
@@ -147,8 +155,9 @@ module lbn_host_state
 
     assign local_ok = host_link_up[h] && !host_hot_reset[h];
     assign is_up = (state_q == HS_UP) || in_quiesce;
-    assign in_quiesce    = (state_q == HS_Q_NOTIFY) || (state_q == HS_Q_DRAIN) ||
-                           (state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH);
+    assign in_quiesce    = (state_q == HS_Q_NOTIFY) || (state_q == HS_Q_ANSWER) ||
+                           (state_q == HS_Q_DRAIN) || (state_q == HS_Q_HOLD) ||
+                           (state_q == HS_Q_FINISH);
     assign in_far = (state_q == HS_FAR_DRAIN) || (state_q == HS_FAR_ACK);
 
     // a link reset loses the far host of every tunnel that was up or draining
@@ -173,6 +182,16 @@ module lbn_host_state
         && !hs_stat[h].open_tlp;
     assign drain_timeout = drain_timer_q >= cfg_drain_time;
 
+    // A request granted after the last report (a late NP on a credit from before the quiesce)
+    // must be answered by the far controller, so the far die is told to release P credits.
+    assign late_request = reported_q && !hs_stat[h].trk_sent_empty &&
+        ((state_q == HS_Q_ANSWER) || (state_q == HS_Q_DRAIN) || (state_q == HS_Q_HOLD));
+
+    // reports of the far die within this quiesce
+    assign rcv_report = in_quiesce && (state_q != HS_Q_FINISH) && my_rcvd &&
+        (((rcv_type == CTRL_ANSWERED) && !rcv_flag) || (rcv_type == CTRL_DRAINED));
+    assign rcv_late = in_quiesce && my_rcvd && (rcv_type == CTRL_ANSWERED) && rcv_flag;
+
     // A request whose data beat was owed at the timer is abandoned, and the timer runs once more
     // instead of flushing the egress, so that its abort can reach the port.
     assign drain_extend = (state_q == HS_FAR_DRAIN) && drain_timeout && !(far_settled && far_empty)
@@ -186,7 +205,8 @@ module lbn_host_state
 
     // late completions may never come, so a quiesce left with only quarantined
     // entries declares the far host lost instead of waiting for them
-    assign quarantine_lost = (state_q == HS_Q_DRAIN) && far_empty && hs_stat[h].trk_quarantine;
+    assign quarantine_lost = ((state_q == HS_Q_ANSWER) || (state_q == HS_Q_DRAIN)) && far_empty
+        && hs_stat[h].trk_quarantine;
 
     assign quiesce_repeat = (state_q == HS_Q_HOLD) && stopped_sent_q && stopped_rcvd_q &&
                             (my_flag_q || far_flag_q);
@@ -219,6 +239,12 @@ module lbn_host_state
           req = 1'b1;
           req_msg.msg_type = CTRL_QUIESCE;
         end
+        HS_Q_ANSWER: begin
+          if (!answered_sent_q && hs_stat[h].trk_sent_empty && !quarantine_lost) begin
+            req = 1'b1;
+            req_msg.msg_type = CTRL_ANSWERED;
+          end
+        end
         HS_Q_DRAIN: begin
           if (!drained_sent_q && far_empty && !hs_stat[h].trk_quarantine) begin
             req = 1'b1;
@@ -234,6 +260,11 @@ module lbn_host_state
         end
         default: ;
       endcase
+      if (late_request) begin
+        req              = 1'b1;
+        req_msg.msg_type = CTRL_ANSWERED;
+        req_msg.flag     = 1'b1;
+      end
     end
 
     assign host_req[h]     = req;
@@ -250,7 +281,7 @@ module lbn_host_state
         end
         HS_UP: begin
           if ((my_rcvd && (rcv_type == CTRL_QUIESCE)) || quiesce_next_q) begin
-            state_d = HS_Q_DRAIN;
+            state_d = HS_Q_ANSWER;
           end else if (rg_hs_quiesce_req[h]) begin
             state_d = HS_Q_NOTIFY;
           end
@@ -258,6 +289,11 @@ module lbn_host_state
         HS_Q_NOTIFY: begin
           if ((my_sent && (sent_type == CTRL_QUIESCE)) ||
               (my_rcvd && (rcv_type == CTRL_QUIESCE))) begin
+            state_d = HS_Q_ANSWER;
+          end
+        end
+        HS_Q_ANSWER: begin
+          if (answered_sent_q && answered_rcvd_q) begin
             state_d = HS_Q_DRAIN;
           end
         end
@@ -428,8 +464,6 @@ module lbn_host_state
         if (my_rcvd && (rcv_type == CTRL_DRAINED) && (in_quiesce || state_d == HS_Q_DRAIN) &&
             (state_q != HS_Q_FINISH)) begin
           drained_rcvd_q <= 1'b1;
-        end else if ((state_q == HS_UP) && quiesce_next_q) begin
-          drained_rcvd_q <= drained_next_q;
         end else if (quiesce_clear) begin
           drained_rcvd_q <= 1'b0;
         end
@@ -447,22 +481,66 @@ module lbn_host_state
       end
     end
 
-    // the far die may finish first and start the next quiesce while this one still waits
-    // for its egress, so that QUIESCE and DRAINED are kept for the next round
+    // answer round and P credit hold, kept over repeated rounds
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        quiesce_next_q <= 1'b0;
-        drained_next_q <= 1'b0;
+        answered_sent_q <= 1'b0;
+        answered_rcvd_q <= 1'b0;
+        far_report_q    <= 1'b0;
+        reported_q      <= 1'b0;
+      end else if (link_reset) begin
+        answered_sent_q <= 1'b0;
+        answered_rcvd_q <= 1'b0;
+        far_report_q    <= 1'b0;
+        reported_q      <= 1'b0;
+      end else if ((state_q == HS_UP) && quiesce_next_q) begin
+        answered_sent_q <= 1'b0;
+        answered_rcvd_q <= answered_next_q;
+        far_report_q    <= answered_next_q;
+        reported_q      <= 1'b0;
+      end else if (!in_quiesce) begin
+        answered_sent_q <= 1'b0;
+        answered_rcvd_q <= 1'b0;
+        far_report_q    <= 1'b0;
+        reported_q      <= 1'b0;
+      end else begin
+        if (my_sent && (sent_type == CTRL_ANSWERED) && !sent_flag) begin
+          answered_sent_q <= 1'b1;
+        end
+        if (my_rcvd && (rcv_type == CTRL_ANSWERED) && !rcv_flag && (state_q != HS_Q_HOLD) &&
+            (state_q != HS_Q_FINISH)) begin
+          answered_rcvd_q <= 1'b1;
+        end
+        if (rcv_late) begin
+          far_report_q <= 1'b0;
+        end else if (rcv_report) begin
+          far_report_q <= 1'b1;
+        end
+        if (my_sent && (sent_type == CTRL_ANSWERED) && sent_flag) begin
+          reported_q <= 1'b0;
+        end else if (my_sent && (sent_type == CTRL_ANSWERED || sent_type == CTRL_DRAINED)) begin
+          reported_q <= 1'b1;
+        end
+      end
+    end
+
+    // the far die may finish first and start the next quiesce while this one still waits
+    // for its egress, so that QUIESCE and ANSWERED are kept for the next round
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiesce_next_q  <= 1'b0;
+        answered_next_q <= 1'b0;
       end else if (link_reset || !in_quiesce) begin
-        quiesce_next_q <= 1'b0;
-        drained_next_q <= 1'b0;
+        quiesce_next_q  <= 1'b0;
+        answered_next_q <= 1'b0;
       end else begin
         if (my_rcvd && (rcv_type == CTRL_QUIESCE) &&
             ((state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH))) begin
           quiesce_next_q <= 1'b1;
         end
-        if (my_rcvd && (rcv_type == CTRL_DRAINED) && (state_q == HS_Q_FINISH)) begin
-          drained_next_q <= 1'b1;
+        if (my_rcvd && (rcv_type == CTRL_ANSWERED) && !rcv_flag &&
+            ((state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH))) begin
+          answered_next_q <= 1'b1;
         end
       end
     end
@@ -656,6 +734,7 @@ module lbn_host_state
     assign hs_ctrl[h].ing_flush = !local_ok || in_far;
     assign hs_ctrl[h].egr_flush = !local_ok || drain_expired_q;
     assign hs_ctrl[h].stop_req_credits = in_quiesce;
+    assign hs_ctrl[h].stop_posted_credits = in_quiesce && far_report_q;
     assign hs_ctrl[h].arb_hold = {NumClasses{(state_q == HS_Q_HOLD) || (state_q == HS_Q_FINISH)}};
     assign hs_ctrl[h].reinit = reinit_q;
     assign hs_ctrl[h].epoch_load = reinit_q;

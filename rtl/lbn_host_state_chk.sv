@@ -47,7 +47,7 @@ module lbn_host_state_chk
   a_ctrl_type :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       hs_pk_ctrl_valid |-> (hs_pk_ctrl.payload.msg_type inside {CTRL_HOST_UP, CTRL_HOST_DOWN,
-      CTRL_DOWN_ACK, CTRL_QUIESCE, CTRL_DRAINED, CTRL_STOPPED}) &&
+      CTRL_DOWN_ACK, CTRL_QUIESCE, CTRL_ANSWERED, CTRL_DRAINED, CTRL_STOPPED}) &&
       (hs_pk_ctrl.payload.rsvd == '0));
   a_epoch_only_in_ack :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
@@ -88,6 +88,15 @@ module lbn_host_state_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         (hs_ctrl[h].arb_hold != '0) |-> hs_ctrl[h].stop_req_credits &&
         (hs_rg_state[h] == 2'd2));
+    a_posted_hold_in_quiesce :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl[h].stop_posted_credits |-> hs_ctrl[h].stop_req_credits);
+    // a flagged ANSWERED always releases the P hold that the far die's report had set
+    a_late_releases :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        dfr_hs_ctrl_valid && (dfr_hs_ctrl.host == HostW'(h)) &&
+        (dfr_hs_ctrl.payload.msg_type == CTRL_ANSWERED) && dfr_hs_ctrl.payload.flag |=>
+        !hs_ctrl[h].stop_posted_credits);
     a_up_without_far_reset :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) hs_ctrl[h].up |-> !host_far_hot_reset[h]);
     a_armed_in_down :

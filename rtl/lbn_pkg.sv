@@ -237,7 +237,8 @@ package lbn_pkg;
     CTRL_QUIESCE   = 4'd4,
     CTRL_DRAINED   = 4'd5,
     CTRL_STOPPED   = 4'd6,
-    CTRL_RESUME    = 4'd7
+    CTRL_RESUME    = 4'd7,
+    CTRL_ANSWERED  = 4'd8
   } ctrl_type_e;
 
   typedef struct packed {
@@ -360,6 +361,7 @@ package lbn_pkg;
     logic                  ing_flush;
     logic                  egr_flush;
     logic                  stop_req_credits;
+    logic                  stop_posted_credits;
     logic [NumClasses-1:0] arb_hold;
     logic                  reinit;
     logic                  epoch_load;

@@ -100,8 +100,8 @@ module lbn_host_state_tb;
   int    reinits             [Dies][NumHosts];
   int    far_losts           [Dies][NumHosts];
   int    local_downs         [Dies][NumHosts];
-  int    sent_count          [Dies][NumHosts] [8];
-  bit    last_sent_flag      [Dies][NumHosts] [8];
+  int    sent_count          [Dies][NumHosts] [16];
+  bit    last_sent_flag      [Dies][NumHosts] [16];
   int    max_latency;
   bit    strict_quiesce;
   int    inject_after_drained[Dies][NumHosts];
@@ -109,6 +109,10 @@ module lbn_host_state_tb;
   int    abandons            [Dies][NumHosts];
   int    late_aborts         [Dies][NumHosts];
   int    egr_flush_cycles    [Dies][NumHosts];
+  int    ctl_writes          [Dies][NumHosts];
+  int    ctl_cpls            [Dies][NumHosts];
+  longint cpl_due            [Dies][NumHosts] [$];
+  bit    far_report          [Dies][NumHosts];
 
   task automatic fail(input string reason);
     $display("FAIL lbn_host_state_tb: %s (cycle %0d)", reason, cycle);
@@ -178,6 +182,7 @@ module lbn_host_state_tb;
           end
           sent_count[d][h][t]++;
           last_sent_flag[d][h][t] = pk_msg[d].payload.flag;
+          if (t == int'(CTRL_QUIESCE)) far_report[d][h] = 1'b0;
           chan[d].push_back('{is_tlp: 1'b0, host: h, msg: pk_msg[d],
                             due: cycle + 2 + $urandom_range(max_latency)});
           if (t == int'(CTRL_DRAINED) && inject_after_drained[d][h] > 0) begin
@@ -220,6 +225,42 @@ module lbn_host_state_tb;
           if (hs_ctrl[d][h].ing_flush) begin
             flushed[d][h] += ing_q[d][h];
             ing_q[d][h] = 0;
+          end
+
+          // P credits only while the far die owes no answer, going by its last report
+          if (hs_ctrl[d][h].stop_posted_credits &&
+              !(hs_ctrl[d][h].stop_req_credits && far_report[d][h])) begin
+            fail($sformatf("die %0d host %0d holds P credits without a report from the far die",
+                           d, h));
+          end
+          if (!hs_ctrl[d][h].up) far_report[d][h] = 1'b0;
+          if (dfr_valid[d] && dfr_msg[d].host == HostW'(h)) begin
+            if (dfr_msg[d].payload.msg_type == CTRL_QUIESCE && hs_ctrl[d][h].arb_hold == '0) begin
+              far_report[d][h] = 1'b0;
+            end
+            if (dfr_msg[d].payload.msg_type inside {CTRL_DRAINED, CTRL_ANSWERED}) begin
+              far_report[d][h] = !dfr_msg[d].payload.flag;
+            end
+          end
+
+          // controller queue, a completion never passes an earlier write
+          if (hs_ctrl[d][h].ing_accept && !hs_ctrl[d][h].ing_flush) begin
+            if (ctl_writes[d][h] > 0) begin
+              if (!hs_ctrl[d][h].stop_posted_credits) begin
+                ctl_writes[d][h]--;
+                ing_q[d][h]++;
+                generated[d][h]++;
+              end
+            end else if (ctl_cpls[d][h] > 0) begin
+              ctl_cpls[d][h]--;
+              ing_q[d][h]++;
+              generated[d][h]++;
+              cpl_due[1-d][h].push_back(cycle + 30);
+            end
+          end
+          if (cpl_due[d][h].size() > 0 && cpl_due[d][h][0] <= cycle) begin
+            void'(cpl_due[d][h].pop_front());
+            if (trk_out[d][h] > 0) trk_out[d][h]--;
           end
 
           // the ingress answers its owed requests when the drain abandons them
@@ -406,7 +447,11 @@ module lbn_host_state_tb;
         abandons[d][h] = 0;
         late_aborts[d][h] = 0;
         egr_flush_cycles[d][h] = 0;
-        for (int t = 0; t < 8; t++) begin
+        ctl_writes[d][h] = 0;
+        ctl_cpls[d][h] = 0;
+        cpl_due[d][h].delete();
+        far_report[d][h] = 1'b0;
+        for (int t = 0; t < 16; t++) begin
           sent_count[d][h][t] = 0;
           last_sent_flag[d][h][t] = 1'b0;
         end
@@ -1043,9 +1088,9 @@ module lbn_host_state_tb;
     quiesce_req[0][host] <= 1'b1;
     @(posedge clk);
     quiesce_req[0][host] <= 1'b0;
-    while (sent_count[0][host][CTRL_DRAINED] < 2 || chan[0].size() != 0) begin
+    while (sent_count[0][host][CTRL_ANSWERED] < 2 || chan[0].size() != 0) begin
       @(posedge clk);
-      if (++n > STEP_LIMIT) fail("back-to-back: die 0 sent no second DRAINED");
+      if (++n > STEP_LIMIT) fail("back-to-back: die 0 sent no second ANSWERED");
     end
     wait_cycles(50);
     if (reinits[1][host] != 0) fail("back-to-back: die 1 finished with its egress full");
@@ -1062,7 +1107,106 @@ module lbn_host_state_tb;
     for (int h = 0; h < NumHosts; h++) begin
       if (h != host) check_untouched(h, "back-to-back");
     end
-    $display("back-to-back quiesce: QUIESCE and DRAINED kept while die 1 waited for its egress");
+    $display("back-to-back quiesce: QUIESCE and ANSWERED kept while die 1 waited for its egress");
+  endtask
+
+  task automatic wait_quiesce_end(input int host, input int start_count, input string what);
+    int n = 0;
+    while (reinits[0][host] == start_count || reinits[1][host] == start_count || !all_up(
+        host
+    )) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: quiesce of host %0d does not finish", what, host));
+    end
+  endtask
+
+  task automatic check_all_delivered(input int host, input string what);
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      while (ing_q[d][host] != 0) @(posedge clk);
+    end
+    settle();
+    for (int d = 0; d < Dies; d++) begin
+      if (ctl_writes[d][host] != 0 || ctl_cpls[d][host] != 0 || trk_out[d][host] != 0) begin
+        fail($sformatf("%s: die %0d still owes TLPs or answers", what, d));
+      end
+      if (dropped[d][host] != 0 || flushed[d][host] != 0 ||
+          generated[d][host] != delivered[d][host]) begin
+        fail($sformatf("%s: die %0d generated %0d delivered %0d", what, d, generated[d][host],
+                       delivered[d][host]));
+      end
+    end
+  endtask
+
+  // Die 1 has two reads at die 0, whose controller has queued writes beyond its P credits and
+  // the two completions behind them. The writes need P credits before the completions can go.
+  task automatic test_quiesce_owed_completions();
+    int host = 3;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "owed completions setup");
+    trk_out[1][host] = 2;
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (rg_state[0][host] != 2'd2) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("owed completions: no quiesce");
+    end
+    ctl_writes[0][host] = 6;
+    ctl_cpls[0][host]   = 2;
+    wait_quiesce_end(host, 0, "owed completions");
+    if (sent_count[0][host][CTRL_ANSWERED] != 1 || sent_count[1][host][CTRL_ANSWERED] != 1 ||
+        last_sent_flag[1][host][CTRL_ANSWERED]) begin
+      fail("owed completions: expected one clear ANSWERED from each die");
+    end
+    check_epochs("owed completions");
+    check_all_delivered(host, "owed completions");
+    check_traffic(host, "owed completions");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "owed completions");
+    end
+    $display("owed completions: writes and both completions left before P credits were held");
+  endtask
+
+  // Die 1 has answered everything and die 0 holds P credits when die 1 sends a late read on a
+  // credit from before the quiesce. Die 0's controller answers it only after queued writes.
+  task automatic test_quiesce_late_read();
+    int host = 1;
+    int n = 0;
+    clear_model();
+    wait_all_up(host, "late read setup");
+    egr_tlp[1][host]  = 2;
+    drain_on[1][host] = 1'b0;
+    quiesce_req[0][host] <= 1'b1;
+    @(posedge clk);
+    quiesce_req[0][host] <= 1'b0;
+    while (!hs_ctrl[0][host].stop_posted_credits) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("late read: die 0 never holds P credits");
+    end
+    ctl_writes[0][host] = 4;
+    ctl_cpls[0][host] = 1;
+    trk_out[1][host] = 1;
+    ing_q[1][host]++;
+    generated[1][host]++;
+    n = 0;
+    while (hs_ctrl[0][host].stop_posted_credits) begin
+      @(posedge clk);
+      if (++n > STEP_LIMIT) fail("late read: die 0 keeps holding P credits");
+    end
+    if (sent_count[1][host][CTRL_ANSWERED] != 2 || !last_sent_flag[1][host][CTRL_ANSWERED]) begin
+      fail("late read: no flagged ANSWERED from die 1");
+    end
+    drain_on[1][host] = 1'b1;
+    wait_quiesce_end(host, 0, "late read");
+    check_epochs("late read");
+    check_all_delivered(host, "late read");
+    check_traffic(host, "late read");
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != host) check_untouched(h, "late read");
+    end
+    $display("late read: P credits released on the flagged ANSWERED, released for %0d cycles", n);
   endtask
 
   // die 1 loses its core, die 0 drains its four tunnels and brings them up again
@@ -1219,6 +1363,8 @@ module lbn_host_state_tb;
     test_quiesce_quarantine();
     test_crossed_unequal();
     test_quiesce_back_to_back();
+    test_quiesce_owed_completions();
+    test_quiesce_late_read();
     test_link_reset();
     test_drain_abandon(3, 0);
     test_drain_abandon(0, 1);
