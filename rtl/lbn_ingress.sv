@@ -941,14 +941,15 @@ module lbn_ingress
   assign host_ing_cred_hdr_init  = hdr_init_q;
   assign host_ing_cred_data_init = data_init_q;
 
-  // credit release, p and np held back while the host is quiesced
+  // credit release, np held back for the whole quiesce and p once the far die owes nothing
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       logic held;
       logic rel_here;
       logic drop_here;
       logic discard_here;
-      held = hs_ctrl.stop_req_credits && (ClassW'(c) != CLASS_CPL);
+      held = ((ClassW'(c) == CLASS_NP) && hs_ctrl.stop_req_credits) ||
+          ((ClassW'(c) == CLASS_P) && hs_ctrl.stop_posted_credits);
       rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
       drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
       discard_here = discard_credit_q && (discard_class_q == ClassW'(c));

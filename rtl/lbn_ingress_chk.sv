@@ -248,12 +248,15 @@ module lbn_ingress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       !load_pending_q |-> init_match);
 
-  // quiesce holds P and NP credits
+  // quiesce holds NP credits, and P credits once the far die owes nothing
   a_credits_held :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
       hs_ctrl.stop_req_credits
-  ) |-> !host_ing_cred_hdr_inc[CLASS_P] && !np_credit && (host_ing_cred_data_inc[CLASS_P] == '0) &&
-      (host_ing_cred_data_inc[CLASS_NP] == '0));
+  ) |-> !np_credit && (host_ing_cred_data_inc[CLASS_NP] == '0));
+  a_posted_credits_held :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
+      hs_ctrl.stop_posted_credits
+  ) |-> !host_ing_cred_hdr_inc[CLASS_P] && (host_ing_cred_data_inc[CLASS_P] == '0));
 
   // local completions
   a_ur_hold :

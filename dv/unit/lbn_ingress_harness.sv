@@ -309,6 +309,7 @@ module lbn_ingress_harness
   } read_expect_t;
   read_expect_t reads            [      $];
   bit           stop_prev;
+  bit           posted_prev;
   tlp_c         open_recent      [      $];
   int           discontinue_pct = 0;
   int           incomplete_pct = 0;
@@ -327,6 +328,7 @@ module lbn_ingress_harness
   int           max_promised;
   int           promise_limited;
   int           held_cycles;
+  int           posted_flow;
   int           resets;
   int           host_resets;
   int           quiesce_inits = 0;
@@ -981,7 +983,7 @@ module lbn_ingress_harness
     drive_tracker();
     tracker_step();
     event_step();
-    credit_step(0);
+    credit_step(0, 0);
     controller_step(0);
     arbiter_step(0);
   endtask
@@ -1077,7 +1079,7 @@ module lbn_ingress_harness
     drive_tracker();
     tracker_step();
     event_step();
-    credit_step(0);
+    credit_step(0, 0);
     controller_step(1);
     arbiter_step(pop_percent);
   endtask
@@ -1292,11 +1294,19 @@ module lbn_ingress_harness
     end
   endtask
 
-  task automatic credit_step(input bit stop);
+  task automatic credit_step(input bit stop, input bit stop_posted);
     for (int c = 0; c < NumClasses; c++) begin
-      if (stop_prev && c != CLASS_CPL
+      if (stop_prev && c == CLASS_NP
           && (host_ing_cred_hdr_inc[c] || host_ing_cred_data_inc[c] != '0)) begin
-        fail("P or NP credit released while stopped");
+        fail("NP credit released while stopped");
+      end
+      if (posted_prev && c == CLASS_P
+          && (host_ing_cred_hdr_inc[c] || host_ing_cred_data_inc[c] != '0)) begin
+        fail("P credit released while held");
+      end
+      if (stop_prev && !posted_prev && c == CLASS_P
+          && (host_ing_cred_hdr_inc[c] || host_ing_cred_data_inc[c] != '0)) begin
+        posted_flow++;
       end
       cred_hdr[c] += int'(host_ing_cred_hdr_inc[c]);
       cred_data[c] += int'(host_ing_cred_data_inc[c]);
@@ -1305,6 +1315,7 @@ module lbn_ingress_harness
       if (cred_data[c] > init_data[c]) fail("data credits above the initial value");
     end
     stop_prev = stop;
+    posted_prev = stop_posted;
   endtask
 
   task automatic controller_step(input bit generate_more);
@@ -1557,6 +1568,7 @@ module lbn_ingress_harness
     done = 1'b0;
     cycle = 0;
     stop_prev = 0;
+    posted_prev = 0;
     max_promised = 0;
     hs_ctrl = '0;
     host_link_up = 1'b1;
@@ -1586,6 +1598,7 @@ module lbn_ingress_harness
       int pop_percent;
       bit abrupt;
       bit stop;
+      bit stop_posted;
       bit accept_off;
       bit flushed;
       bit up_flushed;
@@ -1603,8 +1616,10 @@ module lbn_ingress_harness
         drive_idle();
         drive_tracker();
         stop = (phase % 4 == 2) && (n % 1500 > 800);
+        stop_posted = stop && (n % 1500 > 1100);
         accept_off = (phase % 5 == 4) && (n % 700 > 550);
         hs_ctrl.stop_req_credits <= stop;
+        hs_ctrl.stop_posted_credits <= stop_posted;
         if (stop) held_cycles++;
         hs_ctrl.ing_accept <= !accept_off;
         if (accept_off && n % 700 > 552 && (host_ing_hdr_ready || host_ing_data_ready)) begin
@@ -1613,7 +1628,7 @@ module lbn_ingress_harness
         held_step();
         tracker_step();
         event_step();
-        credit_step(stop);
+        credit_step(stop, stop_posted);
         controller_step(n < PHASE_CYCLES - 1500);
         // pops pause before a far host flush so that every class queues up
         if ((phase % 4 == 1) && !flushed && n >= PHASE_CYCLES / 2) arbiter_step(0);
@@ -1628,16 +1643,19 @@ module lbn_ingress_harness
           far_host_flush();
           flushed = 1;
           stop_prev = 0;
+          posted_prev = 0;
         end
         if ((phase % 4 == 2) && n == PHASE_CYCLES / 2 + 200) begin
           link_reset_flush(pop_percent);
           stop_prev = 0;
+          posted_prev = 0;
         end
         if ((phase % 4 == 0) && !up_flushed && n >= PHASE_CYCLES / 2 &&
             ((rd_head_valid == '1) || n == PHASE_CYCLES / 2 + 1000)) begin
           far_flush_link_up();
           up_flushed = 1;
           stop_prev = 0;
+          posted_prev = 0;
         end
         if ((phase % 6 == 5) && !held_reset && n >= PHASE_CYCLES / 4 &&
             ((popped[0].size() + popped[1].size() + popped[2].size() > 1) ||
@@ -1646,6 +1664,7 @@ module lbn_ingress_harness
           held_reset = 1;
           host_resets++;
           stop_prev = 0;
+          posted_prev = 0;
         end
         if (abrupt && n == PHASE_CYCLES / 2) begin
           // reset in mid-traffic
@@ -1657,6 +1676,7 @@ module lbn_ingress_harness
             host_resets++;
           end
           stop_prev = 0;
+          posted_prev = 0;
         end
       end
 
@@ -1704,6 +1724,7 @@ module lbn_ingress_harness
     if (up_flushes == 0 || up_flush_lost == 0) fail("no flush with the link up dropped a tlp");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
+    if (posted_flow == 0) fail("no P credit released while only NP credits were held");
     if (link_resets == 0 || link_resets_writing == 0)
       fail("no link reset met an open TLP still written at the port");
     if (held_link_ups == 0 || held_ready_checks == 0)
