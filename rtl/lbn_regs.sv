@@ -452,6 +452,7 @@ module lbn_regs
         acc_rdata[7]    = hs_ctrl[dec_host_idx].egr_flush;
         acc_rdata[8]    = hs_ctrl[dec_host_idx].stop_req_credits;
         acc_rdata[11:9] = hs_ctrl[dec_host_idx].arb_hold;
+        acc_rdata[12]   = hs_ctrl[dec_host_idx].stop_posted_credits;
       end else if (dec_off == OffHostCtrl) begin
         read_only = 1'b0;
       end else if (dec_off == OffLateBeatCount) begin

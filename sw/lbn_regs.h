@@ -93,6 +93,7 @@
 #define LBN_HOST_STATE_STOP_CREDITS (1u << 8)
 #define LBN_HOST_STATE_HOLD_SHIFT   9
 #define LBN_HOST_STATE_HOLD_MASK    (0x7u << 9)
+#define LBN_HOST_STATE_STOP_P_CREDITS (1u << 12)
 
 /* setting QUIESCE is refused with PSLVERR unless HOST_STATE reads LBN_HOST_STATE_UP */
 #define LBN_HOST_CTRL(h)            (LBN_HOST_BASE(h) + 0x04u)

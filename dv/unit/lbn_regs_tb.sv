@@ -459,7 +459,8 @@ module lbn_regs_tb;
     for (int h = 0; h < NumHosts; h++) begin
       if (addr == host_base(h)) begin
         return {
-          20'd0,
+          19'd0,
+          hs_ctrl[0][h].stop_posted_credits,
           hs_ctrl[0][h].arb_hold,
           hs_ctrl[0][h].stop_req_credits,
           hs_ctrl[0][h].egr_flush,
@@ -579,6 +580,7 @@ module lbn_regs_tb;
       hs_ctrl[0][h].ing_flush        <= 1'($urandom());
       hs_ctrl[0][h].egr_flush        <= 1'($urandom());
       hs_ctrl[0][h].stop_req_credits <= 1'($urandom());
+      hs_ctrl[0][h].stop_posted_credits <= 1'($urandom());
       hs_ctrl[0][h].arb_hold         <= 3'($urandom());
     end
     @(posedge clk);
