@@ -196,13 +196,16 @@ payload in bits 127:32 (bit numbers below are relative to bit 32).
    * - 3:0
      - type
      - 1 HOST_UP, 2 HOST_DOWN, 3 DOWN_ACK, 4 QUIESCE, 5 DRAINED, 6 STOPPED,
-       7 RESUME
+       7 RESUME, 8 ANSWERED
    * - 4
      - flag
      - STOPPED: a TLP of the host was granted since the sender's DRAINED, or
        the sender's ingress is not empty. DOWN_ACK: the sender declared the
        receiver's host lost (expired limit, or quarantined requests left in
-       a quiesce).
+       a quiesce). ANSWERED: the sender has a request of the host
+       outstanding that it sent after its last clear ANSWERED or DRAINED of
+       the quiesce. Clear, every request it sent for the host has been
+       answered.
    * - 5
      - epoch
      - DOWN_ACK: the sender's credit epoch for the host after this

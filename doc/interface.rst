@@ -291,8 +291,12 @@ and its header credit with its last segment. A TLP ended with a nullify
 returns every data credit of its Length and its header credit. An NP header credit is released only when a completion tracker
 entry and an egress completion header entry are set aside for it, so an NP
 accepted within credits never waits at the port and never blocks the P and Cpl
-TLPs behind it. While the host is quiesced, P and NP credits are held back and
-Cpl credits keep flowing. When the far host is lost while the local link stays
+TLPs behind it. While the host is quiesced, NP credits are held back and Cpl
+credits keep flowing. P credits are held back only from the far die's report
+that every request it sent for the host has been answered (a clear ANSWERED
+or a DRAINED) until it reports a request sent after that (a flagged
+ANSWERED), so completions that the controller queues behind posted requests
+always leave. When the far host is lost while the local link stays
 up, the adapter drops the TLPs it holds for the host and returns their credits
 as for TLPs that leave the store (NP header credits by the rule above).
 
@@ -588,7 +592,7 @@ quarantined, the die declares the far host lost. A quiesce does not wait for
 quarantined requests either, because their completions may never come. When a
 die in a quiesce has drained its own ingress, egress and sent requests for the
 host and still holds quarantined requests, it declares the far host lost in the
-same way instead of sending DRAINED. In both cases the die drains as for a far
+same way instead of sending ANSWERED or DRAINED. In both cases the die drains as for a far
 hot reset, the quarantined requests are freed, and both dies re-initialize the
 host and bring it up again. The far die drains as well, so that its own
 outstanding requests toward the host get one Completer Abort each, and it

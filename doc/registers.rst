@@ -222,8 +222,9 @@ Offsets are from the host block at 0x0400 + 0x100 * h.
      - RO
      - 0
      - [1:0] STATE (0 DOWN, 1 UP, 2 QUIESCE, 3 DRAIN), [4] TUNNEL_UP,
-       [5] ING_ACCEPT, [6] ING_FLUSH, [7] EGR_FLUSH, [8] STOP_CREDITS,
-       [11:9] HOLD (P, NP, Cpl)
+       [5] ING_ACCEPT, [6] ING_FLUSH, [7] EGR_FLUSH, [8] STOP_CREDITS (NP
+       credits held), [11:9] HOLD (P, NP, Cpl), [12] STOP_P_CREDITS (P
+       credits held)
    * - 0x04
      - HOST_CTRL
      - WO

@@ -36,7 +36,10 @@ it.
      - while the local host is down, and from the end of the drain time until
        DOWN_ACK is sent
    * - ``stop_req_credits``
-     - in QUIESCE
+     - in QUIESCE (NP credits held)
+   * - ``stop_posted_credits``
+     - in QUIESCE from a clear ANSWERED or a DRAINED received from the far
+       die until a flagged ANSWERED is received (P credits held)
    * - ``arb_hold``
      - all classes, from 4 cycles before STOPPED until the quiesce
        re-initialization or the start of another round
@@ -124,8 +127,8 @@ epoch is applied on either side. The Rumur model does not cover the crossed
 exchange.
 
 When ``trk_expired_over`` rises for a host in UP or QUIESCE, the far host is
-declared lost. The same happens in the drain step of a quiesce when the
-ingress, egress and sent tracker entries are empty and ``trk_quarantine``
+declared lost. The same happens in the answer or drain step of a quiesce when
+the ingress, egress and sent tracker entries are empty and ``trk_quarantine``
 shows quarantined entries, which may never be answered. The die runs the same
 drain as for a received HOST_DOWN, whose ``far_lost`` pulse frees the
 quarantined entries, and sends DOWN_ACK with the flag set. It stays muted
@@ -190,26 +193,54 @@ status. An accepted request reaches the host state manager one cycle later. If
 a QUIESCE from the far die arrives in that cycle, the quiesce it starts serves
 the request, and a host-down event in that cycle ends it like any running
 quiesce. In QUIESCE both
-dies stop releasing P and NP credits to their controller. The exchange runs in
-rounds:
+dies stop releasing NP credits to their controller. P credits are held only
+while the controller owes the far die no completion, because a controller
+never lets a completion pass an earlier posted request and would keep the
+far die's answers behind writes that have no credits. The exchange starts
+with an answer round:
+
+#. Each die sends ANSWERED with the flag clear once its sent tracker entries
+   for the host are empty (``trk_sent_empty``). It does not wait for its
+   ingress or egress, and P and Cpl credits keep flowing. A die whose
+   ingress, egress and sent entries are empty and which holds quarantined
+   entries declares the far host lost instead, as described under host
+   down. A clear ANSWERED is sent once per quiesce.
+#. After sending and receiving a clear ANSWERED, each die enters the drained
+   round below.
+
+A die holds P credits (``stop_posted_credits``) from a clear ANSWERED or a
+DRAINED received from the far die. A die that has sent a clear ANSWERED or a
+DRAINED and then shows sent entries again, which is an NP that its
+controller sent on a credit from before the quiesce or that waited in the
+ingress, sends ANSWERED with the flag set, once after each such report, in
+the answer, drain or hold step. The far die then releases P credits until
+the next DRAINED, which is sent only once the request is answered. The check
+is a level on ``trk_sent_empty``, so an NP granted in the cycle a report was
+built is caught as well. The flagged messages of one quiesce never exceed
+the host's NP header credits. The drained round runs as follows:
 
 #. Each die sends DRAINED once its ingress, egress and sent tracker entries
    for the host are empty and it holds no quarantined entries. With only
-   quarantined entries left it declares the far host lost instead, as
-   described under host down.
+   quarantined entries left it declares the far host lost instead.
 #. After sending and receiving DRAINED, each die asserts ``arb_hold`` for all
    classes, waits 4 cycles so that a grant in progress is seen, and sends
    STOPPED. Its flag is set if the host had a grant since 4 cycles before its
    DRAINED was built, or if its ingress is not empty.
 #. After sending and receiving STOPPED, both dies see the same two flags. If
-   either is set, both release ``arb_hold`` and repeat from the first step.
+   either is set, both release ``arb_hold`` and repeat the drained round.
    Otherwise each die waits for its egress to be empty, pulses ``reinit`` with
    ``arb_hold`` still asserted, and returns to UP in the next cycle.
 
 The far die may finish first and start the next quiesce while this die still
-waits for its egress. A QUIESCE received after both STOPPED messages, and a
-DRAINED received while waiting for the egress, are kept. The die then enters
-the next quiesce from UP one cycle after its re-initialization.
+waits for its egress, in QUIESCE. A QUIESCE and a clear ANSWERED received
+after both STOPPED messages are kept. The die then enters the next quiesce
+from UP one cycle after its re-initialization, and holds P credits from its
+first cycle when a clear ANSWERED was kept. P credits are released only in
+that one cycle of UP. A host-down event or a link reset before then drops the
+kept messages with the quiesce. No DRAINED or flagged ANSWERED can arrive in
+that wait, because the far die sends a DRAINED only after this die's
+ANSWERED of the next quiesce, and grants no request before this die's
+re-initialization gives it link credits of the new epoch.
 
 A flag being clear on both sides means no TLP of the host was sent after
 either DRAINED. Because each DRAINED follows the sender's earlier TLPs, no TLP
@@ -289,7 +320,16 @@ FAIL line.
        once without an egress flush. Against
        copies of the RTL with each of the three fixes taken out, the bound
        checker ``a_flagged_ack_not_local`` fires, the crossed test fails on
-       unequal epochs and the back-to-back quiesce does not finish.
+       unequal epochs and the back-to-back quiesce does not finish. A
+       controller model whose completions never pass a queued write. A
+       quiesce while die 1 has two reads at die 0 whose controller queues six
+       writes and then the completions (both must leave and the quiesce
+       finish), and a late read of die 1 after its clear ANSWERED while die 0
+       holds P credits and its egress is stuck (flagged ANSWERED, P credits
+       released, quiesce finishes). In every test a monitor checks that P
+       credits are held only after a clear ANSWERED or a DRAINED of the far
+       die and not after a flagged ANSWERED. With P credits held for the
+       whole quiesce both tests hang and the monitor fails.
    * - ``lbn_credit_mgr_tb``
      - Two credit managers whose update fields cross a link with a fixed
        delay. Bring-up to the far partition. A re-initialization with the

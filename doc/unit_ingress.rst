@@ -200,8 +200,9 @@ return segment by segment and its header credit with its last segment. When
 the store reports that a nullified TLP was removed before its pop
 (``st_ing_discarded``), every data credit of its Length and its header credit
 are returned. While
-``hs_ctrl.stop_req_credits`` is high, P and NP releases are counted and held,
-and Cpl releases continue.
+``hs_ctrl.stop_req_credits`` is high, NP releases are counted and held, and
+while ``hs_ctrl.stop_posted_credits`` is high, P releases are. Cpl releases
+always continue.
 
 NP header credits follow the promise count ``ing_cm_np_promised``, which is
 the number of NP header credits released and not yet used. It starts at the NP
@@ -433,7 +434,8 @@ model sends every TLP type and every malformed and unsupported case within its
 credits, with backpressure on all channels. Small tracker and egress Cpl models
 answer the NP side and check the promise rule against their real occupancy.
 Phases change Max_Payload_Size, firewall windows and partitions, hold credits
-for quiesce, close the port, and reset the port or the whole unit in
+for quiesce (NP first, P only in the later part of the NP hold, with P credits
+required to flow while only NP is held), close the port, and reset the port or the whole unit in
 mid-traffic. At the end of every phase all credits must be back. A quiesce
 re-initialization with a new partition is applied in mid-traffic and must leave
 the initial credits and the store partition alone, and the new partition must
