@@ -30,12 +30,13 @@ never hit, and prints one line per run. The target is not part of CI.
    * - ``quiesce.m``
      - two dies, host 0 only, 2-bit credit counters, rings of 1 and 2
        entries
-     - 3,494,624
-     - 104 to 131 s
+     - 6,954,320
+     - 224 s
    * - ``quiesce.m`` with ``LIVE_TRAFFIC``
-     - as above, with host 1 running and no liveness properties
-     - 15,008,016
-     - 114 to 143 s
+     - as above, with host 1 running, no liveness properties and no write
+       queue at the root port
+     - 16,915,036
+     - 179 s
 
 Run times are wall-clock on an 8-thread host shared with other jobs, and
 grow about threefold when that host is fully loaded.
@@ -123,10 +124,15 @@ sits on die A and the host 0 function on die B.
    * - host 0 traffic
      - root port posted writes (die A to die B), function reads (die B to
        die A) issued in UP and answered by the root port, one stray
-       completion from the function in each quiesce
+       completion from the function in the DRAINED round of each quiesce.
+       The root port queues a write when it has no P credit and answers no
+       read while the write is queued, because a completion never passes a
+       posted request
    * - port credits
      - one P credit at the root port and one NP credit at the function,
-       withheld outside UP, and one ingress slot per die
+       withheld outside UP, the NP credit also during a quiesce, the P
+       credit from a clear ANSWERED or a DRAINED of die B until a flagged
+       ANSWERED, and one ingress slot per die
    * - link credits
      - per die and host, cumulative limit, consumed and freed counters
        modulo 4, one egress ring shared by all classes, die B ring of 1
@@ -144,7 +150,9 @@ sits on die A and the host 0 function on die B.
        dies, one ring slot, counters kept relative to die B's freed count
        (they never reset), switched on by ``LIVE_TRAFFIC``
    * - control
-     - quiesce started by software on either die or by a DRAINED, hot
+     - quiesce started by software on either die or by an ANSWERED, the
+       answer round (a read still in the ingress is not waited for and is
+       reported late with a flagged ANSWERED), hot
        reset of host 0 on die A from UP or any quiesce state, the
        HOST_DOWN, HOST_DOWN_ACK and HOST_UP exchange
 
@@ -178,36 +186,55 @@ carries it.
      - invariant and assertion
    * - a quiesce repeats its DRAINED round at most three times
      - assertion
+   * - while die A holds P credits and a read of die B is outstanding, die
+       B has reported since the read was sent (and so will flag it) or its
+       flagged ANSWERED is on the link
+     - invariant
    * - from every state, host 0 can return to UP on both dies and every
        read can complete (without host 1 traffic only)
      - liveness
 
 The repeat bound follows from the port credits. While a quiesce runs the
-ports get no new P or NP credits, so the only TLPs that can set a STOPPED
-flag are the root port's one write, the answer to a read issued before the
-quiesce and the stray completion. A read gets exactly one completion by
-construction, because its tracker entry is freed by the first (answer or
-Completer Abort) and any later one takes the stray path.
+function gets no new NP credit and the root port a P credit only in the
+answer round or after a flagged ANSWERED, so the only TLPs that can set a
+STOPPED flag are the root port's writes on those credits, the answer to a
+read issued before the quiesce and the stray completion. A read gets exactly
+one completion by construction, because its tracker entry is freed by the
+first (answer or Completer Abort) and any later one takes the stray path.
+
+The liveness properties cannot show a quiesce that waits for an answer the
+root port keeps behind a write without credit, because a hot reset of host
+0 is always possible and ends that wait. The P credit invariant states the
+condition instead. With the P credit held for the whole quiesce it fails in
+7 steps: the root port writes, the function reads, die B grants the read
+on a credit update, and die A quiesces and holds its P credit.
 
 Host 1 has at most one write outstanding, so it cannot be reordered. Its
 progress is not proved in the run that carries it, because proving
-liveness over 15 million states takes longer than the five minutes allowed
+liveness over 17 million states takes longer than the five minutes allowed
 a model run. That run checks only that no state is a deadlock.
 
 The following decisions were taken for the model and are part of the
 specification:
 
-* Die B enters quiesce on its own software request or on the first DRAINED
+* Die B enters quiesce on its own software request or on the first ANSWERED
   it receives.
+* A die sends ANSWERED once no read of its own is outstanding, without
+  waiting for its ingress or ring, and enters the DRAINED round after
+  sending and receiving it. Die A holds its P credit from die B's clear
+  ANSWERED or DRAINED until a flagged ANSWERED. Die B sends a flagged
+  ANSWERED when a read is outstanding after its last clear ANSWERED or
+  DRAINED.
 * After re-initialization the host returns to UP, and P and NP port
-  credits are released again.
+  credits are released again. A flagged ANSWERED releases the P credit at
+  once.
 * A die sends STOPPED only once it has received the far DRAINED and its
   own egress ring for the host is empty. Both dies then decide as soon as
   STOPPED has passed both ways: if both flags are clear they flip the
   epoch, reset the link counters, apply the partition and grant the held
   TLPs, otherwise they drain again.
-* A HOST_DOWN received during a quiesce ends the quiesce. DRAINED and
-  STOPPED received by die A after it sent HOST_DOWN are dropped.
+* A HOST_DOWN received during a quiesce ends the quiesce. ANSWERED, DRAINED
+  and STOPPED received by die A after it sent HOST_DOWN are dropped.
 * On HOST_DOWN, die B drops every TLP queued for the host, completions
   included.
 * Die B completes its outstanding reads with Completer Abort, and its
@@ -226,10 +253,13 @@ The model was cut to run in under five minutes. It leaves out: the class
 split of link credits and rings (one counter and one ring per host and
 die), more than one outstanding read, reads started during a quiesce,
 reads from the root port (and so die A's tracker entries freed by
-HOST_DOWN_ACK), a function-side hot reset, core resets and the fresh-link
+HOST_DOWN_ACK and its flagged ANSWERED), writes from the function (and so
+die B's P credit hold), a function-side hot reset, core resets and the fresh-link
 epoch reset, replay, data payloads, more than one sequenced item in flight
 per direction, and host 1 traffic while host 0 is UP on both dies. A stray
-completion is sent only during a quiesce, at most once per quiesce.
+completion is sent only in the DRAINED round of a quiesce, at most once per
+quiesce. The run with host 1 traffic also leaves out the root port's write
+queue, so no answer waits behind a write in that run.
 
 Counterexamples
 ---------------
@@ -292,6 +322,15 @@ named with it. Each is a directed test at the top level.
        it, and die A returns none while it waits for the acknowledgement,
        so the hot reset never completes.
      - die B drops queued completions too
+   * - read answered behind a held write
+     - The function on die B reads and both dies quiesce host 0. Die A's
+       root port has spent its P credit and queues another write before it
+       answers the read.
+     - The write and the answer leave and the quiesce finishes.
+     - Die A holds its P credit for the whole quiesce, the answer waits
+       behind the write and die B's DRAINED waits for the read, until a hot
+       reset.
+     - answer round, P credit held only from die B's report
 
 The link TX pipeline (slot 0 build against the replay buffer accesses) has
 no cycle-level model.
@@ -308,7 +347,9 @@ driven by ``credit_mute`` and applied by ``lbn_credit_mgr``, which sends the
 host's channels invalid and holds its far credits at 0 until the
 re-initialization that follows DOWN_ACK. The drop of queued completions on
 HOST_DOWN belongs to the ingress store and is not part of the control-plane
-changes.
+changes. The answer round and the P credit hold are implemented by
+``lbn_host_state`` (ANSWERED, ``stop_posted_credits``) and applied by
+``lbn_ingress``.
 
 .. list-table:: Counterexamples as directed tests
    :header-rows: 1
@@ -323,14 +364,18 @@ changes.
      - ``lbn_credit_mgr_tb`` (update during hot reset), checked for no update
        of the muted host and no credit applied on either die;
        ``lbn_host_state_tb`` monitor of ``credit_mute`` in every test
+   * - read answered behind a held write
+     - ``lbn_host_state_tb`` (owed completions and late read, with a
+       controller model whose completions never pass a queued write)
 
 Both tests were also run against a copy of the RTL without the fix. The host
 state test fails on its epoch check when each die flips its own epoch at
 DOWN_ACK, and the credit manager test fails when the mute is removed from
 either the sending or the applying of updates. The second counterexample (second quiesce while the far die waits) is the
 back-to-back quiesce of ``lbn_host_state_tb``, in which die 1 must keep the
-QUIESCE and DRAINED that arrive while it waits for its egress. The other two
-(hot reset with a write in the far ring, completion queued at HOST_DOWN) are
-not directed unit tests. All five are top-level tests (``model_*``). The RTL was not
+QUIESCE and ANSWERED that arrive while it waits for its egress. The third
+and fourth (hot reset with a write in the far ring, completion queued at
+HOST_DOWN) are not directed unit tests. The first five are top-level tests
+(``model_*``). The RTL was not
 checked against the model state by state, and the model leaves out the
 quiesce that ends on quarantined tracker entries.

@@ -18,9 +18,10 @@ type
   ring_size_t: 1..MAX_RING;
   lead_t: -MAX_LEAD..MAX_LEAD;
   class_t: enum { POSTED, NONPOSTED, COMPLETION };
-  message_t: enum { DRAINED, STOPPED, HOST_DOWN, HOST_DOWN_ACK, HOST_UP };
+  message_t: enum { ANSWERED, DRAINED, STOPPED, HOST_DOWN, HOST_DOWN_ACK, HOST_UP };
   kind_t: enum { TLP, CTRL, UPDATE };
-  state_t: enum { UP, DRAINING, DRAINED_SENT, STOPPED_SENT, DOWN_SENT, ABORTING, DOWN };
+  state_t: enum { UP, ANSWERING, ANSWERED_SENT, DRAINING, DRAINED_SENT, STOPPED_SENT,
+                  DOWN_SENT, ABORTING, DOWN };
   tracker_t: enum { FREE, QUEUED, SENT };
 
   -- lead is a ghost, epoch flips of the sender when it sent less flips of
@@ -57,6 +58,9 @@ type
     ring: ring_t;
     ingress_full: boolean;
     ingress: class_t;
+    far_answered: boolean;
+    far_report: boolean;
+    reported: boolean;
     far_drained: boolean;
     far_stopped: boolean;
     far_flag: boolean;
@@ -73,8 +77,10 @@ var
   -- ghost, flips of die a less flips of die b
   a_lead: lead_t;
 
-  -- host 0 root port on die a
+  -- host 0 root port on die a, whose completions never pass a write it
+  -- has queued for want of a credit
   host_posted_credit: boolean;
+  host_write_queued: boolean;
 
   -- host 0 function on die b
   function_nonposted_credit: boolean;
@@ -110,8 +116,21 @@ end;
 
 function in_quiesce(d: die_t): boolean;
 begin
-  return tunnel[d].state = DRAINING | tunnel[d].state = DRAINED_SENT
+  return tunnel[d].state = ANSWERING | tunnel[d].state = ANSWERED_SENT
+       | tunnel[d].state = DRAINING | tunnel[d].state = DRAINED_SENT
        | tunnel[d].state = STOPPED_SENT;
+end;
+
+-- P credits are held only while the far die owes no answer, because a
+-- controller never lets a completion pass a write it has queued
+function posted_held(d: die_t): boolean;
+begin
+  return d = DIE_A & in_quiesce(d) & tunnel[d].far_report;
+end;
+
+function requests_out(d: die_t): boolean;
+begin
+  return d = DIE_B & tracker = SENT;
 end;
 
 function port_open(d: die_t): boolean;
@@ -251,6 +270,19 @@ begin
   link_push(d, item);
 end;
 
+function release_sent(): boolean;
+begin
+  for i: 0..CHANNEL_DEPTH - 1 do
+    if i < link[DIE_B].count then
+      if link[DIE_B].item[i].kind = CTRL & link[DIE_B].item[i].message = ANSWERED
+         & link[DIE_B].item[i].flag then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 -- epochs
 
 procedure shift_lead(d: die_t; flips: lead_t);
@@ -295,12 +327,25 @@ begin
   end;
 end;
 
+procedure release_posted(d: die_t);
+begin
+  if d = DIE_A & in_quiesce(d) & !posted_held(d) then
+    host_posted_credit := !(tunnel[d].ingress_full & tunnel[d].ingress = POSTED);
+  end;
+end;
+
 -- quiesce
 
 procedure enter_quiesce(d: die_t);
 begin
-  tunnel[d].state := DRAINING;
+  tunnel[d].state := ANSWERING;
   tunnel[d].rounds := 0;
+  tunnel[d].far_answered := false;
+  if d = DIE_A then
+    tunnel[d].far_report := false;
+  else
+    tunnel[d].reported := false;
+  end;
   if d = DIE_B then
     function_stray_sent := false;
   end;
@@ -318,6 +363,9 @@ procedure leave_quiesce(d: die_t);
 begin
   clear_round(d);
   undefine tunnel[d].rounds;
+  undefine tunnel[d].far_answered;
+  undefine tunnel[d].far_report;
+  undefine tunnel[d].reported;
   if d = DIE_B then
     undefine function_stray_sent;
   end;
@@ -380,18 +428,55 @@ end;
 procedure receive_ctrl(d: die_t; item: item_t);
 begin
   switch item.message
-  case DRAINED:
+  case ANSWERED:
     if tunnel[d].state = DOWN_SENT then
       cover "quiesce message dropped in hot reset" true;
+      return;
+    end;
+    if item.flag then
+      if d != DIE_A | !in_quiesce(d) | !tunnel[d].far_report then
+        error "flagged ANSWERED not expected";
+      end;
+      cover "P credits released for a late read" true;
+      tunnel[d].far_report := false;
+      release_posted(d);
       return;
     end;
     if tunnel[d].state = UP then
       enter_quiesce(d);
     end;
-    if !in_quiesce(d) | tunnel[d].state = STOPPED_SENT | tunnel[d].far_drained then
+    if !(tunnel[d].state = ANSWERING | tunnel[d].state = ANSWERED_SENT)
+       | tunnel[d].far_answered then
+      error "ANSWERED not expected";
+    end;
+    if tunnel[d].state = ANSWERING then
+      cover "far ANSWERED before own" true;
+    end;
+    tunnel[d].far_answered := true;
+    if d = DIE_A then
+      tunnel[d].far_report := true;
+    end;
+    if tunnel[d].state = ANSWERED_SENT then
+      tunnel[d].state := DRAINING;
+      undefine tunnel[d].far_answered;
+    end;
+
+  case DRAINED:
+    if tunnel[d].state = DOWN_SENT then
+      cover "quiesce message dropped in hot reset" true;
+      return;
+    end;
+    if !(tunnel[d].state = DRAINING | tunnel[d].state = DRAINED_SENT)
+       | tunnel[d].far_drained then
       error "DRAINED not expected";
     end;
     tunnel[d].far_drained := true;
+    if d = DIE_A then
+      if !tunnel[d].far_report then
+        cover "P credits held again on DRAINED" true;
+      end;
+      tunnel[d].far_report := true;
+    end;
 
   case STOPPED:
     if tunnel[d].state = DOWN_SENT then
@@ -509,6 +594,7 @@ begin
   a_lead := 0;
 
   host_posted_credit := true;
+  host_write_queued := false;
 
   function_nonposted_credit := true;
   undefine function_stray_sent;
@@ -522,16 +608,26 @@ end;
 
 -- host 0 controllers
 
+-- the run with host 1 traffic leaves the queue out to stay within its time
+rule "host queues a write"
+  !LIVE_TRAFFIC & port_open(DIE_A) & !host_posted_credit & !host_write_queued
+==>
+begin
+  host_write_queued := true;
+end;
+
 rule "host writes"
   host_posted_credit & port_open(DIE_A) & !tunnel[DIE_A].ingress_full
 ==>
 begin
+  host_write_queued := false;
   host_posted_credit := false;
   ingress_push(DIE_A, POSTED);
 end;
 
 rule "host answers a read"
   port_open(DIE_A) & tunnel[DIE_A].ring.count > 0 & !tunnel[DIE_A].ingress_full
+  & !host_write_queued
 ==>
 begin
   assert tunnel[DIE_A].ring.entry[0] = NONPOSTED "die a ring holds reads only";
@@ -551,9 +647,10 @@ begin
   ingress_push(DIE_B, NONPOSTED);
 end;
 
--- one per quiesce, where it can set the STOPPED flag
+-- one per quiesce, in the DRAINED round where it can set the STOPPED flag
 rule "function sends a stray completion"
-  in_quiesce(DIE_B) & !function_stray_sent & !tunnel[DIE_B].ingress_full
+  in_quiesce(DIE_B) & tunnel[DIE_B].state != ANSWERING & tunnel[DIE_B].state != ANSWERED_SENT
+  & !function_stray_sent & !tunnel[DIE_B].ingress_full
 ==>
 begin
   function_stray_sent := true;
@@ -574,7 +671,8 @@ end;
 ruleset d: die_t do
   rule "grant host 0"
     tunnel[d].ingress_full & available(d) > 0 & room(d)
-    & (tunnel[d].state = UP | tunnel[d].state = DRAINING
+    & (tunnel[d].state = UP | tunnel[d].state = ANSWERING
+       | tunnel[d].state = ANSWERED_SENT | tunnel[d].state = DRAINING
        | tunnel[d].state = DRAINED_SENT | tunnel[d].state = ABORTING)
   ==>
   var
@@ -594,6 +692,8 @@ ruleset d: die_t do
     end;
     if tunnel[d].state = UP then
       release_port_credits(d);
+    else
+      release_posted(d);
     end;
   end;
 end;
@@ -679,6 +779,33 @@ ruleset d: die_t do
     enter_quiesce(d);
   end;
 
+  -- a read still in the ingress does not count, it is reported late
+  rule "send ANSWERED"
+    tunnel[d].state = ANSWERING & !requests_out(d) & room(d)
+  ==>
+  begin
+    send_ctrl(d, ANSWERED, false);
+    if d = DIE_B then
+      tunnel[d].reported := true;
+    end;
+    if tunnel[d].far_answered then
+      tunnel[d].state := DRAINING;
+      undefine tunnel[d].far_answered;
+    else
+      tunnel[d].state := ANSWERED_SENT;
+    end;
+  end;
+
+  rule "send flagged ANSWERED"
+    requests_out(d) & in_quiesce(d) & tunnel[d].state != ANSWERING
+    & tunnel[d].reported & room(d)
+  ==>
+  begin
+    cover "read sent after the report" true;
+    send_ctrl(d, ANSWERED, true);
+    tunnel[d].reported := false;
+  end;
+
   rule "send DRAINED"
     tunnel[d].state = DRAINING & !tunnel[d].ingress_full
     & tunnel[d].ring.count = 0 & (d = DIE_A | tracker = FREE)
@@ -688,6 +815,9 @@ ruleset d: die_t do
     send_ctrl(d, DRAINED, false);
     tunnel[d].state := DRAINED_SENT;
     tunnel[d].granted := false;
+    if d = DIE_B then
+      tunnel[d].reported := true;
+    end;
   end;
 
   -- an empty ring here means a clear exchange finds it empty too
@@ -716,6 +846,7 @@ begin
     leave_quiesce(DIE_A);
   end;
   host_posted_credit := false;
+  host_write_queued := false;
   ingress_clear(DIE_A);
   ring_discard(DIE_A);
   send_ctrl(DIE_A, HOST_DOWN, false);
@@ -825,6 +956,15 @@ invariant "host 0 credits conserved"
     & available(d) + tunnel[far(d)].ring.count + inflight(d, QUIESCED_HOST)
       <= tunnel[far(d)].ring_size
   end;
+
+-- The root port answers a read only after the write it has queued, so while
+-- die a holds P credits with a read outstanding, the release must be on its
+-- way. A hot reset would end such a wait, which the liveness properties
+-- below cannot tell from a quiesce that ends.
+invariant "P credits held only while no read waits or a release is sent"
+  posted_held(DIE_A) & tracker = SENT
+  ->
+  in_quiesce(DIE_B) & tunnel[DIE_B].reported | release_sent();
 
 invariant "dies two epochs apart only until HOST_DOWN_ACK"
   a_lead < -1 | a_lead > 1 -> tunnel[DIE_A].state = DOWN_SENT;
