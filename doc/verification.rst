@@ -2709,8 +2709,8 @@ internal signals of each die, and are reached only by top-level tests.
      - an ingress error event of each kind
    * - ``c_host_down_up`` to ``c_host_quiesce_far_drain``
      - the transitions of the host state manager: DOWN to UP, UP to
-       quiesce notify, UP to quiesce drain (far request), notify to drain,
-       drain to hold, hold to drain (another round), hold to finish, finish to
+       quiesce notify, UP to quiesce answer (far request), notify to answer,
+       answer to drain, drain to hold, hold to drain (another round), hold to finish, finish to
        UP, UP to DOWN, UP to far drain, far drain to far ack, far drain to
        DOWN, far ack to DOWN, and from any quiesce state to DOWN and to far
        drain

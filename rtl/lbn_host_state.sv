@@ -32,12 +32,12 @@ module lbn_host_state
     HS_DOWN,
     HS_UP,
     HS_Q_NOTIFY,
-    HS_Q_ANSWER,
     HS_Q_DRAIN,
     HS_Q_HOLD,
     HS_Q_FINISH,
     HS_FAR_DRAIN,
-    HS_FAR_ACK
+    HS_FAR_ACK,
+    HS_Q_ANSWER
   } hs_state_e;
 
   localparam logic [1:0] RegStateDown = 2'd0;

@@ -4,14 +4,15 @@
   localparam int CplTimeoutMaxUnits = 66667;
 
   // state encoding of the host state manager
-  localparam logic [2:0] HsDown = 3'd0;
-  localparam logic [2:0] HsUp = 3'd1;
-  localparam logic [2:0] HsQuiesceNotify = 3'd2;
-  localparam logic [2:0] HsQuiesceDrain = 3'd3;
-  localparam logic [2:0] HsQuiesceHold = 3'd4;
-  localparam logic [2:0] HsQuiesceFinish = 3'd5;
-  localparam logic [2:0] HsFarDrain = 3'd6;
-  localparam logic [2:0] HsFarAck = 3'd7;
+  localparam logic [3:0] HsDown = 4'd0;
+  localparam logic [3:0] HsUp = 4'd1;
+  localparam logic [3:0] HsQuiesceNotify = 4'd2;
+  localparam logic [3:0] HsQuiesceDrain = 4'd3;
+  localparam logic [3:0] HsQuiesceHold = 4'd4;
+  localparam logic [3:0] HsQuiesceFinish = 4'd5;
+  localparam logic [3:0] HsFarDrain = 4'd6;
+  localparam logic [3:0] HsFarAck = 4'd7;
+  localparam logic [3:0] HsQuiesceAnswer = 4'd8;
 
   for (genvar d = 0; d < NumDies; d++) begin : g_cover
     // link layer
@@ -133,7 +134,7 @@
           g_die[d].u_d2d.g_host[h].u_ing_store.g_queue[CLASS_NP].u_queue.ido_ok);
 
       // host state transitions
-      logic [2:0] host_state;
+      logic [3:0] host_state;
 
       assign host_state = g_die[d].u_d2d.u_host_state.g_host[h].state_q;
 
@@ -143,12 +144,15 @@
       c_host_up_notify :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
           g_past[d].g_host[h].host_state_q == HsUp && host_state == HsQuiesceNotify);
-      c_host_up_drain :
+      c_host_up_answer :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsQuiesceDrain);
-      c_host_notify_drain :
+          g_past[d].g_host[h].host_state_q == HsUp && host_state == HsQuiesceAnswer);
+      c_host_notify_answer :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          g_past[d].g_host[h].host_state_q == HsQuiesceNotify && host_state == HsQuiesceDrain);
+          g_past[d].g_host[h].host_state_q == HsQuiesceNotify && host_state == HsQuiesceAnswer);
+      c_host_answer_drain :
+      cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
+          g_past[d].g_host[h].host_state_q == HsQuiesceAnswer && host_state == HsQuiesceDrain);
       c_host_drain_hold :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
           g_past[d].g_host[h].host_state_q == HsQuiesceDrain && host_state == HsQuiesceHold);
@@ -178,11 +182,13 @@
           g_past[d].g_host[h].host_state_q == HsFarAck && host_state == HsDown);
       c_host_quiesce_down :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
+          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceAnswer, HsQuiesceDrain, HsQuiesceHold,
+              HsQuiesceFinish} &&
           host_state == HsDown);
       c_host_quiesce_far_drain :
       cover property (@(posedge clk_core[d]) disable iff (!rst_core_n[d])
-          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceDrain, HsQuiesceHold, HsQuiesceFinish} &&
+          g_past[d].g_host[h].host_state_q inside {HsQuiesceNotify, HsQuiesceAnswer, HsQuiesceDrain, HsQuiesceHold,
+              HsQuiesceFinish} &&
           host_state == HsFarDrain);
     end
   end
@@ -194,7 +200,7 @@
     for (genvar h = 0; h < NumHosts; h++) begin : g_host
       int replayed_q;
       int replayed_qq;
-      logic [2:0] host_state_q;
+      logic [3:0] host_state_q;
 
       // the monitor counts with blocking updates on the rising edge, so the count is
       // taken on the falling edge, where it has settled
