@@ -72,10 +72,6 @@ module lbn_egress
     logic             discontinue;
   } read_beat_t;
 
-  function automatic logic [IdoHashW-1:0] id_hash(input logic [15:0] id);
-    return id[15:12] ^ id[11:8] ^ id[7:4] ^ id[3:0];
-  endfunction
-
   localparam int CplKeyW = 26;
 
   // requester and tag of a completion, the local one for a request and its link one share both
@@ -89,18 +85,12 @@ module lbn_egress
     return {dw2.requester_id, dw0.tag9, dw0.tag8, dw2.tag};
   endfunction
 
+  // a local completion is never held by posted ordering, so it carries no RO or IDO marks
   function automatic hdr_entry_t local_entry(input tlp_hdr_t hdr);
     hdr_entry_t entry;
-    /* verilator lint_off UNUSEDSIGNAL */
-    tlp_dw0_t   dw0;
-    /* verilator lint_on UNUSEDSIGNAL */
-    dw0 = hdr[31:0];
     entry = '0;
     entry.hdr = hdr;
     entry.tlp_class = CLASS_CPL;
-    entry.ro = dw0.attr_ro;
-    entry.ido = dw0.attr_ido;
-    entry.ido_hash = id_hash(hdr[63:48]);
     entry.local_cpl = 1'b1;
     return entry;
   endfunction
