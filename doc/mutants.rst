@@ -244,6 +244,13 @@ stage later, no line of ``lbn_deframer.sv`` holds the text of row 17. The row
 is retired, and row 35 (data, ``lbn_link_tx.sv``) was drawn in its place with
 ``draw.sh --add 1 --kind data``.
 
+Local completions are no longer held by posted ordering in the egress, so the
+IDO hash of a local entry, on which row 30 sat, reached no output. The entry
+now carries no RO or IDO marks, the hash function of ``lbn_egress.sv`` is
+gone, and row 30 is retired. Row 36 (data, ``lbn_arbiter.sv``) was drawn in
+its place with ``draw.sh --add 1 --kind data``, and ``dv/mutants/run.sh 36``
+killed it with ``lbn_arbiter_tb``.
+
 The five rows that survived the first run and row 32, with the cases that
 now kill them, are kept below.
 
@@ -290,6 +297,5 @@ now kill them, are kept below.
      - ``lbn_egress.sv`` 72
      - a local completion gets a different IDO hash from the deframer's P
        entries, so it can pass a posted write of the same ID
-     - none. Local completions are not ordered behind posted TLPs, so
-       the IDO hash of a local entry reaches no output of the egress, and
-       ``dv/mutants/run.sh 30`` reports the row as surviving.
+     - ``lbn_rx_tb`` killed it while local completions were ordered behind
+       posted TLPs. The row is retired, because its line is gone.
