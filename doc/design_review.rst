@@ -1018,3 +1018,475 @@ note alone before the RTL was merged.
        still ends with its discontinue beat through the reader.
      - ``lbn_egress_chk`` (``a_local_never_dead``); no directed test of the
        wrap
+
+
+Host-down, link-reset, quiesce and crossing repairs
+---------------------------------------------------
+
+Rows H1, H2, H9 to H11, H18, H19, H27, H35 and H37 are faults seen on two dies
+back to back, each mended and covered by a test that failed before the mend,
+and H36 concerns the sign-off constraints, covered by the synthesis and layout
+runs. The
+changes behind H1, H11, H19, H27 and H37, which alter behaviour that the
+specification states, were reviewed by a reviewer who had only the
+specification and the change. The other rows are that review's findings. The
+review of the host-down change (H3 to H8) came after its first RTL, and H3 was
+fixed in a second change. H26 was found in the review of the second version of
+the reset crossing change and fixed after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A local host goes down for one or two cycles (host_link_up low or
+       host_hot_reset high), or goes down while the link trains or while
+       the far die drains for it, with a read outstanding at the far die.
+       The host state manager acted on the level of the status: no
+       HOST_DOWN was sent or it was cut short, the far die never raised
+       host_far_hot_reset, and the old read's completion or Completer Abort
+       reached the controller after its reset with a restored tag.
+     - high
+     - A local down is an event. It owes HOST_DOWN in every state until the
+       packer takes it, the host is not UP while HOST_DOWN is owed or its
+       DOWN_ACK awaited, the egress of the host is flushed from the down
+       until the host is UP again, and a link reset drains a host in DOWN
+       that went down since it was last up.
+     - lbn_host_state_tb (short_down_*, down_link_down, down_link_reset,
+       down_in_link_drain, down_in_far_drain_*); top-level tests
+       host_down_short, host_down_two, host_down_training,
+       host_down_far_drain; checker a_down_before_up,
+       a_no_up_with_down_owed, a_flush_until_ack
+   * - H2
+     - Host h of both dies goes down so that one die's packer takes its own
+       HOST_DOWN in the cycle the far HOST_DOWN arrives. That die did not
+       mark the exchange crossed, the two DOWN_ACK messages carried
+       different epochs, and each die then ignored every credit update of
+       the other for the host.
+     - high
+     - The exchange is crossed when a HOST_DOWN arrives in or after the
+       cycle the own HOST_DOWN is taken and before its DOWN_ACK, or when
+       the own HOST_DOWN is taken after a HOST_DOWN arrived and before the
+       DOWN_ACK for it is sent. Both DOWN_ACK messages of a crossed
+       exchange carry epoch 0 (flit format, CTRL messages).
+     - lbn_host_state_tb (crossed_same_cycle, crossed_loaded,
+       crossed_taken_first); top-level test crossed_down
+   * - H3
+     - Die B's host 1 goes down and die A drains for it. Die A's host 1 is
+       down for one cycle after A has built its DOWN_ACK with the inverse of
+       its epoch. If HOST_DOWN could still go ahead of that DOWN_ACK, A would
+       mark the exchange crossed at the send of HOST_DOWN, B would send epoch
+       0, and the dies could end in different epochs with no link credits
+       for the host.
+     - high
+     - The epoch of DOWN_ACK is fixed when it is loaded into the CTRL output
+       register, and HOST_DOWN goes ahead of DOWN_ACK only before that load.
+       A down after the load sends HOST_DOWN after DOWN_ACK, and neither die
+       marks the exchange crossed. The credit mute is no longer ended by the
+       ``reinit`` of that DOWN_ACK while the HOST_DOWN behind it is owed.
+     - ``lbn_host_state_tb`` (down with DOWN_ACK loaded, both dies back in
+       the start epoch; down with DOWN_ACK waiting behind another host,
+       crossed, epoch 0)
+   * - H4
+     - The change note did not say which DOWN_ACK answers a HOST_DOWN when a
+       flagged DOWN_ACK crosses it, or how a HOST_DOWN received in the drain
+       of a declared loss is answered.
+     - low
+     - Text only. Only an unflagged DOWN_ACK answers a HOST_DOWN. A flagged
+       one received while waiting is applied and the die keeps waiting, and
+       a HOST_DOWN received in the drain of a declared loss turns it into
+       the normal exchange with one unflagged DOWN_ACK, as before.
+     - ``lbn_host_state_tb`` (expired limit, quiesce with quarantine)
+   * - H5
+     - The change note did not say whether a link reset clears the HOST_UP
+       marker and ``credit_mute``, or whether HOST_UP is sent again.
+     - low
+     - Text only. A link reset clears both, drops an owed HOST_DOWN and an
+       awaited DOWN_ACK, and every host sends HOST_UP again once the link
+       and its own host are up.
+     - ``lbn_host_state_tb`` (link reset, down before a link reset)
+   * - H6
+     - The change note did not say from which drains an owed HOST_DOWN is
+       sent, in particular the drain of a declared loss and the drain after
+       a received flagged DOWN_ACK.
+     - low
+     - Text only. It is sent from every drain. Declaring the far host lost
+       and receiving a flagged DOWN_ACK end the HOST_UP marker, so only a
+       down before them can owe HOST_DOWN there.
+     - not built, text of the change
+   * - H7
+     - The change note did not say which of the two re-initializations of a
+       crossed exchange ends ``credit_mute``.
+     - low
+     - Text only. The one that follows the DOWN_ACK received, because a
+       ``reinit`` while the own HOST_DOWN is owed or awaits its DOWN_ACK
+       never ends the mute.
+     - ``lbn_host_state_tb`` monitor (mute from HOST_DOWN to the
+       re-initialization after DOWN_ACK) in every crossed case
+   * - H8
+     - The egress note describes ``egr_flush`` as high while the local host
+       is down, and this change keeps it high from the down until the host
+       is UP again.
+     - low
+     - Text. ``egr_flush`` (HOST_STATE.EGR_FLUSH) is high from a local down
+       of a host that was up, draining or had sent HOST_UP until the host is
+       UP again. The unit notes of the control plane say so, and the egress
+       change note needs the same wording.
+     - ``lbn_host_state_chk`` (``a_flush_until_ack``)
+   * - H9
+     - A die's core is reset and, when the link returns, the other die loads
+       HOST_UP for a host in DOWN at once. The packer takes it in the
+       link-reset cycle or during its drain and clears its message register in
+       the same cycle, so the HOST_UP never leaves and the dies disagree on the
+       host state for good. A MGMT message taken then is lost the same way.
+     - high
+     - ``pk_hs_ctrl_ready`` and ``pk_mg_ready`` are low in the link-reset
+       cycle and during the drain, and the sender keeps its message until the
+       packer takes it.
+     - ``lbn_flit_packer_tb`` (CTRL and MGMT offered in the link-reset cycle
+       and each of the 14 cycles after it), bound assertion
+       ``a_no_message_taken_in_drain``
+   * - H10
+     - A retrain starts just after a remote write is sent and lasts longer
+       than REPLAY_TIMER. The retry that comes due while the link is down ends
+       the access with PSLVERR, while the first copy is replayed after the
+       retrain and executed on the far die.
+     - high
+     - Only the first copy ends the access at once when the link is down. A
+       retry waits for the link with its period running, and a period that
+       ends with the link still down counts as an attempt, so PSLVERR comes
+       after five periods or at a link reset.
+     - ``lbn_regs_tb`` (``test_retrain``), bound assertion
+       ``a_no_early_error``
+   * - H11
+     - A locally made Completer Abort or UR of a host waits behind posted
+       TLPs from the far die for which the controller gives no P credits,
+       and is offered only after the credits return, up to 2,110 cycles
+       after its deadline.
+     - medium
+     - A local completion without data is not held by the egress posted
+       ordering. It keeps its place among the completions of its host
+       (H12).
+     - lbn_rx_tb; top-level test local_cpl_held_writes, also on
+       lbn_d2d_minimal
+   * - H12
+     - Die B sends a write and then a completion without RO or IDO for a
+       read of die A host 0, and the controller of die A gives no P credit
+       for 10,000 cycles. Another read of the host times out at T = 11 and
+       its Completer Abort is written into the Cpl ring behind that
+       completion, which waits for the write under the ordering rules. The
+       abort is offered near cycle 10,000 against a bound of 6,144. The same
+       happens when the completion ahead is an earlier split completion of
+       the timed-out read itself.
+     - high
+     - Not fixed. Local completions keep their place among the completions
+       of their host, because one FIFO ring for link and local completions
+       is what keeps an abort behind the earlier completions of its own
+       request. Passing a link completion of another request needs a queue
+       outside the ring ordered by requester ID and tag, and the same-request
+       case needs the queued completion dropped at the timeout. The link
+       completion ahead misses the same bound for its own request, so the
+       case is listed in the known issues.
+     - no test yet
+   * - H13
+     - A UR and a timeout abort of die A host 0 wait in the egress for Cpl
+       credits when the host goes through a hot reset. The change note said
+       they would be offered once the port was back, to a controller that
+       may have reused their tags.
+     - medium
+     - Text only. ``hs_ctrl.egr_flush`` is high for as long as the local
+       host is down, so every local completion held or written then is
+       dropped. The change only lets the flush drop a local head without
+       waiting for posted heads ahead of it.
+     - not built, text of the change
+   * - H14
+     - The change note did not say whether a posted TLP waiting in the
+       header register for P credits is passed by a local completion.
+     - low
+     - Text only. A TLP is picked only with the controller's credits for
+       it, so the header register never holds a TLP that waits for credits.
+     - ``lbn_egress_chk`` (``a_send_with_credits``)
+   * - H15
+     - The change note did not say whether ``eg_hs_empty`` covers aborts
+       owed in the tracker and URs still in the ingress.
+     - low
+     - Text only, unchanged. Aborts owed in the tracker keep
+       ``trk_hs_sent_empty`` low, and URs in the ingress keep its empty flag
+       low, and the host state manager waits for all three.
+     - not built, text of the change
+   * - H16
+     - The change note did not say when stale posted and non-posted TLPs
+       are dropped after a link reset, and whether the flush spares
+       completions.
+     - low
+     - Text only, unchanged. Stale P and NP heads are dropped as they reach
+       the head, completions go to the port, and the flush drops every head.
+     - ``lbn_rx_tb`` (link reset phase with local completions queued)
+   * - H17
+     - The change note did not say which tag the requester ID and tag
+       compare uses.
+     - low
+     - Text only. The link completion is written with its restored
+       original tag, and a local completion carries the original tag of its
+       request.
+     - ``lbn_rx_tb`` (abort held behind a paused completion of its own
+       request), ``lbn_egress_chk`` (``a_local_after_own_cpl``)
+   * - H18
+     - On every bring-up one ordered set carried word 1 and word 3 of
+       different info, so every lane of the far receiver counted an error.
+       After a reset of the transmit domain alone the first sets carried
+       the old state with fresh set, and at power-up fresh was 0 before the
+       core's first command.
+     - medium
+     - The info of a set is taken at word 0 and held to word 3. fresh is a
+       level of the training controller, high from the core reset until the
+       link first comes up, and after a transmit reset the lanes stay
+       invalid until the synchronizers are filled and the transmitter sends
+       TS_HUNT until the next command.
+     - lbn_phy_tb (training-word monitor); top-level test train_words with
+       its lane monitor, also on lbn_d2d_no_lane_repair; checker assertions
+       of lbn_phy_tx_chk
+   * - H19
+     - A reset of one word domain alone reached core logic asynchronously:
+       the receive reset flushed the RX FIFO read side and changed rd_valid
+       between core edges, and the transmit reset cleared the TX FIFO write
+       side's live bit mid-cycle, so flops of one pipeline could see a
+       delivery or a pop that others missed.
+     - high
+     - Each side of a flit FIFO is reset by its own domain only. A reset of
+       the other side arrives through a catcher and a synchronizer as a
+       flush at a clock edge, and a side reopens after a busy handshake
+       with the other side (Wrappers, flit FIFO).
+     - lbn_flit_fifo_reset_tb (resets of each domain at any point of the
+       cycle, outputs that change only at their own clock edge); top-level
+       tests reset_tx, reset_rx, reset_core
+   * - H20
+     - A core reset shorter than a flit ends while the PHY TX is still finishing
+       a flit under the kept flush. The write side's hold ends 4 core edges
+       after the flag falls, before the read pointer's return to 0 at the flit
+       boundary has crossed, and the writer captures a multi-bit Gray jump.
+       The RX FIFO under a receive reset is the mirror case.
+     - medium
+     - The reader's busy flop stays high until one read edge after its pointers
+       are cleared, and the write side opens only after it has seen that busy
+       high and then low for 3 edges in a row, which covers the pointer
+       synchronizer. The same rule applies the other way round.
+     - unit test ``lbn_flit_fifo_reset_tb`` (short and long resets of each
+       domain at any point of the cycle, whole flits in order)
+   * - H21
+     - The change note gave the reset flags as active-low in its table and as
+       active-high in its text, so a designer could invert a flush.
+     - low
+     - The flags are named ``wr_flush`` and ``rd_flush``, active high, in the
+       note and in the wrapper notes.
+     - none needed
+   * - H22
+     - The rule allows an asynchronous reset only in the domain being reset, but
+       the catcher flop is reset by another domain and the write-side hold took
+       a read-side flag as an asynchronous input.
+     - low
+     - The hold with a foreign input is removed. The catcher remains as the only
+       exception, stated in the wrapper notes with its reason.
+     - none needed
+   * - H23
+     - With the clock of the peer domain stopped (``clk_rx`` not forwarded), a
+       core reset never reaches the receive write side, and the core read side
+       reopens against a stale write pointer and reads old flits.
+     - medium
+     - A side reopens only after it has seen the peer's busy flop high and then
+       low, so it stays closed until the peer's clock runs and the peer has
+       cleared its pointer.
+     - unit test ``lbn_flit_fifo_reset_tb`` (core reset with the receive
+       clock stopped)
+   * - H24
+     - A third pointer synchronizer stage adds one read clock to both FIFO
+       crossings, which the latency table and the 3-flit refill loop of the TX
+       FIFO do not allow for.
+     - medium
+     - The published pointers are no longer cleared asynchronously, so no
+       multi-bit jump needs masking and the synchronizers keep 2 stages. FIFO
+       latency in normal operation is unchanged.
+     - unit tests ``lbn_wrappers_tb`` and ``lbn_link_tx_tb``
+   * - H25
+     - Edge counts of the flags were given as exact, though a metastable sample
+       adds one edge.
+     - low
+     - All counts are minimums, and every bound holds with one edge added.
+     - none needed
+   * - H26
+     - Found by the review of the second version of H19. The flush raised
+       by a side's own reset cleared its published Gray pointer at the
+       first edge of the reset. The jump could reach the other side an edge
+       before the flag of the same reset when that flag's first
+       synchronizer stage resolved late, and the reader would take a half-
+       written flit as whole.
+     - medium
+     - The published pointer is held through the side's own reset. A flush
+       clears it only while the side is open, and after its own reset only
+       once the other side was seen busy.
+     - checker assertions a_wr_pointer_held and a_rd_pointer_held (fail on
+       the earlier RTL in lbn_flit_fifo_reset_tb and lbn_wrappers_tb); the
+       late resolution itself is not shown in simulation
+   * - H27
+     - Die B has two reads at die A. QUIESCE is written on die A, whose
+       controller then queues writes beyond its P credits and the two
+       completions behind them. Both dies hold P credits, so the writes and
+       the completions wait at the controller, die B waits for its reads and
+       the quiesce ends only at die B's completion timeout, as a far-host
+       loss.
+     - high
+     - A quiesce starts with an answer round. NP credits are held for the
+       whole quiesce, P credits only from a clear ANSWERED or a DRAINED
+       received from the far die until a flagged ANSWERED, which a die
+       sends when a request it granted after its last report is still
+       outstanding. HOST_STATE bit 12 shows the P hold.
+     - Rumur quiesce model (``make model``, P-hold invariant with an ordered
+       root port); ``lbn_host_state_tb`` (owed completions, late read, P
+       hold monitor in every test); ``lbn_ingress_tb`` (P credits flow
+       while only NP credits are held); top-level test ``quiesce_held_cpl``
+   * - H28
+     - The change note did not say which state a die is in while it waits
+       for its egress after the STOPPED exchange, so a clear ANSWERED of the
+       far die's next quiesce could be read as arriving outside QUIESCE and
+       dropped, and the next quiesce would hang in the answer round.
+     - medium
+     - Text only. The die stays in QUIESCE until its re-initialization, and
+       a QUIESCE and a clear ANSWERED received after both STOPPED messages
+       are kept for the next quiesce.
+     - ``lbn_host_state_tb`` (back-to-back quiesce, second ANSWERED kept)
+   * - H29
+     - The change note did not say whether a clear ANSWERED is sent once
+       per quiesce or again when the sent entries empty after a flagged
+       one.
+     - low
+     - Text only. A clear ANSWERED is sent exactly once per quiesce, later
+       reports are DRAINED messages.
+     - ``lbn_host_state_tb`` (owed completions and late read count the
+       ANSWERED messages)
+   * - H30
+     - The change note did not say when the P hold of a kept clear ANSWERED
+       starts, or whether a host down or link reset drops the kept messages.
+     - low
+     - Text only. P credits stay held until the re-initialization, are
+       released for the one cycle in UP and held again from the start of
+       the next quiesce. A host down or link reset drops the kept messages
+       with the quiesce.
+     - ``lbn_host_state_tb`` (back-to-back quiesce with the P hold monitor)
+   * - H31
+     - The change note did not say which event makes a request sent, or
+       that the check for a late request is a level, which it must be to
+       catch an NP granted in the cycle a report is built.
+     - low
+     - Text only. A request counts from its grant through
+       ``trk_sent_empty``, and a flagged ANSWERED is sent while the flag
+       shows entries at any time after a report was sent.
+     - ``lbn_host_state_tb`` (late read)
+   * - H32
+     - The change note did not say how P credits that build up during a
+       hold are returned at its end.
+     - low
+     - Text only. The existing pending counters return them, one header and
+       at most 63 data credits per cycle.
+     - ingress unit test (credits held and returned)
+   * - H33
+     - The change note did not relate HOST_STATE bit 12 to HOLD (P), nor
+       name the specification text and the software header it changes.
+     - low
+     - Text only. Bit 12 is the port credit hold, HOLD is the arbiter hold
+       of the STOPPED step. The Credits sentence, the CTRL type table, the
+       HOST_STATE row and ``sw/lbn_regs.h`` change.
+     - ``lbn_regs_tb`` (HOST_STATE fields)
+   * - H34
+     - The change note gave the wrong reason why no DRAINED can arrive while
+       a die waits for its egress, and a loose bound on flagged ANSWERED
+       messages.
+     - low
+     - Text only. A DRAINED needs this die's clear ANSWERED of the next
+       quiesce first. The flagged ANSWERED messages of a quiesce never
+       exceed the host's NP header credits (at most 32).
+     - Rumur quiesce model (no DRAINED in the answer round)
+   * - H35
+     - Small faults: a 3 DW write whose last beat carried nonzero DWs past
+       its Length put them on the far port; ING_LOG_HDR was loaded only for
+       dropped TLPs and had no reset; TRK_LOG_HDR showed the header of the
+       event before; RX_REPLAY_COUNT was tied to 0.
+     - medium
+     - The last beat is masked to the Length before the store write. The
+       ingress log takes the header of every event it records and resets to
+       zero. The tracker log header is registered with its event.
+       RX_REPLAY_COUNT counts NAK events received from the far die.
+     - lbn_ingress_flush_tb, lbn_ingress_tb, lbn_cpl_tracker_tb,
+       lbn_link_tx_tb; top-level tests unused_dw, ing_log_poisoned (also on
+       lbn_d2d_minimal), trk_log_header, rx_replay_count
+   * - H36
+     - The clocks were asynchronous groups with no bound on any crossing,
+       and the ports and clocks were ideal, so neither the gray pointers
+       nor the port budgets were backed by the sign-off.
+     - medium
+     - Every crossing path has a maximum delay of the shorter period of its
+       clocks and no hold check, reported on its own line, and the layout
+       report fails on it. Inputs are driven by a BUFx2, outputs drive 4
+       fF, and the clocks have 50 ps of setup and 15 ps of hold uncertainty
+       (Implementation, Constraints).
+     - make synth UNIT=lbn_flit_fifo (crossing lines), make pnr
+       UNIT=lbn_phy_tx, make synth
+   * - H37
+     - Host h of die A has four reads held by die B's controller when A's
+       host goes down. During B's drain, before host_far_hot_reset rises,
+       B's controller presents the four completions. B's ingress kept the
+       port closed through the drain, took them after the re-initialization
+       and forwarded them, and one matched a new read of A with the reused
+       tag.
+     - high
+     - From every far host loss until host_far_link_up rises the ingress
+       takes what the controller presents and drops it: P and Cpl TLPs with
+       their credits returned, and an NP with exactly one Completer Abort
+       (Interface, Credits and Tags and completion tracking).
+     - lbn_ingress_flush_tb (far host loss cases); top-level tests
+       far_loss_cpl, farnp_data_owed, farnp_malformed,
+       cut_hot_reset_receiver
+   * - H38
+     - A die declares the far host lost (expired limit, or quarantined
+       requests left in a quiesce) and its controller presents a read while
+       the ingress drops TLPs for the loss. If no reset ended that read, it
+       would never get a completion.
+     - high
+     - Every NP that the port takes and drops in the loss window gets
+       exactly one Completer Abort unless it is discontinued. It is loaded
+       into the decode register and answered by the path of an NP that the
+       flush cut off there, with data after its last beat or at the drain
+       timer. The two-die scoreboard accepts that abort for an NP taken while
+       the far host is lost.
+     - ``lbn_ingress_flush_tb`` (far host loss cases, one abort per NP, none
+       for a discontinued FetchAdd), ``lbn_ingress_tb`` (aborts of NPs offered
+       in the window), top-level ``farnp_data_owed`` and
+       ``farnp_malformed``
+   * - H39
+     - The local host hot-resets or loses its link while the far host is lost
+       (a crossed HOST_DOWN, or a short link-down in the drain). A port window
+       that ended at the local down would again take a read presented after it
+       and forward it after the bring-up, although the function was reset at
+       the end of the drain.
+     - medium
+     - The ingress opens its loss window on every far-lost pulse, whatever the
+       local host state, and only the rise of ``host_far_link_up`` (the host
+       UP again) closes it. The port stays idle while the host is down.
+     - ``lbn_ingress_flush_tb`` (link-down after the drain and before the
+       loss, TLPs presented after the link-up)
+   * - H40
+     - A TLP that the loss cuts off pauses its data for longer than the
+       window (a paused write). A P header presented behind it in the window
+       could only be taken after ``host_far_link_up`` rose and was then
+       dropped, so completions passed a write that the far host expected.
+     - high
+     - A stale P or Cpl is taken while beats are still owed and adds its
+       tail behind them, so it is dropped inside the window. A stale NP still
+       waits for the beats, because its abort is tracked as the decode tail.
+     - ``lbn_ingress_flush_tb`` (a write and two completions behind a paused
+       write must be taken before the port opens), top-level
+       ``cut_hot_reset_receiver``
