@@ -865,11 +865,12 @@
     return cross_after[die][host];
   endfunction
 
-  // Host 2 of one die reads from the other, whose function answers only after its own DRAINED has
-  // left, so those completions are granted after it and its STOPPED must be flagged. When that
-  // DRAINED shows on the lanes, the reading die's controller spends P credits it was given before
-  // the quiesce, and those writes cross the DRAINED on the wire. They were granted before the
-  // reading die's own DRAINED, so each must arrive exactly once.
+  // Host 2 of the late die reads from the early die, whose function answers after 800 cycles. The
+  // late die sends the last ANSWERED and so the first DRAINED, and its STOPPED then waits two wire
+  // delays for the early DRAINED. When the late DRAINED shows on the lanes, both controllers spend
+  // P credits they were given before the P hold. The late die's writes are granted after its own
+  // DRAINED, so its STOPPED must be flagged and the drained round repeated. The early die's writes
+  // cross that DRAINED on the wire and each must arrive exactly once.
   task automatic test_quiesce_cross_count();
     int host = 2;
     int writes = 6;
@@ -892,11 +893,11 @@
       int drained_early = ctrl_sent[early][host][CTRL_DRAINED];
       time drained_at = audit_drained_time[late][host];
       bit pushed = 0;
-      get_host(late, host).cpl_delay = 800;
-      get_host(early, host).cpl_delay = 1;
+      get_host(late, host).cpl_delay = 1;
+      get_host(early, host).cpl_delay = 800;
       queue_full_rate(4'hb, 4'h0, 300);
       wait_core(0, 1000);
-      plan_traffic(early, host, reads, PLAN_READS, 64);
+      plan_traffic(late, host, reads, PLAN_READS, 64);
       wait_core(0, 300);
 
       fork
@@ -908,7 +909,10 @@
             waited++;
           end
           if (audit_drained_time[late][host] != drained_at) begin
-            plan_traffic(early, host, writes, PLAN_WRITES, 64);
+            fork
+              plan_traffic(early, host, writes, PLAN_WRITES, 64);
+              plan_traffic(late, host, writes, PLAN_WRITES, 64);
+            join
             pushed = 1;
           end
         end
@@ -923,7 +927,7 @@
       drained_early = ctrl_sent[early][host][CTRL_DRAINED] - drained_early;
       crossed_total += crossed;
       late_total += granted;
-      $display("round %0d: die %s answers late, host 2 TLPs of die %s on the wire with die %s's DRAINED %0d (before %0d, after %0d in all), die %s TLPs after its DRAINED %0d, flagged STOPPED %0d, DRAINED sent A %0d B %0d, writes delivered %0d of %0d",
+      $display("round %0d: die %s reads late, host 2 TLPs of die %s on the wire with die %s's DRAINED %0d (before %0d, after %0d in all), die %s TLPs after its DRAINED %0d, flagged STOPPED %0d, DRAINED sent A %0d B %0d, writes delivered %0d of %0d",
                round, die_name(late), die_name(early), die_name(late), crossed,
                cross_before[early][host], cross_after[early][host], die_name(late), granted,
                flagged, (late == 0) ? drained_late : drained_early,
