@@ -1024,7 +1024,8 @@ Host-down, link-reset, quiesce and crossing repairs
 ---------------------------------------------------
 
 Rows H1, H2, H9 to H11, H18, H19, H27, H35 and H37 are faults seen on two dies
-back to back, each mended and covered by a test that failed before the mend,
+back to back. Each is mended and covered by a test that failed before the
+mend, except H37, which is not mended,
 and H36 concerns the sign-off constraints, covered by the synthesis and layout
 runs. The
 changes behind H1, H11, H19, H27 and H37, which alter behaviour that the
@@ -1443,13 +1444,14 @@ the reset crossing change and fixed after it.
        and forwarded them, and one matched a new read of A with the reused
        tag.
      - high
-     - From every far host loss until host_far_link_up rises the ingress
-       takes what the controller presents and drops it: P and Cpl TLPs with
-       their credits returned, and an NP with exactly one Completer Abort
-       (Interface, Credits and Tags and completion tracking).
-     - lbn_ingress_flush_tb (far host loss cases); top-level tests
-       far_loss_cpl, farnp_data_owed, farnp_malformed,
-       cut_hot_reset_receiver
+     - Not fixed in this landing. A window in which the ingress takes and
+       drops what the controller presents, from every far host loss until
+       host_far_link_up rises, with one Completer Abort for each NP taken
+       in it, was built and taken out again, because an abort made for an
+       NP taken in the last cycles of the window was held in the egress at
+       the re-initialization and lost (host_up_bounce, a_local_not_lost).
+       The drain must also wait for those aborts.
+     - top-level test far_loss_cpl, a listed known failure
    * - H38
      - A die declares the far host lost (expired limit, or quarantined
        requests left in a quiesce) and its controller presents a read while
@@ -1460,33 +1462,30 @@ the reset crossing change and fixed after it.
        exactly one Completer Abort unless it is discontinued. It is loaded
        into the decode register and answered by the path of an NP that the
        flush cut off there, with data after its last beat or at the drain
-       timer. The two-die scoreboard accepts that abort for an NP taken while
-       the far host is lost.
-     - ``lbn_ingress_flush_tb`` (far host loss cases, one abort per NP, none
-       for a discontinued FetchAdd), ``lbn_ingress_tb`` (aborts of NPs offered
-       in the window), top-level ``farnp_data_owed`` and
-       ``farnp_malformed``
+       timer. The two-die scoreboard accepts that abort for an NP taken
+       while the far host is lost. Built with H37 and taken out with it.
+     - not built
    * - H39
-     - The local host hot-resets or loses its link while the far host is lost
-       (a crossed HOST_DOWN, or a short link-down in the drain). A port window
-       that ended at the local down would again take a read presented after it
-       and forward it after the bring-up, although the function was reset at
-       the end of the drain.
+     - The local host hot-resets or loses its link while the far host is
+       lost (a crossed HOST_DOWN, or a short link-down in the drain). A
+       port window that ended at the local down would again take a read
+       presented after it and forward it after the bring-up, although the
+       function was reset at the end of the drain.
      - medium
-     - The ingress opens its loss window on every far-lost pulse, whatever the
-       local host state, and only the rise of ``host_far_link_up`` (the host
-       UP again) closes it. The port stays idle while the host is down.
-     - ``lbn_ingress_flush_tb`` (link-down after the drain and before the
-       loss, TLPs presented after the link-up)
+     - The ingress opens its loss window on every far-lost pulse, whatever
+       the local host state, and only the rise of ``host_far_link_up`` (the
+       host UP again) closes it. The port stays idle while the host is
+       down. Built with H37 and taken out with it.
+     - not built
    * - H40
      - A TLP that the loss cuts off pauses its data for longer than the
-       window (a paused write). A P header presented behind it in the window
-       could only be taken after ``host_far_link_up`` rose and was then
-       dropped, so completions passed a write that the far host expected.
+       window (a paused write). A P header presented behind it in the
+       window could only be taken after ``host_far_link_up`` rose and was
+       then dropped, so completions passed a write that the far host
+       expected.
      - high
      - A stale P or Cpl is taken while beats are still owed and adds its
-       tail behind them, so it is dropped inside the window. A stale NP still
-       waits for the beats, because its abort is tracked as the decode tail.
-     - ``lbn_ingress_flush_tb`` (a write and two completions behind a paused
-       write must be taken before the port opens), top-level
-       ``cut_hot_reset_receiver``
+       tail behind them, so it is dropped inside the window. A stale NP
+       still waits for the beats, because its abort is tracked as the
+       decode tail. Built with H37 and taken out with it.
+     - not built

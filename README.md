@@ -192,13 +192,17 @@ the reason seen in the last run, and runs in `make test` without failing it.
 |---|---|
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
 | `lbn_cpl_tracker_stray_tb` fails: the completion deadline (timeout plus one scan period) can be missed when a host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | Lookups of dropped completions take priority over the tracker's scan operations, so with a stray completion in every beat none of 128 aborts of host 0 leaves during 3,584 strays, and all leave late, by up to 354 cycles. Answering lookups that cannot match beside the pipeline was reviewed and is not built, because its verdict must come from a flop and so needs the lookup's tag from the deframer one cycle ahead. The tracker now serves the aborts of a host by the half pass in which their requests were allocated, in four abort queues, with the operations that send no abort in a queue of their own. `lbn_cpl_tracker_deadline_tb` (255 timeouts of host 0 sharing a timestamp, a 64-cycle hold) then has no abort late, with 97 cycles to spare, where decision order left 29 late by up to 29 cycles. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the target of 512 x T + 288 cycles with 81 cycles to spare. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) met the deadline in decision order and has not been run in bucket order. |
-| The Completer Abort of a timed-out read can still miss the completion deadline when an earlier completion of the same host is paused mid-data and a posted write of that host reaches its egress during the pause | No test covers this case. A local completion passes the paused completion's missing data, but the egress store keeps it behind the posted write (no RO or IDO), and the write is not started while the paused completion is still being read. |
+| A locally made Completer Abort or UR still waits behind a completion from the far die that waits for a posted TLP held for P credits, so it can miss the completion deadline while the controller gives no P credits | Local completions are no longer held by posted ordering, but they keep their place among the completions of their host in one ring, because that keeps an abort behind the earlier completions of its own request. The interface counts a cycle in which a far completion waits behind such a posted TLP as occupied for the deadline. Letting the local completion pass needs a queue of its own ordered by requester ID and tag, which is not built (design review, H12). No test covers the case. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, its end-bound task does not reach the sweep bound, and the job is longer than the one-hour limit of `dv/formal/run.sh` | `make formal` runs the five default tasks of the tracker job two processes at a time: at-most-one end and no late delivery to depth 14, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. The end-bound constants were rederived for the abort-queue push one cycle after the visit (24 cycles, 20 in test mode, and 27 cycles after a far-host loss or link reset), and the end-bound task now passes at depth 28 with `smtbmc --syn --nopresat bitwuzla` in 2,902 s of wall time at a load average of 18 to 24. Depth 28 reaches the end bound of requests allocated in the first two steps after reset (six in test mode), but the sweep bound can fail no earlier than step 30, so it is not checked. A run to depth 31 took 27 minutes for step 27 and was stopped in step 28. The at-most-one-end task now runs with `smtbmc --nopresat bitwuzla` and passed in 857 s of wall time at a load average of 6 to 14 (851 s of process time, against 1,438 s before, when it took about 83 minutes of wall time at a load average of 30 to 50). The window, cover and unreached tasks took about 47, 12 and 25 minutes of wall time on this tracker at that higher load and were not run again, so from these single-task runs the job is expected to stay above the one-hour limit and a 20-minute CI slot on 2 cores. The harness holds the invariants for k-induction of the at-most-one-end task, and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, its induction step still fails, last in the scan stamp invariants, and its scan queue group still describes the tracker with one decision queue beside the side queue. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
 | The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
+| The quiesce model is cut down to stay under five minutes | It shows the quiesce deadlock of a controller that keeps completions behind posted writes by an invariant on the P credit hold, not by liveness, because a hot reset always ends the wait in the model and a version without hot resets ran 8 minutes. The run with host 1 live has no write queue at the root port, sends the stray completion only in the drained round, and has no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
+| A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
+| The host state checker assertions follow a down only while the host is UP or in QUIESCE | A down during the far drain is checked by `lbn_host_state_tb` and the top-level tests, not by an assertion. A down while HOST_UP was never sent still owes nothing and flushes nothing. |
+| `far_loss_cpl` fails: completions that a far controller presents during a far host loss are taken after the re-initialization and forwarded, and one can match a new read that reuses the tag (silent data corruption) | The ingress closes the port during the far drain instead of taking and dropping what the controller presents. A window that takes and drops every TLP presented from the loss until `host_far_link_up` rises, with one Completer Abort for each NP taken in it, was built and reviewed, and passed `far_loss_cpl` and the far-loss tests, but an abort made in the last cycles of the window was lost at the re-initialization (`host_up_bounce`), so it is not in this landing (design review, H37). |
 | The core clock misses 533 MHz in the full top by 69.3 ps, after two full attempts | The second full-size run, on this landing's RTL without the egress change for local completions beside a paused TLP, misses by 69.3 ps between registers (-357.8 ps on the previous landing, -966.2 ps before the core-clock changes), and the ports (+30.1 ps) and both word clocks meet. The paths left are inside each tracker host: the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`, -69.3 to -56.1 ps) and the free list's read pointer and RAM count (-62.6 to -49.3 ps) in the same cycle, 54 cells on the worst path. The ingress partition apply, the arbiter grant and the egress pick paths of the first attempt no longer fail. All 65 failing endpoints (3,130 before) start at that index. The egress change merged after the run adds a 26-bit compare from flops beside the pick (`make synth UNIT=lbn_egress`: +385.8 ps internal at WC) and was not synthesized in the full top. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 3,203 s on 8 cores, above the 45-minute figure, with three proof tasks beside it, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
