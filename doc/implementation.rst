@@ -278,7 +278,87 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` (``NUM_CORES=4``) ran on the RTL of this
+``make synth`` on ``lbn_d2d`` ran on the RTL of this landing before its last
+merges: the host-down, packer, management, egress, log, counter, training-word
+and flit FIFO repairs were in, the quiesce answer round, the flit FIFO pointer
+hold and the egress local entry without RO and IDO marks were not. It was the
+first full run with the sign-off constraints of Constraints (crossing bounds,
+clock uncertainty, port drive and load). It ran on 23 December 2026 from 03:06
+to about 03:52 UTC beside the top-level test builds. Yosys took 42 minutes
+(1,966 s of CPU) and the run peaked at 5.5 GB.
+
+.. list-table:: Full top after synthesis (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,400,435
+   * - ``fakeregfile_128x64`` macros
+     - 296
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 267,700 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - WC crossing
+     - BC internal
+     - BC port
+     - BC crossing
+   * - ``clk_core``
+     - -154.8
+     - -97.0
+     - 1101.0
+     - 874.3
+     - 612.0
+     - 1500.9
+   * - ``clk_tx``
+     - 979.4
+     - 1431.9
+     - 1208.9
+     - 1486.4
+     - 1498.2
+     - 1556.1
+   * - ``clk_rx``
+     - 753.3
+     - 1414.8
+     - 1691.1
+     - 1376.7
+     - 1434.4
+     - 1791.9
+
+``clk_core`` misses at WC by 154.8 ps between registers on the same tracker
+path as before (stage-1 entry index ``p1_idx_q`` of a tracker host into its
+reservation totals), which now carries the 50 ps setup uncertainty. The
+worst port paths run from ``host_hot_reset`` into the egress Cpl queue's
+``out_slots_q`` (-97.0 ps on hosts 1 and 2, -55.3 ps on host 0), now that the
+input is driven by a BUFx2, and from ``paddr`` into the host event counters of
+the register file (-49.1 ps). Every crossing meets its bound. The worst BC
+hold slack is -16.3 ps on the ingress header tile write data and is left to
+hold repair after clock tree synthesis. Failing endpoints were not counted.
+
+Full top, sources of the previous landing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran again at the start of this landing's work on the sources of
+the previous landing, with its egress change for local completions beside a
+paused TLP and the constraints of that landing (no crossing bounds, no
+uncertainty, ideal ports). It took 28 minutes on the idle machine and gave
+1,402,277 cells and 267,976 um2, ``clk_core`` -69.3 ps internal on the same
+tracker path and -12.8 ps at the ports (``paddr`` into the host event
+counters, which met by 30.1 ps in the run below), BC hold -1.3 ps, and both
+word clocks met.
+
+The run below, on those sources less that egress change, is kept for
+comparison.
+
+``make synth`` on ``lbn_d2d`` (``NUM_CORES=4``) ran on the RTL of the previous
 landing without the egress change for local completions beside a paused TLP
 (design review rows M6 to M8), which was merged after the run started. It held
 the registered ingress partition apply, the tracker's grant register and the
@@ -288,7 +368,7 @@ link-up credits of the previous landing. It ran on 22 December 2026 from
 builds (load average 13 to 24). Yosys took 82 minutes (3,980 s of CPU) and
 the run peaked at 6.5 GB. The synthesis check reported no problem.
 
-.. list-table:: Full top after synthesis (``make synth``, this landing)
+.. list-table:: Full top after synthesis (``make synth``, previous landing)
    :header-rows: 1
 
    * - Figure
@@ -302,7 +382,7 @@ the run peaked at 6.5 GB. The synthesis check reported no problem.
    * - Area, total
      - 267,324 um2
 
-.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, previous landing)
    :header-rows: 1
 
    * - Clock
@@ -326,8 +406,8 @@ the run peaked at 6.5 GB. The synthesis check reported no problem.
      - 1432.4
      - 1485.9
 
-``clk_core`` misses at WC by 69.3 ps between registers (it was 357.8 ps on the
-previous landing). The ten worst paths all start at the stage-1 entry index
+``clk_core`` misses at WC by 69.3 ps between registers (it was 357.8 ps two
+landings back). The ten worst paths all start at the stage-1 entry index
 of a tracker host (``u_cpl_tracker/g_host[*].u_host/p1_idx_q``) and end in
 the host's reservation totals (``resv_total_slots_q``, ``resv_total_hdr_q``,
 -69.3 to -56.1 ps) and the free list's read pointer and RAM count
@@ -339,23 +419,23 @@ previous run no longer appear among the worst paths, and the ports and both
 word clocks meet. The worst BC hold slack is -1.3 ps on the ingress header
 tile write data, as before, and is left to hold repair after clock tree
 synthesis. ``find_timing_paths`` in OpenROAD, one path per endpoint, counts 65
-failing endpoints (3,130 on the previous landing), every one of them reached
+failing endpoints (3,130 two landings back), every one of them reached
 from ``p1_idx_q``: 18 in ``resv_total_slots_q``, 15 in ``resv_total_hdr_q``,
 17 in the free list's RAM count, 10 in its read pointer, 4 at its RAM tile and
 one in its ``fresh_q`` flags.
 
-Full top, previous landing
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Full top, two landings back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` ran on the sources of the previous landing, which
+``make synth`` on ``lbn_d2d`` ran on the sources of the landing before, which
 hold the core-clock changes (registered grant loop, receive pipeline and host
 status registers) but not the tracker's abort queues or the held link-up
-credits of this landing. It ran on 21 and 22 December 2026 from 22:37 to 01:01
+credits of the previous landing. It ran on 21 and 22 December 2026 from 22:37 to 01:01
 UTC, 146 minutes, with eight builds beside it for most of the time (load
 average 30 to 50). Yosys took 137 minutes (4,097 s of CPU, of which ABC used
 2,531 s) and peaked at 5.3 GB.
 
-.. list-table:: Full top after synthesis (``make synth``, sources of the previous landing)
+.. list-table:: Full top after synthesis (``make synth``, sources of the landing before)
    :header-rows: 1
 
    * - Figure
@@ -369,7 +449,7 @@ average 30 to 50). Yosys took 137 minutes (4,097 s of CPU, of which ABC used
    * - Area, total
      - 244,862 um2
 
-.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, sources of the previous landing)
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, sources of the landing before)
    :header-rows: 1
 
    * - Clock
@@ -400,7 +480,7 @@ ports now meet. The grant loop is gone from the failing paths. The worst BC
 hold slack is -1.3 ps, on the same ingress header tile write data as before,
 and is left to hold repair after clock tree synthesis.
 
-.. list-table:: Worst setup path per pair of instances at WC, ``clk_core`` (``make synth``, sources of the previous landing)
+.. list-table:: Worst setup path per pair of instances at WC, ``clk_core`` (``make synth``, sources of the landing before)
    :header-rows: 1
 
    * - Start
@@ -1458,21 +1538,27 @@ unrouted.
      - BC hold
      - Sign-off
    * - ``lbn_phy_tx``
-     - 13,398
+     - 13,643
      - 0
-     - 721.6
-     - 45.6%
-     - 5,962, 0
+     - 737.5
+     - 45.9%
+     - 6,092, 0
      - 0
-     - 991.8, 635.8
-     - 66.8, 24.6
-     - 1,520.6, 840.6
-     - 30.9, 27.0
+     - 975.4, 593.7
+     - 51.8, 15.9
+     - 1,482.1, 781.8
+     - 15.9, 15.2
      - met
 
-These runs were made with ``make pnr UNIT=<module> NUM_CORES=3`` on the
-sources of this landing's base, before its RTL changes. ``lbn_phy_tx`` is not
-changed by them.
+The run was made with ``make pnr UNIT=lbn_phy_tx NUM_CORES=4`` on the sources
+of this landing after the training-word repair, which is the last change to
+``lbn_phy_tx``, and with the sign-off constraints of Constraints (clock
+uncertainty, port drive and load). It took 11 minutes. The layout of the
+previous landing, before the repair and with ideal ports and clocks, had
+13,398 cells, 721.6 um2 and 5,962 nets, and met with WC setup 991.8 and
+635.8 ps, WC hold 66.8 and 24.6 ps, BC setup 1,520.6 and 840.6 ps and BC hold
+30.9 and 27.0 ps. ``make gls UNIT=lbn_phy_tx`` on the new netlist passes (2
+control outputs of 4, none at X).
 
 Gate-level reset check
 ~~~~~~~~~~~~~~~~~~~~~~
