@@ -1234,6 +1234,94 @@ step were not in it.
        was cut. The fills took 113 writes and 176 reads before and after.
        198 s.
 
+Repair tests
+------------
+
+These tests are listed in ``dv/tests/cases/top_tests_repair.txt``. Each one
+sets up a case in which the adapter broke a rule of the specification. Each
+failed on the design before its repair except ``host_up_far_reset``, whose
+first sweeps did not hit the case there, and its finer sweep and the stalled
+training sweep of ``host_down_training`` were run only on the repaired
+design. The controller model has three
+switches for them, all off in other tests: a link-down alone resets it as a
+hot reset does, it keeps presenting queued completions after
+``host_far_link_up`` falls until ``host_far_hot_reset`` rises, and it keeps
+completions behind the posted writes queued before them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``host_down_short``
+     - Die A host 1 has a read held at die B's controller and goes down for one
+       cycle, first by host_link_up low and then by host_hot_reset high, then
+       die B host 2 likewise. Each down must give HOST_DOWN, DOWN_ACK and a
+       pulse of the far host_far_hot_reset, both dies must read HOST_STATE UP
+       with TUNNEL_UP again, and no completion may be offered at the port from
+       the first down cycle until 3,000 cycles after the tunnel is back. 100
+       random TLPs each way close each round.
+   * - ``host_down_two``
+     - As host_down_short with downs of two cycles.
+   * - ``host_down_training``
+     - A 324-cycle down of die A host 2 while a held receive reset stalls the
+       training, swept over 13 release points, and a down of die A host 1 while
+       die B's core is in reset. No completion of a read made before the down
+       may be offered after it, and every tunnel comes back.
+   * - ``host_down_far_drain``
+     - Die A host 0 has a read held at die B. Die B's host 0 hot-resets, and
+       die A's host 0 hot-resets for 39 cycles starting 0 to 35 cycles after
+       die B's HOST_DOWN is seen on the lanes. Nothing of the old requests may
+       be offered at die A's port after its reset.
+   * - ``crossed_down``
+     - Host h of both dies goes down with offsets swept over 20 cycles, so that
+       one offset makes the far HOST_DOWN arrive in the cycle the near one is
+       taken. Both come back 100 to 150 cycles later, and 150 writes each way
+       must all arrive.
+   * - ``host_up_link_reset``
+     - Die B's core is reset and, while the link is down, die A host 1 goes
+       down and comes back. After the link returns both dies must read the same
+       HOST_STATE for every host and carry traffic.
+   * - ``host_up_far_reset``
+     - Die A host 0 goes down and, 34 to 160 cycles later, die A's core is
+       reset. Both dies must come back to the same HOST_STATE and carry
+       traffic.
+   * - ``far_loss_cpl``
+     - Die B's controller holds four reads of die A host h and presents their
+       completions while die B drains for die A's host down, until
+       host_far_hot_reset rises. Then 24 new reads reuse tracker entries. No
+       completion of an abandoned read may reach a later read. Listed as a
+       known failure.
+   * - ``local_cpl_held_writes``
+     - Die A host h gives 2 P header credits and then none for 3,000 cycles
+       while four writes of die B arrive. A read that the far function never
+       answers (test time base) and a read across a 4 KB boundary must get
+       their Completer Abort and UR within the completion deadline, with the
+       idle-port condition checked. Also on lbn_d2d_minimal.
+   * - ``mgmt_retrain_write``
+     - A remote write to offset 0x740 with a receive-domain reset of 5 to 35
+       cycles, 0 to 12 cycles after the request is on the lanes. No PSLVERR
+       unless the specification's conditions hold, the far register must hold
+       the value exactly once, and no late copy may overwrite a later local
+       write.
+   * - ``unused_dw``
+     - Writes whose last ingress beat carries nonzero DWs past the Length. The
+       far port must see zero in the unused bytes of the last beat.
+   * - ``ing_log_poisoned``
+     - ING_LOG_INFO and ING_LOG_HDR0 to 3 after one poisoned write on a die
+       fresh from reset. Also on lbn_d2d_minimal.
+   * - ``trk_log_header``
+     - TRK_LOG_INFO and TRK_LOG_HDR after each of two stray completions. Each
+       must show its own header.
+   * - ``rx_replay_count``
+     - RX_REPLAY_COUNT of die A against the NAK events of die B counted on its
+       lanes.
+   * - ``quiesce_held_cpl``
+     - Host h of die B has two reads held by die A's controller. QUIESCE is
+       written on die A, and die A's controller queues 512-byte writes beyond
+       its P data credits with the completions behind them, keeping PCIe order.
+       The quiesce must finish within 20,000 cycles and nothing may be lost.
+
 Training word tests
 -------------------
 

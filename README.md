@@ -137,15 +137,17 @@ it.
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
 | quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
-| layout of `lbn_phy_tx` at 500 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | met: 13,398 cells with fill and tap, 721.6 um2 at 45.6%, 5,962 nets all routed, 0 DRC violations, worst slack WC setup +635.8 ps, WC hold +24.6 ps, BC setup +840.6 ps, BC hold +27.0 ps | `make pnr UNIT=lbn_phy_tx` |
-| gate-level reset check, `lbn_phy_tx` netlist | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
+| layout of `lbn_phy_tx` at 500 MHz, slow and fast corners, with clock uncertainty, port drive and load | every net routed, no DRC violation, no negative slack | met: 13,643 cells with fill and tap, 737.5 um2 at 45.9%, 6,092 nets all routed, 0 DRC violations, worst slack WC setup +593.7 ps, WC hold +15.9 ps, BC setup +781.8 ps, BC hold +15.2 ps | `make pnr UNIT=lbn_phy_tx` |
+| gate-level reset check, `lbn_phy_tx` netlist of that layout | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, this landing (without the egress change for local completions beside a paused TLP) | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal (tracker host stage-1 entry index into its reservation totals and free list), 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps, BC hold -1.3 ps left to hold repair after clock tree synthesis | `make synth` |
-| same, sources of the previous landing (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner, this landing before its quiesce, flit FIFO pointer and egress entry changes, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 46 min beside test builds. Core -154.8 ps internal (tracker host stage-1 entry index into its reservation totals), -97.0 ps port (`host_hot_reset` into the egress Cpl queue), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +753.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| same, sources of the previous landing with its egress change, its constraints (no crossing bounds, no uncertainty, ideal ports) | within an hour, 0 ps or more | 28 min on the idle machine. Core -69.3 ps internal (same tracker path), -12.8 ps port (`paddr` into the host event counters), both word clocks met | `make synth` |
+| same, sources of the previous landing without its egress change | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal, 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps | `make synth` |
+| same, sources two landings back (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
 | same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
-| full-size cells and area, this landing | | 1,397,878 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,324 um2 (previous landing 1,327,859 cells and 244,862 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
+| full-size cells and area, this landing (same run) | | 1,400,435 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,700 um2 (previous landing 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -172,16 +174,16 @@ granted a ring on consecutive cycles.
   host's far NP ring as above.
 
 The synthesis figures are post-synthesis on ASAP7 with the RAM macros. The
-full-size figures are from this landing's RTL without its last egress change
-(local completions beside a paused TLP), which was synthesized as a unit only.
-The units not changed by the core-clock work were not synthesized again on
-their own, and their unit figures in the implementation notes (Implementation,
-Results) are from earlier landings. The layout of `lbn_phy_tx` was run on
-earlier sources, which leave that unit unchanged. A layout of `lbn_phy_rx` was
-stopped by the out-of-memory killer in detailed routing, in the first
-iteration at 80% with 8,823 violations left and 15.2 GB in use, after 2 hours,
-first beside the full-size synthesis and at the end beside the pre-landing
-test builds. No other unit has been placed and routed to sign-off.
+full-size figures of this landing are from its RTL before the quiesce answer
+round, the flit FIFO pointer hold and the egress local entry change, which
+were merged after the run started and were not synthesized. The units not
+changed by the core-clock work were not synthesized again on their own, and
+their unit figures in the implementation notes (Implementation, Results) are
+from earlier landings. The layout of `lbn_phy_tx` was run on this landing's
+sources after its last change to that unit, the training-word repair. A
+layout of `lbn_phy_rx` in an earlier landing was stopped by the out-of-memory
+killer in detailed routing and was not run again. No other unit has been
+placed and routed to sign-off.
 
 ## Known issues
 
@@ -203,6 +205,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker assertions follow a down only while the host is UP or in QUIESCE | A down during the far drain is checked by `lbn_host_state_tb` and the top-level tests, not by an assertion. A down while HOST_UP was never sent still owes nothing and flushes nothing. |
 | `far_loss_cpl` fails: completions that a far controller presents during a far host loss are taken after the re-initialization and forwarded, and one can match a new read that reuses the tag (silent data corruption) | The ingress closes the port during the far drain instead of taking and dropping what the controller presents. A window that takes and drops every TLP presented from the loss until `host_far_link_up` rises, with one Completer Abort for each NP taken in it, was built and reviewed, and passed `far_loss_cpl` and the far-loss tests, but an abort made in the last cycles of the window was lost at the re-initialization (`host_up_bounce`), so it is not in this landing (design review, H37). |
-| The core clock misses 533 MHz in the full top by 69.3 ps, after two full attempts | The second full-size run, on this landing's RTL without the egress change for local completions beside a paused TLP, misses by 69.3 ps between registers (-357.8 ps on the previous landing, -966.2 ps before the core-clock changes), and the ports (+30.1 ps) and both word clocks meet. The paths left are inside each tracker host: the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`, -69.3 to -56.1 ps) and the free list's read pointer and RAM count (-62.6 to -49.3 ps) in the same cycle, 54 cells on the worst path. The ingress partition apply, the arbiter grant and the egress pick paths of the first attempt no longer fail. All 65 failing endpoints (3,130 before) start at that index. The egress change merged after the run adds a 26-bit compare from flops beside the pick (`make synth UNIT=lbn_egress`: +385.8 ps internal at WC) and was not synthesized in the full top. Implementation, Results, Full top. |
+| The core clock misses 533 MHz in the full top by 154.8 ps between registers and 97.0 ps at the ports with the sign-off constraints, after two full attempts at the path | The run on this landing's sources (before its quiesce, flit FIFO pointer and egress entry changes) is the first with 50 ps of setup uncertainty, BUFx2 input drive and 4 fF output load. Between registers the same tracker path fails as in the two runs before (-69.3 ps without uncertainty): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`) and the free list's read pointer and RAM count in the same cycle. At the ports `host_hot_reset` reaches the egress Cpl queue's `out_slots_q` (-97.0 ps on hosts 1 and 2, -55.3 ps on host 0, +49.8 ps with ideal ports) and `paddr` the register file's host event counters (-49.1 ps, -12.8 ps with ideal ports). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 3,203 s on 8 cores, above the 45-minute figure, with three proof tasks beside it, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
