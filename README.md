@@ -46,7 +46,9 @@ tracks 2,048 non-posted requests for completion timeout.
   served in the order of the half pass in which their requests were allocated.
 - Per-host bring-up, hot reset, quiesce and credit re-initialization, shadow
   configuration committed at a flit boundary, APB4 register file and remote
-  register access through the flits. Ring partitions without header entries or
+  register access through the flits. A quiesce holds P credits only once the
+  far die reports its requests answered, so it finishes while a controller
+  keeps completions behind posted writes. Ring partitions without header entries or
   with a data ring that is 0 or not a multiple of 4 are refused.
 - Build options that remove lane repair, the firewall, ID-based ordering and
   relaxed ordering (`rtl/lbn_d2d_*.f`).
@@ -76,7 +78,10 @@ runs the protocol models (Rumur), and `make synth` and `make pnr` run the
 OpenROAD flow. `make pnr UNIT=<module>` places and routes one unit module,
 because the full top is far too large for the flow on these machines, and ends
 with `syn/pnr_report.py`, which prints the layout figures and fails when a
-report is missing or sign-off is not met. `make gls UNIT=<module>` checks in
+report is missing or sign-off is not met, the bound of every clock crossing
+included. The constraints give every clock crossing a maximum delay, every
+clock uncertainty and every port a drive and a load (Implementation,
+Constraints). `make gls UNIT=<module>` checks in
 Icarus that the synthesized netlist leaves reset with every control output
 known. `make gls-smoke` runs the `smoke` top-level test on the full top's
 netlist in Verilator, with functional cell models written from the liberty
