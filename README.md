@@ -91,21 +91,20 @@ platform's cell models. These run outside CI.
 ### CI steps
 
 The table gives the wall and processor time of each step of `.ci/run` in a clean
-clone with an empty HOME on 8 cores, on the sources of this landing. A layout
-job ran beside it for its first minutes and three single-process proof tasks
-at the lowest priority for most of it.
+clone with an empty HOME on 8 cores, on the sources of this landing (only
+documents changed after it). The quiesce model ran beside it on one core.
 
 | Step | Wall time | Processor time (user) | Run |
 |---|---|---|---|
-| `make lint` | 32 s | 154 s | `.ci/run` before landing |
-| `make elab` | 161 s | 505 s | same |
-| `make test` | 2,794 s | 19,931 s | same, 132 passed and 1 listed known failure |
-| `make mutants` | 211 s | 1,282 s | same, 30 killed, 0 survived, 5 retired rows not run |
-| all steps | 3,203 s | 21,877 s | same |
+| `make lint` | 27 s | 145 s | `.ci/run` before landing |
+| `make elab` | 64 s | 375 s | same |
+| `make test` | 2,164 s | 15,211 s | same, 151 passed and 2 listed known failures |
+| `make mutants` | 124 s | 728 s | same, 30 killed, 0 survived, 6 retired rows not run |
+| all steps | 2,382 s | 16,462 s | same |
 
-Within `make test` the default top-level build took 1,075 s of wall time and
-2,314 s of processor time, and each of the five option builds about 2,100 s of
-wall and 2,030 s of processor time, at about 1.56 GB each. On 2 cores the
+Within `make test` the default top-level build took 795 s of wall time and
+1,859 s of processor time, and each of the five option builds about 1,550 s of
+wall and 1,460 s of processor time, at about 1.6 GB each. On 2 cores the
 processor time alone is above the 120-minute limit.
 
 `COVERAGE=1 make test` builds every testbench with line and user coverage and
@@ -124,23 +123,23 @@ it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | TLP data throughput, four hosts, 256-byte posted writes, 200 ns round trip, 4 DW headers | at least 205 Gb/s | 213.3 Gb/s | `make test` (`perf`) |
-| same, 3 DW headers | at least 205 Gb/s | 225.6 Gb/s | `make test` (`perf`) |
-| same, with every fourth write of hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 226.0 Gb/s (3 DW), 213.4 Gb/s (4 DW) | `make test` (`perf_cut`) |
-| idle-link latency, header to header, every TLP type and size (241 types and sizes up to 512 bytes) | at most 48 cycles | 44 cycles worst (MsgD of 60 to 96 bytes), none above | `make test` (`perf_cut`) |
+| same, 3 DW headers | at least 205 Gb/s | 226.1 Gb/s | `make test` (`perf`) |
+| same, with every fourth write of hosts 0 and 1 pausing mid-TLP | at least 205 Gb/s | 225.3 Gb/s (3 DW), 213.8 Gb/s (4 DW) | `make test` (`perf_cut`) |
+| idle-link latency, header to header, every TLP type and size (241 types and sizes up to 512 bytes) | at most 48 cycles | 45 cycles worst (CplD of 372 bytes), none above 48 | `make test` (`perf_cut`) |
 | idle-link latency, the types and sizes of `perf` | at most 48 cycles | 44 cycles worst | `make test` (`perf`) |
-| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A, on die B and twice (56.6 to 57.5 Gb/s steady, 66.9 to 74.0 Gb/s during) | `make test` (`perf_hot_reset`, `perf_hot_reset_die_b`, `perf_hot_reset_two`, first reset) |
+| other hosts' throughput during one host's hot reset and rejoin, four hosts both ways | within 5% of steady state | met on every other host and direction, reset on die A, on die B and twice (57.2 to 57.5 Gb/s steady, 64.4 to 76.7 Gb/s during) | `make test` (`perf_hot_reset`, `perf_hot_reset_die_b`, `perf_hot_reset_two`, first reset) |
 | flit packing, back-to-back 256-byte writes | | 100.0% (4 DW), 99.85% (3 DW) | `make test` (`lbn_flit_packer_tb`) |
-| link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.32% | `make test` (`lbn_link_tx_tb`) |
-| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.54% and 0.53% (seeds 1 and 3) | `make test` (`top_perf_error_random_1`, `_3`) |
-| same, 8-word bursts spread at 1e-4 | loss under 2% | loss 0.12% (seed 1) | `make test` (`top_perf_error_burst_1`, rerun on these sources, see the known issues) |
-| spare-lane swap stall | under 4,000 cycles | 578 cycles | `make test` (`lbn_phy_tb`) |
-| spare-lane swap stall, two dies under traffic | under 4,000 cycles | 594 cycles | `make test` (`top_lane_swap_1`) |
-| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 590 cycles | `make test` (`top_lane_spare_traffic_1`) |
-| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.2 Mreq/s, 86.8 Gb/s, 94.9 Gb/s | `make test` (`perf_small`) |
-| same, four hosts | none (link target 205 Gb/s) | 357.2 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make test` (`perf_small`) |
-| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.4 and 85.1 Gb/s | `make test` (`perf_one_host`) |
+| link goodput at a 1e-4 flit error rate | loss under 2% | loss 0.46% | `make test` (`lbn_link_tx_tb`) |
+| same, two dies, four hosts both ways, 200 ns round trip, single bit errors spread at 1e-4 | loss under 2% | loss 0.36% and 0.54% (seeds 1 and 3) | `make test` (`top_perf_error_random_1`, `_3`) |
+| same, 8-word bursts spread at 1e-4 | loss under 2% | loss 0.18% (seed 1) | `make test` (`top_perf_error_burst_1`) |
+| spare-lane swap stall | under 4,000 cycles | 577 cycles | `make test` (`lbn_phy_tb`) |
+| spare-lane swap stall, two dies under traffic | under 4,000 cycles | 606 cycles | `make test` (`top_lane_swap_1`) |
+| spare-lane swap stall, writes at full rate both ways | under 4,000 cycles | 586 cycles | `make test` (`top_lane_spare_traffic_1`) |
+| small TLPs, host 0 alone, 200 ns round trip: 3 DW reads of 64 bytes, 64-byte writes, 128-byte completions | none (one Gen5 x4 controller carries 128 Gb/s) | 92.2 Mreq/s, 87.1 Gb/s, 94.7 Gb/s | `make test` (`perf_small`) |
+| same, four hosts | none (link target 205 Gb/s) | 357.4 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make test` (`perf_small`) |
+| 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.5 and 85.5 Gb/s | `make test` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
-| quiesce and hot-reset model, host 0 alone and with host 1 live | no violation | 3,494,624 and 15,008,016 states, no violation | `make model` |
+| quiesce and hot-reset model with the answer round, host 0 alone and with host 1 live | no violation | 6,954,320 and 16,915,036 states, no violation (535 s and 1,553 s beside the CI run) | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
 | layout of `lbn_phy_tx` at 500 MHz, slow and fast corners, with clock uncertainty, port drive and load | every net routed, no DRC violation, no negative slack | met: 13,643 cells with fill and tap, 737.5 um2 at 45.9%, 6,092 nets all routed, 0 DRC violations, worst slack WC setup +593.7 ps, WC hold +15.9 ps, BC setup +781.8 ps, BC hold +15.2 ps | `make pnr UNIT=lbn_phy_tx` |
 | gate-level reset check, `lbn_phy_tx` netlist of that layout | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
@@ -157,12 +156,11 @@ it.
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
 (throughput), in the `make test` run of a clean clone before landing, on these
-sources less the last tracker checker and ingress partition changes. `make
-perf` runs the same tests.
+sources. `make perf` runs the same tests.
 
 The small-TLP figures have these limits. The arbiter grants one ring in every
 second cycle at most (`lbn_arbiter_tb`). Four hosts reading 64 bytes measured
-357.2 Mreq/s with it, against 373.7 Mreq/s with the earlier arbiter that
+357.4 Mreq/s with it, against 373.7 Mreq/s with the earlier arbiter that
 granted a ring on consecutive cycles.
 
 - One host is held by its credit round trip of about 350 to 400 ns with the
@@ -206,10 +204,10 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The quiesce model is cut down to stay under five minutes | It shows the quiesce deadlock of a controller that keeps completions behind posted writes by an invariant on the P credit hold, not by liveness, because a hot reset always ends the wait in the model and a version without hot resets ran 8 minutes. The run with host 1 live has no write queue at the root port, sends the stray completion only in the drained round, and has no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
+| The quiesce model is cut down to stay under five minutes, and still runs past five minutes on a loaded machine | The two runs with the answer round took 224 s and 179 s when the model was written, on a shared machine, and 535 s and 1,553 s beside the CI run (`make model`). It shows the quiesce deadlock of a controller that keeps completions behind posted writes by an invariant on the P credit hold, not by liveness, because a hot reset always ends the wait in the model and a version without hot resets ran 8 minutes. The run with host 1 live has no write queue at the root port, sends the stray completion only in the drained round, and has no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker assertions follow a down only while the host is UP or in QUIESCE | A down during the far drain is checked by `lbn_host_state_tb` and the top-level tests, not by an assertion. A down while HOST_UP was never sent still owes nothing and flushes nothing. |
 | `far_loss_cpl` fails: completions that a far controller presents during a far host loss are taken after the re-initialization and forwarded, and one can match a new read that reuses the tag (silent data corruption) | The ingress closes the port during the far drain instead of taking and dropping what the controller presents. A window that takes and drops every TLP presented from the loss until `host_far_link_up` rises, with one Completer Abort for each NP taken in it, was built and reviewed, and passed `far_loss_cpl` and the far-loss tests, but an abort made in the last cycles of the window was lost at the re-initialization (`host_up_bounce`), so it is not in this landing (design review, H37). |
 | The core clock misses 533 MHz in the full top by 154.8 ps between registers and 97.0 ps at the ports with the sign-off constraints, after two full attempts at the path | The run on this landing's sources (before its quiesce, flit FIFO pointer and egress entry changes) is the first with 50 ps of setup uncertainty, BUFx2 input drive and 4 fF output load. Between registers the same tracker path fails as in the two runs before (-69.3 ps without uncertainty): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`) and the free list's read pointer and RAM count in the same cycle. At the ports `host_hot_reset` reaches the egress Cpl queue's `out_slots_q` (-97.0 ps on hosts 1 and 2, -55.3 ps on host 0, +49.8 ps with ideal ports) and `paddr` the register file's host event counters (-49.1 ps, -12.8 ps with ideal ports). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 3,203 s on 8 cores, above the 45-minute figure, with three proof tasks beside it, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
+| The full CI run is above the half-hour aim on 8 cores, and on 2 cores its processor time is above the 120-minute limit | The `.ci/run` before this landing took 2,382 s on 8 cores (39.7 minutes), above the half-hour aim, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
