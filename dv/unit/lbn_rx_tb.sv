@@ -1570,6 +1570,15 @@ module lbn_rx_tb;
   // At the end of a quiesce the host state pulses reinit in the cycle after it sees the egress
   // empty. A local completion offered around that cycle must still reach the port, and so must
   // one taken in the reinit cycle itself.
+  // cycles until the local completions of die 1 have left, at most limit
+  task automatic wait_local_out(input int limit, output int cycles);
+    cycles = 0;
+    while (cpl_local[1].size() != 0 && cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+  endtask
+
   task automatic reinit_local_phase();
     int rel_count[NumClasses];
     for (int c = 0; c < NumClasses; c++) rel_count[c] = got_rel_count[1][c];
@@ -1616,11 +1625,7 @@ module lbn_rx_tb;
           #0.5 hs_ctrl[1].reinit = 1'b0;
         end
       join
-      cycles = 0;
-      while (cpl_local[1].size() != 0 && cycles < 200) begin
-        @(posedge clk);
-        cycles++;
-      end
+      wait_local_out(200, cycles);
       if (cpl_local[1].size() != 0)
         fail($sformatf("reinit: %s offered %0d cycles after the egress was first sampled lost",
                        use_ur ? "UR" : "CA", offer_delay - sample_delay));
@@ -2188,11 +2193,7 @@ module lbn_rx_tb;
 
     ca = random_hdr(CLASS_CPL, 1'b0, 0);
     offer_ca(1, ca);
-    cycles = 0;
-    while (cpl_local[1].size() != 0 && cycles < 40) begin
-      @(posedge clk);
-      cycles++;
-    end
+    wait_local_out(40, cycles);
     if (cpl_local[1].size() != 0)
       fail("held writes phase: Completer Abort held behind writes without controller credit");
     $display("held writes phase: Completer Abort out %0d cycles after it was taken", cycles);
@@ -2204,11 +2205,7 @@ module lbn_rx_tb;
     ur[31:0] = dw0;
     ur[63:48] = 16'h1100;
     offer_ur(1, ur);
-    cycles = 0;
-    while (cpl_local[1].size() != 0 && cycles < 40) begin
-      @(posedge clk);
-      cycles++;
-    end
+    wait_local_out(40, cycles);
     if (cpl_local[1].size() != 0)
       fail("held writes phase: UR held behind writes without controller credit");
     $display("held writes phase: UR out %0d cycles after it was taken", cycles);
@@ -2288,11 +2285,7 @@ module lbn_rx_tb;
     #0.5;
     ur = random_hdr(CLASS_CPL, 1'b0, 0);
     offer_ur(1, ur);
-    cycles = 0;
-    while (cpl_local[1].size() != 0 && cycles < 40) begin
-      @(posedge clk);
-      cycles++;
-    end
+    wait_local_out(40, cycles);
     if (cpl_local[1].size() != 0)
       fail($sformatf("pause phase: local completion held behind a %s missing %0d slots",
                      tlp_name(cls), missing));
