@@ -30,16 +30,16 @@ never hit, and prints one line per run. The target is not part of CI.
    * - ``quiesce.m``
      - two dies, host 0 only, 2-bit credit counters, rings of 1 and 2
        entries
-     - 6,954,320
-     - 224 s
+     - 420,015
+     - 33 to 38 s
    * - ``quiesce.m`` with ``LIVE_TRAFFIC``
-     - as above, with host 1 running, no liveness properties and no write
-       queue at the root port
-     - 16,915,036
-     - 179 s
+     - as above, with host 1 running and no liveness properties
+     - 1,820,778
+     - 69 to 85 s
 
-Run times are wall-clock on an 8-thread host shared with other jobs, and
-grow about threefold when that host is fully loaded.
+Run times are wall-clock on the shared 8-core host at a load average of 16
+to 25. The generated verifier runs one thread per core, and the liveness
+check after the search runs on one thread.
 
 Replay model
 ------------
@@ -161,6 +161,21 @@ is modelled by the overtaking rule. An update never lags a later flit,
 because slot 0 is applied from the first good copy of the flit that
 carries it.
 
+Every rule ends by bringing the state to a canonical form, which merges
+states that behave alike and leaves every property as it is. A slot 0 update
+sent before its receiver's last flip (ghost count below 0) can only be
+ignored or fail the stale-update assertion, so its limit is undefined and
+its count set to -1. While both dies have flipped equally often, only
+differences of the host 0 credit counters matter, so each direction is
+shifted until its consumed count is 0, and its limit, the far freed count
+and the limits of its updates in flight shift with it. An assertion checks
+that no update is then ahead of its receiver, and a counterexample trace
+shows the counters after the shift. An egress ring keeps
+its occupancy only, because no rule reads the class of a queued TLP. The
+two epoch values could be a scalarset, but die B's partition follows its
+epoch, so no two reachable states differ in the epoch alone and the
+symmetry would merge none.
+
 .. list-table:: Quiesce model properties
    :header-rows: 1
 
@@ -205,14 +220,20 @@ first (answer or Completer Abort) and any later one takes the stray path.
 The liveness properties cannot show a quiesce that waits for an answer the
 root port keeps behind a write without credit, because a hot reset of host
 0 is always possible and ends that wait. The P credit invariant states the
-condition instead. With the P credit held for the whole quiesce it fails in
-7 steps: the root port writes, the function reads, die B grants the read
-on a credit update, and die A quiesces and holds its P credit.
+condition instead. With the P credit held for the whole quiesce it fails
+after 5 rules: the function reads, die B grants the read on a credit
+update, and die A quiesces and holds its P credit. Without hot resets the
+same change violates both liveness properties.
+
+The deadlock check cannot fail in either run, because a die can always send
+or receive a credit update. Progress is shown by the liveness properties
+only.
 
 Host 1 has at most one write outstanding, so it cannot be reordered. Its
-progress is not proved in the run that carries it, because proving
-liveness over 17 million states takes longer than the five minutes allowed
-a model run. That run checks only that no state is a deadlock.
+progress and the liveness properties of host 0 are not proved in the run
+that carries it, because the liveness check after the search nearly doubles
+that run's time (157 s against 85 s), which leaves too little margin below
+five minutes on the loaded host. That run checks safety only.
 
 The following decisions were taken for the model and are part of the
 specification:
@@ -258,8 +279,7 @@ die B's P credit hold), a function-side hot reset, core resets and the fresh-lin
 epoch reset, replay, data payloads, more than one sequenced item in flight
 per direction, and host 1 traffic while host 0 is UP on both dies. A stray
 completion is sent only in the DRAINED round of a quiesce, at most once per
-quiesce. The run with host 1 traffic also leaves out the root port's write
-queue, so no answer waits behind a write in that run.
+quiesce.
 
 Counterexamples
 ---------------

@@ -43,11 +43,6 @@ type
     item: array [0..CHANNEL_DEPTH - 1] of item_t;
   end;
 
-  ring_t: record
-    count: 0..MAX_RING;
-    entry: array [0..MAX_RING - 1] of class_t;
-  end;
-
   tunnel_t: record
     state: state_t;
     epoch: 0..1;
@@ -55,7 +50,7 @@ type
     tx_consumed: credit_t;
     rx_freed: credit_t;
     ring_size: ring_size_t;
-    ring: ring_t;
+    ring: 0..MAX_RING;
     ingress_full: boolean;
     ingress: class_t;
     far_answered: boolean;
@@ -176,24 +171,18 @@ end;
 
 -- rings
 
-procedure ring_push(d: die_t; class: class_t);
+-- only the occupancy is kept, because nothing reads the class of a queued TLP
+procedure ring_push(d: die_t);
 begin
-  if tunnel[d].ring.count >= tunnel[d].ring_size then
+  if tunnel[d].ring >= tunnel[d].ring_size then
     error "egress ring overrun";
   end;
-  tunnel[d].ring.entry[tunnel[d].ring.count] := class;
-  tunnel[d].ring.count := tunnel[d].ring.count + 1;
+  tunnel[d].ring := tunnel[d].ring + 1;
 end;
 
 procedure ring_pop(d: die_t);
 begin
-  for i: 0..MAX_RING - 2 do
-    if i + 1 < tunnel[d].ring.count then
-      tunnel[d].ring.entry[i] := tunnel[d].ring.entry[i + 1];
-    end;
-  end;
-  undefine tunnel[d].ring.entry[tunnel[d].ring.count - 1];
-  tunnel[d].ring.count := tunnel[d].ring.count - 1;
+  tunnel[d].ring := tunnel[d].ring - 1;
 end;
 
 procedure free_slot(d: die_t);
@@ -205,12 +194,11 @@ end;
 procedure ring_discard(d: die_t);
 begin
   for i: 0..MAX_RING - 1 do
-    if i < tunnel[d].ring.count then
+    if i < tunnel[d].ring then
       free_slot(d);
     end;
   end;
-  undefine tunnel[d].ring.entry;
-  tunnel[d].ring.count := 0;
+  tunnel[d].ring := 0;
 end;
 
 procedure ingress_push(d: die_t; class: class_t);
@@ -305,7 +293,7 @@ end;
 -- die b moves its partition at every re-initialization, die a keeps one slot
 procedure flip_epoch(d: die_t);
 begin
-  if tunnel[d].ring.count > 0 then
+  if tunnel[d].ring > 0 then
     error "ring partition changed with TLPs in the ring";
   end;
   tunnel[d].epoch := 1 - tunnel[d].epoch;
@@ -422,7 +410,8 @@ begin
   if tunnel[d].state = DRAINED_SENT | tunnel[d].state = STOPPED_SENT then
     cover "TLP lands after own DRAINED" true;
   end;
-  ring_push(d, class);
+  assert d = DIE_B | class = NONPOSTED "die a ring holds reads only";
+  ring_push(d);
 end;
 
 procedure receive_ctrl(d: die_t; item: item_t);
@@ -574,6 +563,44 @@ begin
   end;
 end;
 
+-- Every rule ends here. A stale update can only be ignored or fail, so
+-- neither its limit nor how far behind it is matters. With both dies in one
+-- epoch only differences of the credit counters matter, so each direction
+-- is shifted to a consumed count of 0.
+procedure canonicalize();
+var
+  offset: credit_t;
+begin
+  for d: die_t do
+    for i: 0..CHANNEL_DEPTH - 1 do
+      if i < link[d].count then
+        if link[d].item[i].kind = UPDATE & link[d].item[i].lead < 0 then
+          link[d].item[i].lead := -1;
+          undefine link[d].item[i].limit;
+        end;
+      end;
+    end;
+  end;
+
+  if a_lead = 0 then
+    for d: die_t do
+      offset := tunnel[d].tx_consumed;
+      tunnel[d].tx_limit := distance(tunnel[d].tx_limit, offset);
+      tunnel[d].tx_consumed := 0;
+      tunnel[far(d)].rx_freed := distance(tunnel[far(d)].rx_freed, offset);
+      for i: 0..CHANNEL_DEPTH - 1 do
+        if i < link[far(d)].count then
+          if link[far(d)].item[i].kind = UPDATE & link[far(d)].item[i].lead = 0 then
+            link[far(d)].item[i].limit := distance(link[far(d)].item[i].limit, offset);
+          end;
+          assert link[far(d)].item[i].kind != UPDATE | link[far(d)].item[i].lead <= 0
+            "update ahead of its receiver with both dies in one epoch";
+        end;
+      end;
+    end;
+  end;
+end;
+
 startstate "both dies up"
 begin
   for d: die_t do
@@ -587,7 +614,7 @@ begin
     tunnel[d].tx_consumed := 0;
     tunnel[d].rx_freed := 0;
     tunnel[d].ring_size := 1;
-    tunnel[d].ring.count := 0;
+    tunnel[d].ring := 0;
     tunnel[d].ingress_full := false;
     clear_round(d);
   end;
@@ -608,12 +635,13 @@ end;
 
 -- host 0 controllers
 
--- the run with host 1 traffic leaves the queue out to stay within its time
 rule "host queues a write"
-  !LIVE_TRAFFIC & port_open(DIE_A) & !host_posted_credit & !host_write_queued
+  port_open(DIE_A) & !host_posted_credit & !host_write_queued
 ==>
 begin
   host_write_queued := true;
+
+  canonicalize();
 end;
 
 rule "host writes"
@@ -623,17 +651,20 @@ begin
   host_write_queued := false;
   host_posted_credit := false;
   ingress_push(DIE_A, POSTED);
+
+  canonicalize();
 end;
 
 rule "host answers a read"
-  port_open(DIE_A) & tunnel[DIE_A].ring.count > 0 & !tunnel[DIE_A].ingress_full
+  port_open(DIE_A) & tunnel[DIE_A].ring > 0 & !tunnel[DIE_A].ingress_full
   & !host_write_queued
 ==>
 begin
-  assert tunnel[DIE_A].ring.entry[0] = NONPOSTED "die a ring holds reads only";
   ring_pop(DIE_A);
   free_slot(DIE_A);
   ingress_push(DIE_A, COMPLETION);
+
+  canonicalize();
 end;
 
 -- reads start only in UP, which keeps the run short
@@ -645,6 +676,8 @@ begin
   function_nonposted_credit := false;
   tracker := QUEUED;
   ingress_push(DIE_B, NONPOSTED);
+
+  canonicalize();
 end;
 
 -- one per quiesce, in the DRAINED round where it can set the STOPPED flag
@@ -655,15 +688,19 @@ rule "function sends a stray completion"
 begin
   function_stray_sent := true;
   ingress_push(DIE_B, COMPLETION);
+
+  canonicalize();
 end;
 
 rule "function takes a TLP from its ring"
-  tunnel[DIE_B].ring.count > 0
+  tunnel[DIE_B].ring > 0
   & (port_open(DIE_B) | tunnel[DIE_B].state = ABORTING)
 ==>
 begin
   ring_pop(DIE_B);
   free_slot(DIE_B);
+
+  canonicalize();
 end;
 
 -- host 0 arbiter
@@ -695,6 +732,8 @@ ruleset d: die_t do
     else
       release_posted(d);
     end;
+
+    canonicalize();
   end;
 end;
 
@@ -720,6 +759,8 @@ ruleset d: die_t do
       item.live_limit := 1;
     end;
     link_push(d, item);
+
+    canonicalize();
   end;
 end;
 
@@ -744,6 +785,8 @@ ruleset d: die_t do
       end;
       live_ring := true;
     end;
+
+    canonicalize();
   end;
 
   -- slot 0 of a later flit can be applied before a replayed earlier flit
@@ -759,6 +802,8 @@ ruleset d: die_t do
     end;
     link_remove(d, first_update(d));
     receive_update(far(d), item);
+
+    canonicalize();
   end;
 
   rule "lose update"
@@ -766,6 +811,8 @@ ruleset d: die_t do
   ==>
   begin
     link_remove(d, first_update(d));
+
+    canonicalize();
   end;
 end;
 
@@ -777,6 +824,8 @@ ruleset d: die_t do
   ==>
   begin
     enter_quiesce(d);
+
+    canonicalize();
   end;
 
   -- a read still in the ingress does not count, it is reported late
@@ -794,6 +843,8 @@ ruleset d: die_t do
     else
       tunnel[d].state := ANSWERED_SENT;
     end;
+
+    canonicalize();
   end;
 
   rule "send flagged ANSWERED"
@@ -804,11 +855,13 @@ ruleset d: die_t do
     cover "read sent after the report" true;
     send_ctrl(d, ANSWERED, true);
     tunnel[d].reported := false;
+
+    canonicalize();
   end;
 
   rule "send DRAINED"
     tunnel[d].state = DRAINING & !tunnel[d].ingress_full
-    & tunnel[d].ring.count = 0 & (d = DIE_A | tracker = FREE)
+    & tunnel[d].ring = 0 & (d = DIE_A | tracker = FREE)
     & room(d)
   ==>
   begin
@@ -818,12 +871,14 @@ ruleset d: die_t do
     if d = DIE_B then
       tunnel[d].reported := true;
     end;
+
+    canonicalize();
   end;
 
   -- an empty ring here means a clear exchange finds it empty too
   rule "send STOPPED"
     tunnel[d].state = DRAINED_SENT & tunnel[d].far_drained
-    & tunnel[d].ring.count = 0 & room(d)
+    & tunnel[d].ring = 0 & room(d)
   ==>
   begin
     send_ctrl(d, STOPPED, tunnel[d].granted);
@@ -832,6 +887,8 @@ ruleset d: die_t do
       cover "far STOPPED before own" true;
       decide(d);
     end;
+
+    canonicalize();
   end;
 end;
 
@@ -851,6 +908,8 @@ begin
   ring_discard(DIE_A);
   send_ctrl(DIE_A, HOST_DOWN, false);
   tunnel[DIE_A].state := DOWN_SENT;
+
+  canonicalize();
 end;
 
 rule "completer abort leaves the port"
@@ -858,27 +917,31 @@ rule "completer abort leaves the port"
 ==>
 begin
   abort_pending := false;
+
+  canonicalize();
 end;
 
 -- the egress ring goes under the same drain timer as the aborts, because
 -- a TLP left in it would be counted against the re-initialized credits
 rule "drain timer expires"
-  tunnel[DIE_B].state = ABORTING & (abort_pending | tunnel[DIE_B].ring.count > 0)
+  tunnel[DIE_B].state = ABORTING & (abort_pending | tunnel[DIE_B].ring > 0)
 ==>
 begin
   if abort_pending then
     cover "completer abort discarded" true;
     abort_pending := false;
   end;
-  if tunnel[DIE_B].ring.count > 0 then
+  if tunnel[DIE_B].ring > 0 then
     cover "egress ring discarded before far hot reset" true;
     ring_discard(DIE_B);
   end;
+
+  canonicalize();
 end;
 
 -- far hot reset rises with the acknowledgement
 rule "send HOST_DOWN_ACK"
-  tunnel[DIE_B].state = ABORTING & !abort_pending & tunnel[DIE_B].ring.count = 0
+  tunnel[DIE_B].state = ABORTING & !abort_pending & tunnel[DIE_B].ring = 0
   & !tunnel[DIE_B].ingress_full & room(DIE_B)
 ==>
 var
@@ -896,6 +959,8 @@ begin
   tunnel[DIE_B].state := DOWN;
   tunnel[DIE_B].sent_up := false;
   tunnel[DIE_B].far_up := false;
+
+  canonicalize();
 end;
 
 ruleset d: die_t do
@@ -911,6 +976,8 @@ ruleset d: die_t do
       undefine tunnel[d].far_up;
       release_port_credits(d);
     end;
+
+    canonicalize();
   end;
 end;
 
@@ -924,6 +991,8 @@ rule "grant host 1"
 begin
   send_tlp(DIE_A, LIVE_HOST, POSTED);
   live_outstanding := 1;
+
+  canonicalize();
 end;
 
 rule "host 1 function takes a TLP"
@@ -943,6 +1012,8 @@ begin
       end;
     end;
   end;
+
+  canonicalize();
 end;
 
 -- properties
@@ -952,8 +1023,8 @@ invariant "host 0 credits conserved"
   ->
   forall d: die_t do
     distance(tunnel[d].tx_consumed, tunnel[far(d)].rx_freed)
-      = tunnel[far(d)].ring.count + inflight(d, QUIESCED_HOST)
-    & available(d) + tunnel[far(d)].ring.count + inflight(d, QUIESCED_HOST)
+      = tunnel[far(d)].ring + inflight(d, QUIESCED_HOST)
+    & available(d) + tunnel[far(d)].ring + inflight(d, QUIESCED_HOST)
       <= tunnel[far(d)].ring_size
   end;
 
