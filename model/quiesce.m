@@ -10,6 +10,7 @@ const
   MAX_LEAD: 3;
   ROUND_LIMIT: 4;
   LIVE_TRAFFIC: false;
+  HOT_RESET: true;
 
 type
   die_t: 0..1;
@@ -391,7 +392,7 @@ begin
   end;
 
   if tunnel[d].state = DOWN_SENT then
-    cover "TLP for a host in hot reset dropped" true;
+    cover "TLP for a host in hot reset dropped" true; -- needs HOT_RESET
     free_slot(d);
     return;
   end;
@@ -419,7 +420,7 @@ begin
   switch item.message
   case ANSWERED:
     if tunnel[d].state = DOWN_SENT then
-      cover "quiesce message dropped in hot reset" true;
+      cover "quiesce message dropped in hot reset" true; -- needs HOT_RESET
       return;
     end;
     if item.flag then
@@ -452,7 +453,7 @@ begin
 
   case DRAINED:
     if tunnel[d].state = DOWN_SENT then
-      cover "quiesce message dropped in hot reset" true;
+      cover "quiesce message dropped in hot reset" true; -- needs HOT_RESET
       return;
     end;
     if !(tunnel[d].state = DRAINING | tunnel[d].state = DRAINED_SENT)
@@ -469,7 +470,7 @@ begin
 
   case STOPPED:
     if tunnel[d].state = DOWN_SENT then
-      cover "quiesce message dropped in hot reset" true;
+      cover "quiesce message dropped in hot reset" true; -- needs HOT_RESET
       return;
     end;
     if !(tunnel[d].state = DRAINED_SENT | tunnel[d].state = STOPPED_SENT)
@@ -487,7 +488,7 @@ begin
       error "HOST_DOWN not expected";
     end;
     if in_quiesce(d) then
-      cover "hot reset interrupts quiesce" true;
+      cover "hot reset interrupts quiesce" true; -- needs HOT_RESET
       leave_quiesce(d);
     end;
     tunnel[d].state := ABORTING;
@@ -496,11 +497,11 @@ begin
     -- queued completions go too, because die a would drop them and could
     -- not return their credits while it waits for HOST_DOWN_ACK
     if tunnel[d].ingress_full & tunnel[d].ingress = COMPLETION then
-      cover "queued completion dropped on HOST_DOWN" true;
+      cover "queued completion dropped on HOST_DOWN" true; -- needs HOT_RESET
     end;
     ingress_clear(d);
     if tracker != FREE then
-      cover "completer abort for an outstanding request" true;
+      cover "completer abort for an outstanding request" true; -- needs HOT_RESET
       tracker := FREE;
       abort_pending := true;
     end;
@@ -514,7 +515,7 @@ begin
     -- short by the reset can leave die b one flip ahead
     flip_epoch(d);
     if tunnel[d].epoch != item.epoch then
-      cover "epoch taken from HOST_DOWN_ACK" true;
+      cover "epoch taken from HOST_DOWN_ACK" true; -- needs HOT_RESET
     end;
     tunnel[d].epoch := item.epoch;
     shift_lead(d, item.lead - 1);
@@ -547,7 +548,7 @@ begin
 
   -- die a takes its epoch from HOST_DOWN_ACK, so it trusts no update before it
   if tunnel[d].state = DOWN_SENT then
-    cover "update ignored while waiting for HOST_DOWN_ACK" true;
+    cover "update ignored while waiting for HOST_DOWN_ACK" true; -- needs HOT_RESET
     return;
   end;
   if item.epoch != tunnel[d].epoch then
@@ -895,11 +896,11 @@ end;
 -- hot reset
 
 rule "host 0 hot reset on die a"
-  port_open(DIE_A) & room(DIE_A)
+  HOT_RESET & port_open(DIE_A) & room(DIE_A)
 ==>
 begin
   if in_quiesce(DIE_A) then
-    cover "hot reset during quiesce" true;
+    cover "hot reset during quiesce" true; -- needs HOT_RESET
     leave_quiesce(DIE_A);
   end;
   host_posted_credit := false;
@@ -928,11 +929,11 @@ rule "drain timer expires"
 ==>
 begin
   if abort_pending then
-    cover "completer abort discarded" true;
+    cover "completer abort discarded" true; -- needs HOT_RESET
     abort_pending := false;
   end;
   if tunnel[DIE_B].ring > 0 then
-    cover "egress ring discarded before far hot reset" true;
+    cover "egress ring discarded before far hot reset" true; -- needs HOT_RESET
     ring_discard(DIE_B);
   end;
 
@@ -1030,8 +1031,8 @@ invariant "host 0 credits conserved"
 
 -- The root port answers a read only after the write it has queued, so while
 -- die a holds P credits with a read outstanding, the release must be on its
--- way. A hot reset would end such a wait, which the liveness properties
--- below cannot tell from a quiesce that ends.
+-- way. A hot reset ends such a wait, so in the runs with hot resets only this
+-- invariant can catch it.
 invariant "P credits held only while no read waits or a release is sent"
   posted_held(DIE_A) & tracker = SENT
   ->
@@ -1044,10 +1045,8 @@ invariant "host 1 credits conserved"
   live_outstanding = (live_ring ? 1 : 0) + inflight(DIE_A, LIVE_HOST)
   & live_limit >= live_outstanding;
 
--- the configuration with host 1 running skips these, because proving them
--- is most of the run time
-liveness "host 0 returns to UP on both dies"
-  LIVE_TRAFFIC | tunnel[DIE_A].state = UP & tunnel[DIE_B].state = UP;
+liveness "host 0 returns to UP on both dies in one epoch"
+  tunnel[DIE_A].state = UP & tunnel[DIE_B].state = UP & a_lead = 0;
 
 liveness "every read completes"
-  LIVE_TRAFFIC | tracker = FREE & !abort_pending;
+  tracker = FREE & !abort_pending;

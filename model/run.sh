@@ -1,13 +1,14 @@
 #!/bin/sh
 # translate, build and check every protocol model, or the ones named
-# (a name may carry one constant override, as in quiesce:LIVE_TRAFFIC=true)
+# (a name may carry one constant override, as in quiesce:LIVE_TRAFFIC=true,
+# and a constant set to false also drops the lines tagged "-- needs CONSTANT")
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT INT TERM
 
-models=${*:-"replay quiesce quiesce:LIVE_TRAFFIC=true"}
+models=${*:-"replay quiesce quiesce:LIVE_TRAFFIC=true quiesce:HOT_RESET=false"}
 status=0
 count=0
 
@@ -28,6 +29,11 @@ for entry in $models; do
       echo "$entry: FAIL, no constant $constant"
       status=1
       continue
+    fi
+
+    # covers that the switched-off feature alone reaches
+    if [ "$value" = false ]; then
+      sed -i "/-- needs $constant\$/d" "$base.m"
     fi
   fi
 
