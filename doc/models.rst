@@ -11,10 +11,14 @@ here has a ``cover`` statement, so a run that never reaches one fails.
 
 ``make model`` runs ``model/run.sh``, which translates each model, compiles
 it with ``cc -O2 -mcx16`` in a temporary folder and runs it. The quiesce
-model runs twice, the second time with host 1 traffic switched on
-(``quiesce:LIVE_TRAFFIC=true``). The script fails if the verifier reports
-an error, a deadlock, a violated liveness property or a cover that was
-never hit, and prints one line per run. The target is not part of CI.
+model runs three times: as written, with host 1 traffic switched on
+(``quiesce:LIVE_TRAFFIC=true``) and without hot resets
+(``quiesce:HOT_RESET=false``). A constant set to false in this way also
+removes the lines tagged ``-- needs`` with its name, which are the covers
+that only the switched-off feature can reach. The script fails if the
+verifier reports an error, a deadlock, a violated liveness property or a
+cover that was never hit, and prints one line per run. The target is not
+part of CI.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -26,20 +30,25 @@ never hit, and prints one line per run. The target is not part of CI.
    * - ``replay.m``
      - 3-bit sequence, replay depth 3, two flits in flight each way
      - 1,693,184
-     - 11 to 14 s
+     - 11 to 19 s
    * - ``quiesce.m``
      - two dies, host 0 only, 2-bit credit counters, rings of 1 and 2
        entries
      - 420,015
      - 33 to 38 s
    * - ``quiesce.m`` with ``LIVE_TRAFFIC``
-     - as above, with host 1 running and no liveness properties
+     - as above, with host 1 running
      - 1,820,778
-     - 69 to 85 s
+     - 154 to 161 s
+   * - ``quiesce.m`` with ``HOT_RESET`` false
+     - as the first quiesce run, without hot resets
+     - 384,856
+     - 29 to 30 s
 
 Run times are wall-clock on the shared 8-core host at a load average of 16
 to 25. The generated verifier runs one thread per core, and the liveness
-check after the search runs on one thread.
+check after the search runs on one thread. The liveness check is made only
+when the search found no other error, an uncovered cover included.
 
 Replay model
 ------------
@@ -154,7 +163,8 @@ sits on die A and the host 0 function on die B.
        answer round (a read still in the ingress is not waited for and is
        reported late with a flagged ANSWERED), hot
        reset of host 0 on die A from UP or any quiesce state, the
-       HOST_DOWN, HOST_DOWN_ACK and HOST_UP exchange
+       HOST_DOWN, HOST_DOWN_ACK and HOST_UP exchange. ``HOT_RESET`` set
+       to false removes the hot reset
 
 An update that a replay would deliver ahead of an earlier flit's payload
 is modelled by the overtaking rule. An update never lags a later flit,
@@ -205,8 +215,8 @@ symmetry would merge none.
        B has reported since the read was sent (and so will flag it) or its
        flagged ANSWERED is on the link
      - invariant
-   * - from every state, host 0 can return to UP on both dies and every
-       read can complete (without host 1 traffic only)
+   * - from every state, host 0 can return to UP on both dies with both
+       dies re-initialized equally often, and every read can complete
      - liveness
 
 The repeat bound follows from the port credits. While a quiesce runs the
@@ -217,23 +227,82 @@ read issued before the quiesce and the stray completion. A read gets exactly
 one completion by construction, because its tracker entry is freed by the
 first (answer or Completer Abort) and any later one takes the stray path.
 
-The liveness properties cannot show a quiesce that waits for an answer the
-root port keeps behind a write without credit, because a hot reset of host
-0 is always possible and ends that wait. The P credit invariant states the
-condition instead. With the P credit held for the whole quiesce it fails
-after 5 rules: the function reads, die B grants the read on a credit
-update, and die A quiesces and holds its P credit. Without hot resets the
-same change violates both liveness properties.
+In the runs with hot resets the liveness properties cannot show a quiesce
+that waits for an answer the root port keeps behind a write without
+credit, because a hot reset of host 0 is always possible and ends that
+wait. The P credit invariant states the condition there. With the P credit
+held for the whole quiesce it fails on a trace of 6 rules, in which the
+function reads, die B grants the read on a credit update, and die A
+quiesces and holds its P credit. The run without hot resets shows the same
+wait by liveness.
 
-The deadlock check cannot fail in either run, because a die can always send
+Each liveness property was shown to fail in each run by a fault planted in
+a copy of the model. A copy also drops the covers that its fault makes
+unreachable and the P credit invariant where that fails first, because the
+liveness check is made only after an otherwise clean search. The old
+protocol has no answer round (ANSWERED is sent without waiting for reads
+and never flagged) and holds the P credit for the whole quiesce. With hot
+resets it passes both liveness properties, so the runs with hot resets
+were given the two hot reset faults below instead.
+
+.. list-table:: Liveness properties against planted faults
+   :header-rows: 1
+
+   * - run
+     - planted fault
+     - property violated
+     - states
+     - run time
+     - trace
+   * - without hot resets
+     - old protocol
+     - both
+     - 310,832
+     - 29 s
+     - 43 rules, ending in a second quiesce with the function's read in
+       die A's ring behind the queued write and die B's DRAINED waiting
+       for the read
+   * - host 0 only
+     - old protocol
+     - none
+     - 341,951
+     - 30 s
+     - none
+   * - host 0 only
+     - die B keeps a queued completion on HOST_DOWN
+     - return to UP
+     - 420,655
+     - 30 s
+     - 85 rules, ending with HOST_DOWN on its way to die B, which holds a
+       completion and has no link credit for it
+   * - host 0 only
+     - die B frees no tracker entry on HOST_DOWN (no Completer Abort)
+     - every read completes
+     - 447,667
+     - 43 s
+     - 32 rules, ending after a hot reset that dropped the read in die A's
+       ring
+   * - host 1 live
+     - die B keeps a queued completion on HOST_DOWN
+     - return to UP
+     - 1,823,810
+     - 126 s
+     - 56 rules, as in host 0 only
+   * - host 1 live
+     - die B frees no tracker entry on HOST_DOWN
+     - every read completes
+     - 1,939,187
+     - 182 s
+     - 34 rules, as in host 0 only
+
+The deadlock check cannot fail in any run, because a die can always send
 or receive a credit update. Progress is shown by the liveness properties
 only.
 
-Host 1 has at most one write outstanding, so it cannot be reordered. Its
-progress and the liveness properties of host 0 are not proved in the run
-that carries it, because the liveness check after the search nearly doubles
-that run's time (157 s against 85 s), which leaves too little margin below
-five minutes on the loaded host. That run checks safety only.
+Host 1 has at most one write outstanding, so it cannot be reordered. The
+run with host 1 live checks the liveness properties of host 0. Host 1 has
+no liveness property of its own, and its writes are checked only for loss,
+duplication and overrun.
 
 The following decisions were taken for the model and are part of the
 specification:
@@ -279,7 +348,9 @@ die B's P credit hold), a function-side hot reset, core resets and the fresh-lin
 epoch reset, replay, data payloads, more than one sequenced item in flight
 per direction, and host 1 traffic while host 0 is UP on both dies. A stray
 completion is sent only in the DRAINED round of a quiesce, at most once per
-quiesce.
+quiesce. The run without hot resets also leaves out the HOST_DOWN,
+HOST_DOWN_ACK and HOST_UP exchange, and with it die B's Completer Aborts
+and drain timer.
 
 Counterexamples
 ---------------

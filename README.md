@@ -139,7 +139,7 @@ it.
 | same, four hosts | none (link target 205 Gb/s) | 357.4 Mreq/s, 192.0 Gb/s, 213.3 Gb/s | `make test` (`perf_small`) |
 | 256-byte writes, host 0 alone, 3 DW and 4 DW headers | none (128 Gb/s per controller) | 85.5 and 85.5 Gb/s | `make test` (`perf_one_host`) |
 | replay protocol model | no violation | 1,693,184 states, no violation | `make model` |
-| quiesce and hot-reset model with the answer round, host 0 alone and with host 1 live | no violation | 420,015 and 1,820,778 states, no violation (33 to 38 s and 69 to 85 s at a load average of 16 to 25) | `make model` |
+| quiesce and hot-reset model with the answer round, host 0 alone, with host 1 live and without hot resets | no violation | 420,015, 1,820,778 and 384,856 states, no violation (38 s, 161 s and 29 s at a load average of 19 to 21) | `make model` |
 | worst post-synthesis setup slack, 533 MHz, slow corner, units changed for the core clock | 0 ps or more | between registers: `lbn_arbiter` +441.8 ps, ingress `lbn_tlp_store_core` +575.9 ps, `lbn_deframer` +593.8 ps, `lbn_egress` +16.9 ps. Unit port paths: `lbn_arbiter` -0.0 ps, `lbn_tlp_store_core` -105.6 ps, `lbn_deframer` +219.1 ps, `lbn_egress` -460.7 ps (see the known issues) | `make synth UNIT=<unit>` |
 | layout of `lbn_phy_tx` at 500 MHz, slow and fast corners, with clock uncertainty, port drive and load | every net routed, no DRC violation, no negative slack | met: 13,643 cells with fill and tap, 737.5 um2 at 45.9%, 6,092 nets all routed, 0 DRC violations, worst slack WC setup +593.7 ps, WC hold +15.9 ps, BC setup +781.8 ps, BC hold +15.2 ps | `make pnr UNIT=lbn_phy_tx` |
 | gate-level reset check, `lbn_phy_tx` netlist of that layout | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
@@ -204,7 +204,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
-| The quiesce model is cut down to stay under five minutes, and its run with host 1 live proves no progress | Both runs take under two minutes at a load average of 16 to 25. The model shows the quiesce deadlock of a controller that keeps completions behind posted writes by an invariant on the P credit hold, not by liveness, because a hot reset always ends the wait in the model. The deadlock check cannot fail, because a credit update can always be sent, and the run with host 1 live has no liveness properties, so that run checks safety only. Both runs send the stray completion only in the drained round and have no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
+| The quiesce model is cut down to stay under five minutes, and only its run without hot resets shows the quiesce deadlock by liveness | The longest run, with host 1 live, takes up to 161 s at a load average of 19 to 23. In the runs with hot resets the quiesce deadlock of a controller that keeps completions behind posted writes is caught only by an invariant on the P credit hold, because a hot reset always ends the wait, and the old protocol passes their liveness properties. The run without hot resets fails both liveness properties on the old protocol, but it leaves out the hot reset and every cover that only a hot reset reaches. The deadlock check cannot fail, because a credit update can always be sent. The run with host 1 live checks the liveness of host 0, and host 1 has no liveness property of its own. All runs send the stray completion only in the drained round and have no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker assertions follow a down only while the host is UP or in QUIESCE | A down during the far drain is checked by `lbn_host_state_tb` and the top-level tests, not by an assertion. A down while HOST_UP was never sent still owes nothing and flushes nothing. |
 | `far_loss_cpl` fails: completions that a far controller presents during a far host loss are taken after the re-initialization and forwarded, and one can match a new read that reuses the tag (silent data corruption) | The ingress closes the port during the far drain instead of taking and dropping what the controller presents. A window that takes and drops every TLP presented from the loss until `host_far_link_up` rises, with one Completer Abort for each NP taken in it, was built and reviewed, and passed `far_loss_cpl` and the far-loss tests, but an abort made in the last cycles of the window was lost at the re-initialization (`host_up_bounce`), so it is not in this landing (design review, H37). |
