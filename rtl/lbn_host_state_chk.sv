@@ -191,6 +191,223 @@ module lbn_host_state_chk
     a_flush_until_ack :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         down_open_q |-> hs_ctrl[h].egr_flush);
+
+    // messages of the host
+    logic up_held;
+    logic up_loaded;
+    logic ack_held;
+    logic ack_loaded;
+    logic down_rise;
+    logic rcvd_host_down;
+    logic rcvd_lost_ack;
+    logic far_lost_declared;
+    logic window_end;
+    logic up_held_q;
+    logic ack_held_q;
+    logic rcvd_host_down_q;
+    logic rcvd_lost_ack_q;
+    logic link_reset_q;
+    logic host_down_q;
+
+    assign up_held = hs_pk_ctrl_valid && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_HOST_UP);
+    assign up_loaded = up_held && !up_held_q;
+    assign ack_held = hs_pk_ctrl_valid && (hs_pk_ctrl.host == HostW'(h)) &&
+        (hs_pk_ctrl.payload.msg_type == CTRL_DOWN_ACK);
+    assign ack_loaded = ack_held && !ack_held_q;
+    assign down_rise = host_down && !host_down_q;
+    assign rcvd_host_down = dfr_hs_ctrl_valid && (dfr_hs_ctrl.host == HostW'(h)) &&
+        (dfr_hs_ctrl.payload.msg_type == CTRL_HOST_DOWN);
+    assign rcvd_lost_ack = dfr_hs_ctrl_valid && (dfr_hs_ctrl.host == HostW'(h)) &&
+        (dfr_hs_ctrl.payload.msg_type == CTRL_DOWN_ACK) && dfr_hs_ctrl.payload.flag;
+
+    // A far_lost pulse that neither a HOST_DOWN, a flagged DOWN_ACK nor a link reset explains
+    // is a far host declared lost in the cycle before.
+    assign far_lost_declared = hs_ctrl[h].far_lost && !rcvd_host_down_q && !rcvd_lost_ack_q &&
+        !link_reset_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        up_held_q        <= 1'b0;
+        ack_held_q       <= 1'b0;
+        rcvd_host_down_q <= 1'b0;
+        rcvd_lost_ack_q  <= 1'b0;
+        link_reset_q     <= 1'b0;
+        host_down_q      <= 1'b0;
+      end else begin
+        up_held_q        <= up_held;
+        ack_held_q       <= ack_held;
+        rcvd_host_down_q <= rcvd_host_down;
+        rcvd_lost_ack_q  <= rcvd_lost_ack;
+        link_reset_q     <= link_reset;
+        host_down_q      <= host_down;
+      end
+    end
+
+    // The far die may take the host for up from the load of HOST_UP until this die sends
+    // HOST_DOWN or DOWN_ACK, receives a flagged DOWN_ACK or declares the far host lost. A down
+    // in the cycle that ends the window need not be recorded. A declared loss shows only in the
+    // far_lost pulse of the next cycle, so a down is judged one cycle late.
+    logic far_trust_q;
+    logic far_trust;
+    logic down_in_window_q;
+    logic down_record;
+    logic owed_q;
+    logic owed;
+    logic open_q;
+    logic open;
+    logic flush_q;
+    logic flush_start;
+
+    assign window_end = link_reset || sent_down || sent_ack || rcvd_lost_ack;
+    assign far_trust = (far_trust_q && !far_lost_declared) || up_held;
+    assign down_record = down_in_window_q && !far_lost_declared;
+    assign owed = owed_q || down_record;
+    assign open = open_q || down_record;
+    assign flush_start = host_down && (hs_ctrl[h].up || (hs_rg_state[h] == 2'd3) ||
+        (far_trust && !up_held));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        far_trust_q      <= 1'b0;
+        down_in_window_q <= 1'b0;
+        owed_q           <= 1'b0;
+        open_q           <= 1'b0;
+        flush_q          <= 1'b0;
+      end else begin
+        far_trust_q      <= far_trust && !window_end;
+        down_in_window_q <= host_down && far_trust && !window_end;
+        owed_q           <= owed && !sent_down && !link_reset;
+        open_q           <= open && !(rcvd_local_ack && !owed) && !link_reset;
+        if (flush_start) begin
+          flush_q <= 1'b1;
+        end else if (hs_ctrl[h].up) begin
+          flush_q <= 1'b0;
+        end
+      end
+    end
+
+    // recorded down, HOST_DOWN owed, exchange open, flush held
+    a_no_host_up_while_open :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        up_loaded |-> !owed && !open_q && !host_down_q);
+    a_down_ahead_of_ack :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) ack_loaded |-> !owed);
+    a_not_up_while_open :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        hs_ctrl[h].up || hs_ctrl[h].up_armed |-> !open);
+    a_flush_until_up :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        flush_q && !hs_ctrl[h].up |-> hs_ctrl[h].egr_flush);
+
+    // From HOST_DOWN sent until the reinit after its DOWN_ACK no credit update crosses.
+    logic mute_need_q;
+    logic mute_acked_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mute_need_q  <= 1'b0;
+        mute_acked_q <= 1'b0;
+      end else if (link_reset) begin
+        mute_need_q  <= 1'b0;
+        mute_acked_q <= 1'b0;
+      end else if (sent_down) begin
+        mute_need_q  <= 1'b1;
+        mute_acked_q <= 1'b0;
+      end else if (mute_acked_q && hs_ctrl[h].reinit) begin
+        mute_need_q  <= 1'b0;
+        mute_acked_q <= 1'b0;
+      end else if (mute_need_q && rcvd_local_ack) begin
+        mute_acked_q <= 1'b1;
+      end
+    end
+
+    a_mute_after_down :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        mute_need_q |-> hs_ctrl[h].credit_mute);
+
+    // Crossed exchange, each die sent its HOST_DOWN before its DOWN_ACK for the other's.
+    // Seen here as HOST_DOWN sent while the far one is unanswered, or HOST_DOWN received
+    // while the own one is unanswered. Both DOWN_ACKs then carry epoch 0, and the host
+    // stays in epoch 0 until it is up again or another exchange starts.
+    logic down_unacked_q;
+    logic far_unanswered_q;
+    logic crossed_q;
+    logic crossed_end_q;
+    logic crossed_set;
+
+    assign crossed_set = (sent_down && (far_unanswered_q || rcvd_host_down)) ||
+        (rcvd_host_down && down_unacked_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        down_unacked_q   <= 1'b0;
+        far_unanswered_q <= 1'b0;
+        crossed_q        <= 1'b0;
+        crossed_end_q    <= 1'b0;
+      end else if (link_reset) begin
+        down_unacked_q   <= 1'b0;
+        far_unanswered_q <= 1'b0;
+        crossed_q        <= 1'b0;
+        crossed_end_q    <= 1'b0;
+      end else begin
+        if (sent_down) begin
+          down_unacked_q <= 1'b1;
+        end else if (rcvd_local_ack) begin
+          down_unacked_q <= 1'b0;
+        end
+        if (rcvd_host_down) begin
+          far_unanswered_q <= 1'b1;
+        end else if (sent_ack) begin
+          far_unanswered_q <= 1'b0;
+        end
+        if (crossed_set) begin
+          crossed_q <= 1'b1;
+        end else if (crossed_q && !down_unacked_q && !far_unanswered_q) begin
+          crossed_q <= 1'b0;
+        end
+        if (crossed_q && !down_unacked_q && !far_unanswered_q) begin
+          crossed_end_q <= 1'b1;
+        end else if (hs_ctrl[h].up || sent_down || rcvd_host_down || sent_ack ||
+                     rcvd_lost_ack) begin
+          crossed_end_q <= 1'b0;
+        end
+      end
+    end
+
+    a_crossed_ack_sent_epoch :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        sent_ack && crossed_q |-> !hs_pk_ctrl.payload.epoch);
+    a_crossed_ack_rcvd_epoch :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        rcvd_local_ack && crossed_q |-> !dfr_hs_ctrl.payload.epoch);
+    a_crossed_epoch :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        crossed_end_q |-> !hs_ctrl[h].epoch);
+
+    // a down arriving in each state, state codes of lbn_host_state
+    localparam logic [3:0] StateDown = 4'd0;
+    localparam logic [3:0] StateFarDrain = 4'd6;
+    localparam logic [3:0] StateFarAck = 4'd7;
+
+    logic [3:0] state;
+
+    assign state = lbn_host_state.g_host[h].state_q;
+
+    c_down_in_down :
+    cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        down_rise && (state == StateDown) && far_trust);
+    c_down_far_drain :
+    cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        down_rise && (state == StateFarDrain));
+    c_down_far_ack :
+    cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        down_rise && (state == StateFarAck));
+    c_down_training :
+    cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        down_rise && !link_up && flush_start);
+    c_crossed_down :
+    cover property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) crossed_set);
   end
 
 endmodule

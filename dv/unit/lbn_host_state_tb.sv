@@ -1719,6 +1719,52 @@ module lbn_host_state_tb;
     $display("%s: both dies in epoch %0d", what, hs_ctrl[0][host].epoch);
   endtask
 
+  // Die 1's host stays in hot reset after its exchange, so die 0 waits in DOWN with its
+  // HOST_UP sent when its own host goes down for one cycle, while another host's HOST_DOWN
+  // holds the output register. The far die may take the host for up, so the down still owes
+  // HOST_DOWN once the register is free.
+  task automatic test_down_after_up_sent(input int host);
+    string what = "down after HOST_UP sent";
+    int other = (host + 1) % NumHosts;
+    int n = 0;
+    clear_model();
+    for (int h = 0; h < NumHosts; h++) wait_all_up(h, {what, " setup"});
+    settle();
+    clear_model();
+    @(negedge clk);
+    host_hot_reset[1][host] = 1'b1;
+    while (sent_count[0][host][CTRL_HOST_UP] == 0) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: no HOST_UP from die 0", what));
+    end
+    tx_mode[0] = TxHold;
+    host_hot_reset[0][other] = 1'b1;
+    while (!(pk_valid[0] && pk_msg[0].host == HostW'(other))) begin
+      @(negedge clk);
+      if (++n > STEP_LIMIT) fail($sformatf("%s: other host sends nothing", what));
+    end
+    host_hot_reset[0][host] = 1'b1;
+    @(negedge clk);
+    host_hot_reset[0][host] = 1'b0;
+    repeat (20) @(negedge clk);
+    tx_mode[0] = TxRandom;
+    repeat (100) @(negedge clk);
+    host_hot_reset[0][other] = 1'b0;
+    host_hot_reset[1][host]  = 1'b0;
+    wait_all_up(host, {what, " rejoin"});
+    wait_all_up(other, {what, " rejoin"});
+    settle();
+    if (sent_count[0][host][CTRL_HOST_DOWN] != 1 || sent_count[1][host][CTRL_DOWN_ACK] != 1 ||
+        local_downs[0][host] != 1 || sent_count[1][host][CTRL_HOST_DOWN] != 1 ||
+        sent_count[0][host][CTRL_DOWN_ACK] != 1)
+      fail($sformatf("%s: %0d HOST_DOWN and %0d DOWN_ACK of die 0, %0d and %0d of die 1", what,
+                     sent_count[0][host][CTRL_HOST_DOWN], sent_count[0][host][CTRL_DOWN_ACK],
+                     sent_count[1][host][CTRL_HOST_DOWN], sent_count[1][host][CTRL_DOWN_ACK]));
+    check_epochs(what);
+    check_traffic(host, what);
+    $display("%s: HOST_DOWN sent once the register was free, then the rejoin", what);
+  endtask
+
   function automatic bit selected(input string name);
     return (only == "") || (only == name);
   endfunction
@@ -1784,6 +1830,7 @@ module lbn_host_state_tb;
     if (selected("crossed_taken_first")) test_crossed_order(0, -1);
     if (selected("down_at_ack_loaded")) test_down_at_ack(2, 1'b1);
     if (selected("down_at_ack_waiting")) test_down_at_ack(1, 1'b0);
+    if (selected("down_after_up_sent")) test_down_after_up_sent(2);
 
     $display("PASS lbn_host_state_tb");
     $finish;
