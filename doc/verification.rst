@@ -1322,6 +1322,145 @@ completions behind the posted writes queued before them.
        its P data credits with the completions behind them, keeping PCIe order.
        The quiesce must finish within 20,000 cycles and nothing may be lost.
 
+The host state checker (``lbn_host_state_chk``) follows a local down in every
+state of the host. It keeps, from the CTRL messages, the window in which the
+far die may take the host for up. The window runs from the load of HOST_UP
+until the die sends HOST_DOWN or DOWN_ACK, receives a flagged DOWN_ACK or
+declares the far host lost, which the checker recognizes as a ``far_lost``
+pulse that no received HOST_DOWN, flagged DOWN_ACK or link reset explains.
+Every cycle of local down inside the window records an owed HOST_DOWN. A down
+in the cycle that ends the window is not required to be recorded, and a down
+is judged one cycle after it, when a declared loss has become visible. The
+checker takes an exchange as crossed when HOST_DOWN is sent while a received
+HOST_DOWN is unanswered, or received while the die's own has no DOWN_ACK yet,
+including both in one cycle.
+
+.. list-table:: Host-down assertions of the host state checker
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_no_host_up_while_open``
+     - No HOST_UP is loaded while HOST_DOWN is owed or its DOWN_ACK is
+       awaited, or in the cycle after a local down.
+   * - ``a_down_ahead_of_ack``
+     - No DOWN_ACK is loaded while HOST_DOWN is owed.
+   * - ``a_not_up_while_open``
+     - ``up`` and ``up_armed`` stay low from a recorded down until HOST_DOWN
+       has been sent and a DOWN_ACK without the flag has been received.
+   * - ``a_flush_until_up``
+     - ``egr_flush`` holds from a down of a host that was up or draining or
+       had sent HOST_UP until the host is UP again, also across a link reset.
+   * - ``a_mute_after_down``
+     - ``credit_mute`` holds from HOST_DOWN sent until the ``reinit`` that
+       follows its DOWN_ACK.
+   * - ``a_mute_while_down``
+     - ``credit_mute`` is never set while the host is up.
+   * - ``a_crossed_ack_sent_epoch``, ``a_crossed_ack_rcvd_epoch``
+     - In a crossed exchange the DOWN_ACK sent and the DOWN_ACK received
+       carry epoch 0.
+   * - ``a_crossed_epoch``
+     - After a crossed exchange the host stays in epoch 0 until it is up
+       again or another exchange starts.
+
+In a coverage run of ``lbn_host_state_tb`` the checker's cover points
+``c_down_in_down``, ``c_down_far_drain``, ``c_down_far_ack``,
+``c_down_training`` and ``c_crossed_down`` were hit 1, 3, 2, 3 and 18 times.
+The unit case ``down_after_up_sent`` reaches the first. Die 1's host stays in
+hot reset after its exchange, and die 0's host goes down for one cycle in DOWN
+with HOST_UP sent while another host's HOST_DOWN holds the output register.
+It must then send exactly one HOST_DOWN and receive one DOWN_ACK before both
+dies rejoin.
+
+Every new assertion was shown to fire on a planted fault. One copy of the tree
+has the host state manager from before the local down became an event, with
+``stop_posted_credits`` tied low because that file predates the field. A
+second copy has the current manager with the credit mute again ended by a
+``reinit`` while HOST_DOWN is owed. The unit cases were run one at a time with
+a raised error limit.
+
+.. list-table:: Host-down assertions on the planted faults, ``lbn_host_state_tb``
+   :header-rows: 1
+
+   * - Case
+     - New assertions that fired
+   * - ``short_down_hot_1``, ``short_down_hot_2``, ``short_down_link_1``,
+       ``short_down_link_2``, ``down_link_down``
+     - ``a_not_up_while_open``, ``a_flush_until_up``, case fails
+   * - ``down_link_reset``
+     - ``a_not_up_while_open``, ``a_flush_until_up``, case fails
+   * - ``down_in_link_drain``
+     - ``a_flush_until_up``, case fails
+   * - ``down_in_far_drain_0``, ``down_in_far_drain_1``,
+       ``down_in_far_drain_20``, ``down_at_ack_waiting``
+     - ``a_down_ahead_of_ack``, ``a_no_host_up_while_open``,
+       ``a_not_up_while_open``, ``a_flush_until_up``, case fails
+   * - ``down_at_ack_loaded``
+     - ``a_no_host_up_while_open``, ``a_not_up_while_open``,
+       ``a_flush_until_up``, case fails. With the early end of the mute,
+       ``a_mute_after_down``
+   * - ``crossed_same_cycle``
+     - ``a_crossed_ack_sent_epoch``, ``a_crossed_ack_rcvd_epoch``,
+       ``a_crossed_epoch``, ``a_flush_until_up``, case fails
+   * - ``crossed_loaded``
+     - ``a_crossed_ack_sent_epoch``, ``a_crossed_ack_rcvd_epoch``, case
+       fails
+   * - ``down_after_up_sent``
+     - ``a_not_up_while_open``, ``a_flush_until_up``, case fails
+   * - ``hot_reset``, ``crossed_down``, ``crossed_taken_first``,
+       ``reset_after_reinit``, ``crossed_unequal``
+     - ``a_flush_until_up``, case passes
+
+The same tests ran at the top level (seed 1) on a build of the first copy.
+The error limit was raised there as well, so a test that fails ran on until
+its own error limit or that of the simulator.
+
+.. list-table:: Host-down assertions on the earlier host state manager, top level
+   :header-rows: 1
+
+   * - Test
+     - New assertions that fired
+     - Result
+   * - ``host_down_short``
+     - ``a_not_up_while_open``, ``a_flush_until_up``
+     - fail, a completion of an old read offered at die A
+   * - ``host_down_two``
+     - ``a_not_up_while_open``, ``a_flush_until_up``
+     - fail, no HOST_DOWN sent for a two-cycle hot reset
+   * - ``host_down_training``
+     - ``a_flush_until_up``
+     - fail, a completion of an old read offered at die A
+   * - ``host_down_far_drain``
+     - ``a_down_ahead_of_ack``, ``a_no_host_up_while_open``,
+       ``a_not_up_while_open``, ``a_flush_until_up``,
+       ``a_crossed_ack_sent_epoch``, ``a_crossed_ack_rcvd_epoch``,
+       ``a_crossed_epoch``
+     - fail, error limit
+   * - ``crossed_down``
+     - ``a_crossed_ack_sent_epoch``, ``a_crossed_ack_rcvd_epoch``,
+       ``a_crossed_epoch``, ``a_flush_until_up``
+     - fail, a write of die B never received
+   * - ``host_up_link_reset``, ``hot_reset``, ``perf_hot_reset``,
+       ``perf_hot_reset_two``, ``epoch_down_ack``, ``quiesce_partition``
+     - ``a_flush_until_up``
+     - pass
+   * - ``host_up_far_reset``, ``quiesce_held_cpl``,
+       ``model_second_quiesce``, ``smoke``
+     - none
+     - pass
+   * - ``quiesce_cross_count``
+     - none
+     - fail, because that file's quiesce has no answer round
+
+On the current RTL ``lbn_host_state_tb`` passes, and so do these 16 tests and
+``quiesce_quarantined``, ``cpl_drop_host_down``, ``model_cpl_at_host_down``,
+``host_up_bounce``, ``cpl_at_far_loss``, ``farnp_far_core_reset``,
+``perf_hot_reset_die_b``, ``core_reset_after_hot_reset``,
+``model_reset_after_reinit``, ``cut_hot_reset_receiver``,
+``quiesce_not_up``, ``np_far_flush``, ``quiesce_stopped_crc``,
+``quiesce_cross_drained`` and ``model_ring_write_hot_reset`` (seed 1), with no
+assertion firing.
+
 Training word tests
 -------------------
 
@@ -2848,6 +2987,13 @@ internal signals of each die, and are reached only by top-level tests.
    * - ``c_ingress_malformed``, ``c_ingress_poisoned``,
        ``c_ingress_firewall``, ``c_ingress_unsupported``
      - an ingress error event of each kind
+   * - ``c_down_in_down``, ``c_down_far_drain``, ``c_down_far_ack``,
+       ``c_down_training``
+     - (host state checker) a local down starts in DOWN with HOST_UP sent,
+       in the far drain, in the far acknowledge, and while the link is down
+       for a host that was up, draining or had sent HOST_UP
+   * - ``c_crossed_down``
+     - (host state checker) a host-down exchange becomes crossed
    * - ``c_host_down_up`` to ``c_host_quiesce_far_drain``
      - the transitions of the host state manager: DOWN to UP, UP to
        quiesce notify, UP to quiesce answer (far request), notify to answer,

@@ -206,7 +206,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The quiesce model is cut down to stay under five minutes, and still runs past five minutes on a loaded machine | The two runs with the answer round took 224 s and 179 s when the model was written, on a shared machine, and 535 s and 1,553 s beside the CI run (`make model`). It shows the quiesce deadlock of a controller that keeps completions behind posted writes by an invariant on the P credit hold, not by liveness, because a hot reset always ends the wait in the model and a version without hot resets ran 8 minutes. The run with host 1 live has no write queue at the root port, sends the stray completion only in the drained round, and has no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
-| The host state checker assertions follow a down only while the host is UP or in QUIESCE | A down during the far drain is checked by `lbn_host_state_tb` and the top-level tests, not by an assertion. A down while HOST_UP was never sent still owes nothing and flushes nothing. |
+| The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | `far_loss_cpl` fails: completions that a far controller presents during a far host loss are taken after the re-initialization and forwarded, and one can match a new read that reuses the tag (silent data corruption) | The ingress closes the port during the far drain instead of taking and dropping what the controller presents. A window that takes and drops every TLP presented from the loss until `host_far_link_up` rises, with one Completer Abort for each NP taken in it, was built and reviewed, and passed `far_loss_cpl` and the far-loss tests, but an abort made in the last cycles of the window was lost at the re-initialization (`host_up_bounce`), so it is not in this landing (design review, H37). |
 | The core clock misses 533 MHz in the full top by 154.8 ps between registers and 97.0 ps at the ports with the sign-off constraints, after two full attempts at the path | The run on this landing's sources (before its quiesce, flit FIFO pointer and egress entry changes) is the first with 50 ps of setup uncertainty, BUFx2 input drive and 4 fF output load. Between registers the same tracker path fails as in the two runs before (-69.3 ps without uncertainty): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`) and the free list's read pointer and RAM count in the same cycle. At the ports `host_hot_reset` reaches the egress Cpl queue's `out_slots_q` (-97.0 ps on hosts 1 and 2, -55.3 ps on host 0, +49.8 ps with ideal ports) and `paddr` the register file's host event counters (-49.1 ps, -12.8 ps with ideal ports). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
