@@ -512,26 +512,33 @@ module lbn_egress
     end
   end
 
+  // hdr_free gates the pick last. Through host_egr_hdr_ready it carries the host status of the
+  // port, which arrives late, and the pop fans out to every class queue.
+  logic pick_ready;
+  logic send_ready;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       own_cpl_read[c] = (rd_class_q == CLASS_CPL) && (cpl_key(head[c].hdr[95:0]) == rd_key_q);
-      candidate[c] = pick_eligible[c] && hdr_free
+      candidate[c] = pick_eligible[c]
           && (!reader_busy || (local_head[c] && local_pass && !own_cpl_read[c]))
           && (head_dead[c] || (drop_class[c] ? (head_done[c] || local_head[c])
           : (credit_ok[c] && (head_first[c] || local_head[c]))));
     end
-    pick = 1'b0;
+    pick_ready = 1'b0;
     pick_class = '0;
     for (int k = NumClasses - 1; k >= 0; k--) begin
       logic [ClassW-1:0] c;
       c = ClassW'((32'(rr_q) + k) % NumClasses);
       if (candidate[c]) begin
-        pick = 1'b1;
+        pick_ready = 1'b1;
         pick_class = c;
       end
     end
-    pick = pick && !abandon && !hs_ctrl.reinit;
-    send = pick && !drop_class[pick_class] && !head_dead[pick_class];
+    pick_ready = pick_ready && !abandon && !hs_ctrl.reinit;
+    send_ready = pick_ready && !drop_class[pick_class] && !head_dead[pick_class];
+    pick = pick_ready && hdr_free;
+    send = send_ready && hdr_free;
     pop = '0;
     pop[pick_class] = pick;
   end

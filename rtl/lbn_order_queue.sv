@@ -134,9 +134,14 @@ module lbn_order_queue
   endfunction
 
   // popped and not yet released, kept through a flush because the reader still releases them
-  assign out_hdr_next = out_hdr_q + RingHdrW'(pop) - (release_valid ? RingHdrW'(release_hdrs) : '0);
-  assign out_slots_next = out_slots_q + (pop ? (RingSlotW + 1)'(head.data_slots) : '0)
-      - (release_valid ? (RingSlotW + 1)'(release_slots) : '0);
+  // The pop selects after the adders, because in the egress it carries the late port handshake.
+  logic [RingHdrW-1:0] out_hdr_kept;
+  logic [ RingSlotW:0] out_slots_kept;
+
+  assign out_hdr_kept = out_hdr_q - (release_valid ? RingHdrW'(release_hdrs) : '0);
+  assign out_slots_kept = out_slots_q - (release_valid ? (RingSlotW + 1)'(release_slots) : '0);
+  assign out_hdr_next = pop ? out_hdr_kept + 1'b1 : out_hdr_kept;
+  assign out_slots_next = pop ? out_slots_kept + (RingSlotW + 1)'(head.data_slots) : out_slots_kept;
   assign pop_hdr_next = pop ? hdr_next(pop_hdr_q, hdr_size) : pop_hdr_q;
   assign pop_data_sum = {1'b0, head.data_ptr} + (RingSlotW + 1)'(head.data_slots);
   assign pop_data_next = !pop ? pop_data_q : RingSlotW'((pop_data_sum >= data_size) ?
