@@ -293,15 +293,25 @@ module lbn_regs
   logic                         acc_err;
   logic          [ApbDataW-1:0] byte_mask;
   logic                         wr;
+  logic          [ApbAddrW-1:0] apb_addr_q;
+
+  // The address is taken from a register loaded in the setup phase, where APB already holds it
+  // stable, so the decode and the write strobes start from a flop. The register is not reset,
+  // because an access phase can already be present in the first cycle after reset.
+  always_ff @(posedge clk) begin
+    if (psel) begin
+      apb_addr_q <= paddr;
+    end
+  end
 
   assign apb_access = psel && penable && !pready_q;
-  assign apb_local  = apb_access && !paddr[RemoteWindowBit] && (remote_state_q == RM_IDLE);
+  assign apb_local  = apb_access && !apb_addr_q[RemoteWindowBit] && (remote_state_q == RM_IDLE);
   assign grant_tgt  = mg_rg_tgt_valid && !tgt_busy_q && (tgt_first_q || !apb_local);
   assign grant_apb  = apb_local && !grant_tgt;
 
   assign acc_valid  = grant_apb || grant_tgt;
   assign acc_write  = grant_tgt ? mg_rg_tgt_write : pwrite;
-  assign acc_addr   = grant_tgt ? mg_rg_tgt_addr : paddr;
+  assign acc_addr   = grant_tgt ? mg_rg_tgt_addr : apb_addr_q;
   assign acc_wdata  = grant_tgt ? mg_rg_tgt_wdata : pwdata;
   assign acc_strb   = grant_tgt ? mg_rg_tgt_strb : pstrb;
   assign wr         = acc_valid && acc_write;
@@ -699,7 +709,7 @@ module lbn_regs
     end else begin
       unique case (remote_state_q)
         RM_IDLE: begin
-          if (apb_access && paddr[RemoteWindowBit]) begin
+          if (apb_access && apb_addr_q[RemoteWindowBit]) begin
             remote_state_q <= RM_REQ;
           end
         end
@@ -720,7 +730,7 @@ module lbn_regs
 
   assign rg_mg_req_valid = (remote_state_q == RM_REQ);
   assign rg_mg_req_write = pwrite;
-  assign rg_mg_req_addr  = {1'b0, paddr[RemoteWindowBit-1:0]};
+  assign rg_mg_req_addr  = {1'b0, apb_addr_q[RemoteWindowBit-1:0]};
   assign rg_mg_req_wdata = pwdata;
   assign rg_mg_req_strb  = pstrb;
 

@@ -76,6 +76,8 @@ module lbn_regs_chk
   // apb master rules
   m_penable_after_setup :
   assume property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  m_addr_from_setup :
+  assume property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(paddr));
   m_hold_in_access :
   assume property (@(posedge clk) disable iff (!rst_n)
       psel && penable && !pready |=> psel && penable && $stable(
