@@ -3073,7 +3073,8 @@ reach them run again on a rebuild of the default top-level testbench
 
 The design files reach 2,555 of 2,604 line and branch points (98.1%). Every
 file is at 90% or more except ``lbn_mgmt.sv``. 40 of the 41 cover points are
-reached.
+reached. The five host state cover points added after this run were counted in
+``lbn_host_state_tb`` only, where each is reached.
 
 .. list-table:: Line and branch coverage of the design files (``make coverage``)
    :header-rows: 1
