@@ -323,7 +323,9 @@ been answered (a clear ANSWERED or a DRAINED) until it reports a request sent
 after that (a flagged ANSWERED), so completions that the controller queues
 behind posted requests always leave. When the far host is lost while the local link stays
 up, the adapter drops the TLPs it holds for the host and returns their credits
-as for TLPs that leave the store (NP header credits by the rule above).
+as for TLPs that leave the store (NP header credits by the rule above). The
+TLPs that the port takes and drops until ``host_far_link_up`` rises again
+return their credits in the same way (see Tags and completion tracking).
 
 Egress. The controller's initial credits are sampled in the second cycle of
 ``host_link_up`` high, so they must be valid from the cycle after the rise. A value of 0 means infinite for that counter. The
@@ -623,6 +625,25 @@ abort has entered the egress. A controller that takes no completion for
 DRAIN_TIME cycles after the timer loses the abort to the egress flush, as it
 loses every other completion held for it then. A last beat taken in the cycle
 after the timer ends, or earlier, is answered at that beat as before.
+
+No TLP of a lost tunnel crosses the link in the next one. From the loss until
+``host_far_link_up`` rises again, the ingress port takes every TLP that the
+controller presents, with its data beats, and drops it, also while the local
+host goes down and after it comes back. A P or Cpl header is taken in that
+time even while data beats of a TLP cut off by the loss are still owed, so a
+controller that pauses such a TLP does not hold the next headers past the
+window. An NP header waits for those beats, and one that is still presented
+when ``host_far_link_up`` rises is dropped when it is taken. Such a TLP is
+neither checked, counted nor logged, and takes no tracker entry. An NP among
+them that is not discontinued gets exactly one Completer Abort, built and
+queued as for an NP cut off by the loss, one with data after its last beat
+(or at the drain timer as above). A P or Cpl gets nothing. The credits of
+every such TLP are returned as for a TLP that leaves the store. A header taken
+in the cycle of the loss is cut off as described above. Every drain for a far
+host loss, on the die that declares the loss and after a link reset as well,
+ends with ``host_far_hot_reset`` raised, and it falls in the cycle in which
+``host_far_link_up`` rises, so every request dropped this way belongs to a
+function that is reset before the host is up again.
 
 A request that timed out after it was sent is quarantined. Its tag stays out of
 use until its late completions have all arrived, so that a late completion

@@ -186,7 +186,8 @@ Completer aborts
 A Completer Abort is accepted for an outstanding request only when its far host
 was lost (``host_far_hot_reset`` rose or ``host_far_link_up`` fell) or is
 silent, when one of its completions was abandoned, or when the request has
-reached the earliest cycle of its timeout window. It must carry the remaining byte count and the original tag. With a
+reached the earliest cycle of its timeout window. A request taken at its port
+after such a loss and before ``host_far_link_up`` rises again counts as lost. It must carry the remaining byte count and the original tag. With a
 silent far host it must arrive no earlier than the programmed timeout and no
 later than the timeout plus 960 ns plus 200 cycles, measured from the header
 transfer of the request.

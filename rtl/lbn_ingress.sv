@@ -82,6 +82,7 @@ module lbn_ingress
 );
 
   localparam int BeatCountW = 8;
+  localparam int TailCountW = 9;
   localparam int CreditSlotW = 9;
   localparam int PendHdrW = 11;
   localparam int PendDataW = 13;
@@ -267,12 +268,23 @@ module lbn_ingress
   logic                                              decode_valid_next;
   logic                                              flush;
 
+  // headers presented during a far host loss
+  logic                                              loss_window_q;
+  logic                                              stale_hdr_q;
+  logic                                              stale_hdr_next;
+  logic                                              stale_fire;
+  logic                                              stale_fire_q;
+  tlp_info_t                                         port_info;
+  logic                                              stale_behind_tails;
+  logic         [     ClassW-1:0]                    fire_class_q;
+  logic         [CreditSlotW-1:0]                    fire_slots_q;
+
   // cut-through of P and Cpl with more than one beat
   logic                                              committed_q;
   logic                                              nulled_q;
   logic                                              disc_q;
-  logic         [            1:0]                    tails_q;
-  logic         [            1:0]                    tails_next;
+  logic         [ TailCountW-1:0]                    tails_q;
+  logic         [ TailCountW-1:0]                    tails_next;
   logic                                              tail_drop;
   logic                                              tail_end;
   logic                                              discontinued;
@@ -455,10 +467,32 @@ module lbn_ingress
   assign host_ing_hdr_ready = hdr_ready_q;
   assign host_ing_data_ready = data_ready_q;
 
+  // Headers presented from a far-lost pulse until the host is up again are taken and dropped
+  // whole, also after the host is up, so that no TLP of the lost tunnel crosses in the next one.
+  // A local down does not end the window, because the drain still ends with the far hot reset.
+  // The header taken in the pulse cycle is cut off by the flush instead. A dropped NP gets a
+  // Completer Abort built from the decode register, so a stale header also waits for room in
+  // the completion queue and for the abort of an abandoned NP.
+  assign stale_hdr_next = host_link_up && host_ing_hdr_valid && !hdr_fire
+      && (hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept) || stale_hdr_q);
+  assign stale_fire = hdr_fire && stale_hdr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_window_q <= 1'b0;
+      stale_hdr_q   <= 1'b0;
+      stale_fire_q  <= 1'b0;
+    end else begin
+      loss_window_q <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
+      stale_hdr_q   <= stale_hdr_next;
+      stale_fire_q  <= stale_fire;
+    end
+  end
+
   // decode stage
   assign decode_advance = decode_valid_q && !tail_drop
       && ((state_q == W_IDLE) || finish || open_done);
-  assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
+  assign decode_valid_next = (hdr_fire && !stale_fire) || (decode_valid_q && !decode_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,9 +504,16 @@ module lbn_ingress
     end
   end
 
+  // a stale P or Cpl leaves the decode register to the aborts that may still read it
+  assign port_info = decode(host_ing_hdr, cfg_max_payload);
+
   always_ff @(posedge clk) begin
+    if (hdr_fire && !(stale_fire && (port_info.tlp_class != CLASS_NP))) begin
+      decode_q <= port_info;
+    end
     if (hdr_fire) begin
-      decode_q <= decode(host_ing_hdr, cfg_max_payload);
+      fire_class_q <= port_info.tlp_class;
+      fire_slots_q <= port_info.credit_slots;
     end
   end
 
@@ -562,7 +603,8 @@ module lbn_ingress
   // The beats of every TLP with data that a flush cuts off are taken and dropped up to its last
   // marker, so that they are never read as the data of a later header. The first flush cycle can
   // cut off a TLP in the write stage and one more whose header is in the decode register or is
-  // taken in that cycle. No header is taken while a tail is owed, which keeps the count at two.
+  // taken in that cycle. Only the P and Cpl headers of a far host loss are taken while a tail is
+  // owed, and they add their tails behind those of the flush.
   assign tail_drop = (tails_q != '0);
   assign tail_end  = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
 
@@ -571,11 +613,12 @@ module lbn_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t fire_dw0;
     /* verilator lint_on UNUSEDSIGNAL */
-    fire_dw0   = tlp_dw0_t'(host_ing_hdr[31:0]);
-    tails_next = tails_q - 2'(tail_end);
+    fire_dw0 = tlp_dw0_t'(host_ing_hdr[31:0]);
+    tails_next = tails_q - TailCountW'(tail_end)
+        + TailCountW'(hdr_fire && fire_dw0.fmt[1] && (flush || stale_fire));
     if (flush) begin
-      tails_next = tails_next + 2'((state_q == W_RECV) && !last_beat)
-          + 2'((decode_valid_q && decode_q.with_data) || (hdr_fire && fire_dw0.fmt[1]));
+      tails_next = tails_next + TailCountW'((state_q == W_RECV) && !last_beat)
+          + TailCountW'(decode_valid_q && decode_q.with_data);
     end
   end
 
@@ -676,7 +719,8 @@ module lbn_ingress
       abort_tail_decode_q <= 1'b0;
       tail_stale_q        <= 1'b0;
     end else begin
-      cut_decode_q <= flush && (decode_valid_q || hdr_fire);
+      cut_decode_q <= (flush && (decode_valid_q || (hdr_fire && !stale_fire)))
+          || (stale_fire && (port_info.tlp_class == CLASS_NP));
       if (flush && (state_q == W_RECV) && !last_beat) begin
         tail_write_q    <= 1'b1;
         tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
@@ -739,14 +783,21 @@ module lbn_ingress
 
   assign new_tag = TagW'(TagBase) + TagW'(trk_ing_alloc_idx);
 
+  // A far host loss can outlast the beats of a TLP that it cut off (a paused write), so a stale
+  // P or Cpl is taken behind owed tails to keep it inside the window. A stale NP waits for them,
+  // because its abort is tracked as the decode tail.
+  assign stale_behind_tails = (port_info.tlp_class != CLASS_NP) && (tails_next != '1);
+
   // ready for the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
-          && (tails_next == '0) && (cpl_fill <= 3'd2);
+      hdr_ready_q  <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
+          && (tails_next == '0) && (cpl_fill <= 3'd2))
+          || (stale_hdr_next && !reload_hold_next && ((tails_next == '0) || stale_behind_tails)
+              && (cpl_fill <= 3'd2) && !late_abort_write_q && !late_abort_decode_q);
       data_ready_q <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && (state_next == W_RECV))
           || (host_link_up && (tails_next != '0));
     end
@@ -970,11 +1021,13 @@ module lbn_ingress
       logic rel_here;
       logic drop_here;
       logic discard_here;
+      logic stale_here;
       held = ((ClassW'(c) == CLASS_NP) && hs_ctrl.stop_req_credits) ||
           ((ClassW'(c) == CLASS_P) && hs_ctrl.stop_posted_credits);
       rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
       drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
       discard_here = discard_credit_q && (discard_class_q == ClassW'(c));
+      stale_here = stale_fire_q && (fire_class_q == ClassW'(c));
 
       data_out[c] = (pend_data_q[c] > PendDataW'(MaxCreditInc)) ? PortCredIncW'(MaxCreditInc) :
           PortCredIncW'(pend_data_q[c]);
@@ -983,12 +1036,14 @@ module lbn_ingress
       end
       pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
           + (drop_here ? PendDataW'(drop_slots_q) : '0)
-          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c]) + lost_data[c];
+          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c])
+          + lost_data[c] + (stale_here ? PendDataW'(fire_slots_q) : '0);
 
       // np header credits follow the promise rule instead
       hdr_out[c] = !held && (pend_hdr_q[c] != '0);
       pend_hdr_next[c] = pend_hdr_q[c] + (rel_here ? PendHdrW'(st_ing_rel_hdrs) : '0)
-          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c];
+          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c]
+          + PendHdrW'(stale_here);
       if (ClassW'(c) == CLASS_NP) begin
         hdr_out[c] = np_release;
         pend_hdr_next[c] = '0;
@@ -1058,7 +1113,7 @@ module lbn_ingress
       flush_q    <= {flush_q[0], flush};
       for (int c = 0; c < NumClasses; c++) begin
         logic taken;
-        taken = hdr_fire_q && (decode_q.tlp_class == ClassW'(c));
+        taken = hdr_fire_q && (fire_class_q == ClassW'(c));
         held_hdr_q[c] <= '0;
         if (credit_load) begin
           held_data_q[c] <= '0;
@@ -1066,7 +1121,7 @@ module lbn_ingress
           if (ClassW'(c) != CLASS_NP) begin
             held_hdr_q[c] <= held_hdr_q[c] + PendHdrW'(taken) - PendHdrW'(hdr_out[c]);
           end
-          held_data_q[c] <= held_data_q[c] + (taken ? PendDataW'(decode_q.credit_slots) : '0)
+          held_data_q[c] <= held_data_q[c] + (taken ? PendDataW'(fire_slots_q) : '0)
               - PendDataW'(data_out[c]);
         end
       end

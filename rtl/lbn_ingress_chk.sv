@@ -2,7 +2,8 @@ module lbn_ingress_chk
   import lbn_pkg::*;
 #(
     parameter int HOST_ID = 0,
-    parameter bit FIREWALL_EN = FirewallEnDefault
+    parameter bit FIREWALL_EN = FirewallEnDefault,
+    parameter int TailCountW = 9
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -60,8 +61,8 @@ module lbn_ingress_chk
 
     // write stage and local completions
     input logic                                           tail_drop,
-    input logic       [           1:0]                    tails_q,
-    input logic       [           1:0]                    tails_next,
+    input logic       [TailCountW-1:0]                    tails_q,
+    input logic       [TailCountW-1:0]                    tails_next,
     input logic                                           ur_push,
     input logic                                           ur_push_ready,
     input logic                                           cpl_push,
@@ -79,7 +80,13 @@ module lbn_ingress_chk
     input logic                                           load_pending_q,
     input logic                                           reload_hold_q,
     input ring_cfg_t                                      applied_ring_q,
-    input logic                                           apply_next
+    input logic                                           apply_next,
+
+    // far host loss
+    input logic                                           loss_window_q,
+    input logic                                           stale_hdr_q,
+    input logic                                           stale_fire,
+    input logic                                           decode_valid_q
 );
 
   // first edge skipped, flops still hold their random start values
@@ -99,13 +106,23 @@ module lbn_ingress_chk
   // port
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (!clk_armed_q) !rst_n |-> !host_ing_hdr_ready && !host_ing_data_ready);
-  // the tail of a TLP cut off by a flush is still taken
+  // a closed port takes only the tails of dropped TLPs and headers of a far host loss
   a_ready_accept :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !$past(
       hs_ctrl.ing_accept
-  ) |-> !host_ing_hdr_ready && (!host_ing_data_ready || $past(
-      tail_drop || hs_ctrl.ing_flush
+  ) |-> (!host_ing_hdr_ready || stale_hdr_q) && (!host_ing_data_ready || $past(
+      tails_next != '0
   )));
+
+  // headers of a far host loss never reach the decode stage, and nothing is written while the
+  // loss lasts
+  a_stale_alone :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      stale_fire |-> !decode_valid_q && !late_abort_decode_q ##1 !decode_valid_q);
+  a_loss_no_write :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      loss_window_q && !hs_ctrl.ing_accept |-> !ing_st_hdr_valid && !ing_st_data_valid
+                                              && !ing_trk_alloc_valid && !ur_push);
 
   // store writes
   a_data_count :
@@ -298,10 +315,11 @@ module lbn_ingress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_eg_ur_valid |-> (ing_eg_ur_hdr[47:45] == CplStatusUr)
                           || (ing_eg_ur_hdr[47:45] == CplStatusCa));
-  // no tail is added while one is owed, which keeps the tails of one flush in port order
+  // only a stale header adds a tail while one is owed, which keeps the tails of one flush in
+  // port order
   a_tail_fresh :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      (tails_q != '0) |-> (tails_next <= tails_q));
+      (tails_q != '0) && !stale_fire |-> (tails_next <= tails_q));
   a_one_event :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $onehot0(
       {ing_rg_event.malformed, ing_rg_event.unsupported, ing_rg_event.firewall}
@@ -311,5 +329,6 @@ endmodule
 
 bind lbn_ingress lbn_ingress_chk #(
     .HOST_ID    (HOST_ID),
-    .FIREWALL_EN(FIREWALL_EN)
+    .FIREWALL_EN(FIREWALL_EN),
+    .TailCountW (TailCountW)
 ) u_chk (.*);

@@ -179,6 +179,11 @@ package lbn_tb_scoreboard;
                    "die %0d host %0d: testbench reused tag %0d", tlp.die, tlp.host, np.orig_tag));
         np_by_tag[tlp.die][tlp.host][np.orig_tag] = np;
         np_count[tlp.die][tlp.host]++;
+        // taken while the far host is lost, so the port drops it and answers it with an abort
+        if (tunnel_down[tlp.die][tlp.host]) begin
+          np.lost      = 1;
+          np.lost_time = $time;
+        end
       end
 
       if (outcome == OUT_ABANDON || (outcome == OUT_DROP && reason == "malformed: data beats")) begin

@@ -578,6 +578,7 @@
     int presented = 0;
     lbn_tb_host_ctl requester = get_host(0, host);
     lbn_tb_host_ctl completer = get_host(1, host);
+    int split = completer.cpl_split_bytes;
     completer.cpl_split_bytes = MaxReadBytes;
     completer.present_until_far_reset = 1;
     requester.reset_on_link_down = 1;
@@ -633,7 +634,9 @@
     end
     if (presented == 0)
       tb_error("die B's controller presented no completion during the drain, the stimulus missed");
+    // the closing traffic has reads above Max_Payload_Size, which need split completions
     completer.present_until_far_reset = 0;
+    completer.cpl_split_bytes = split;
     host_strict_traffic(host, 100);
   endtask
 

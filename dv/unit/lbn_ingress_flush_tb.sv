@@ -82,7 +82,7 @@ module lbn_ingress_flush_tb;
       .host_ing_cred_data_inc   (cred_data_inc),
       .host_ing_cred_hdr_init   (cred_hdr_init),
       .host_ing_cred_data_init  (cred_data_init),
-      .host_link_up             (1'b1),
+      .host_link_up             (link_up),
       .cfg_max_payload          (3'd2),
       .cfg_firewall             ('0),
       .cfg_ring                 (cfg_ring),
@@ -169,6 +169,13 @@ module lbn_ingress_flush_tb;
   int     abandon_left;
   int     late_beats;
   int     owed_cycles;
+  bit     manual_ctrl;
+  int     closed_taken;
+  logic   link_up;
+  int     hdr_spent [NumClasses];
+  int     data_spent[NumClasses];
+  int     hdr_back  [NumClasses];
+  int     data_back [NumClasses];
   logic   [PortDataW-1:0] beat_data[$];
   tlp_hdr_t event_hdr[$];
   ing_event_t event_seen[$];
@@ -247,6 +254,25 @@ module lbn_ingress_flush_tb;
     return t;
   endfunction
 
+  // a completion with data for a read of the far host, its tag in DW2 and in every data word
+  function automatic tlp_t cpl_data(input int length_dw, input logic [7:0] tag);
+    tlp_t     t;
+    tlp_dw0_t dw0;
+    dw0          = '0;
+    dw0.fmt      = FmtData3Dw;
+    dw0.tlp_type = TypeCpl;
+    dw0.length   = LenW'(length_dw);
+    t.hdr        = '0;
+    t.hdr[31:0]  = dw0;
+    t.hdr[63:32] = {16'h0c00, 4'h0, 12'(4 * length_dw)};
+    t.hdr[95:64] = {16'h0100, tag, 8'h00};
+    t.beats      = (length_dw + 7) / 8;
+    t.np         = 1'b0;
+    t.disc       = 1'b0;
+    t.gap        = 0;
+    return t;
+  endfunction
+
   // a write with EP set and a nonzero DW3, which a 3 DW header carries but does not use
   function automatic tlp_t mwr_poisoned(input int length_dw, input logic [7:0] tag);
     tlp_t t;
@@ -254,6 +280,21 @@ module lbn_ingress_flush_tb;
     t.hdr[14]     = 1'b1;
     t.hdr[127:96] = 32'h5a5a_0000 | 32'(tag);
     return t;
+  endfunction
+
+  // class and data credits as the controller counts them
+  function automatic int class_of(input tlp_hdr_t h);
+    if (h[28:24] == TypeCpl) return int'(CLASS_CPL);
+    if (h[28:24] == 5'b01100) return int'(CLASS_NP);
+    if (h[28:24] == TypeMem && !h[30]) return int'(CLASS_NP);
+    return int'(CLASS_P);
+  endfunction
+
+  function automatic int credit_slots_of(input tlp_hdr_t h);
+    int length;
+    if (!h[30]) return 0;
+    length = (h[9:0] == '0) ? 1024 : int'(h[9:0]);
+    return (length + 3) / 4;
   endfunction
 
   // completion that the adapter itself returns for a request: no data, completer ID 0, the
@@ -316,10 +357,17 @@ module lbn_ingress_flush_tb;
         end
         if (t.gap != 0) data_hold = t.gap;
         if (t.beats != 0) beat_q.push_back(t);
+        if (class_of(t.hdr) != int'(CLASS_NP)) hdr_spent[class_of(t.hdr)]++;
+        if (manual_ctrl && !hs_ctrl.ing_accept && !t.np) closed_taken++;
+        data_spent[class_of(t.hdr)] += credit_slots_of(t.hdr);
         taken++;
         taken_at = cycle;
       end
       if (cred_hdr_inc[CLASS_NP]) np_credits++;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (cred_hdr_inc[c] && c != int'(CLASS_NP)) hdr_back[c]++;
+        data_back[c] += int'(cred_data_inc[c]);
+      end
       if (alloc_valid) begin
         if (np_seen.exists(alloc.orig_tag[7:0])) np_seen[alloc.orig_tag[7:0]].entries++;
         else strange_cpl++;
@@ -400,15 +448,18 @@ module lbn_ingress_flush_tb;
       abandon <= 1'b1;
       abandon_after = 0;
     end
-    if (flush_left > 0) begin
-      flush_left--;
-      hs_ctrl.ing_flush  <= 1'b1;
-      hs_ctrl.egr_flush  <= down_flush;
-      hs_ctrl.ing_accept <= 1'b0;
-    end else begin
-      hs_ctrl.ing_flush  <= 1'b0;
-      hs_ctrl.egr_flush  <= 1'b0;
-      hs_ctrl.ing_accept <= 1'b1;
+    // the far host loss cases drive the control word themselves
+    if (!manual_ctrl) begin
+      if (flush_left > 0) begin
+        flush_left--;
+        hs_ctrl.ing_flush  <= 1'b1;
+        hs_ctrl.egr_flush  <= down_flush;
+        hs_ctrl.ing_accept <= 1'b0;
+      end else begin
+        hs_ctrl.ing_flush  <= 1'b0;
+        hs_ctrl.egr_flush  <= 1'b0;
+        hs_ctrl.ing_accept <= 1'b1;
+      end
     end
   end
 
@@ -437,10 +488,136 @@ module lbn_ingress_flush_tb;
     abandon_left   = 0;
     late_beats     = 0;
     owed_cycles    = 0;
+    link_up        = 1'b1;
+    closed_taken   = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      hdr_spent[c]  = 0;
+      data_spent[c] = 0;
+      hdr_back[c]   = 0;
+      data_back[c]  = 0;
+    end
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
     np_credits = int'(cred_hdr_init[CLASS_NP]);
+  endtask
+
+  // A far host loss opens the port's loss window for drain + down cycles: flush and a closed
+  // far tunnel for the drain, then the far hot reset with the flush over. Every TLP presented
+  // in the window must be dropped whole, with no store write, event, tracker entry or UR and
+  // with its credits back, also when it is taken after the window. Every NP among them that
+  // was not discontinued gets exactly one Completer Abort. A local link-down does not end the
+  // window: with link_drop 1 the link goes down and up in the hot reset part, with 2 it is down
+  // when the loss comes, and the late TLPs presented after the link-up must be dropped as well.
+  // Without a link-down every P and Cpl of the window must be taken before the port opens, also
+  // behind the beats of a write that are still owed.
+  task automatic run_loss_case(input string name, input tlp_t window[$], input int present_at,
+                               input int drain, input int down, input int link_drop,
+                               input tlp_t late[$]);
+    int down_at;
+    restart(0, 0, 0);
+    manual_ctrl = 1'b1;
+    hs_ctrl.up <= 1'b1;
+    hs_ctrl.ing_accept <= 1'b1;
+    repeat (4) @(negedge clk);
+    if (link_drop == 2) begin
+      link_up <= 1'b0;
+      hs_ctrl.ing_flush <= 1'b1;
+      hs_ctrl.ing_accept <= 1'b0;
+      hs_ctrl.up <= 1'b0;
+      repeat (3) @(negedge clk);
+    end
+
+    hs_ctrl.far_lost   <= 1'b1;
+    hs_ctrl.ing_flush  <= 1'b1;
+    hs_ctrl.ing_accept <= 1'b0;
+    hs_ctrl.up         <= 1'b0;
+    down_at = (link_drop == 1) ? drain + 3 : -4;
+    for (int i = 1; i <= drain + down; i++) begin
+      @(negedge clk);
+      hs_ctrl.far_lost <= 1'b0;
+      if (i == present_at) foreach (window[j]) hdr_q.push_back(window[j]);
+      if (i == drain) hs_ctrl.ing_flush <= 1'b0;
+      if (i == down_at) begin
+        link_up <= 1'b0;
+        hdr_q.delete();
+        beat_q.delete();
+        beat_idx  = 0;
+        data_hold = 0;
+      end
+
+      // the controller takes fresh credits at its link-up
+      if (link_drop != 0 && i == down_at + 7) begin
+        link_up <= 1'b1;
+        for (int c = 0; c < NumClasses; c++) begin
+          hdr_spent[c]  = 0;
+          data_spent[c] = 0;
+          hdr_back[c]   = 0;
+          data_back[c]  = 0;
+        end
+      end
+      if (link_drop != 0 && i == down_at + 9) np_credits = int'(cred_hdr_init[CLASS_NP]);
+      if (link_drop != 0 && i == down_at + 10) foreach (late[j]) hdr_q.push_back(late[j]);
+    end
+    hs_ctrl.ing_accept <= 1'b1;
+    hs_ctrl.up         <= 1'b1;
+    if (link_drop == 0) begin
+      int posted;
+      posted = 0;
+      foreach (window[j]) posted += int'(!window[j].np);
+      if (closed_taken != posted) begin
+        fail($sformatf("%s: %0d of %0d P and Cpl headers taken before the port opened", name,
+                       closed_taken, posted));
+      end
+    end
+    repeat (10) @(negedge clk);
+    hdr_q.push_back(mwr(8, 8'hb0));
+    repeat (CaseCycles) @(negedge clk);
+    manual_ctrl = 1'b0;
+
+    if (beat_q.size() != 0 || hdr_q.size() != 0) fail($sformatf("%s: port did not drain", name));
+    if (stored_tag.size() != 1 || stored_tag[0] != 8'hb0) begin
+      fail($sformatf("%s: %0d headers stored, first tag %h", name, stored_tag.size(),
+                     stored_tag.size() != 0 ? stored_tag[0] : 8'h00));
+    end
+    if (beat_tag.size() != 1 || beat_tag[0] != 8'hb0) begin
+      fail($sformatf("%s: %0d beats stored, first of tag %h", name, beat_tag.size(),
+                     beat_tag.size() != 0 ? beat_tag[0] : 8'h00));
+    end
+    if (event_seen.size() != 0) fail($sformatf("%s: %0d ingress events", name, event_seen.size()));
+    if (strange_cpl != 0) fail($sformatf("%s: %0d allocations or completions for no request", name,
+                                         strange_cpl));
+    foreach (np_seen[tag]) begin
+      int want_aborts;
+      want_aborts = int'(!np_seen[tag].hdr_tlp.disc);
+      if (np_seen[tag].entries != 0 || np_seen[tag].aborts != want_aborts
+          || np_seen[tag].urs != 0) begin
+        fail($sformatf("%s: request %h has %0d entries, %0d aborts and %0d URs, not %0d aborts",
+                       name, tag, np_seen[tag].entries, np_seen[tag].aborts, np_seen[tag].urs,
+                       want_aborts));
+      end
+    end
+
+    // the stored TLPs keep their credits, since nothing releases them here
+    for (int c = 0; c < NumClasses; c++) begin
+      int hdr_held;
+      int data_held;
+      hdr_held  = (c == int'(CLASS_P)) ? 1 : 0;
+      data_held = (c == int'(CLASS_P)) ? 2 : 0;
+      if (c != int'(CLASS_NP) && hdr_spent[c] - hdr_back[c] != hdr_held) begin
+        fail($sformatf("%s: class %0d header credits, %0d taken and %0d returned", name, c,
+                       hdr_spent[c], hdr_back[c]));
+      end
+      if (data_spent[c] - data_back[c] != data_held) begin
+        fail($sformatf("%s: class %0d data credits, %0d taken and %0d returned", name, c,
+                       data_spent[c], data_back[c]));
+      end
+    end
+    if (np_credits != int'(promised)) begin
+      fail($sformatf("%s: the controller holds %0d NP header credits, the promise is %0d", name,
+                     np_credits, promised));
+    end
+    $display("%s: no TLP of the loss window was stored", name);
   endtask
 
   // Data words past the Length of the last beat must reach the store as zero.
@@ -700,6 +877,22 @@ module lbn_ingress_flush_tb;
                      '{fetch_add(8'hc2, 12, 1)}, AT_BEAT, 0, '{END_NONE}, 0, 0, -1, 0);
     run_abandon_case("FetchAdd past the local host down is not abandoned",
                      '{fetch_add(8'hc2, 40, 0)}, AT_BEAT, 0, '{END_NONE}, 0, 1, 6, 0);
+    // the ingress port during a far host loss
+    run_loss_case("completions, a read, a write and a FetchAdd presented in a far drain",
+                  '{cpl_data(16, 8'hd0), mrd(8'hc8), mwr(8, 8'ha8), fetch_add(8'hc9, 0, 0),
+                    cpl_data(3, 8'hd1), fetch_add(8'hcc, 3, 1), mrd(8'hcd)}, 2, 30, 20, 0, '{});
+    run_loss_case("write whose beats come after the loss window, and a read behind it",
+                  '{mwr_paused(16, 8'ha9, 70), mrd(8'hca)}, 2, 20, 20, 0, '{});
+    run_loss_case("write whose beats come after the loss window, a write and completions behind it",
+                  '{mwr_paused(16, 8'hab, 70), mwr(8, 8'hac), cpl_data(12, 8'hd5),
+                    cpl_data(1, 8'hd6)}, 2, 20, 20, 0, '{});
+    run_loss_case("completions presented in the far hot reset after the drain",
+                  '{cpl_data(8, 8'hd2), cpl_data(1, 8'hd3)}, 16, 12, 40, 0, '{});
+    run_loss_case("TLPs presented after a local link-down in the far hot reset",
+                  '{mwr(8, 8'ha8)}, 2, 12, 30, 1, '{mwr(8, 8'haa), mrd(8'hcb), cpl_data(4, 8'hd4)});
+    run_loss_case("far host loss with the local link down, TLPs presented after its link-up",
+                  '{}, 0, 20, 20, 2, '{mwr(8, 8'haa), mrd(8'hcb), cpl_data(4, 8'hd4)});
+
     // unused data words of the last beat
     run_mask_case("3 DW write of 3 DW", mwr(3, 8'ha3));
     run_mask_case("write of 11 DW", mwr(11, 8'ha4));

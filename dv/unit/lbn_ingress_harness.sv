@@ -341,6 +341,9 @@ module lbn_ingress_harness
   int           link_resets_writing = 0;
   int           link_resets_popped_open = 0;
   bit           hold_headers = 0;
+  bit           loss_drop = 0;
+  int           loss_tlps = 0;
+  int           loss_aborts = 0;
   tlp_c         held_old         [      $];
   int           held_link_ups = 0;
   int           held_ready_checks = 0;
@@ -732,6 +735,7 @@ module lbn_ingress_harness
     rd_release          <= 1'b0;
     eg_ing_ur_ready     <= 1'b0;
     hs_ctrl.ing_flush   <= 1'b0;
+    hs_ctrl.far_lost    <= 1'b0;
     hs_ctrl.reinit      <= 1'b0;
     host_link_up        <= 1'b1;
     link_reset          <= 1'b0;
@@ -984,7 +988,7 @@ module lbn_ingress_harness
     tracker_step();
     event_step();
     credit_step(0, 0);
-    controller_step(0);
+    controller_step(loss_drop);
     arbiter_step(0);
   endtask
 
@@ -998,6 +1002,26 @@ module lbn_ingress_harness
     end
     expect_np.delete();
     expect_drop.delete();
+  endtask
+
+  // From the cycle after the far-lost pulse the controller offers new TLPs again. The port must
+  // take and drop every one of them, with no store write or event, and return their credits.
+  // Every NP among them that was not discontinued gets one Completer Abort. The window ends
+  // once the port is quiet, before the host is up again.
+  task automatic start_loss_traffic();
+    loss_drop    = 1;
+    hold_headers = 0;
+  endtask
+
+  task automatic end_loss_traffic();
+    int guard;
+    loss_drop    = 0;
+    hold_headers = 1;
+    guard = 0;
+    while (hdr_pending.size() != 0 || data_pending.size() != 0) begin
+      quiet_step();
+      if (++guard == 2000) fail("TLPs of a far host loss were not taken");
+    end
   endtask
 
   // Far host lost while the local link stays up. The controller keeps its credits, so those of
@@ -1018,6 +1042,8 @@ module lbn_ingress_harness
     foreach (np_open[i]) np_open[i].cut_ok = 1;
     hs_ctrl.ing_accept <= 1'b0;
     hs_ctrl.ing_flush  <= 1'b1;
+    hs_ctrl.far_lost   <= 1'b1;
+    start_loss_traffic();
     repeat (10) begin
       quiet_step();
       hs_ctrl.ing_flush <= 1'b1;
@@ -1044,6 +1070,7 @@ module lbn_ingress_harness
       if (++guard == 500) fail("popped tlps not released after a flush with the link up");
     end
     expect_poisoned = seen_poisoned;
+    end_loss_traffic();
 
     // the port opens again, no tlp is sent until every credit is back
     hs_ctrl.ing_accept <= 1'b1;
@@ -1120,6 +1147,10 @@ module lbn_ingress_harness
       quiet_step();
       hs_ctrl.ing_accept <= 1'b0;
       hs_ctrl.ing_flush  <= 1'b1;
+      if (!loss_drop) begin
+        hs_ctrl.far_lost <= 1'b1;
+        start_loss_traffic();
+      end
     end
     repeat (4) quiet_step();
 
@@ -1139,6 +1170,7 @@ module lbn_ingress_harness
       fail($sformatf("store not empty after a link reset, free %p %p", st_ing_free_hdr,
                      st_ing_free_data));
     end
+    end_loss_traffic();
 
     hs_ctrl.ing_accept <= 1'b1;
     guard = 0;
@@ -1338,7 +1370,15 @@ module lbn_ingress_harness
         cred_hdr[t.credit_cls]--;
         cred_data[t.credit_cls] -= t.credit_slots;
         hdr_pending.push_back(t);
-        if (t.outcome == OUT_ACCEPT) begin
+        if (loss_drop) begin
+          loss_tlps++;
+          if (t.credit_cls == CLASS_NP && !t.discontinue) begin
+            t.cut_ok     = 1;
+            t.must_abort = 1;
+            np_open.push_back(t);
+            loss_aborts++;
+          end
+        end else if (t.outcome == OUT_ACCEPT) begin
           expect_class[t.cls].push_back(t);
           if (t.cls == CLASS_NP) expect_np.push_back(t);
           if (t.cls == CLASS_NP) np_open.push_back(t);
@@ -1351,7 +1391,7 @@ module lbn_ingress_harness
           if (t.credit_cls == CLASS_NP) np_open.push_back(t);
           if (t.fault != "") faults_seen[t.fault]++;
         end
-        outcomes[t.outcome]++;
+        if (!loss_drop) outcomes[t.outcome]++;
       end
     end
     host_ing_hdr <= {$urandom, $urandom, $urandom, $urandom};
@@ -1726,6 +1766,7 @@ module lbn_ingress_harness
     if (full_flushes == 0) fail("no far flush met a P, an NP and a Cpl queued together");
     if (flushes_with_popped == 0) fail("no far flush met a popped tlp still to be released");
     if (up_flushes == 0 || up_flush_lost == 0) fail("no flush with the link up dropped a tlp");
+    if (loss_tlps < 10 || loss_aborts == 0) fail("too few TLPs offered during a far host loss");
     if (held_cycles < 100 || ready_low_checks == 0)
       fail("credit hold or reset ready never checked");
     if (posted_flow == 0) fail("no P credit released while only NP credits were held");
@@ -1747,6 +1788,8 @@ module lbn_ingress_harness
              flushes_with_popped);
     $display("%s: %0d flushes with the link up dropped %0d tlps, every credit came back", NAME,
              up_flushes, up_flush_lost);
+    $display("%s: %0d TLPs offered during a far host loss were dropped, %0d NPs aborted", NAME,
+             loss_tlps, loss_aborts);
     $display("%s: %0d discontinued, %0d popped before their end, %0d of them nullified", NAME,
              discontinued, open_pops, open_nullified);
     $display("%s: %0d link-ups with popped tlps held, port closed for %0d cycles", NAME,
