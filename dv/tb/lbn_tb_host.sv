@@ -84,6 +84,8 @@ module lbn_tb_host
   int release_hdr[NumClasses] = '{default: 0};
   int release_data[NumClasses] = '{default: 0};
   bit far_hot_reset_q = 0;
+  int last_np_tag = -1;
+  longint last_np_cycle = -1;
   bit far_link_up_q = 0;
   bit rst_n_q = 0;
   bit tunnel_seen = 0;
@@ -420,6 +422,10 @@ module lbn_tb_host
       ing_data_init_seen = ing_cred_data_init;
     end
 
+    // a request taken in the last cycle before the far hot reset rises is ended by it too
+    if (far_hot_reset && !far_hot_reset_q && last_np_cycle == cycle - 1)
+      sb.far_reset_ended(DIE, HOST, last_np_tag);
+
     // ingress handshakes
     if (ing_hdr_valid && ing_hdr_ready && hdr_pending.size() == 0) begin
       tb_error($sformatf("die %0d host %0d: header taken while none was offered", DIE, HOST));
@@ -429,6 +435,12 @@ module lbn_tb_host
       ctl.ing_tlps++;
       sb.ingress(tlp);
       if (tlp.abandon && tlp_class_of(tlp.hdr) == CLASS_NP) ctl.free_tag(int'(req_tag(tlp.hdr)));
+      // a request taken while the far function is held in reset is ended by that reset
+      if (!tlp.abandon && tlp_class_of(tlp.hdr) == CLASS_NP) begin
+        if (far_hot_reset) sb.far_reset_ended(DIE, HOST, int'(req_tag(tlp.hdr)));
+        last_np_tag   = int'(req_tag(tlp.hdr));
+        last_np_cycle = cycle;
+      end
     end
     if (ing_data_valid && ing_data_ready && data_pending.size() == 0) begin
       tb_error($sformatf("die %0d host %0d: data beat taken while none was offered", DIE, HOST));
@@ -587,7 +599,7 @@ module lbn_tb_host
         void'(cpl_due.pop_front());
       end
     end
-    if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset) begin
+    if (ctl.ing_cred_valid && (far_link_up || ctl.present_in_far_loss) && !ctl.hot_reset) begin
       while (ctl.send_queue.size() > 0 && hdr_pending.size() < 4) begin
         if (!try_commit(ctl.send_queue[0])) break;
         void'(ctl.send_queue.pop_front());

@@ -323,6 +323,8 @@ package lbn_tb_pkg;
     // completions already queued are still presented after host_far_link_up falls, until
     // host_far_hot_reset rises
     bit present_until_far_reset = 0;
+    // requests in the send queue are still presented while host_far_link_up is low
+    bit present_in_far_loss = 0;
     // completions join the send queue behind the requests already in it, so none passes an
     // earlier posted request
     bit cpls_in_order = 0;

@@ -670,6 +670,21 @@ package lbn_tb_scoreboard;
       end
     endfunction
 
+    // An NP taken in a loss window in the last cycle before host_far_hot_reset rises, or while
+    // it is high, is ended by that reset. It is closed here, so an abort for it is unexpected.
+    function void far_reset_ended(input int die, input int host, input int tag);
+      lbn_tb_np np;
+      if (!np_by_tag[die][host].exists(tag)) return;
+      np = np_by_tag[die][host][tag];
+      if (!np.lost || np.link_tag >= 0) return;
+      for (int d = 0; d < NumDies; d++)
+      for (int i = ordered[d][host].size() - 1; i >= 0; i--)
+      if (ordered[d][host][i].np == np) ordered[d][host].delete(i);
+      for (int i = local_cpl[die][host].size() - 1; i >= 0; i--)
+      if (local_cpl[die][host][i].np == np) local_cpl[die][host].delete(i);
+      close_np(np);
+    endfunction
+
     function void allow_loss(input bit allow);
       for (int d = 0; d < NumDies; d++)
       for (int h = 0; h < NumHosts; h++) loss_allowed[d][h] = allow;

@@ -60,6 +60,10 @@
   localparam int RepairLossNewReads = 24;
   localparam int RepairLossNewBytes = 64;
 
+  // reads presented across the end of a far drain
+  localparam int RepairEdgeRounds = 24;
+  localparam int RepairEdgeHost = 1;
+
   // local completions behind held writes
   localparam int RepairHeldTimeout = 11;
   localparam int RepairHeldWrites = 4;
@@ -103,6 +107,11 @@
   bit repair_far_link_q[NumDies][NumHosts];
   bit repair_hot_q[NumDies][NumHosts];
   bit repair_ing_open[NumDies][NumHosts];
+  int repair_np_owed_abort[NumDies][NumHosts];
+  int repair_np_edge[NumDies][NumHosts];
+  int repair_np_in_reset[NumDies][NumHosts];
+  int repair_cpl_in_reset[NumDies][NumHosts];
+  bit repair_np_prev[NumDies][NumHosts];
 
   for (genvar d = 0; d < NumDies; d++) begin : g_repair_port
     always @(posedge clk_core[d]) begin
@@ -128,6 +137,21 @@
         if (presented && !repair_ing_open[d][h] && !host_far_link_up[d][h])
           repair_ing_cpl_far_down[d][h]++;
         repair_ing_open[d][h] = presented && !host_ing_hdr_ready[d][h];
+
+        // reads taken in a loss window, by the far hot reset around them
+        if (repair_np_prev[d][h]) begin
+          if (host_far_hot_reset[d][h]) repair_np_edge[d][h]++;
+          else repair_np_owed_abort[d][h]++;
+        end
+        repair_np_prev[d][h] = 0;
+        if (host_ing_hdr_valid[d][h] && host_ing_hdr_ready[d][h] && !host_far_link_up[d][h] &&
+            tlp_class_of(host_ing_hdr[d][h]) == CLASS_NP) begin
+          if (host_far_hot_reset[d][h]) repair_np_in_reset[d][h]++;
+          else repair_np_prev[d][h] = 1;
+        end
+        if (host_far_hot_reset[d][h] && host_egr_hdr_valid[d][h] && host_egr_hdr_ready[d][h] &&
+            is_cpl(host_egr_hdr[d][h]))
+          repair_cpl_in_reset[d][h]++;
 
         if (host_far_hot_reset[d][h] && !repair_far_reset_q[d][h]) repair_far_reset_rises[d][h]++;
         if (!host_far_link_up[d][h] && repair_far_link_q[d][h]) begin
@@ -640,6 +664,64 @@
     host_strict_traffic(host, 100);
   endtask
 
+  // Die A's host goes down while die B's controller presents reads at a later cycle of die B's
+  // loss window in every round. A read taken before the last cycle ahead of host_far_hot_reset
+  // must get its Completer Abort before the reset rises. The others are ended by the reset, and
+  // no completion may reach die B's host while it is high.
+  task automatic test_repair_np_window_end();
+    int host = RepairEdgeHost;
+    lbn_tb_host_ctl downer = get_host(0, host);
+    lbn_tb_host_ctl requester = get_host(1, host);
+    requester.present_in_far_loss = 1;
+    requester.ing_valid_percent = 100;
+    downer.reset_on_link_down = 1;
+    bring_up();
+    for (int round = 0; round < RepairEdgeRounds; round++) begin
+      int cycles = 0;
+      string label = $sformatf("round %0d", round);
+      sb.loss_allowed[0][host] = 1;
+      sb.loss_allowed[1][host] = 1;
+      wait_core(0);
+      #(100);
+      downer.link_up = 0;
+      while (host_far_link_up[1][host] && cycles < RepairReachLimit) begin
+        wait_core(1);
+        cycles++;
+      end
+      wait_core(1, round);
+      requester.send_queue.push_back(repair_read(requester, 4));
+      wait_core(1, 2);
+      requester.send_queue.push_back(repair_read(requester, 4));
+      wait_core(1, 6);
+      requester.send_queue.push_back(repair_read(requester, 4));
+      while (!host_far_hot_reset[1][host] && cycles < RepairReachLimit) begin
+        wait_core(1);
+        cycles++;
+      end
+      if (!host_far_hot_reset[1][host])
+        tb_error($sformatf("%s: host_far_hot_reset of die B host %0d never rose", label, host));
+      wait_core(0, 100);
+      downer.link_up = 1;
+      repair_wait_tunnels(1 << host, label);
+      sb.allow_loss(0);
+      sb.far_up(0, host);
+      sb.far_up(1, host);
+      drain(20_000);
+      if (error_count > 0) break;
+    end
+    requester.present_in_far_loss = 0;
+    $display("die B host %0d: reads taken in its loss windows, %0d before the last cycle ahead of host_far_hot_reset, %0d in that cycle, %0d with the reset high, %0d completions offered with it high",
+             host, repair_np_owed_abort[1][host], repair_np_edge[1][host],
+             repair_np_in_reset[1][host], repair_cpl_in_reset[1][host]);
+    if (repair_cpl_in_reset[1][host] != 0)
+      tb_error($sformatf("%0d completions reached die B host %0d while its host_far_hot_reset was high",
+                         repair_cpl_in_reset[1][host], host));
+    if (repair_np_owed_abort[1][host] == 0 || repair_np_edge[1][host] == 0 ||
+        repair_np_in_reset[1][host] == 0)
+      tb_error("the reads missed a part of the loss window, the stimulus needs retiming");
+    host_strict_traffic(host, 100);
+  endtask
+
   // Die A host 1 has two P header credits and returns none, so two of four writes from die B
   // wait in its egress store. A read that times out and a read across a 4 KB boundary must
   // still be answered by the deadline.
@@ -960,6 +1042,7 @@
       "host_up_link_reset": fork test_repair_host_up_link_reset(); join
       "host_up_far_reset": fork test_repair_host_up_far_reset(); join
       "far_loss_cpl": fork test_repair_far_loss_cpl(); join
+      "np_window_end": fork test_repair_np_window_end(); join
       "local_cpl_held_writes": fork test_repair_local_cpl_held_writes(); join
       "mgmt_retrain_write": fork test_repair_mgmt_retrain(); join
       "unused_dw": fork test_repair_unused_dw(); join
