@@ -429,6 +429,7 @@ module lbn_d2d
         .ing_eg_ur_hdr          (ing_eg_ur_hdr[h]),
         .hs_ing_abandon         (hs_ing_abandon[h]),
         .ing_hs_np_owed         (ing_hs_np_owed[h]),
+        .hs_ing_far_reset       (host_far_hot_reset[h]),
         .ing_hs_empty           (hs_stat[h].ing_empty),
         .ing_rg_event           (ing_rg_event[h]),
         .ing_rg_log_hdr         (ing_rg_log_hdr[h]),

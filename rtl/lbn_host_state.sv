@@ -804,6 +804,8 @@ module lbn_host_state
     assign hs_ctrl[h].credit_mute = mute_q || mute_up_q;
     assign hs_ctrl[h].far_lost = far_lost_q;
     assign hs_ctrl[h].local_down = local_down_q;
+    assign hs_ctrl[h].drain_late = (state_q == HS_FAR_DRAIN)
+        && (drain_timeout || drain_extended_q || drain_expired_q);
     assign hs_ing_abandon[h] = abandon_q;
 
     assign host_far_link_up[h] = is_up;

@@ -70,9 +70,10 @@ module lbn_ingress
     input  logic     eg_ing_ur_ready,
     output tlp_hdr_t ing_eg_ur_hdr,
 
-    // drain timer
+    // drain timer and far hot reset
     input  logic hs_ing_abandon,
     output logic ing_hs_np_owed,
+    input  logic hs_ing_far_reset,
 
     // status and events
     output logic       ing_hs_empty,
@@ -274,6 +275,11 @@ module lbn_ingress
   logic                                              stale_hdr_next;
   logic                                              stale_fire;
   logic                                              stale_fire_q;
+  logic                                              stale_quiet;
+  logic                                              stale_abort;
+  logic                                              stale_quiet_np_q;
+  logic                                              drain_late;
+  logic                                              drain_late_q;
   tlp_info_t                                         port_info;
   logic                                              stale_behind_tails;
   logic         [     ClassW-1:0]                    fire_class_q;
@@ -354,7 +360,7 @@ module lbn_ingress
   logic                                              abort_tail_decode_q;
   logic                                              abort_push;
   logic                                              abort_from_decode;
-  logic         [            1:0]                    promise_back;
+  logic         [            2:0]                    promise_back;
 
   // nps abandoned at the drain timer
   logic                                              abandon_write;
@@ -470,22 +476,38 @@ module lbn_ingress
   // Headers presented from a far-lost pulse until the host is up again are taken and dropped
   // whole, also after the host is up, so that no TLP of the lost tunnel crosses in the next one.
   // A local down does not end the window, because the drain still ends with the far hot reset.
-  // The header taken in the pulse cycle is cut off by the flush instead. A dropped NP gets a
-  // Completer Abort built from the decode register, so a stale header also waits for room in
-  // the completion queue and for the abort of an abandoned NP.
+  // The header taken in the pulse cycle is cut off by the flush instead. A dropped NP that is
+  // owed a Completer Abort gets it built from the decode register, so a stale header also waits
+  // for room in the completion queue and for the abort of an abandoned NP.
   assign stale_hdr_next = host_link_up && host_ing_hdr_valid && !hdr_fire
       && (hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept) || stale_hdr_q);
   assign stale_fire = hdr_fire && stale_hdr_q;
 
+  // The far hot reset ends every request of the function, so an NP taken while it is up, while
+  // completions are discarded, from the first end of the drain timer or after the window is
+  // dropped like a P, without an abort. The queued completions are discarded from the cycle the
+  // reset rises, which also catches the abort of an NP taken in the last cycle of the drain,
+  // before the drain could see it. Closing at the timer keeps every owed beat of an answered NP
+  // under the abandon of that timer. The window counts from the pulse cycle, because the ready
+  // computed there must not let an NP that is owed its abort pass owed tails.
+  assign drain_late = hs_ctrl.drain_late || drain_late_q;
+  assign stale_quiet = hs_ing_far_reset || hs_ctrl.egr_flush || drain_late
+      || !(hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept));
+  assign stale_abort = stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_quiet;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loss_window_q <= 1'b0;
-      stale_hdr_q   <= 1'b0;
-      stale_fire_q  <= 1'b0;
+      loss_window_q    <= 1'b0;
+      stale_hdr_q      <= 1'b0;
+      stale_fire_q     <= 1'b0;
+      stale_quiet_np_q <= 1'b0;
+      drain_late_q     <= 1'b0;
     end else begin
-      loss_window_q <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
-      stale_hdr_q   <= stale_hdr_next;
-      stale_fire_q  <= stale_fire;
+      loss_window_q    <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
+      stale_hdr_q      <= stale_hdr_next;
+      stale_fire_q     <= stale_fire;
+      stale_quiet_np_q <= stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_abort;
+      drain_late_q     <= loss_window_q && !hs_ctrl.ing_accept && drain_late;
     end
   end
 
@@ -504,11 +526,11 @@ module lbn_ingress
     end
   end
 
-  // a stale P or Cpl leaves the decode register to the aborts that may still read it
+  // a stale header without an abort leaves the decode register to the aborts that may still read it
   assign port_info = decode(host_ing_hdr, cfg_max_payload);
 
   always_ff @(posedge clk) begin
-    if (hdr_fire && !(stale_fire && (port_info.tlp_class != CLASS_NP))) begin
+    if (hdr_fire && (!stale_fire || stale_abort)) begin
       decode_q <= port_info;
     end
     if (hdr_fire) begin
@@ -719,8 +741,7 @@ module lbn_ingress
       abort_tail_decode_q <= 1'b0;
       tail_stale_q        <= 1'b0;
     end else begin
-      cut_decode_q <= (flush && (decode_valid_q || (hdr_fire && !stale_fire)))
-          || (stale_fire && (port_info.tlp_class == CLASS_NP));
+      cut_decode_q <= (flush && (decode_valid_q || (hdr_fire && !stale_fire))) || stale_abort;
       if (flush && (state_q == W_RECV) && !last_beat) begin
         tail_write_q    <= 1'b1;
         tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
@@ -784,9 +805,10 @@ module lbn_ingress
   assign new_tag = TagW'(TagBase) + TagW'(trk_ing_alloc_idx);
 
   // A far host loss can outlast the beats of a TLP that it cut off (a paused write), so a stale
-  // P or Cpl is taken behind owed tails to keep it inside the window. A stale NP waits for them,
-  // because its abort is tracked as the decode tail.
-  assign stale_behind_tails = (port_info.tlp_class != CLASS_NP) && (tails_next != '1);
+  // header without an abort is taken behind owed tails to keep it inside the window. A stale NP
+  // that is still owed its abort waits for them, because the abort is tracked as the decode tail.
+  assign stale_behind_tails = ((port_info.tlp_class != CLASS_NP) || stale_quiet)
+      && (tails_next != '1);
 
   // ready for the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -959,10 +981,10 @@ module lbn_ingress
   assign ur_room = ur_push_ready && (ur_count < 3'd2);
   assign cpl_fill = ur_count + 3'(cpl_push);
 
-  // Queued completions are dropped while the egress discards this host's TLPs or the link is
-  // down, since they would reach a controller that no longer waits for them. Entries queued
-  // before the end of that time are stale and dropped after it.
-  assign ur_discard = hs_ctrl.egr_flush || !host_link_up;
+  // Queued completions are dropped while the egress discards this host's TLPs, the link is down
+  // or the far hot reset is up, since they would reach a controller that no longer waits for
+  // them. Entries queued before the end of that time are stale and dropped after it.
+  assign ur_discard = hs_ctrl.egr_flush || !host_link_up || hs_ing_far_reset;
   assign ur_drop = ur_fifo_valid && (ur_discard || (stale_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1144,8 +1166,8 @@ module lbn_ingress
   end
 
   // a dropped or cut-off np keeps its promise until its completion enters the egress or is
-  // discarded, a discontinued one gives it back at once
-  assign promise_back = 2'(np_disc_q) + 2'(cut_write_disc) + 2'(tail_disc);
+  // discarded, a discontinued one or one without an abort gives it back at once
+  assign promise_back = 3'(np_disc_q) + 3'(cut_write_disc) + 3'(tail_disc) + 3'(stale_quiet_np_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -86,6 +86,8 @@ module lbn_ingress_chk
     input logic                                           loss_window_q,
     input logic                                           stale_hdr_q,
     input logic                                           stale_fire,
+    input logic                                           stale_abort,
+    input logic                                           hs_ing_far_reset,
     input logic                                           decode_valid_q
 );
 
@@ -119,6 +121,14 @@ module lbn_ingress_chk
   a_stale_alone :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       stale_fire |-> !decode_valid_q && !late_abort_decode_q ##1 !decode_valid_q);
+  // an abort owed in the window is the only decode tail, and none reaches the egress once the
+  // far function is reset
+  a_stale_abort_first :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      stale_abort |-> (tails_q == '0));
+  a_far_reset_silent :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      hs_ing_far_reset |-> !ing_eg_ur_valid);
   a_loss_no_write :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       loss_window_q && !hs_ctrl.ing_accept |-> !ing_st_hdr_valid && !ing_st_data_valid

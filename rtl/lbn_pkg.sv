@@ -369,6 +369,7 @@ package lbn_pkg;
     logic                  credit_mute;
     logic                  far_lost;
     logic                  local_down;
+    logic                  drain_late;
   } host_ctrl_t;
 
   // per-host status to the host state manager

@@ -64,6 +64,7 @@ module lbn_ingress_flush_tb;
   logic                                           abandon;
   logic                                           np_owed;
   logic                                           late_beat;
+  logic                                           far_reset;
 
   lbn_ingress #(
       .FIREWALL_EN(1'b0)
@@ -118,6 +119,7 @@ module lbn_ingress_flush_tb;
       .eg_ing_ur_ready          (ur_ready),
       .ing_eg_ur_hdr            (ur_hdr),
       .hs_ing_abandon           (abandon),
+      .hs_ing_far_reset         (far_reset),
       .ing_hs_np_owed           (np_owed),
       .ing_hs_empty             (hs_empty),
       .ing_rg_event             (event_pulse),
@@ -143,6 +145,7 @@ module lbn_ingress_flush_tb;
     int   urs;
     int   beats;
     bit   abort_first;
+    bit   reset_ended;
   } np_seen_t;
 
   tlp_t   hdr_q     [$];
@@ -170,6 +173,7 @@ module lbn_ingress_flush_tb;
   int     late_beats;
   int     owed_cycles;
   bit     manual_ctrl;
+  bit     far_reset_q;
   int     closed_taken;
   logic   link_up;
   int     hdr_spent [NumClasses];
@@ -179,6 +183,10 @@ module lbn_ingress_flush_tb;
   logic   [PortDataW-1:0] beat_data[$];
   tlp_hdr_t event_hdr[$];
   ing_event_t event_seen[$];
+  int     edge_tag;
+  bit     edge_hit;
+  longint last_np_at;
+  logic   [7:0] last_np_tag;
 
   // a memory write whose tag also marks every data word
   function automatic tlp_t mwr(input int length_dw, input logic [7:0] tag);
@@ -347,18 +355,27 @@ module lbn_ingress_flush_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      // an np taken in the last cycle before the far hot reset rises is ended by it
+      if (far_reset && !far_reset_q && last_np_at == cycle - 1 && np_seen.exists(last_np_tag))
+        np_seen[last_np_tag].reset_ended = 1;
+      far_reset_q = far_reset;
       if (hdr_valid && hdr_ready) begin
         tlp_t t;
         t = hdr_q.pop_front();
         if (t.np) begin
+          bit ended;
+          ended = far_reset || hs_ctrl.egr_flush || hs_ctrl.drain_late;
           np_seen[t.hdr[47:40]] = '{hdr_tlp: t, entries: 0, aborts: 0, urs: 0, beats: 0,
-                                    abort_first: 0};
+                                    abort_first: 0, reset_ended: ended};
           np_credits--;
+          last_np_at  = cycle;
+          last_np_tag = t.hdr[47:40];
+          if (edge_tag == int'(t.hdr[47:40])) edge_hit = 1'b1;
         end
         if (t.gap != 0) data_hold = t.gap;
         if (t.beats != 0) beat_q.push_back(t);
         if (class_of(t.hdr) != int'(CLASS_NP)) hdr_spent[class_of(t.hdr)]++;
-        if (manual_ctrl && !hs_ctrl.ing_accept && !t.np) closed_taken++;
+        if (manual_ctrl && !hs_ctrl.ing_accept) closed_taken++;
         data_spent[class_of(t.hdr)] += credit_slots_of(t.hdr);
         taken++;
         taken_at = cycle;
@@ -490,6 +507,11 @@ module lbn_ingress_flush_tb;
     owed_cycles    = 0;
     link_up        = 1'b1;
     closed_taken   = 0;
+    far_reset      = 1'b0;
+    far_reset_q    = 1'b0;
+    edge_tag       = -1;
+    edge_hit       = 1'b0;
+    last_np_at     = -10;
     for (int c = 0; c < NumClasses; c++) begin
       hdr_spent[c]  = 0;
       data_spent[c] = 0;
@@ -503,25 +525,33 @@ module lbn_ingress_flush_tb;
   endtask
 
   // A far host loss opens the port's loss window for drain + down cycles: flush and a closed
-  // far tunnel for the drain, then the far hot reset with the flush over. Every TLP presented
-  // in the window must be dropped whole, with no store write, event, tracker entry or UR and
-  // with its credits back, also when it is taken after the window. Every NP among them that
-  // was not discontinued gets exactly one Completer Abort. A local link-down does not end the
-  // window: with link_drop 1 the link goes down and up in the hot reset part, with 2 it is down
-  // when the loss comes, and the late TLPs presented after the link-up must be dropped as well.
-  // Without a link-down every P and Cpl of the window must be taken before the port opens, also
+  // far tunnel for the drain, which ends once the ingress is empty from cycle drain on, then the
+  // far hot reset with the flush over. With edge_at set the drain ends instead in the cycle in
+  // which the NP of that tag is taken, and with late_at set its timer ends in that cycle. Every TLP presented in the window must be dropped whole,
+  // with no store write, event, tracker entry or UR and with its credits back, also when it is
+  // taken after the window. An NP among them gets exactly one Completer Abort, unless it was
+  // discontinued, or taken in the last cycle before the far hot reset, with it high, after the
+  // drain timer or with the completions discarded, where the reset ends it. A local link-down does not end the window:
+  // with link_drop 1 the link goes down and up in the hot reset part, with 2 it is down when
+  // the loss comes, and the late TLPs presented after the link-up must be dropped as well.
+  // Without a link-down every TLP of the window must be taken before the port opens, also
   // behind the beats of a write that are still owed.
   task automatic run_loss_case(input string name, input tlp_t window[$], input int present_at,
                                input int drain, input int down, input int link_drop,
-                               input tlp_t late[$]);
+                               input tlp_t late[$], input int edge_at = -1,
+                               input int late_at = -1);
     int down_at;
+    bit drained;
     restart(0, 0, 0);
+    edge_tag = edge_at;
+    drained = 1'b0;
     manual_ctrl = 1'b1;
     hs_ctrl.up <= 1'b1;
     hs_ctrl.ing_accept <= 1'b1;
     repeat (4) @(negedge clk);
     if (link_drop == 2) begin
       link_up <= 1'b0;
+      hs_ctrl.egr_flush <= 1'b1;
       hs_ctrl.ing_flush <= 1'b1;
       hs_ctrl.ing_accept <= 1'b0;
       hs_ctrl.up <= 1'b0;
@@ -537,9 +567,16 @@ module lbn_ingress_flush_tb;
       @(negedge clk);
       hs_ctrl.far_lost <= 1'b0;
       if (i == present_at) foreach (window[j]) hdr_q.push_back(window[j]);
-      if (i == drain) hs_ctrl.ing_flush <= 1'b0;
+      if (i == late_at) hs_ctrl.drain_late <= 1'b1;
+      if (!drained && ((edge_at < 0) ? (i >= drain && hs_empty) : edge_hit)) begin
+        hs_ctrl.ing_flush  <= 1'b0;
+        hs_ctrl.drain_late <= 1'b0;
+        far_reset          <= 1'b1;
+        drained = 1'b1;
+      end
       if (i == down_at) begin
         link_up <= 1'b0;
+        hs_ctrl.egr_flush <= 1'b1;
         hdr_q.delete();
         beat_q.delete();
         beat_idx  = 0;
@@ -559,16 +596,14 @@ module lbn_ingress_flush_tb;
       if (link_drop != 0 && i == down_at + 9) np_credits = int'(cred_hdr_init[CLASS_NP]);
       if (link_drop != 0 && i == down_at + 10) foreach (late[j]) hdr_q.push_back(late[j]);
     end
+    if (!drained) fail($sformatf("%s: the drain never ended", name));
     hs_ctrl.ing_accept <= 1'b1;
     hs_ctrl.up         <= 1'b1;
-    if (link_drop == 0) begin
-      int posted;
-      posted = 0;
-      foreach (window[j]) posted += int'(!window[j].np);
-      if (closed_taken != posted) begin
-        fail($sformatf("%s: %0d of %0d P and Cpl headers taken before the port opened", name,
-                       closed_taken, posted));
-      end
+    hs_ctrl.egr_flush  <= 1'b0;
+    far_reset          <= 1'b0;
+    if (link_drop == 0 && closed_taken != window.size()) begin
+      fail($sformatf("%s: %0d of %0d headers taken before the port opened", name, closed_taken,
+                     window.size()));
     end
     repeat (10) @(negedge clk);
     hdr_q.push_back(mwr(8, 8'hb0));
@@ -589,7 +624,7 @@ module lbn_ingress_flush_tb;
                                          strange_cpl));
     foreach (np_seen[tag]) begin
       int want_aborts;
-      want_aborts = int'(!np_seen[tag].hdr_tlp.disc);
+      want_aborts = int'(!np_seen[tag].hdr_tlp.disc && !np_seen[tag].reset_ended);
       if (np_seen[tag].entries != 0 || np_seen[tag].aborts != want_aborts
           || np_seen[tag].urs != 0) begin
         fail($sformatf("%s: request %h has %0d entries, %0d aborts and %0d URs, not %0d aborts",
@@ -892,6 +927,15 @@ module lbn_ingress_flush_tb;
                   '{mwr(8, 8'ha8)}, 2, 12, 30, 1, '{mwr(8, 8'haa), mrd(8'hcb), cpl_data(4, 8'hd4)});
     run_loss_case("far host loss with the local link down, TLPs presented after its link-up",
                   '{}, 0, 20, 20, 2, '{mwr(8, 8'haa), mrd(8'hcb), cpl_data(4, 8'hd4)});
+    run_loss_case("read taken in the cycle the drain ends, and a read behind it",
+                  '{mrd(8'he0), mrd(8'he1)}, 4, 30, 30, 0, '{}, 8'he0);
+    run_loss_case("FetchAdd taken in the cycle the drain ends, its beat after the far hot reset",
+                  '{fetch_add(8'he2, 4, 0)}, 4, 30, 30, 0, '{}, 8'he2);
+    run_loss_case("read taken after the drain timer behind a FetchAdd waiting for its beat",
+                  '{fetch_add(8'he5, 40, 0), mrd(8'he6)}, 4, 60, 30, 0, '{}, -1, 12);
+    run_loss_case("read and FetchAdd presented in the far hot reset behind a paused write",
+                  '{mwr_paused(16, 8'had, 70), mrd(8'he3), fetch_add(8'he4, 0, 0)}, 16, 12, 40,
+                  0, '{});
 
     // unused data words of the last beat
     run_mask_case("3 DW write of 3 DW", mwr(3, 8'ha3));

@@ -204,6 +204,7 @@ module lbn_ingress_harness
       .eg_ing_ur_ready        (eg_ing_ur_ready),
       .ing_eg_ur_hdr          (ing_eg_ur_hdr),
       .hs_ing_abandon         (1'b0),
+      .hs_ing_far_reset       (1'b0),
       .ing_hs_np_owed         (),
       .ing_hs_empty           (ing_hs_empty),
       .ing_rg_event           (ing_rg_event),
@@ -263,6 +264,22 @@ module lbn_ingress_harness
       .rel_slots       (st_ing_rel_slots),
       .empty           (st_ing_empty)
   );
+
+  // A request of the window taken once the port is open again is ended by the far hot reset
+  // that fell then, so it gets no abort.
+  always @(posedge clk) begin
+    if (rst_n && host_ing_hdr_valid && host_ing_hdr_ready && hs_ctrl.ing_accept) begin
+      foreach (np_open[i]) begin
+        if (np_open[i].must_abort && np_open[i].hdr === host_ing_hdr) begin
+          np_open[i].must_abort = 0;
+          np_open.delete(i);
+          loss_aborts--;
+          loss_late++;
+          break;
+        end
+      end
+    end
+  end
 
   // test state
   longint   cycle;
@@ -344,6 +361,7 @@ module lbn_ingress_harness
   bit           loss_drop = 0;
   int           loss_tlps = 0;
   int           loss_aborts = 0;
+  int           loss_late = 0;
   tlp_c         held_old         [      $];
   int           held_link_ups = 0;
   int           held_ready_checks = 0;
@@ -1404,6 +1422,7 @@ module lbn_ingress_harness
       if (host_ing_hdr_ready) begin
         void'(hdr_pending.pop_front());
         hdr_driven = 0;
+
         if (t.with_data) data_pending.push_back(t);
         last_progress = cycle;
       end
@@ -1788,8 +1807,8 @@ module lbn_ingress_harness
              flushes_with_popped);
     $display("%s: %0d flushes with the link up dropped %0d tlps, every credit came back", NAME,
              up_flushes, up_flush_lost);
-    $display("%s: %0d TLPs offered during a far host loss were dropped, %0d NPs aborted", NAME,
-             loss_tlps, loss_aborts);
+    $display("%s: %0d TLPs offered during a far host loss were dropped, %0d NPs aborted, %0d taken as the port opened",
+             NAME, loss_tlps, loss_aborts, loss_late);
     $display("%s: %0d discontinued, %0d popped before their end, %0d of them nullified", NAME,
              discontinued, open_pops, open_nullified);
     $display("%s: %0d link-ups with popped tlps held, port closed for %0d cycles", NAME,
