@@ -198,7 +198,9 @@ die. Ports are sized for PCIe Gen5 x4: 256 bits of data per cycle.
      - the far host went down; hold the function behind this port in hot
        reset. It resets the function, not the port: ``host_link_up`` and
        ``host_hot_reset`` must not follow it, because the tunnel comes back
-       only while the local host is up
+       only while the local host is up. It ends every request that the
+       function presented before it fell and that has not been answered, and
+       their tags can be reused once it falls
    * - ``host_err_irq``
      - out
      - 1
@@ -314,7 +316,8 @@ and its header credit with its last segment. A TLP ended with a nullify
 returns every data credit of its Length and its header credit. An NP header credit is released only when a completion tracker
 entry and an egress completion header entry are set aside for it, so an NP
 accepted within credits never waits at the port and never blocks the P and Cpl
-TLPs behind it. After the initial NP header credit (at most 32), further NP
+TLPs behind it, except during a far host loss (see Tags and completion
+tracking). After the initial NP header credit (at most 32), further NP
 header credits are released, up to the NP ring's header entries, as tracker
 entries and completion header entries allow. While the host is quiesced, NP
 credits are held back and Cpl credits keep flowing. P credits are held back
@@ -446,7 +449,9 @@ A TLP that fails a check is counted and its header logged when it is dropped,
 which for an NP is when its UR completion is generated. An NP that fails a check but is cut off
 by the far host loss before that gets the Completer Abort of the loss instead
 of a UR, and it is neither counted nor logged. Which of the two an NP gets
-depends on the cycle of the loss.
+depends on the cycle of the loss. The TLPs that the port takes during a far
+host loss are not checked, and an NP among them gets a Completer Abort or
+nothing by the rule in Tags and completion tracking.
 
 Firewall
 ~~~~~~~~
@@ -568,8 +573,9 @@ whole before the cut takes effect counts as usual, and when it was the last
 one it ends the request and no abort follows. In every case the request
 receives exactly one completion that ends it, within the bound below.
 
-The completion that ends a request, real or a Completer Abort, is offered at
-the requester's port (``host_egr_hdr_valid`` rising) within its timeout plus
+Except for a request ended by ``host_far_hot_reset`` (below), the completion
+that ends a request, real or a Completer Abort, is offered at the requester's
+port (``host_egr_hdr_valid`` rising) within its timeout plus
 one scan period, that is 512 x (T + 1) cycles after the request's header was
 taken at that port, provided the port is idle (offering neither a header nor a
 data beat) with a completion header credit available in at least one cycle of
@@ -603,9 +609,10 @@ When the far host is lost (its hot reset, link-down, or a link reset), every
 outstanding request toward it is answered with exactly one Completer Abort,
 including an NP that was taken at the host port and had neither a tracker entry
 nor a UR completion yet, unless that NP was discontinued.
-Every NP therefore gets exactly one completion, real or synthesized, and under
-the port condition above no completion that ends a request is offered after its
-timeout plus one scan period.
+Every NP therefore gets exactly one completion, real or synthesized, or is
+ended by ``host_far_hot_reset`` as below, and under the port condition above no
+completion that ends a request is offered after its timeout plus one scan
+period.
 
 An NP with data whose last beat had not been taken at the loss is answered
 one cycle after that beat is taken. If the beat has not been taken when the
@@ -629,21 +636,43 @@ after the timer ends, or earlier, is answered at that beat as before.
 No TLP of a lost tunnel crosses the link in the next one. From the loss until
 ``host_far_link_up`` rises again, the ingress port takes every TLP that the
 controller presents, with its data beats, and drops it, also while the local
-host goes down and after it comes back. A P or Cpl header is taken in that
-time even while data beats of a TLP cut off by the loss are still owed, so a
-controller that pauses such a TLP does not hold the next headers past the
-window. An NP header waits for those beats, and one that is still presented
-when ``host_far_link_up`` rises is dropped when it is taken. Such a TLP is
-neither checked, counted nor logged, and takes no tracker entry. An NP among
-them that is not discontinued gets exactly one Completer Abort, built and
-queued as for an NP cut off by the loss, one with data after its last beat
-(or at the drain timer as above). A P or Cpl gets nothing. The credits of
-every such TLP are returned as for a TLP that leaves the store. A header taken
-in the cycle of the loss is cut off as described above. Every drain for a far
-host loss, on the die that declares the loss and after a link reset as well,
-ends with ``host_far_hot_reset`` raised, and it falls in the cycle in which
-``host_far_link_up`` rises, so every request dropped this way belongs to a
-function that is reset before the host is up again.
+host goes down and after it comes back. A header first presented in the cycle
+of the rise is forwarded, and one presented earlier and still not taken then
+is dropped when it is taken. Such a TLP is neither checked, counted nor
+logged, and takes no tracker entry. A P or Cpl gets nothing, and the credits
+of every such TLP are returned as for a TLP that leaves the store. A header
+taken in the cycle of the loss is cut off as described above.
+
+Every drain for a far host loss, on the die that declares the loss and after
+a link reset as well, ends with ``host_far_hot_reset`` raised in the cycle
+after the drain's last cycle, and it falls in the cycle in which
+``host_far_link_up`` rises. The drain ends no later than 2 x DRAIN_TIME + 1
+cycles after the loss plus the wait for an open TLP of the host. An NP taken
+in this way gets exactly one Completer Abort, offered at the port before
+``host_far_hot_reset`` rises and built as for an NP cut off by the loss, when
+all of the following hold in the cycle in which it is taken:
+
+* the drain timer of the drain has not yet ended, and the cycle is not the
+  drain's last,
+* the local host has not gone down since the loss, and the egress is not
+  flushed,
+* ``host_far_link_up`` has not risen again.
+
+The drain waits for that abort. An NP with data is answered after its last
+beat unless that beat carries a discontinue, and one whose last beat is still
+owed when the drain timer ends is abandoned as above. The abort is lost, and
+the NP is ended by the reset, only when the egress is flushed before it has
+left the port, because the timer ends with completions held or the local host
+goes down. Every other NP taken this way gets no completion and is ended by
+``host_far_hot_reset``, and its data credits are returned as for a dropped P.
+A P, a Cpl or such an NP is taken even while data beats of up to 511 earlier
+TLPs are owed, so a controller that pauses a TLP cut off by the loss does not
+hold the next headers past the window. An NP that is owed an abort waits for
+those beats, for room in the local completion queue and for an abandoned
+abort, and the TLPs behind it wait with it.
+From the cycle in which the egress is flushed or ``host_far_hot_reset`` rises,
+the ingress drops every local completion that it still holds or makes later,
+so none reaches a controller after the reset that ended its request.
 
 A request that timed out after it was sent is quarantined. Its tag stays out of
 use until its late completions have all arrived, so that a late completion

@@ -383,7 +383,8 @@ ingress log takes its header, in the cycle the ingress drops it. A TLP that an
 ingress flush cuts off before then is neither counted nor logged, even when it
 failed a check. An NP cut off this way by a far host loss gets a Completer
 Abort instead of its UR. A TLP dropped during a far host loss is neither
-counted nor logged either, and an NP among them gets a Completer Abort.
+counted nor logged either, and an NP among them gets a Completer Abort or
+nothing, by the rule of the interface section Tags and completion tracking.
 
 LATE_BEAT_COUNT counts every data beat taken at the host port for a request
 that was abandoned at the drain timer, its last beat included, from the

@@ -69,6 +69,9 @@ it.
        once per drain
    * - ``local_down``
      - one cycle on a DOWN_ACK received without the flag
+   * - ``drain_late``
+     - in a drain for a far host loss, from the end of the drain timer until
+       the drain ends
    * - ``host_far_hot_reset``
      - from the end of a drain (for HOST_DOWN, a far host declared lost, a
        flagged DOWN_ACK or a link reset) until the host is UP again, and from

@@ -300,29 +300,42 @@ window and not taken in it is marked stale, and the mark holds until the
 header is taken, also after the window. The header taken in the cycle of the
 pulse is not stale and is cut off by the flush as described above.
 
+A stale NP is owed a Completer Abort only when it is taken while the window is
+open, ``hs_ing_far_reset`` (the host's ``host_far_hot_reset``) and
+``hs_ctrl.egr_flush`` are low, and ``hs_ctrl.drain_late`` has not been seen
+high since the window opened. Every other stale header, P, Cpl or NP, is
+quiet and gets nothing. The far hot reset ends the requests of the function,
+so an NP taken once it is high, after the drain timer or while completions are
+discarded needs no answer.
+
 The header ready output is raised for a stale header with the link up once no
 reload holds the port closed, at most two completions wait in the local
-completion queue and no abandoned NP still waits for its abort. A stale P or
-Cpl is taken even while beats are owed, because a TLP cut off by the loss can
-pause its data for longer than the window lasts. A stale NP waits until no
-beat is owed. When a stale header carries data it adds one owed tail, so its
-beats are taken and dropped up to its last marker and the next header waits
-for them unless it is also a stale P or Cpl. The owed tail count is 9 bits
-wide and a stale P or Cpl is not taken while it is full.
+completion queue and no abandoned NP still waits for its abort. A quiet header
+is taken even while beats are owed, because a TLP cut off by the loss can
+pause its data for longer than the window lasts. An NP that is owed its abort
+waits until no beat is owed. When a stale header carries data it adds one
+owed tail, so its beats are taken and dropped up to its last marker and the
+next header waits for them unless it is also quiet. The owed tail count is 9
+bits wide and a quiet header is not taken while it is full.
 
 A stale TLP raises no event, writes nothing to the store and takes no tracker
-entry. A stale P or Cpl never enters the decode register, which may still hold
-an NP whose abort is owed. A stale NP is loaded into it and handled as an NP
-that the flush cut off in the decode register. One without data gets its
-Completer Abort in the cycle after it is taken, and one with data after its
-last beat unless that beat carries a discontinue, or at the drain timer if the
-beat is still owed then. Its promise is kept until the abort enters the egress
-or is discarded, and a discontinued one gives it back at once. In the cycle
-after any stale header is taken, its header credit (P and Cpl) and the data
-credits of its whole Length are added to the pending releases, from the class
-and Length registered when it was taken. These credits are added in the same
-cycle as the ingress starts to count them as taken, so the recovery after a
-flush does not return them twice.
+entry. A quiet header never enters the decode register, which may still hold
+an NP whose abort is owed, and a quiet NP gives its promise back in the cycle
+after it is taken. An NP that is owed its abort is loaded into the decode
+register and handled as an NP that the flush cut off there. One without data
+gets its Completer Abort in the cycle after it is taken, and one with data
+after its last beat unless that beat carries a discontinue, or at the drain
+timer if the beat is still owed then. Its promise is kept until the abort
+enters the egress or is discarded, and a discontinued one gives it back at
+once. The local completion queue is discarded while ``hs_ing_far_reset`` is
+high, as while the egress is flushed. This drops the abort of an NP taken in
+the last cycle of the drain, which the drain could not see yet, and an owed
+tail then ends without an abort. In the cycle after any stale header is taken,
+its header credit (P and Cpl) and the data credits of its whole Length are
+added to the pending releases, from the class and Length registered when it
+was taken. These credits are added in the same cycle as the ingress starts to
+count them as taken, so the recovery after a flush does not return them
+twice.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +348,10 @@ flush does not return them twice.
      - closes it; a header valid in that cycle is not marked
    * - ``host_link_up`` low
      - port idle, stale mark and owed beats forgotten, window kept
+   * - ``hs_ctrl.drain_late`` high
+     - stale NPs quiet until the window closes
+   * - ``hs_ing_far_reset`` or ``hs_ctrl.egr_flush`` high
+     - stale NPs quiet, queued completions discarded
 
 TLP store
 ---------
@@ -567,20 +584,26 @@ counts no late beat. A FetchAdd whose controller went down in the flush is
 neither reported as owed nor answered. On the RTL with the abandon taken out
 the first of these cases fails.
 
-Six cases run a far host loss with ``hs_ctrl`` driven as in the die (a
-far-lost pulse with the flush, the flush falling at the end of the drain and
+Ten cases run a far host loss with ``hs_ctrl`` and ``hs_ing_far_reset``
+driven as in the die (a far-lost pulse with the flush, the drain ending once
+the ingress is empty, the far hot reset from the cycle after, and
 ``ing_accept`` rising later). Completions, two reads, a write and two
 FetchAdds (one discontinued) are presented in the drain, and two completions
 after it. A write whose beats come only after the host is up is presented once
-with a read behind it, and once with a write and two completions behind it,
-which must be taken before the port opens. In two cases the local link goes
-down, once after the drain and once before the loss, and TLPs are presented
-after its link-up. No TLP of the window may be stored, raise an event or get a
-tracker entry or a UR, every NP of the window that is not discontinued must
-get exactly one Completer Abort, the write sent once the host is up must be
-stored alone, and every credit must come back. Against the RTL without the
-window the first case fails, and against the window without the aborts it
-fails at the first read.
+with a read behind it, and once with a write and two completions behind it.
+In two cases the local link goes down, once after the drain and once before
+the loss (with the egress flushed), and TLPs are presented after its link-up.
+A read, and a FetchAdd whose beat comes after the reset, are taken in the
+cycle in which the drain ends. A read waits behind a FetchAdd whose beat is
+owed until the drain timer ends, and a read and a FetchAdd are presented in
+the far hot reset behind a paused write. Without a link-down every TLP of the
+window must be taken before the port opens. No TLP of the window may be
+stored, raise an event or get a tracker entry or a UR. An NP of the window
+must get exactly one Completer Abort, and none when it is discontinued or
+taken in the last cycle of the drain, with the far hot reset high, after the
+drain timer or with the egress flushed. The write sent once the host is up
+must be stored alone, and every credit must come back. Against the RTL that
+ignores the far hot reset the case of the read behind a paused write fails.
 
 Three cases send a 3 DW write of 3 DW, a write of 11 DW and a FetchAdd whose
 last beat carries nonzero words past the Length, and the store must see them

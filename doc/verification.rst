@@ -187,7 +187,10 @@ A Completer Abort is accepted for an outstanding request only when its far host
 was lost (``host_far_hot_reset`` rose or ``host_far_link_up`` fell) or is
 silent, when one of its completions was abandoned, or when the request has
 reached the earliest cycle of its timeout window. A request taken at its port
-after such a loss and before ``host_far_link_up`` rises again counts as lost. It must carry the remaining byte count and the original tag. With a
+after such a loss and before ``host_far_link_up`` rises again counts as lost.
+One taken in the last cycle before ``host_far_hot_reset`` rises, or while it
+is high, is ended by that reset and closed then, so a completion for it is an
+error. It must carry the remaining byte count and the original tag. With a
 silent far host it must arrive no earlier than the programmed timeout and no
 later than the timeout plus 960 ns plus 200 cycles, measured from the header
 transfer of the request.
@@ -1291,8 +1294,14 @@ completions behind the posted writes queued before them.
      - Die B's controller holds four reads of die A host h and presents their
        completions while die B drains for die A's host down, until
        host_far_hot_reset rises. Then 24 new reads reuse tracker entries. No
-       completion of an abandoned read may reach a later read. Listed as a
-       known failure.
+       completion of an abandoned read may reach a later read.
+   * - ``np_window_end``
+     - Die A host 1 goes down 24 times while die B's controller presents
+       three reads in die B's loss window, the first 0 to 23 cycles after
+       host_far_link_up falls. Reads must be taken before the drain's last
+       cycle, in it and with host_far_hot_reset high. Every read must end with
+       its Completer Abort before the reset rises or be ended by the reset,
+       and no completion may reach die B host 1 while the reset is high.
    * - ``local_cpl_held_writes``
      - Die A host h gives 2 P header credits and then none for 3,000 cycles
        while four writes of die B arrive. A read that the far function never
