@@ -29,8 +29,9 @@ once for a header-only TLP, so a header-only TLP reaches the store write three
 cycles after it is accepted. When a flush cuts a TLP off, the rest of its
 beats are still taken and dropped up to its last marker while the host's
 link stays up, so they are never read as the data of the next header. The port takes one data beat per cycle and one
-header every other cycle. Both ready outputs are flops that reset low and are
-low while ``hs_ctrl.ing_accept`` is low.
+header every other cycle. Both ready outputs are flops that reset low. While
+``hs_ctrl.ing_accept`` is low they are high only to take owed beats and the
+TLPs of a far host loss (below).
 
 Classes follow PCIe. MWr, Msg and MsgD are posted. MRd, IORd, IOWr, CfgRd0/1,
 CfgWr0/1, FetchAdd, Swap and CAS are non-posted. Cpl and CplD are completions.
@@ -285,6 +286,73 @@ already returned the data credits of the NP's whole Length. A link-down of
 the host forgets the abandoned tails like any other, and a tail that ends in
 the pulse cycle is answered at its beat as before.
 
+Far host loss
+~~~~~~~~~~~~~
+
+A TLP that the controller presents after a far host loss must never cross the
+link once the host is up again, because a completion of an abandoned request
+could then match a newer request with the same tag. The ``hs_ctrl.far_lost``
+pulse therefore opens a loss window, which closes only when
+``hs_ctrl.ing_accept`` rises. A local link-down or hot reset does not close
+it, because the drain still ends with ``host_far_hot_reset``, which resets
+the function that presented the TLP. A header that is valid in a cycle of the
+window and not taken in it is marked stale, and the mark holds until the
+header is taken, also after the window. The header taken in the cycle of the
+pulse is not stale and is cut off by the flush as described above.
+
+A stale NP is owed a Completer Abort only when it is taken while the window is
+open, ``hs_ing_far_reset`` (the host's ``host_far_hot_reset``) and
+``hs_ctrl.egr_flush`` are low, and ``hs_ctrl.drain_late`` has not been seen
+high since the window opened. Every other stale header, P, Cpl or NP, is
+quiet and gets nothing. The far hot reset ends the requests of the function,
+so an NP taken once it is high, after the drain timer or while completions are
+discarded needs no answer.
+
+The header ready output is raised for a stale header with the link up once no
+reload holds the port closed, at most two completions wait in the local
+completion queue and no abandoned NP still waits for its abort. A quiet header
+is taken even while beats are owed, because a TLP cut off by the loss can
+pause its data for longer than the window lasts. An NP that is owed its abort
+waits until no beat is owed. When a stale header carries data it adds one
+owed tail, so its beats are taken and dropped up to its last marker and the
+next header waits for them unless it is also quiet. The owed tail count is 9
+bits wide and a quiet header is not taken while it is full.
+
+A stale TLP raises no event, writes nothing to the store and takes no tracker
+entry. A quiet header never enters the decode register, which may still hold
+an NP whose abort is owed, and a quiet NP gives its promise back in the cycle
+after it is taken. An NP that is owed its abort is loaded into the decode
+register and handled as an NP that the flush cut off there. One without data
+gets its Completer Abort in the cycle after it is taken, and one with data
+after its last beat unless that beat carries a discontinue, or at the drain
+timer if the beat is still owed then. Its promise is kept until the abort
+enters the egress or is discarded, and a discontinued one gives it back at
+once. The local completion queue is discarded while ``hs_ing_far_reset`` is
+high, as while the egress is flushed. This drops the abort of an NP taken in
+the last cycle of the drain, which the drain could not see yet, and an owed
+tail then ends without an abort. In the cycle after any stale header is taken,
+its header credit (P and Cpl) and the data credits of its whole Length are
+added to the pending releases, from the class and Length registered when it
+was taken. These credits are added in the same cycle as the ingress starts to
+count them as taken, so the recovery after a flush does not return them
+twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window event
+     - Effect
+   * - ``hs_ctrl.far_lost``
+     - opens the window, also with the local host down
+   * - ``hs_ctrl.ing_accept`` rising
+     - closes it; a header valid in that cycle is not marked
+   * - ``host_link_up`` low
+     - port idle, stale mark and owed beats forgotten, window kept
+   * - ``hs_ctrl.drain_late`` high
+     - stale NPs quiet until the window closes
+   * - ``hs_ing_far_reset`` or ``hs_ctrl.egr_flush`` high
+     - stale NPs quiet, queued completions discarded
+
 TLP store
 ---------
 
@@ -472,8 +540,12 @@ flushes with the link up (the far host loss and the link reset), an NP that
 was cut off before its allocation or its drop event must get a Completer
 Abort, a UR is accepted only for an NP whose drop event was seen, and the
 credit check waits for every such completion. Against the RTL without the
-aborts the first flush with the link up fails. Every store read also checks
-that the data words past the Length read zero.
+aborts the first flush with the link up fails. Both flushes pulse
+``hs_ctrl.far_lost`` in their first cycle, and from the next cycle until the
+port opens again the controller model keeps offering TLPs, which must all be
+taken and dropped with their credits back. Each NP among them that is not
+discontinued must get one Completer Abort. Every store read also checks that
+the data words past the Length read zero.
 
 The ingress flush testbench (``dv/unit/lbn_ingress_flush_tb.sv``) drives one
 port without a store. A write of two beats is cut off by a flush of 8 cycles in
@@ -511,6 +583,27 @@ taken in the pulse cycle gets its abort, or nothing when discontinued, and
 counts no late beat. A FetchAdd whose controller went down in the flush is
 neither reported as owed nor answered. On the RTL with the abandon taken out
 the first of these cases fails.
+
+Ten cases run a far host loss with ``hs_ctrl`` and ``hs_ing_far_reset``
+driven as in the die (a far-lost pulse with the flush, the drain ending once
+the ingress is empty, the far hot reset from the cycle after, and
+``ing_accept`` rising later). Completions, two reads, a write and two
+FetchAdds (one discontinued) are presented in the drain, and two completions
+after it. A write whose beats come only after the host is up is presented once
+with a read behind it, and once with a write and two completions behind it.
+In two cases the local link goes down, once after the drain and once before
+the loss (with the egress flushed), and TLPs are presented after its link-up.
+A read, and a FetchAdd whose beat comes after the reset, are taken in the
+cycle in which the drain ends. A read waits behind a FetchAdd whose beat is
+owed until the drain timer ends, and a read and a FetchAdd are presented in
+the far hot reset behind a paused write. Without a link-down every TLP of the
+window must be taken before the port opens. No TLP of the window may be
+stored, raise an event or get a tracker entry or a UR. An NP of the window
+must get exactly one Completer Abort, and none when it is discontinued or
+taken in the last cycle of the drain, with the far hot reset high, after the
+drain timer or with the egress flushed. The write sent once the host is up
+must be stored alone, and every credit must come back. Against the RTL that
+ignores the far hot reset the case of the read behind a paused write fails.
 
 Three cases send a 3 DW write of 3 DW, a write of 11 DW and a FetchAdd whose
 last beat carries nonzero words past the Length, and the store must see them

@@ -70,9 +70,10 @@ module lbn_ingress
     input  logic     eg_ing_ur_ready,
     output tlp_hdr_t ing_eg_ur_hdr,
 
-    // drain timer
+    // drain timer and far hot reset
     input  logic hs_ing_abandon,
     output logic ing_hs_np_owed,
+    input  logic hs_ing_far_reset,
 
     // status and events
     output logic       ing_hs_empty,
@@ -82,6 +83,7 @@ module lbn_ingress
 );
 
   localparam int BeatCountW = 8;
+  localparam int TailCountW = 9;
   localparam int CreditSlotW = 9;
   localparam int PendHdrW = 11;
   localparam int PendDataW = 13;
@@ -267,12 +269,28 @@ module lbn_ingress
   logic                                              decode_valid_next;
   logic                                              flush;
 
+  // headers presented during a far host loss
+  logic                                              loss_window_q;
+  logic                                              stale_hdr_q;
+  logic                                              stale_hdr_next;
+  logic                                              stale_fire;
+  logic                                              stale_fire_q;
+  logic                                              stale_quiet;
+  logic                                              stale_abort;
+  logic                                              stale_quiet_np_q;
+  logic                                              drain_late;
+  logic                                              drain_late_q;
+  tlp_info_t                                         port_info;
+  logic                                              stale_behind_tails;
+  logic         [     ClassW-1:0]                    fire_class_q;
+  logic         [CreditSlotW-1:0]                    fire_slots_q;
+
   // cut-through of P and Cpl with more than one beat
   logic                                              committed_q;
   logic                                              nulled_q;
   logic                                              disc_q;
-  logic         [            1:0]                    tails_q;
-  logic         [            1:0]                    tails_next;
+  logic         [ TailCountW-1:0]                    tails_q;
+  logic         [ TailCountW-1:0]                    tails_next;
   logic                                              tail_drop;
   logic                                              tail_end;
   logic                                              discontinued;
@@ -342,7 +360,7 @@ module lbn_ingress
   logic                                              abort_tail_decode_q;
   logic                                              abort_push;
   logic                                              abort_from_decode;
-  logic         [            1:0]                    promise_back;
+  logic         [            2:0]                    promise_back;
 
   // nps abandoned at the drain timer
   logic                                              abandon_write;
@@ -455,10 +473,48 @@ module lbn_ingress
   assign host_ing_hdr_ready = hdr_ready_q;
   assign host_ing_data_ready = data_ready_q;
 
+  // Headers presented from a far-lost pulse until the host is up again are taken and dropped
+  // whole, also after the host is up, so that no TLP of the lost tunnel crosses in the next one.
+  // A local down does not end the window, because the drain still ends with the far hot reset.
+  // The header taken in the pulse cycle is cut off by the flush instead. A dropped NP that is
+  // owed a Completer Abort gets it built from the decode register, so a stale header also waits
+  // for room in the completion queue and for the abort of an abandoned NP.
+  assign stale_hdr_next = host_link_up && host_ing_hdr_valid && !hdr_fire
+      && (hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept) || stale_hdr_q);
+  assign stale_fire = hdr_fire && stale_hdr_q;
+
+  // The far hot reset ends every request of the function, so an NP taken while it is up, while
+  // completions are discarded, from the first end of the drain timer or after the window is
+  // dropped like a P, without an abort. The queued completions are discarded from the cycle the
+  // reset rises, which also catches the abort of an NP taken in the last cycle of the drain,
+  // before the drain could see it. Closing at the timer keeps every owed beat of an answered NP
+  // under the abandon of that timer. The window counts from the pulse cycle, because the ready
+  // computed there must not let an NP that is owed its abort pass owed tails.
+  assign drain_late = hs_ctrl.drain_late || drain_late_q;
+  assign stale_quiet = hs_ing_far_reset || hs_ctrl.egr_flush || drain_late
+      || !(hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept));
+  assign stale_abort = stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_window_q    <= 1'b0;
+      stale_hdr_q      <= 1'b0;
+      stale_fire_q     <= 1'b0;
+      stale_quiet_np_q <= 1'b0;
+      drain_late_q     <= 1'b0;
+    end else begin
+      loss_window_q    <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
+      stale_hdr_q      <= stale_hdr_next;
+      stale_fire_q     <= stale_fire;
+      stale_quiet_np_q <= stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_abort;
+      drain_late_q     <= loss_window_q && !hs_ctrl.ing_accept && drain_late;
+    end
+  end
+
   // decode stage
   assign decode_advance = decode_valid_q && !tail_drop
       && ((state_q == W_IDLE) || finish || open_done);
-  assign decode_valid_next = hdr_fire || (decode_valid_q && !decode_advance);
+  assign decode_valid_next = (hdr_fire && !stale_fire) || (decode_valid_q && !decode_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,9 +526,16 @@ module lbn_ingress
     end
   end
 
+  // a stale header without an abort leaves the decode register to the aborts that may still read it
+  assign port_info = decode(host_ing_hdr, cfg_max_payload);
+
   always_ff @(posedge clk) begin
+    if (hdr_fire && (!stale_fire || stale_abort)) begin
+      decode_q <= port_info;
+    end
     if (hdr_fire) begin
-      decode_q <= decode(host_ing_hdr, cfg_max_payload);
+      fire_class_q <= port_info.tlp_class;
+      fire_slots_q <= port_info.credit_slots;
     end
   end
 
@@ -562,7 +625,8 @@ module lbn_ingress
   // The beats of every TLP with data that a flush cuts off are taken and dropped up to its last
   // marker, so that they are never read as the data of a later header. The first flush cycle can
   // cut off a TLP in the write stage and one more whose header is in the decode register or is
-  // taken in that cycle. No header is taken while a tail is owed, which keeps the count at two.
+  // taken in that cycle. Only the P and Cpl headers of a far host loss are taken while a tail is
+  // owed, and they add their tails behind those of the flush.
   assign tail_drop = (tails_q != '0);
   assign tail_end  = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
 
@@ -571,11 +635,12 @@ module lbn_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     tlp_dw0_t fire_dw0;
     /* verilator lint_on UNUSEDSIGNAL */
-    fire_dw0   = tlp_dw0_t'(host_ing_hdr[31:0]);
-    tails_next = tails_q - 2'(tail_end);
+    fire_dw0 = tlp_dw0_t'(host_ing_hdr[31:0]);
+    tails_next = tails_q - TailCountW'(tail_end)
+        + TailCountW'(hdr_fire && fire_dw0.fmt[1] && (flush || stale_fire));
     if (flush) begin
-      tails_next = tails_next + 2'((state_q == W_RECV) && !last_beat)
-          + 2'((decode_valid_q && decode_q.with_data) || (hdr_fire && fire_dw0.fmt[1]));
+      tails_next = tails_next + TailCountW'((state_q == W_RECV) && !last_beat)
+          + TailCountW'(decode_valid_q && decode_q.with_data);
     end
   end
 
@@ -676,7 +741,7 @@ module lbn_ingress
       abort_tail_decode_q <= 1'b0;
       tail_stale_q        <= 1'b0;
     end else begin
-      cut_decode_q <= flush && (decode_valid_q || hdr_fire);
+      cut_decode_q <= (flush && (decode_valid_q || (hdr_fire && !stale_fire))) || stale_abort;
       if (flush && (state_q == W_RECV) && !last_beat) begin
         tail_write_q    <= 1'b1;
         tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
@@ -739,14 +804,22 @@ module lbn_ingress
 
   assign new_tag = TagW'(TagBase) + TagW'(trk_ing_alloc_idx);
 
+  // A far host loss can outlast the beats of a TLP that it cut off (a paused write), so a stale
+  // header without an abort is taken behind owed tails to keep it inside the window. A stale NP
+  // that is still owed its abort waits for them, because the abort is tracked as the decode tail.
+  assign stale_behind_tails = ((port_info.tlp_class != CLASS_NP) || stale_quiet)
+      && (tails_next != '1);
+
   // ready for the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_ready_q  <= 1'b0;
       data_ready_q <= 1'b0;
     end else begin
-      hdr_ready_q  <= hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
-          && (tails_next == '0) && (cpl_fill <= 3'd2);
+      hdr_ready_q  <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && !decode_valid_next
+          && (tails_next == '0) && (cpl_fill <= 3'd2))
+          || (stale_hdr_next && !reload_hold_next && ((tails_next == '0) || stale_behind_tails)
+              && (cpl_fill <= 3'd2) && !late_abort_write_q && !late_abort_decode_q);
       data_ready_q <= (hs_ctrl.ing_accept && !flush && !reload_hold_next && (state_next == W_RECV))
           || (host_link_up && (tails_next != '0));
     end
@@ -908,10 +981,10 @@ module lbn_ingress
   assign ur_room = ur_push_ready && (ur_count < 3'd2);
   assign cpl_fill = ur_count + 3'(cpl_push);
 
-  // Queued completions are dropped while the egress discards this host's TLPs or the link is
-  // down, since they would reach a controller that no longer waits for them. Entries queued
-  // before the end of that time are stale and dropped after it.
-  assign ur_discard = hs_ctrl.egr_flush || !host_link_up;
+  // Queued completions are dropped while the egress discards this host's TLPs, the link is down
+  // or the far hot reset is up, since they would reach a controller that no longer waits for
+  // them. Entries queued before the end of that time are stale and dropped after it.
+  assign ur_discard = hs_ctrl.egr_flush || !host_link_up || hs_ing_far_reset;
   assign ur_drop = ur_fifo_valid && (ur_discard || (stale_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -970,11 +1043,13 @@ module lbn_ingress
       logic rel_here;
       logic drop_here;
       logic discard_here;
+      logic stale_here;
       held = ((ClassW'(c) == CLASS_NP) && hs_ctrl.stop_req_credits) ||
           ((ClassW'(c) == CLASS_P) && hs_ctrl.stop_posted_credits);
       rel_here = st_ing_rel_valid && (st_ing_rel_class == ClassW'(c));
       drop_here = drop_credit_q && (drop_class_q == ClassW'(c));
       discard_here = discard_credit_q && (discard_class_q == ClassW'(c));
+      stale_here = stale_fire_q && (fire_class_q == ClassW'(c));
 
       data_out[c] = (pend_data_q[c] > PendDataW'(MaxCreditInc)) ? PortCredIncW'(MaxCreditInc) :
           PortCredIncW'(pend_data_q[c]);
@@ -983,12 +1058,14 @@ module lbn_ingress
       end
       pend_data_next[c] = pend_data_q[c] + (rel_here ? PendDataW'(st_ing_rel_slots) : '0)
           + (drop_here ? PendDataW'(drop_slots_q) : '0)
-          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c]) + lost_data[c];
+          + (discard_here ? PendDataW'(discard_slots_q) : '0) - PendDataW'(data_out[c])
+          + lost_data[c] + (stale_here ? PendDataW'(fire_slots_q) : '0);
 
       // np header credits follow the promise rule instead
       hdr_out[c] = !held && (pend_hdr_q[c] != '0);
       pend_hdr_next[c] = pend_hdr_q[c] + (rel_here ? PendHdrW'(st_ing_rel_hdrs) : '0)
-          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c];
+          + PendHdrW'(drop_here) + PendHdrW'(discard_here) - PendHdrW'(hdr_out[c]) + lost_hdr[c]
+          + PendHdrW'(stale_here);
       if (ClassW'(c) == CLASS_NP) begin
         hdr_out[c] = np_release;
         pend_hdr_next[c] = '0;
@@ -1058,7 +1135,7 @@ module lbn_ingress
       flush_q    <= {flush_q[0], flush};
       for (int c = 0; c < NumClasses; c++) begin
         logic taken;
-        taken = hdr_fire_q && (decode_q.tlp_class == ClassW'(c));
+        taken = hdr_fire_q && (fire_class_q == ClassW'(c));
         held_hdr_q[c] <= '0;
         if (credit_load) begin
           held_data_q[c] <= '0;
@@ -1066,7 +1143,7 @@ module lbn_ingress
           if (ClassW'(c) != CLASS_NP) begin
             held_hdr_q[c] <= held_hdr_q[c] + PendHdrW'(taken) - PendHdrW'(hdr_out[c]);
           end
-          held_data_q[c] <= held_data_q[c] + (taken ? PendDataW'(decode_q.credit_slots) : '0)
+          held_data_q[c] <= held_data_q[c] + (taken ? PendDataW'(fire_slots_q) : '0)
               - PendDataW'(data_out[c]);
         end
       end
@@ -1089,8 +1166,8 @@ module lbn_ingress
   end
 
   // a dropped or cut-off np keeps its promise until its completion enters the egress or is
-  // discarded, a discontinued one gives it back at once
-  assign promise_back = 2'(np_disc_q) + 2'(cut_write_disc) + 2'(tail_disc);
+  // discarded, a discontinued one or one without an abort gives it back at once
+  assign promise_back = 3'(np_disc_q) + 3'(cut_write_disc) + 3'(tail_disc) + 3'(stale_quiet_np_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -179,6 +179,11 @@ package lbn_tb_scoreboard;
                    "die %0d host %0d: testbench reused tag %0d", tlp.die, tlp.host, np.orig_tag));
         np_by_tag[tlp.die][tlp.host][np.orig_tag] = np;
         np_count[tlp.die][tlp.host]++;
+        // taken while the far host is lost, so the port drops it and answers it with an abort
+        if (tunnel_down[tlp.die][tlp.host]) begin
+          np.lost      = 1;
+          np.lost_time = $time;
+        end
       end
 
       if (outcome == OUT_ABANDON || (outcome == OUT_DROP && reason == "malformed: data beats")) begin
@@ -663,6 +668,21 @@ package lbn_tb_scoreboard;
           np_by_tag[die][host][tag].lost_time = $time;
         end
       end
+    endfunction
+
+    // An NP taken in a loss window in the last cycle before host_far_hot_reset rises, or while
+    // it is high, is ended by that reset. It is closed here, so an abort for it is unexpected.
+    function void far_reset_ended(input int die, input int host, input int tag);
+      lbn_tb_np np;
+      if (!np_by_tag[die][host].exists(tag)) return;
+      np = np_by_tag[die][host][tag];
+      if (!np.lost || np.link_tag >= 0) return;
+      for (int d = 0; d < NumDies; d++)
+      for (int i = ordered[d][host].size() - 1; i >= 0; i--)
+      if (ordered[d][host][i].np == np) ordered[d][host].delete(i);
+      for (int i = local_cpl[die][host].size() - 1; i >= 0; i--)
+      if (local_cpl[die][host][i].np == np) local_cpl[die][host].delete(i);
+      close_np(np);
     endfunction
 
     function void allow_loss(input bit allow);
