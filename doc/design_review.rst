@@ -1025,15 +1025,18 @@ Host-down, link-reset, quiesce and crossing repairs
 
 Rows H1, H2, H9 to H11, H18, H19, H27, H35 and H37 are faults seen on two dies
 back to back. Each is mended and covered by a test that failed before the
-mend, except H37, which is not mended,
-and H36 concerns the sign-off constraints, covered by the synthesis and layout
-runs. The
-changes behind H1, H11, H19, H27 and H37, which alter behaviour that the
-specification states, were reviewed by a reviewer who had only the
-specification and the change. The other rows are that review's findings. The
-review of the host-down change (H3 to H8) came after its first RTL, and H3 was
-fixed in a second change. H26 was found in the review of the second version of
-the reset crossing change and fixed after it.
+mend. H36 concerns the sign-off constraints, covered by the synthesis and
+layout runs. The changes behind H1, H11, H19, H27 and H37, which alter
+behaviour that the specification states, were reviewed by a reviewer who had
+only the specification and the change. The other rows are that review's
+findings. The review of the host-down change (H3 to H8) came after its first
+RTL, and H3 was fixed in a second change. H26 was found in the review of the
+second version of the reset crossing change and fixed after it. The far-loss
+change behind H37 was reviewed twice: H38 to H40 are findings of the first
+review, and its first RTL lost an abort made in the drain's last cycle
+(H38). H41 to H45 are findings of the review of the amended rule, which
+arrived after the amended RTL was written and was answered by a second RTL
+change (H41, H44) and by specification text (H42, H43, H45).
 
 .. list-table::
    :header-rows: 1
@@ -1444,48 +1447,113 @@ the reset crossing change and fixed after it.
        and forwarded them, and one matched a new read of A with the reused
        tag.
      - high
-     - Not fixed in this landing. A window in which the ingress takes and
-       drops what the controller presents, from every far host loss until
-       host_far_link_up rises, with one Completer Abort for each NP taken
-       in it, was built and taken out again, because an abort made for an
-       NP taken in the last cycles of the window was held in the egress at
-       the re-initialization and lost (host_up_bounce, a_local_not_lost).
-       The drain must also wait for those aborts.
-     - top-level test far_loss_cpl, a listed known failure
+     - From every far host loss until ``host_far_link_up`` rises, the
+       ingress takes every TLP that the controller presents and drops it.
+       A header first presented in the cycle of the rise is forwarded, one
+       presented earlier is dropped whenever it is taken. The far_loss_cpl
+       completer now splits the reads of its closing traffic above
+       Max_Payload_Size.
+     - top-level ``far_loss_cpl``, ``np_window_end``,
+       ``lbn_ingress_flush_tb`` (loss cases)
    * - H38
      - A die declares the far host lost (expired limit, or quarantined
        requests left in a quiesce) and its controller presents a read while
        the ingress drops TLPs for the loss. If no reset ended that read, it
-       would never get a completion.
+       would never get a completion. Giving every such read an abort, as
+       first built, made the abort of a read taken in the drain's last cycle
+       or after it reach the egress after ``host_far_hot_reset`` rose, where
+       it was held at the re-initialization and lost (host_up_bounce,
+       a_local_not_lost) or offered to the reset function.
      - high
-     - Every NP that the port takes and drops in the loss window gets
-       exactly one Completer Abort unless it is discontinued. It is loaded
-       into the decode register and answered by the path of an NP that the
-       flush cut off there, with data after its last beat or at the drain
-       timer. The two-die scoreboard accepts that abort for an NP taken
-       while the far host is lost. Built with H37 and taken out with it.
-     - not built
+     - Every drain of a far host loss ends with ``host_far_hot_reset``, which
+       ends the function's unanswered requests. A read taken in the window
+       before the drain timer ends and before the drain's last cycle, with
+       the local host not gone down and the egress not flushed, gets one
+       Completer Abort, and the drain waits for it. Every other read of the
+       window gets none and is ended by the reset. The ingress discards its
+       queued completions while ``host_far_hot_reset`` is high. The two-die
+       testbench closes a read taken in the last cycle before the reset or
+       with it high, so an abort for it fails.
+     - top-level ``np_window_end``, ``host_up_bounce``, ``farnp_data_owed``,
+       ``farnp_malformed``; ``lbn_ingress_flush_tb`` (read and FetchAdd taken
+       in the drain's last cycle), ``lbn_ingress_tb``
    * - H39
      - The local host hot-resets or loses its link while the far host is
-       lost (a crossed HOST_DOWN, or a short link-down in the drain). A
-       port window that ended at the local down would again take a read
-       presented after it and forward it after the bring-up, although the
-       function was reset at the end of the drain.
+       lost (a crossed HOST_DOWN, or a short link-down in the drain). A port
+       window that ended at the local down would again take a read presented
+       after it and forward it after the bring-up, although the function was
+       reset at the end of the drain.
      - medium
      - The ingress opens its loss window on every far-lost pulse, whatever
        the local host state, and only the rise of ``host_far_link_up`` (the
-       host UP again) closes it. The port stays idle while the host is
-       down. Built with H37 and taken out with it.
-     - not built
+       host UP again) closes it. The port stays idle while the host is down.
+       A read taken after the local host is back gets no abort, because the
+       egress discards completions until the host is UP.
+     - ``lbn_ingress_flush_tb`` (link-down after the drain and before the
+       loss, TLPs presented after the link-up), top-level
+       ``host_up_bounce``, ``crossed_down``
    * - H40
      - A TLP that the loss cuts off pauses its data for longer than the
-       window (a paused write). A P header presented behind it in the
-       window could only be taken after ``host_far_link_up`` rose and was
-       then dropped, so completions passed a write that the far host
-       expected.
+       window (a paused write). A header presented behind it in the window
+       could only be taken after ``host_far_link_up`` rose and was then
+       dropped, so completions passed a write that the far host expected.
      - high
-     - A stale P or Cpl is taken while beats are still owed and adds its
-       tail behind them, so it is dropped inside the window. A stale NP
-       still waits for the beats, because its abort is tracked as the
-       decode tail. Built with H37 and taken out with it.
-     - not built
+     - A stale P or Cpl, and a stale read that gets no abort, is taken while
+       beats are still owed and adds its tail behind them, so it is dropped
+       inside the window (up to 511 owed tails). A read that is owed its
+       abort waits for the beats, at most until the drain timer or the
+       drain's end.
+     - ``lbn_ingress_flush_tb`` (headers behind a paused write, a read and a
+       FetchAdd in the far hot reset behind a paused write), top-level
+       ``cut_hot_reset_receiver``
+   * - H41
+     - A read is taken in a loss window after the drain timer has ended, and
+       its data beat is paused. Its abort is owed only after the beat, so it
+       is lost when the second DRAIN_TIME ends the drain and flushes the
+       egress, and the drain waits for it until then.
+     - medium
+     - The drain's host state output ``drain_late`` marks a far drain from
+       the end of its timer. A read taken from then on in the window gets no
+       abort and is ended by ``host_far_hot_reset``, so every read that is
+       owed an abort and still owes its beat at the timer is abandoned there.
+     - ``lbn_ingress_flush_tb`` (read behind a FetchAdd waiting for its
+       beat after the drain timer)
+   * - H42
+     - A read is taken in the cycle before the drain timer flushes the
+       egress. Its abort would enter the egress behind the flush and be
+       offered to a function that the reset ended, or be held at the
+       re-initialization.
+     - medium
+     - None needed in the RTL. The ingress drops its queued completions from
+       the cycle the egress is flushed, so the abort never enters it. The
+       specification now says the abort is lost then and the read is ended
+       by the reset.
+     - ``lbn_ingress_flush_tb`` (local link-down cases with the egress
+       flushed)
+   * - H43
+     - A read of the loss window that gets no abort has no completion by the
+       bound of the completion deadline when the drain outlasts the
+       controller's timeout.
+     - medium
+     - Specification: the deadline excepts requests ended by
+       ``host_far_hot_reset``, and the latest cycle of that reset is given
+       (2 x DRAIN_TIME + 1 after the loss plus the wait for an open TLP). No
+       register rule ties DRAIN_TIME to CPL_TIMEOUT.
+     - none (documentation)
+   * - H44
+     - A read presented in the window waits behind 511 owed tails and is
+       taken after ``host_far_link_up`` rose. An abort made then would match a
+       newer read with the reused tag.
+     - low
+     - A header taken after the window ends is always dropped without an
+       abort, so a read of the window taken then is left to the reset that
+       fell at the rise.
+     - ``lbn_ingress_tb`` (a read of the window taken as the port opens gets
+       no abort)
+   * - H45
+     - Interface, Credits says an NP accepted within credits never waits at
+       the port. A read that is owed its abort waits during a far host loss
+       for owed beats and queue room, with the TLPs behind it.
+     - low
+     - Specification: the sentence excepts a far host loss.
+     - none (documentation)
