@@ -1332,12 +1332,11 @@ completions behind the posted writes queued before them.
        its P data credits with the completions behind them, keeping PCIe order.
        The quiesce must finish within 20,000 cycles and nothing may be lost.
 
-Apart from ``far_loss_cpl``, these tests and ``train_words`` were also run
+On the sources before the far-loss repair, the tests above except
+``far_loss_cpl`` and ``np_window_end``, and ``train_words``, were also run
 with the plusargs of their list lines on seeds 2, 3 and 4 in the default build
-and on seeds 1 and 2 in ``lbn_d2d_minimal``, and all 75 cases passed.
-``far_loss_cpl`` failed on seed 2 as on seed 1. In its first round a 408-byte
-completion of an abandoned read reached die A host 2 after the rejoin and was
-matched to a new 64-byte read (tag 847). In ``crossed_down``,
+and on seeds 1 and 2 in ``lbn_d2d_minimal``, and all 75 cases passed. These
+seeds have not been run again after that repair. In ``crossed_down``,
 ``mgmt_retrain_write``, ``local_cpl_held_writes``, ``unused_dw``,
 ``ing_log_poisoned``, ``trk_log_header`` and ``rx_replay_count`` the seed
 changes the header fields and payloads of the TLPs but not their sizes or
