@@ -1317,10 +1317,17 @@ completions behind the posted writes queued before them.
      - RX_REPLAY_COUNT of die A against the NAK events of die B counted on its
        lanes.
    * - ``quiesce_held_cpl``
-     - Host h of die B has two reads held by die A's controller. QUIESCE is
-       written on die A, and die A's controller queues 512-byte writes beyond
-       its P data credits with the completions behind them, keeping PCIe order.
-       The quiesce must finish within 20,000 cycles and nothing may be lost.
+     - Host 0 of die B has two reads held by die A's controller, whose P data
+       credits are all returned. QUIESCE is written on die A, die B's
+       controller (two P header credits) stops returning credits, and die A's
+       controller queues 24 writes of 512 bytes with the completions behind
+       them, keeping PCIe order. From the credits given at die A's port and
+       the headers taken there, the controller must be seen stalled on P data
+       credits with writes left and no completion sent, in a cycle where die
+       A reads HOST_STATE QUIESCE. Die B returns its credits after 300 such
+       cycles. The quiesce must finish within 20,000 cycles with both dies
+       reading UP, and die B must receive every write and completion once,
+       in an order that PCIe allows.
 
 Training word tests
 -------------------

@@ -75,10 +75,14 @@
   localparam int RepairMgmtHost = 3;
 
   // quiesce with completions behind posted writes
+  localparam int RepairStateQuiesce = 2;
   localparam int RepairQuiesceReads = 2;
-  localparam int RepairQuiesceWrites = 12;
+  localparam int RepairQuiesceWrites = 24;
   localparam int RepairQuiesceBytes = 512;
   localparam int RepairQuiesceLimit = 20_000;
+  localparam int RepairQuiesceFarHdr = 2;
+  localparam int RepairQuiesceHeld = 300;
+  localparam int RepairQuiesceHoldLimit = 3000;
 
   localparam logic [DwW-1:0] RepairTailFill = 32'hbad0_0001;
 
@@ -103,6 +107,8 @@
   bit repair_far_link_q[NumDies][NumHosts];
   bit repair_hot_q[NumDies][NumHosts];
   bit repair_ing_open[NumDies][NumHosts];
+  longint repair_p_data_given[NumDies][NumHosts];
+  int repair_ing_taken[NumDies][NumHosts][NumClasses];
 
   for (genvar d = 0; d < NumDies; d++) begin : g_repair_port
     always @(posedge clk_core[d]) begin
@@ -128,6 +134,10 @@
         if (presented && !repair_ing_open[d][h] && !host_far_link_up[d][h])
           repair_ing_cpl_far_down[d][h]++;
         repair_ing_open[d][h] = presented && !host_ing_hdr_ready[d][h];
+        repair_p_data_given[d][h] += longint'(host_ing_cred_data_inc[d][h][CLASS_P]);
+        if (host_ing_hdr_valid[d][h] && host_ing_hdr_ready[d][h] &&
+            tlp_class_of(host_ing_hdr[d][h]) >= 0)
+          repair_ing_taken[d][h][tlp_class_of(host_ing_hdr[d][h])]++;
 
         if (host_far_hot_reset[d][h] && !repair_far_reset_q[d][h]) repair_far_reset_rises[d][h]++;
         if (!host_far_link_up[d][h] && repair_far_link_q[d][h]) begin
@@ -897,51 +907,125 @@
       tb_error($sformatf("die A RX_REPLAY_COUNT %0d for %0d NAK events received", count_a, naks));
   endtask
 
-  // Die B host 0 has two reads held at die A's controller when die A starts a quiesce. Die A's
-  // controller then queues writes beyond its P data credits and the completions behind them.
+  // Die B host 0 has two reads held at die A's controller when die A starts a quiesce. Die B's
+  // controller then returns no P credits for a while, so the writes that die A's controller
+  // queues fill both stores and wait at the controller beyond its P data credits, with the
+  // completions of the reads queued behind them.
   task automatic test_repair_quiesce_held_cpl();
     int host = 0;
     int reads;
     int cycles = 0;
-    int waiting = -1;
+    int cpls = 0;
+    int waiting = 0;
+    int waiting_seen = 0;
+    int covered_fewest = RepairQuiesceWrites;
+    int released = -1;
+    int write_slots = data_units(RepairQuiesceBytes / 4);
+    int writes_base;
+    int cpls_base;
+    int cpls_taken_base;
+    int writes_taken_base;
+    longint given_base;
     longint start;
     bit started = 0;
     bit done = 0;
+    bit watching = 1;
     lbn_tb_host_ctl responder = get_host(0, host);
     lbn_tb_host_ctl reader = get_host(1, host);
     logic [ApbDataW-1:0] state_a;
     logic [ApbDataW-1:0] state_b;
     responder.hold_completions = 1;
+    reader.egr_cred_hdr_init[CLASS_P] = RepairQuiesceFarHdr;
     bring_up();
     reads = sb.received_class[0][host][CLASS_NP];
     repeat (RepairQuiesceReads) reader.send_queue.push_back(repair_read(reader, 64));
     repair_wait_reads(0, host, reads, RepairQuiesceReads, "quiesce");
     wait_core(0, 50);
 
+    // P data credits counted at the port from here, all of them with the controller
+    if (responder.ing_cred_data[CLASS_P] != int'(host_ing_cred_data_init[0][host][CLASS_P]))
+      tb_error($sformatf("die A host 0 holds %0d P data credits before the writes, initial %0d",
+                         responder.ing_cred_data[CLASS_P],
+                         host_ing_cred_data_init[0][host][CLASS_P]));
+    given_base = repair_p_data_given[0][host];
+    cpls_taken_base = repair_ing_taken[0][host][CLASS_CPL];
+    writes_taken_base = repair_ing_taken[0][host][CLASS_P];
+    writes_base = sb.received_class[1][host][CLASS_P];
+    cpls_base = sb.received_class[1][host][CLASS_CPL];
+
     reg_write(0, host_reg(host, RepairHostCtrl), 1);
+    reader.hold_credits = 1;
     repeat (RepairQuiesceWrites)
       responder.send_queue.push_back(make_request(responder, GEN_MWR32, RepairQuiesceBytes));
     wait_core(0);
     responder.cpls_in_order = 1;
     responder.hold_completions = 0;
+    wait_core(0, 2);
+    foreach (responder.send_queue[i]) if (is_cpl(responder.send_queue[i].hdr)) cpls++;
+    if (cpls < RepairQuiesceReads)
+      tb_error($sformatf("%0d completions queued behind the writes at die A, expected at least %0d",
+                         cpls, RepairQuiesceReads));
 
+    // A cycle counts as waiting when every write that the credits given since the baseline
+    // cover has crossed the port, some writes are left, and no completion has crossed yet.
     start = repair_cycle[0];
-    while (!done && cycles < RepairQuiesceLimit) begin
-      reg_read(0, host_reg(host, RepairHostState), state_a);
-      reg_read(1, host_reg(host, RepairHostState), state_b);
-      if (host_state(state_a) != RepairStateUp) started = 1;
-      if (waiting < 0 && cycles >= 500) waiting = responder.send_queue.size();
-      done = started && host_state(state_a) == RepairStateUp && host_state(state_b) == RepairStateUp;
-      cycles = int'(repair_cycle[0] - start);
-    end
-    $display("quiesce of host 0: %0d TLPs still queued at die A's controller after 500 cycles, ended %0d after about %0d cycles (HOST_STATE A %03h B %03h)",
-             waiting, done, cycles, state_a, state_b);
+    fork
+      while (watching) begin
+        longint slots = longint'(host_ing_cred_data_init[0][host][CLASS_P]) +
+            repair_p_data_given[0][host] - given_base;
+        int covered = int'(slots / write_slots);
+        if (covered < RepairQuiesceWrites &&
+            repair_ing_taken[0][host][CLASS_P] - writes_taken_base >= covered &&
+            repair_ing_taken[0][host][CLASS_CPL] == cpls_taken_base) begin
+          waiting++;
+          if (covered < covered_fewest) covered_fewest = covered;
+        end
+        wait_core(0);
+      end
+      begin
+        while (!done && cycles < RepairQuiesceLimit) begin
+          int earlier = waiting;
+          reg_read(0, host_reg(host, RepairHostState), state_a);
+          if (host_state(state_a) == RepairStateQuiesce && waiting > earlier) waiting_seen++;
+          reg_read(1, host_reg(host, RepairHostState), state_b);
+          if (host_state(state_a) != RepairStateUp) started = 1;
+          cycles = int'(repair_cycle[0] - start);
+          if (reader.hold_credits &&
+              (waiting >= RepairQuiesceHeld || cycles >= RepairQuiesceHoldLimit)) begin
+            reader.hold_credits = 0;
+            released = cycles;
+          end
+          done = started && !reader.hold_credits && host_state(state_a) == RepairStateUp &&
+              host_state(state_b) == RepairStateUp;
+        end
+        watching = 0;
+      end
+    join
+    reader.hold_credits = 0;
+    $display("quiesce of host 0: writes waited beyond P data credits with %0d completions behind them for %0d cycles, %0d reads of QUIESCE among them, fewest writes covered %0d of %0d, P credits of die B released after %0d cycles, quiesce ended %0d after about %0d cycles (HOST_STATE A %03h B %03h)",
+             cpls, waiting, waiting_seen, covered_fewest, RepairQuiesceWrites, released, done,
+             cycles, state_a, state_b);
+    if (waiting == 0)
+      tb_error("the writes never waited for P data credits at die A with the completions behind them");
+    else if (waiting_seen == 0)
+      tb_error("die A never read HOST_STATE QUIESCE while the writes waited for P data credits");
     if (!started) tb_error("die A never left UP after the quiesce write");
     if (!done)
       tb_error($sformatf("quiesce of host 0 not finished after %0d cycles (HOST_STATE A %03h B %03h)",
                          RepairQuiesceLimit, state_a, state_b));
     if (!done) return;
+
     drain(100_000);
+    $display("die B host 0 received %0d writes and %0d completions after the quiesce write",
+             sb.received_class[1][host][CLASS_P] - writes_base,
+             sb.received_class[1][host][CLASS_CPL] - cpls_base);
+    if (sb.received_class[1][host][CLASS_P] - writes_base != RepairQuiesceWrites ||
+        sb.received_class[1][host][CLASS_CPL] - cpls_base != cpls)
+      tb_error($sformatf("die B host 0 received %0d writes and %0d completions, expected %0d and %0d",
+                         sb.received_class[1][host][CLASS_P] - writes_base,
+                         sb.received_class[1][host][CLASS_CPL] - cpls_base, RepairQuiesceWrites,
+                         cpls));
+    repair_check_up(host, "after the quiesce");
     responder.cpls_in_order = 0;
     host_strict_traffic(host, 100);
   endtask
