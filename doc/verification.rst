@@ -1264,10 +1264,20 @@ completions behind the posted writes queued before them.
    * - ``host_down_two``
      - As host_down_short with downs of two cycles.
    * - ``host_down_training``
-     - A 324-cycle down of die A host 2 while a held receive reset stalls the
-       training, swept over 13 release points, and a down of die A host 1 while
-       die B's core is in reset. No completion of a read made before the down
-       may be offered after it, and every tunnel comes back.
+     - Die A host 2 goes down while a held receive reset stalls the training,
+       and the link must still be down when it goes down. Fourteen rounds hold the
+       host down 324 cycles with the receiver released after the return or
+       160 to 640 cycles before it. Six rounds release it at the down and
+       bring the host back 0 to 150 cycles after LINK_UP reads 1, and six
+       more hold the host down for the shortest training time seen, from 40
+       cycles less to 4 cycles more. Each round logs whether LINK_UP first
+       read 1 more than 8 cycles before the host's return, within 8 cycles
+       of it, or later, and every ordering must be reached. After each round
+       both dies must read HOST_STATE UP with TUNNEL_UP and have
+       host_far_link_up high, and 40 writes each way must all arrive. A last
+       round puts die A host 1 down while die B's core is in reset. No
+       completion of a read made before a down may be offered after it, and
+       every tunnel comes back.
    * - ``host_down_far_drain``
      - Die A host 0 has a read held at die B. Die B's host 0 hot-resets, and
        die A's host 0 hot-resets for 39 cycles starting 0 to 35 cycles after
@@ -1327,7 +1337,7 @@ completions behind the posted writes queued before them.
        A reads HOST_STATE QUIESCE. Die B returns its credits after 300 such
        cycles. The quiesce must finish within 20,000 cycles with both dies
        reading UP, and die B must receive every write and completion once,
-       in an order that PCIe allows.
+       in an order that PCIe allows. Also on lbn_d2d_minimal.
 
 Training word tests
 -------------------

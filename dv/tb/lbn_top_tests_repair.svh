@@ -32,8 +32,12 @@
   localparam int RepairRxPulse = 20;
   localparam int RepairFarCoreLead = 100;
   localparam int RepairRxRounds = 14;
-  localparam int RepairRxLeadFirst = 1000;
-  localparam int RepairRxLeadStep = 70;
+  localparam int RepairRxLeadFirst = 640;
+  localparam int RepairRxLeadStep = 40;
+  localparam int RepairUpReturns[6] = '{0, 2, 5, 12, 40, 150};
+  localparam int RepairUpOffsets[6] = '{-40, -16, -8, -4, 0, 4};
+  localparam int RepairTogether = 8;
+  localparam int RepairFlowWrites = 40;
 
   // local hot reset against the far die's HOST_DOWN
   localparam int RepairLocalReset = 39;
@@ -88,6 +92,12 @@
 
   // cycles before the host's return at which a stalled receiver is released, 0 for after it
   int repair_rx_lead = 0;
+  // cycles after the first read of LINK_UP 1 at which the host returns, -1 for a fixed down
+  int repair_return_after_up = -1;
+  // last stalled round: link up before (-1), with (0) or after (1) the host's return, and the
+  // cycles from the receiver's release to the first read of LINK_UP 1
+  int repair_link_order = 0;
+  longint repair_link_delay = -1;
 
   // port probes
   longint repair_cycle[NumDies] = '{0, 0};
@@ -194,6 +204,28 @@
     end
   endtask
 
+  // host_far_link_up high on both dies and writes of the host delivered both ways
+  task automatic repair_check_flow(input int host, input string label);
+    int base[NumDies];
+    for (int d = 0; d < NumDies; d++) begin
+      if (!host_far_link_up[d][host])
+        tb_error($sformatf("%s: host_far_link_up of die %s host %0d low after the return", label,
+                           die_name(d), host));
+      base[d] = sb.received_class[d][host][CLASS_P];
+    end
+    sb.allow_loss(0);
+    sb.far_up(0, host);
+    sb.far_up(1, host);
+    plan_traffic(0, host, RepairFlowWrites, PLAN_WRITES, 64);
+    plan_traffic(1, host, RepairFlowWrites, PLAN_WRITES, 64);
+    drain(RepairCrossDrain);
+    for (int d = 0; d < NumDies; d++)
+      if (sb.received_class[d][host][CLASS_P] - base[d] != RepairFlowWrites)
+        tb_error($sformatf("%s: die %s host %0d received %0d of %0d writes after the return", label,
+                           die_name(d), host, sb.received_class[d][host][CLASS_P] - base[d],
+                           RepairFlowWrites));
+  endtask
+
   task automatic repair_wait_reads(input int die, input int host, input int base, input int count,
                                    input string label);
     int cycles = 0;
@@ -252,6 +284,12 @@
     int tunnels = (stall == RepairStallFarCore) ? 4'hf : (1 << host);
     logic [ApbDataW-1:0] value;
     bit link_at_down = 0;
+    bit polling = 1;
+    longint released_at = -1;
+    longint link_seen = -1;
+    longint back_at = -1;
+    longint down_at;
+    longint lead;
 
     far_ctl.hold_completions = 1;
     local_ctl.reset_on_link_down = 1;
@@ -277,11 +315,13 @@
       wait_core(die, RepairFarCoreLead);
     end
 
-    // the receiver released early, so the training may end near the host's return
+    // The receiver released before the down, so the training may end near the host's return.
+    // The wait leaves about six cycles for the LINK_STATUS read and the down.
     if (stall == RepairStallRx && repair_rx_lead > down_cycles) begin
-      wait_core(die, repair_rx_lead - down_cycles);
       #(333);
       rst_rx_n[die] = 1'b1;
+      released_at = repair_cycle[die];
+      wait_core(die, repair_rx_lead - down_cycles - 6);
     end
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
@@ -296,35 +336,68 @@
     repair_window[die][host] = 1;
     if (hot) local_ctl.hot_reset = 1;
     else local_ctl.link_up = 0;
-    if (stall == RepairStallRx && repair_rx_lead > 0 && repair_rx_lead <= down_cycles) begin
-      wait_core(die, down_cycles - repair_rx_lead);
-      #(333);
-      rst_rx_n[die] = 1'b1;
-      wait_core(die, repair_rx_lead);
-    end else begin
-      wait_core(die, down_cycles);
-    end
-    #(100);
-    local_ctl.hot_reset = 0;
-    local_ctl.link_up   = 1;
-    far_ctl.hold_completions = 0;
+    down_at = repair_cycle[die];
+
+    // LINK_STATUS polled through the down of a stalled training
+    fork
+      begin
+        if (stall == RepairStallRx && repair_rx_lead > 0 && repair_rx_lead <= down_cycles) begin
+          wait_core(die, down_cycles - repair_rx_lead);
+          #(333);
+          rst_rx_n[die] = 1'b1;
+          released_at = repair_cycle[die];
+          if (repair_return_after_up < 0) begin
+            wait_core(die, repair_rx_lead);
+          end else begin
+            while (link_seen < 0 && repair_cycle[die] - released_at < RepairLinkLimit)
+              wait_core(die);
+            wait_core(die, repair_return_after_up);
+          end
+        end else begin
+          wait_core(die, down_cycles);
+        end
+        #(100);
+        local_ctl.hot_reset = 0;
+        local_ctl.link_up = 1;
+        far_ctl.hold_completions = 0;
+        back_at = repair_cycle[die];
+        polling = 0;
+      end
+      while (stall == RepairStallRx && polling) begin
+        reg_read(die, RegLinkStatus, value);
+        if (value[0] && link_seen < 0) link_seen = repair_cycle[die];
+      end
+    join
 
     // link back after the host
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
       $display("%s: LINK_UP %0d when the host went down and %0d when it came back", label,
                link_at_down, value[0]);
-      if (stall == RepairStallRx && repair_rx_lead <= 0 && (value[0] || link_at_down))
+      if (stall == RepairStallRx && link_at_down)
+        tb_error($sformatf("%s: the link was up when the host went down", label));
+      if (stall == RepairStallRx && repair_rx_lead <= 0 && (value[0] || link_seen >= 0))
         tb_error($sformatf("%s: the link was up during the host's down", label));
       if (stall == RepairStallRx && repair_rx_lead <= 0) begin
         wait_core(die, RepairStallTail);
         #(333);
         rst_rx_n[die] = 1'b1;
+        released_at = repair_cycle[die];
       end else if (stall == RepairStallFarCore) begin
         wait_core(die, RepairStallTail);
         repair_core_release(far);
       end
       repair_wait_link(die, 1, label);
+      if (link_seen < 0) link_seen = repair_cycle[die];
+    end
+    if (stall == RepairStallRx) begin
+      lead = back_at - link_seen;
+      repair_link_delay = link_seen - released_at;
+      repair_link_order = (lead > RepairTogether) ? -1 : (lead < -RepairTogether) ? 1 : 0;
+      $display("%s: host down %0d cycles, receiver released %0d cycles before the host's return, LINK_UP read 1 %0d cycles after the release and %0d cycles before the host's return, %s",
+               label, back_at - down_at, back_at - released_at, repair_link_delay, lead,
+               (repair_link_order < 0) ? "link up first" :
+               (repair_link_order > 0) ? "host back first" : "together");
     end
 
     wait_core(0, RepairExchangeWait);
@@ -349,6 +422,7 @@
                            die_name(far), host));
     end
     for (int h = 0; h < NumHosts; h++) if (tunnels[h]) repair_check_up(h, label);
+    if (stall == RepairStallRx) repair_check_flow(host, label);
 
     if (stall == RepairStallFarCore) repair_all_strict(60);
     else host_strict_traffic(host, 100);
@@ -367,14 +441,45 @@
     repair_down_round(0, 1, 2, 1, RepairStallNone, "hot reset two cycles");
   endtask
 
+  // Die A host 2 goes down while a held receive reset stalls the training. The receiver is
+  // released at swept points before the host's fixed return, then at the down with the host back
+  // a swept number of cycles after LINK_UP reads 1, then at the down with downs placed around the
+  // measured training time.
   task automatic test_repair_host_down_training();
+    int orders[3] = '{0, 0, 0};
+    longint delay = -1;
     bring_up();
     for (int round = 0; round < RepairRxRounds; round++) begin
       repair_rx_lead = (round == 0) ? 0 : RepairRxLeadFirst - RepairRxLeadStep * (round - 1);
       repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx,
                         $sformatf("down during a stalled training, receiver released %0d cycles before the host's return",
                                   repair_rx_lead));
+      orders[repair_link_order+1]++;
     end
+
+    for (int i = 0; i < $size(RepairUpReturns); i++) begin
+      repair_rx_lead = RepairTrainingDown;
+      repair_return_after_up = RepairUpReturns[i];
+      repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx,
+                        $sformatf("down during a stalled training, receiver released at the down, host back %0d cycles after LINK_UP reads 1",
+                                  RepairUpReturns[i]));
+      orders[repair_link_order+1]++;
+      if (delay < 0 || repair_link_delay < delay) delay = repair_link_delay;
+    end
+    repair_return_after_up = -1;
+
+    for (int i = 0; i < $size(RepairUpOffsets); i++) begin
+      repair_rx_lead = int'(delay) + RepairUpOffsets[i];
+      repair_down_round(0, 2, repair_rx_lead, 0, RepairStallRx,
+                        $sformatf("down during a stalled training, receiver released at the down, host back %0d cycles after the shortest training seen",
+                                  RepairUpOffsets[i]));
+      orders[repair_link_order+1]++;
+    end
+    $display("stalled training rounds: link up first %0d, together %0d, host back first %0d",
+             orders[0], orders[1], orders[2]);
+    if (orders[0] == 0 || orders[1] == 0 || orders[2] == 0)
+      tb_error("the sweep missed an ordering of the link's and the host's return");
+
     repair_down_round(0, 1, RepairTrainingDown, 0, RepairStallFarCore,
                       "down with the far core in reset");
   endtask
