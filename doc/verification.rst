@@ -1265,17 +1265,17 @@ completions behind the posted writes queued before them.
      - As host_down_short with downs of two cycles.
    * - ``host_down_training``
      - Die A host 2 goes down while a held receive reset stalls the training,
-       and the link must still be down when it goes down. Fourteen rounds hold the
-       host down 324 cycles with the receiver released after the return or
-       160 to 640 cycles before it. Six rounds release it at the down and
-       bring the host back 0 to 150 cycles after LINK_UP reads 1, and six
-       more hold the host down for the shortest training time seen, from 40
-       cycles less to 4 cycles more. Each round logs whether LINK_UP first
-       read 1 more than 8 cycles before the host's return, within 8 cycles
-       of it, or later, and every ordering must be reached. After each round
-       both dies must read HOST_STATE UP with TUNNEL_UP and have
-       host_far_link_up high, and 40 writes each way must all arrive. A last
-       round puts die A host 1 down while die B's core is in reset. No
+       and the link must still be down when it goes down. Fourteen rounds
+       hold the host down 324 cycles with the receiver released after the
+       return or 160 to 640 cycles before it. Six rounds release it at the
+       down and bring the host back 0 to 150 cycles after LINK_UP reads 1,
+       and six more hold the host down for the shortest training time seen,
+       from 40 cycles less to 4 cycles more. Each round logs whether
+       LINK_UP first read 1 more than 8 cycles before the host's return,
+       within 8 cycles of it, or later, and every ordering must be reached.
+       After each round both dies must read HOST_STATE UP with TUNNEL_UP and
+       have host_far_link_up high, and 40 writes each way must all arrive. A
+       last round puts die A host 1 down while die B's core is in reset. No
        completion of a read made before a down may be offered after it, and
        every tunnel comes back.
    * - ``host_down_far_drain``
