@@ -32,8 +32,12 @@
   localparam int RepairRxPulse = 20;
   localparam int RepairFarCoreLead = 100;
   localparam int RepairRxRounds = 14;
-  localparam int RepairRxLeadFirst = 1000;
-  localparam int RepairRxLeadStep = 70;
+  localparam int RepairRxLeadFirst = 640;
+  localparam int RepairRxLeadStep = 40;
+  localparam int RepairUpReturns[6] = '{0, 2, 5, 12, 40, 150};
+  localparam int RepairUpOffsets[6] = '{-40, -16, -8, -4, 0, 4};
+  localparam int RepairTogether = 8;
+  localparam int RepairFlowWrites = 40;
 
   // local hot reset against the far die's HOST_DOWN
   localparam int RepairLocalReset = 39;
@@ -79,15 +83,25 @@
   localparam int RepairMgmtHost = 3;
 
   // quiesce with completions behind posted writes
+  localparam int RepairStateQuiesce = 2;
   localparam int RepairQuiesceReads = 2;
-  localparam int RepairQuiesceWrites = 12;
+  localparam int RepairQuiesceWrites = 24;
   localparam int RepairQuiesceBytes = 512;
   localparam int RepairQuiesceLimit = 20_000;
+  localparam int RepairQuiesceFarHdr = 2;
+  localparam int RepairQuiesceHeld = 300;
+  localparam int RepairQuiesceHoldLimit = 3000;
 
   localparam logic [DwW-1:0] RepairTailFill = 32'hbad0_0001;
 
   // cycles before the host's return at which a stalled receiver is released, 0 for after it
   int repair_rx_lead = 0;
+  // cycles after the first read of LINK_UP 1 at which the host returns, -1 for a fixed down
+  int repair_return_after_up = -1;
+  // last stalled round: link up before (-1), with (0) or after (1) the host's return, and the
+  // cycles from the receiver's release to the first read of LINK_UP 1
+  int repair_link_order = 0;
+  longint repair_link_delay = -1;
 
   // port probes
   longint repair_cycle[NumDies] = '{0, 0};
@@ -112,6 +126,8 @@
   int repair_np_in_reset[NumDies][NumHosts];
   int repair_cpl_in_reset[NumDies][NumHosts];
   bit repair_np_prev[NumDies][NumHosts];
+  longint repair_p_data_given[NumDies][NumHosts];
+  int repair_ing_taken[NumDies][NumHosts][NumClasses];
 
   for (genvar d = 0; d < NumDies; d++) begin : g_repair_port
     always @(posedge clk_core[d]) begin
@@ -137,6 +153,10 @@
         if (presented && !repair_ing_open[d][h] && !host_far_link_up[d][h])
           repair_ing_cpl_far_down[d][h]++;
         repair_ing_open[d][h] = presented && !host_ing_hdr_ready[d][h];
+        repair_p_data_given[d][h] += longint'(host_ing_cred_data_inc[d][h][CLASS_P]);
+        if (host_ing_hdr_valid[d][h] && host_ing_hdr_ready[d][h] &&
+            tlp_class_of(host_ing_hdr[d][h]) >= 0)
+          repair_ing_taken[d][h][tlp_class_of(host_ing_hdr[d][h])]++;
 
         // reads taken in a loss window, by the far hot reset around them
         if (repair_np_prev[d][h]) begin
@@ -208,6 +228,28 @@
     end
   endtask
 
+  // host_far_link_up high on both dies and writes of the host delivered both ways
+  task automatic repair_check_flow(input int host, input string label);
+    int base[NumDies];
+    for (int d = 0; d < NumDies; d++) begin
+      if (!host_far_link_up[d][host])
+        tb_error($sformatf("%s: host_far_link_up of die %s host %0d low after the return", label,
+                           die_name(d), host));
+      base[d] = sb.received_class[d][host][CLASS_P];
+    end
+    sb.allow_loss(0);
+    sb.far_up(0, host);
+    sb.far_up(1, host);
+    plan_traffic(0, host, RepairFlowWrites, PLAN_WRITES, 64);
+    plan_traffic(1, host, RepairFlowWrites, PLAN_WRITES, 64);
+    drain(RepairCrossDrain);
+    for (int d = 0; d < NumDies; d++)
+      if (sb.received_class[d][host][CLASS_P] - base[d] != RepairFlowWrites)
+        tb_error($sformatf("%s: die %s host %0d received %0d of %0d writes after the return", label,
+                           die_name(d), host, sb.received_class[d][host][CLASS_P] - base[d],
+                           RepairFlowWrites));
+  endtask
+
   task automatic repair_wait_reads(input int die, input int host, input int base, input int count,
                                    input string label);
     int cycles = 0;
@@ -266,6 +308,12 @@
     int tunnels = (stall == RepairStallFarCore) ? 4'hf : (1 << host);
     logic [ApbDataW-1:0] value;
     bit link_at_down = 0;
+    bit polling = 1;
+    longint released_at = -1;
+    longint link_seen = -1;
+    longint back_at = -1;
+    longint down_at;
+    longint lead;
 
     far_ctl.hold_completions = 1;
     local_ctl.reset_on_link_down = 1;
@@ -291,11 +339,13 @@
       wait_core(die, RepairFarCoreLead);
     end
 
-    // the receiver released early, so the training may end near the host's return
+    // The receiver released before the down, so the training may end near the host's return.
+    // The wait leaves about six cycles for the LINK_STATUS read and the down.
     if (stall == RepairStallRx && repair_rx_lead > down_cycles) begin
-      wait_core(die, repair_rx_lead - down_cycles);
       #(333);
       rst_rx_n[die] = 1'b1;
+      released_at = repair_cycle[die];
+      wait_core(die, repair_rx_lead - down_cycles - 6);
     end
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
@@ -310,35 +360,68 @@
     repair_window[die][host] = 1;
     if (hot) local_ctl.hot_reset = 1;
     else local_ctl.link_up = 0;
-    if (stall == RepairStallRx && repair_rx_lead > 0 && repair_rx_lead <= down_cycles) begin
-      wait_core(die, down_cycles - repair_rx_lead);
-      #(333);
-      rst_rx_n[die] = 1'b1;
-      wait_core(die, repair_rx_lead);
-    end else begin
-      wait_core(die, down_cycles);
-    end
-    #(100);
-    local_ctl.hot_reset = 0;
-    local_ctl.link_up   = 1;
-    far_ctl.hold_completions = 0;
+    down_at = repair_cycle[die];
+
+    // LINK_STATUS polled through the down of a stalled training
+    fork
+      begin
+        if (stall == RepairStallRx && repair_rx_lead > 0 && repair_rx_lead <= down_cycles) begin
+          wait_core(die, down_cycles - repair_rx_lead);
+          #(333);
+          rst_rx_n[die] = 1'b1;
+          released_at = repair_cycle[die];
+          if (repair_return_after_up < 0) begin
+            wait_core(die, repair_rx_lead);
+          end else begin
+            while (link_seen < 0 && repair_cycle[die] - released_at < RepairLinkLimit)
+              wait_core(die);
+            wait_core(die, repair_return_after_up);
+          end
+        end else begin
+          wait_core(die, down_cycles);
+        end
+        #(100);
+        local_ctl.hot_reset = 0;
+        local_ctl.link_up = 1;
+        far_ctl.hold_completions = 0;
+        back_at = repair_cycle[die];
+        polling = 0;
+      end
+      while (stall == RepairStallRx && polling) begin
+        reg_read(die, RegLinkStatus, value);
+        if (value[0] && link_seen < 0) link_seen = repair_cycle[die];
+      end
+    join
 
     // link back after the host
     if (stall != RepairStallNone) begin
       reg_read(die, RegLinkStatus, value);
       $display("%s: LINK_UP %0d when the host went down and %0d when it came back", label,
                link_at_down, value[0]);
-      if (stall == RepairStallRx && repair_rx_lead <= 0 && (value[0] || link_at_down))
+      if (stall == RepairStallRx && link_at_down)
+        tb_error($sformatf("%s: the link was up when the host went down", label));
+      if (stall == RepairStallRx && repair_rx_lead <= 0 && (value[0] || link_seen >= 0))
         tb_error($sformatf("%s: the link was up during the host's down", label));
       if (stall == RepairStallRx && repair_rx_lead <= 0) begin
         wait_core(die, RepairStallTail);
         #(333);
         rst_rx_n[die] = 1'b1;
+        released_at = repair_cycle[die];
       end else if (stall == RepairStallFarCore) begin
         wait_core(die, RepairStallTail);
         repair_core_release(far);
       end
       repair_wait_link(die, 1, label);
+      if (link_seen < 0) link_seen = repair_cycle[die];
+    end
+    if (stall == RepairStallRx) begin
+      lead = back_at - link_seen;
+      repair_link_delay = link_seen - released_at;
+      repair_link_order = (lead > RepairTogether) ? -1 : (lead < -RepairTogether) ? 1 : 0;
+      $display("%s: host down %0d cycles, receiver released %0d cycles before the host's return, LINK_UP read 1 %0d cycles after the release and %0d cycles before the host's return, %s",
+               label, back_at - down_at, back_at - released_at, repair_link_delay, lead,
+               (repair_link_order < 0) ? "link up first" :
+               (repair_link_order > 0) ? "host back first" : "together");
     end
 
     wait_core(0, RepairExchangeWait);
@@ -363,6 +446,7 @@
                            die_name(far), host));
     end
     for (int h = 0; h < NumHosts; h++) if (tunnels[h]) repair_check_up(h, label);
+    if (stall == RepairStallRx) repair_check_flow(host, label);
 
     if (stall == RepairStallFarCore) repair_all_strict(60);
     else host_strict_traffic(host, 100);
@@ -381,14 +465,45 @@
     repair_down_round(0, 1, 2, 1, RepairStallNone, "hot reset two cycles");
   endtask
 
+  // Die A host 2 goes down while a held receive reset stalls the training. The receiver is
+  // released at swept points before the host's fixed return, then at the down with the host back
+  // a swept number of cycles after LINK_UP reads 1, then at the down with downs placed around the
+  // measured training time.
   task automatic test_repair_host_down_training();
+    int orders[3] = '{0, 0, 0};
+    longint delay = -1;
     bring_up();
     for (int round = 0; round < RepairRxRounds; round++) begin
       repair_rx_lead = (round == 0) ? 0 : RepairRxLeadFirst - RepairRxLeadStep * (round - 1);
       repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx,
                         $sformatf("down during a stalled training, receiver released %0d cycles before the host's return",
                                   repair_rx_lead));
+      orders[repair_link_order+1]++;
     end
+
+    for (int i = 0; i < $size(RepairUpReturns); i++) begin
+      repair_rx_lead = RepairTrainingDown;
+      repair_return_after_up = RepairUpReturns[i];
+      repair_down_round(0, 2, RepairTrainingDown, 0, RepairStallRx,
+                        $sformatf("down during a stalled training, receiver released at the down, host back %0d cycles after LINK_UP reads 1",
+                                  RepairUpReturns[i]));
+      orders[repair_link_order+1]++;
+      if (delay < 0 || repair_link_delay < delay) delay = repair_link_delay;
+    end
+    repair_return_after_up = -1;
+
+    for (int i = 0; i < $size(RepairUpOffsets); i++) begin
+      repair_rx_lead = int'(delay) + RepairUpOffsets[i];
+      repair_down_round(0, 2, repair_rx_lead, 0, RepairStallRx,
+                        $sformatf("down during a stalled training, receiver released at the down, host back %0d cycles after the shortest training seen",
+                                  RepairUpOffsets[i]));
+      orders[repair_link_order+1]++;
+    end
+    $display("stalled training rounds: link up first %0d, together %0d, host back first %0d",
+             orders[0], orders[1], orders[2]);
+    if (orders[0] == 0 || orders[1] == 0 || orders[2] == 0)
+      tb_error("the sweep missed an ordering of the link's and the host's return");
+
     repair_down_round(0, 1, RepairTrainingDown, 0, RepairStallFarCore,
                       "down with the far core in reset");
   endtask
@@ -982,51 +1097,125 @@
       tb_error($sformatf("die A RX_REPLAY_COUNT %0d for %0d NAK events received", count_a, naks));
   endtask
 
-  // Die B host 0 has two reads held at die A's controller when die A starts a quiesce. Die A's
-  // controller then queues writes beyond its P data credits and the completions behind them.
+  // Die B host 0 has two reads held at die A's controller when die A starts a quiesce. Die B's
+  // controller then returns no P credits for a while, so the writes that die A's controller
+  // queues fill both stores and wait at the controller beyond its P data credits, with the
+  // completions of the reads queued behind them.
   task automatic test_repair_quiesce_held_cpl();
     int host = 0;
     int reads;
     int cycles = 0;
-    int waiting = -1;
+    int cpls = 0;
+    int waiting = 0;
+    int waiting_seen = 0;
+    int covered_fewest = RepairQuiesceWrites;
+    int released = -1;
+    int write_slots = data_units(RepairQuiesceBytes / 4);
+    int writes_base;
+    int cpls_base;
+    int cpls_taken_base;
+    int writes_taken_base;
+    longint given_base;
     longint start;
     bit started = 0;
     bit done = 0;
+    bit watching = 1;
     lbn_tb_host_ctl responder = get_host(0, host);
     lbn_tb_host_ctl reader = get_host(1, host);
     logic [ApbDataW-1:0] state_a;
     logic [ApbDataW-1:0] state_b;
     responder.hold_completions = 1;
+    reader.egr_cred_hdr_init[CLASS_P] = RepairQuiesceFarHdr;
     bring_up();
     reads = sb.received_class[0][host][CLASS_NP];
     repeat (RepairQuiesceReads) reader.send_queue.push_back(repair_read(reader, 64));
     repair_wait_reads(0, host, reads, RepairQuiesceReads, "quiesce");
     wait_core(0, 50);
 
+    // P data credits counted at the port from here, all of them with the controller
+    if (responder.ing_cred_data[CLASS_P] != int'(host_ing_cred_data_init[0][host][CLASS_P]))
+      tb_error($sformatf("die A host 0 holds %0d P data credits before the writes, initial %0d",
+                         responder.ing_cred_data[CLASS_P],
+                         host_ing_cred_data_init[0][host][CLASS_P]));
+    given_base = repair_p_data_given[0][host];
+    cpls_taken_base = repair_ing_taken[0][host][CLASS_CPL];
+    writes_taken_base = repair_ing_taken[0][host][CLASS_P];
+    writes_base = sb.received_class[1][host][CLASS_P];
+    cpls_base = sb.received_class[1][host][CLASS_CPL];
+
     reg_write(0, host_reg(host, RepairHostCtrl), 1);
+    reader.hold_credits = 1;
     repeat (RepairQuiesceWrites)
       responder.send_queue.push_back(make_request(responder, GEN_MWR32, RepairQuiesceBytes));
     wait_core(0);
     responder.cpls_in_order = 1;
     responder.hold_completions = 0;
+    wait_core(0, 2);
+    foreach (responder.send_queue[i]) if (is_cpl(responder.send_queue[i].hdr)) cpls++;
+    if (cpls < RepairQuiesceReads)
+      tb_error($sformatf("%0d completions queued behind the writes at die A, expected at least %0d",
+                         cpls, RepairQuiesceReads));
 
+    // A cycle counts as waiting when every write that the credits given since the baseline
+    // cover has crossed the port, some writes are left, and no completion has crossed yet.
     start = repair_cycle[0];
-    while (!done && cycles < RepairQuiesceLimit) begin
-      reg_read(0, host_reg(host, RepairHostState), state_a);
-      reg_read(1, host_reg(host, RepairHostState), state_b);
-      if (host_state(state_a) != RepairStateUp) started = 1;
-      if (waiting < 0 && cycles >= 500) waiting = responder.send_queue.size();
-      done = started && host_state(state_a) == RepairStateUp && host_state(state_b) == RepairStateUp;
-      cycles = int'(repair_cycle[0] - start);
-    end
-    $display("quiesce of host 0: %0d TLPs still queued at die A's controller after 500 cycles, ended %0d after about %0d cycles (HOST_STATE A %03h B %03h)",
-             waiting, done, cycles, state_a, state_b);
+    fork
+      while (watching) begin
+        longint slots = longint'(host_ing_cred_data_init[0][host][CLASS_P]) +
+            repair_p_data_given[0][host] - given_base;
+        int covered = int'(slots / write_slots);
+        if (covered < RepairQuiesceWrites &&
+            repair_ing_taken[0][host][CLASS_P] - writes_taken_base >= covered &&
+            repair_ing_taken[0][host][CLASS_CPL] == cpls_taken_base) begin
+          waiting++;
+          if (covered < covered_fewest) covered_fewest = covered;
+        end
+        wait_core(0);
+      end
+      begin
+        while (!done && cycles < RepairQuiesceLimit) begin
+          int earlier = waiting;
+          reg_read(0, host_reg(host, RepairHostState), state_a);
+          if (host_state(state_a) == RepairStateQuiesce && waiting > earlier) waiting_seen++;
+          reg_read(1, host_reg(host, RepairHostState), state_b);
+          if (host_state(state_a) != RepairStateUp) started = 1;
+          cycles = int'(repair_cycle[0] - start);
+          if (reader.hold_credits &&
+              (waiting >= RepairQuiesceHeld || cycles >= RepairQuiesceHoldLimit)) begin
+            reader.hold_credits = 0;
+            released = cycles;
+          end
+          done = started && !reader.hold_credits && host_state(state_a) == RepairStateUp &&
+              host_state(state_b) == RepairStateUp;
+        end
+        watching = 0;
+      end
+    join
+    reader.hold_credits = 0;
+    $display("quiesce of host 0: writes waited beyond P data credits with %0d completions behind them for %0d cycles, %0d reads of QUIESCE among them, fewest writes covered %0d of %0d, P credits of die B released after %0d cycles, quiesce ended %0d after about %0d cycles (HOST_STATE A %03h B %03h)",
+             cpls, waiting, waiting_seen, covered_fewest, RepairQuiesceWrites, released, done,
+             cycles, state_a, state_b);
+    if (waiting == 0)
+      tb_error("the writes never waited for P data credits at die A with the completions behind them");
+    else if (waiting_seen == 0)
+      tb_error("die A never read HOST_STATE QUIESCE while the writes waited for P data credits");
     if (!started) tb_error("die A never left UP after the quiesce write");
     if (!done)
       tb_error($sformatf("quiesce of host 0 not finished after %0d cycles (HOST_STATE A %03h B %03h)",
                          RepairQuiesceLimit, state_a, state_b));
     if (!done) return;
+
     drain(100_000);
+    $display("die B host 0 received %0d writes and %0d completions after the quiesce write",
+             sb.received_class[1][host][CLASS_P] - writes_base,
+             sb.received_class[1][host][CLASS_CPL] - cpls_base);
+    if (sb.received_class[1][host][CLASS_P] - writes_base != RepairQuiesceWrites ||
+        sb.received_class[1][host][CLASS_CPL] - cpls_base != cpls)
+      tb_error($sformatf("die B host 0 received %0d writes and %0d completions, expected %0d and %0d",
+                         sb.received_class[1][host][CLASS_P] - writes_base,
+                         sb.received_class[1][host][CLASS_CPL] - cpls_base, RepairQuiesceWrites,
+                         cpls));
+    repair_check_up(host, "after the quiesce");
     responder.cpls_in_order = 0;
     host_strict_traffic(host, 100);
   endtask
