@@ -91,6 +91,7 @@ module lbn_tb_host
   bit hot_reset_q = 0;
   bit link_up_q = 0;
   bit far_draining = 0;
+  bit far_window = 0;
   bit egr_beat_held = 0;
   beat_t egr_beat_offered;
 
@@ -334,6 +335,7 @@ module lbn_tb_host
         ctl.free_tag(int'(req_tag(tlp.hdr)));
       // its discontinued beat may already have gone, and it is never sent again
       if (tlp.abandon) continue;
+      tlp.stale = 0;
       ctl.send_queue.push_front(tlp);
     end
     if (verbose && data_pending.size() > 0)
@@ -421,6 +423,8 @@ module lbn_tb_host
     end
 
     // ingress handshakes
+    if (far_window && ing_hdr_valid && hdr_pending.size() > 0 && !far_link_up)
+      hdr_pending[0].stale = 1;
     if (ing_hdr_valid && ing_hdr_ready && hdr_pending.size() == 0) begin
       tb_error($sformatf("die %0d host %0d: header taken while none was offered", DIE, HOST));
     end else if (ing_hdr_valid && ing_hdr_ready) begin
@@ -459,9 +463,11 @@ module lbn_tb_host
     if (tunnel_seen && ((far_hot_reset && !far_hot_reset_q) || (!far_link_up && far_link_up_q)))
         begin
       tunnel_seen = 0;
+      far_window = ctl.link_up && !ctl.hot_reset;
       sb.far_lost(DIE, HOST);
       far_draining = ctl.present_until_far_reset && !far_hot_reset;
       if (!far_draining) begin
+        if (ctl.keep_cpls) foreach (cpl_queue[i]) ctl.kept_cpls.push_back(cpl_queue[i]);
         cpl_queue.delete();
         cpl_due.delete();
       end
@@ -471,6 +477,7 @@ module lbn_tb_host
       cpl_queue.delete();
       cpl_due.delete();
     end
+    if ((far_link_up && !far_link_up_q) || !rst_n) far_window = 0;
     if (far_link_up && !far_link_up_q && rst_n) begin
       tunnel_seen = 1;
       sb.far_up(DIE, HOST);
@@ -585,6 +592,12 @@ module lbn_tb_host
         if (!try_commit(cpl_queue[0])) break;
         void'(cpl_queue.pop_front());
         void'(cpl_due.pop_front());
+      end
+    end
+    if (ctl.ing_cred_valid && !ctl.hot_reset) begin
+      while (ctl.window_queue.size() > 0 && hdr_pending.size() < 4) begin
+        if (!try_commit(ctl.window_queue[0])) break;
+        void'(ctl.window_queue.pop_front());
       end
     end
     if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset) begin

@@ -234,6 +234,9 @@ package lbn_tb_pkg;
     // it is read in every cycle of the pause, so a test can set it after the pause has started
     longint resume_cycle = -1;
 
+    // ingress, offered while host_far_link_up was low, so it belongs to a lost tunnel
+    bit stale = 0;
+
     // egress, the adapter ended it with discontinue
     bit cut = 0;
 
@@ -326,6 +329,11 @@ package lbn_tb_pkg;
     // completions join the send queue behind the requests already in it, so none passes an
     // earlier posted request
     bit cpls_in_order = 0;
+    // TLPs offered whatever host_far_link_up shows, ahead of the send queue
+    lbn_tb_tlp window_queue[$];
+    // completions still queued when the far host is lost are kept here instead of dropped
+    bit keep_cpls = 0;
+    lbn_tb_tlp kept_cpls[$];
 
     // completions this completer pauses or abandons, applied to the next ones it builds
     int cpl_pause_count = 0;

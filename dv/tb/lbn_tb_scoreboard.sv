@@ -35,6 +35,8 @@ package lbn_tb_scoreboard;
     bit got_cpl = 0;
     bit lost = 0;
     bit nullified = 0;
+    // offered in a loss window, so host_far_hot_reset may end it without a completion
+    bit may_end = 0;
     time lost_time;
     time deadline;
   endclass
@@ -233,7 +235,13 @@ package lbn_tb_scoreboard;
         if (request.link_closed) np_by_link[far_die][tlp.host].delete(tag);
       end
 
-      if (tunnel_down[tlp.die][tlp.host]) expect_item.optional = 1;
+      // offered while the far host was lost, so the port may drop it and abort an np
+      if (tlp.stale && np != null) begin
+        np.lost      = 1;
+        np.may_end   = 1;
+        np.lost_time = $time;
+      end
+      if (tunnel_down[tlp.die][tlp.host] || tlp.stale) expect_item.optional = 1;
       ordered[far_die][tlp.host].push_back(expect_item);
       forwarded_count[tlp.die][tlp.host]++;
     endfunction
@@ -772,7 +780,8 @@ package lbn_tb_scoreboard;
       int total = 0;
       for (int d = 0; d < NumDies; d++)
       for (int h = 0; h < NumHosts; h++) begin
-        total += local_cpl[d][h].size() + np_by_tag[d][h].num();
+        total += local_cpl[d][h].size();
+        foreach (np_by_tag[d][h][tag]) if (!np_by_tag[d][h][tag].may_end) total++;
         foreach (ordered[d][h][i]) if (!ordered[d][h][i].optional) total++;
       end
       return total;
@@ -805,6 +814,7 @@ package lbn_tb_scoreboard;
             if (i >= 4) break;
           end
           foreach (np_by_tag[d][h][tag]) begin
+            if (np_by_tag[d][h][tag].may_end) continue;
             tb_error($sformatf(
                      "die %0d host %0d: request tag %0d never completed (%s)",
                      d,
