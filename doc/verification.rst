@@ -77,7 +77,8 @@ Each host port has its own controller model. It reads the adapter's ingress
 credits from ``host_ing_cred_*_init`` in the second cycle of ``host_link_up``
 high, because the adapter may still load them in the first. It adds every
 increment and never sends a TLP without header and data credits for it. It
-sends only while ``host_far_link_up`` is high. Requests get their tag when they
+sends only while ``host_far_link_up`` is high, except the TLPs that a test
+queues to be offered whatever ``host_far_link_up`` shows. Requests get their tag when they
 are committed to the port, from a pool of 1,024 tags per host. Headers and
 payload beats are offered on their own channels with a programmable valid rate,
 and the data of a TLP may go before its header is taken.
@@ -113,7 +114,8 @@ Memory reads are split at a programmable completion boundary (64 bytes by
 default). IO and configuration reads return one DW, writes get a completion
 without data, and atomics return the operand size. A controller can be made
 silent, can hold its completions until released and can hold its egress
-credits.
+credits. It can also keep the completions that a far host loss would drop, so
+that a test offers them later.
 
 Reference model
 ---------------
@@ -201,6 +203,11 @@ die must still end with exactly one completion. A hot reset of one host is
 treated the same way for that host only. In every other case a falling
 ``host_far_link_up`` is an error, so the transmit and receive domain resets,
 bit errors and the lane swap must lose nothing.
+
+A TLP that a controller offers while ``host_far_link_up`` is low after a far
+host loss, with its own host up when it fell, belongs to the lost tunnel. It
+may be lost, and an NP among them may end with a Completer Abort or, once
+``host_far_hot_reset`` has ended it, with no completion at all.
 
 Flit monitor and CRC
 ~~~~~~~~~~~~~~~~~~~~
@@ -1321,6 +1328,36 @@ completions behind the posted writes queued before them.
        written on die A, and die A's controller queues 512-byte writes beyond
        its P data credits with the completions behind them, keeping PCIe order.
        The quiesce must finish within 20,000 cycles and nothing may be lost.
+
+Loss window tests
+-----------------
+
+These tests are listed in ``dv/tests/cases/top_tests_farloss.txt``. Die B's
+controller offers a write or an NP (MRd or FetchAdd) in every cycle it can,
+from before a far host loss of host h until ``host_far_link_up`` rises again,
+each with a 64-bit address that carries a sequence number. A monitor records
+the phase of the window in which each header was first offered: the first two
+cycles, the drain, ``host_far_hot_reset`` high before DOWN_ACK, after
+DOWN_ACK, after a local down and the last 16 cycles. No TLP offered in the
+window may reach die A's port and every one must be taken. An NP taken before
+the last cycle of the drain, before the drain timer ends and with the local
+host up since the loss must get exactly one Completer Abort before
+``host_far_hot_reset`` rises, and every later NP of the window must get none.
+Each phase that a test needs must see a write and an NP (the first cycles one
+TLP), the ingress credits must be back once idle, and strict random traffic
+follows every window. ``farloss_phases`` loses the far host by hot reset and
+by link-down for 300 to 2,500 cycles, ``farloss_core_reset`` by a core reset
+of die A, ``farloss_local_down`` adds a hot reset of die B's host in the drain
+or a link-down of it after DOWN_ACK, and ``farloss_cpl_full`` holds die B's
+egress Cpl credits (4 headers) from before the loss until 300 or 1,500 cycles
+into the window. In ``farloss_cpl_reuse`` die B's controller offers the
+completions of die A's held reads (12 to 3,000 bytes, split at 128 or 256
+bytes) in five groups across the window with a completer ID that no other TLP
+uses, and the new reads of die A reuse the old tags. None of those
+completions may reach die A, and die A's STRAY_CPL_COUNT and LATE_CPL_COUNT
+must not change. All five fail on a design that closes the port in the
+window, because the first TLP offered there is forwarded after the
+re-initialization.
 
 Training word tests
 -------------------
