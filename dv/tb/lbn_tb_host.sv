@@ -587,13 +587,14 @@ module lbn_tb_host
         void'(cpl_due.pop_front());
       end
     end
-    if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset) begin
+    if (ctl.ing_cred_valid && far_link_up && !ctl.hot_reset && !ctl.hold_requests) begin
       while (ctl.send_queue.size() > 0 && hdr_pending.size() < 4) begin
         if (!try_commit(ctl.send_queue[0])) break;
         void'(ctl.send_queue.pop_front());
       end
     end
     ctl.held_cpls = cpl_queue.size();
+    ctl.port_pending = hdr_pending.size() + data_pending.size();
 
     // drive ingress, a flushed port withdraws what it offered
     if (port_flushed) begin

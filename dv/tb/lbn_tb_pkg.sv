@@ -314,6 +314,7 @@ package lbn_tb_pkg;
     bit silent = 0;
     bit hold_completions = 0;
     bit hold_credits = 0;
+    bit hold_requests = 0;
     bit link_up = 0;
     bit hot_reset = 0;
     longint cycle = 0;
@@ -351,6 +352,8 @@ package lbn_tb_pkg;
     int egr_tlps = 0;
     int ing_tlps = 0;
     int held_cpls = 0;
+    // tlps committed to the port whose header or data has not all been taken
+    int port_pending = 0;
     int ing_abandoned = 0;
     int ing_paused = 0;
     longint ing_pause_cycles = 0;

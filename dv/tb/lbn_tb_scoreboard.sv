@@ -85,6 +85,11 @@ package lbn_tb_scoreboard;
     time ca_window = 0;
     time ca_min = 0;
 
+    // a completion of a request taken before the requester's last down or core reset must
+    // not reach the requester's port
+    bit down_cpl_check = 0;
+    time down_time[NumDies][NumHosts];
+
     // completion timeouts as programmed over apb, followed by every test
     int cpl_timeout_shadow[NumDies][NumHosts];
     int cpl_timeout_units[NumDies][NumHosts];
@@ -103,6 +108,7 @@ package lbn_tb_scoreboard;
     function new();
       ref_model = new();
       for (int d = 0; d < NumDies; d++) reset_timeouts(d);
+      for (int d = 0; d < NumDies; d++) for (int h = 0; h < NumHosts; h++) down_time[d][h] = 0;
     endfunction
 
     function void reset_timeouts(input int die);
@@ -340,6 +346,7 @@ package lbn_tb_scoreboard;
                    found.sent.describe(),
                    found.sent.uid
                    ));
+        stale_cpl(die, host, index, obs, 0);
         check_order(die, host, index);
         ordered[die][host].delete(index);
         record_latency(found.sent, obs);
@@ -372,6 +379,29 @@ package lbn_tb_scoreboard;
           $sformatf(
           "die %0d host %0d: unexpected %s%s", die, host, obs.describe(), where_else(die, host, obs)
           ));
+    endfunction
+
+    function void stale_cpl(input int die, input int host, input int index, input lbn_tb_tlp obs,
+                            input bit cut);
+      lbn_tb_expect found = ordered[die][host][index];
+      if (!down_cpl_check || !is_cpl(obs.hdr) || found.np == null) return;
+      if (found.np.req.ingress_time >= down_time[die][host]) return;
+
+      // a newer request's completion can equal the stale one in header and data
+      foreach (ordered[die][host][i]) begin
+        lbn_tb_expect other = ordered[die][host][i];
+        if (i == index || other.np == null || other.np.req.ingress_time < down_time[die][host])
+          continue;
+        if (cut ? cut_matches(other, obs) : expect_matches(other, obs)) return;
+      end
+      tb_error($sformatf(
+               "die %0d host %0d: %s of a request taken at %0t reached the port after the host's down at %0t",
+               die,
+               host,
+               obs.describe(),
+               found.np.req.ingress_time,
+               down_time[die][host]
+               ));
     endfunction
 
     // header order, every earlier tlp still pending must be one the found one may pass
@@ -450,6 +480,7 @@ package lbn_tb_scoreboard;
         return;
       end
       found = ordered[die][host][index];
+      stale_cpl(die, host, index, obs, 1);
       if (found.abandon) begin
         cut_abandoned[die][host]++;
       end else if (found.optional) begin
@@ -682,6 +713,7 @@ package lbn_tb_scoreboard;
       np_by_link[die][host].delete();
       tunnel_down[die][host]   = 1;
       tunnel_down[1-die][host] = 1;
+      down_time[die][host] = $time;
     endfunction
 
     function void far_up(input int die, input int host);
@@ -703,6 +735,7 @@ package lbn_tb_scoreboard;
         np_by_link[die][h].delete();
         tunnel_down[die][h]   = 1;
         tunnel_down[1-die][h] = 1;
+        down_time[die][h] = $time;
       end
     endfunction
 
