@@ -1322,6 +1322,35 @@ completions behind the posted writes queued before them.
        its P data credits with the completions behind them, keeping PCIe order.
        The quiesce must finish within 20,000 cycles and nothing may be lost.
 
+Host storm test
+---------------
+
+``host_storm`` is listed in ``dv/tests/cases/top_tests_storm.txt``. Every host
+of both dies carries random two-way traffic of every class, with split
+completions, for 30,000 cycles while events start every 1 to 600 cycles and
+overlap: downs of one host for 1, 2 or 3 to 400 cycles by link-down, hot reset
+or both, crossed downs of one host on both dies within 6 cycles, QUIESCE
+writes, core resets of one die, ``rst_tx_n`` or ``rst_rx_n`` of one die alone,
+remote window accesses, and controllers that hold their egress credits for 100
+to 2,500 cycles. The seed draws the events, their times and the weight of each
+kind. The controller model resets on a link-down, and every host runs the test
+time base with a completion timeout of 1,264 units. The scoreboard also
+rejects every completion of a request taken before the requester's last down
+or core reset. Losses of a host are allowed from its first event until its
+tunnel has stayed up for 3,000 cycles after its last one, so a transmit or
+receive reset outside such a window must lose nothing, and a remote access may
+end with PSLVERR only within two training times of a reset. After the last
+event every host on both dies must read HOST_STATE UP with TUNNEL_UP and
+``host_far_link_up`` high within two drain times, the longest test-mode
+timeout and two training attempts (37,420 cycles), and then 40 random TLPs
+each way on every host must all arrive. ``+storm_cycles``, ``+storm_events``
+and ``+storm_kinds`` (a hexadecimal mask of the event kinds in their order
+above) shorten the storm to reduce a failing case. Every listed seed fails on
+the design, because a down that cuts a TLP with data at the ingress port
+corrupts the ingress of that host after the rejoin, and is listed as a known
+failure. ``+storm_whole_tlps`` makes each down wait until the port has
+finished the TLPs it started, which keeps a run clear of that fault.
+
 Training word tests
 -------------------
 

@@ -1129,6 +1129,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_align.svh"
 `include "lbn_top_tests_repair.svh"
 `include "lbn_top_tests_train.svh"
+`include "lbn_top_tests_storm.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1180,6 +1181,7 @@ module lbn_top_tb;
         if (!test_found) fork run_align_test(test_name, test_found); join
         if (!test_found) fork run_repair_test(test_name, test_found); join
         if (!test_found) fork run_train_test(test_name, test_found); join
+        if (!test_found) fork run_storm_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
