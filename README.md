@@ -48,7 +48,9 @@ tracks 2,048 non-posted requests for completion timeout.
   configuration committed at a flit boundary, APB4 register file and remote
   register access through the flits. A quiesce holds P credits only once the
   far die reports its requests answered, so it finishes while a controller
-  keeps completions behind posted writes. Ring partitions without header entries or
+  keeps completions behind posted writes. During a far host loss the ingress
+  takes and drops what the controller presents, so nothing of the lost tunnel
+  crosses after the re-initialization. Ring partitions without header entries or
   with a data ring that is 0 or not a multiple of 4 are refused.
 - Build options that remove lane repair, the firewall, ID-based ordering and
   relaxed ordering (`rtl/lbn_d2d_*.f`).
