@@ -27,8 +27,8 @@ its remaining beats are taken and dropped up to the last marker. Every other
 TLP, NPs included, is committed in the cycle of its last data write, or at
 once for a header-only TLP, so a header-only TLP reaches the store write three
 cycles after it is accepted. When a flush cuts a TLP off, the rest of its
-beats are still taken and dropped up to its last marker while the host's
-link stays up, so they are never read as the data of the next header. The port takes one data beat per cycle and one
+beats are still taken and dropped up to its last marker while the local host
+stays up, so they are never read as the data of the next header. The port takes one data beat per cycle and one
 header every other cycle. Both ready outputs are flops that reset low. While
 ``hs_ctrl.ing_accept`` is low they are high only to take owed beats and the
 TLPs of a far host loss (below).
@@ -217,8 +217,9 @@ promise at the tracker allocation edge. A dropped NP, and an NP that a flush
 cuts off, keeps it until its UR or Completer Abort enters the egress, which
 then holds the egress Cpl header, or until that completion is discarded. An NP
 that gets no completion gives its promise back at once. This is a discontinued
-NP, and a cut-off NP whose owed beat carries discontinue or ends after a
-discard. An abandoned NP (below) keeps its promise until its abort enters the
+NP, a cut-off NP whose owed beat carries discontinue or ends after a
+discard, and a cut-off NP whose beat is still owed when the local host goes
+down. An abandoned NP (below) keeps its promise until its abort enters the
 egress or is discarded, whatever its later beats carry. At most
 one NP header credit leaves every other cycle, so a free count that the tracker
 or credit manager registers one cycle late cannot be spent twice. No NP header
@@ -231,9 +232,12 @@ every queued TLP, Cpl TLPs included. The beats of every TLP with data that
 the flush cuts off are still taken from the port and dropped up to their last
 marker. The first flush cycle can cut off two such TLPs: the one in the write
 stage, and one whose header is in the decode register or is taken in that
-cycle. No header is taken while beats of a cut-off TLP are still owed, and a
-link-down of the host forgets them. TLPs that the arbiter popped before the
-flush are still sent and released. The host state manager raises it while the
+cycle. No header is taken while beats of a cut-off TLP are still owed. A
+link-down or hot reset of the local host forgets them, also those of a flush
+before it, because the controller starts afresh with a header after a down.
+The ingress sees the hot reset as ``host_hot_reset``, registered like
+``host_link_up``. TLPs that the arbiter popped before the
+flush are still sent and released. The host state manager raises the flush while the
 local host is down and while the die drains after a HOST_DOWN from the far die,
 so no TLP queued for a lost far host is sent later. A controller that goes
 through link-down gets fresh credits at its link-up. A controller whose link
@@ -282,8 +286,8 @@ cycle after the pulse each of them raises ``ing_rg_late_beat`` for one cycle
 (counted in LATE_BEAT_COUNT). A discontinue on such a beat is ignored,
 because the abort has already been queued. Late beats write nothing to the
 store and release no credit, because the recovery after the flush cycle
-already returned the data credits of the NP's whole Length. A link-down of
-the host forgets the abandoned tails like any other, and a tail that ends in
+already returned the data credits of the NP's whole Length. A link-down or
+hot reset of the host forgets the abandoned tails like any other, and a tail that ends in
 the pulse cycle is answered at its beat as before.
 
 Far host loss
@@ -346,7 +350,7 @@ twice.
      - opens the window, also with the local host down
    * - ``hs_ctrl.ing_accept`` rising
      - closes it; a header valid in that cycle is not marked
-   * - ``host_link_up`` low
+   * - ``host_link_up`` low or ``host_hot_reset`` high
      - port idle, stale mark and owed beats forgotten, window kept
    * - ``hs_ctrl.drain_late`` high
      - stale NPs quiet until the window closes
@@ -583,6 +587,18 @@ taken in the pulse cycle gets its abort, or nothing when discontinued, and
 counts no late beat. A FetchAdd whose controller went down in the flush is
 neither reported as owed nor answered. On the RTL with the abandon taken out
 the first of these cases fails.
+
+Six cases raise ``host_hot_reset`` in a flush, and the controller model then
+forgets every header and beat it still owed. In four of them the hot reset
+comes with the flush, after the first beat of a write, with a write in the
+write stage and another in decode, and with one or two FetchAdds whose beat is
+still owed. In the other two it comes three cycles into a flush that has
+already left tails owed, behind a paused write with a write in decode and
+behind two FetchAdds.
+The one-beat write sent after the flush must reach the store alone with its
+own beat, no cut-off request may be answered, and the NP header credits must
+equal the promise count. On the RTL that keeps the tails over a hot reset the
+first of these cases fails.
 
 Ten cases run a far host loss with ``hs_ctrl`` and ``hs_ing_far_reset``
 driven as in the die (a far-lost pulse with the flush, the drain ending once

@@ -393,6 +393,7 @@ module lbn_d2d
         .host_ing_cred_hdr_init (host_ing_cred_hdr_init[h]),
         .host_ing_cred_data_init(host_ing_cred_data_init[h]),
         .host_link_up           (host_link_up_q[h]),
+        .host_hot_reset         (host_hot_reset_q[h]),
         .cfg_max_payload        (cfg.max_payload),
         .cfg_firewall           (cfg.firewall[h]),
         .cfg_ring               (cfg_ing_ring[h]),

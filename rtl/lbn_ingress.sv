@@ -24,6 +24,7 @@ module lbn_ingress
     output logic     [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
     output logic     [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
     input  logic                                         host_link_up,
+    input  logic                                         host_hot_reset,
 
     // configuration and control
     input logic       [2:0] cfg_max_payload,
@@ -268,6 +269,7 @@ module lbn_ingress
   logic                                              finish;
   logic                                              decode_valid_next;
   logic                                              flush;
+  logic                                              host_down;
 
   // headers presented during a far host loss
   logic                                              loss_window_q;
@@ -356,6 +358,11 @@ module lbn_ingress
   logic                                              tail_stale;
   logic                                              tail_stale_q;
   logic                                              tail_disc;
+  logic                                              cut_write_owed;
+  logic                                              cut_down_q;
+  logic                                              down_write_np;
+  logic                                              down_decode_np;
+  logic         [            1:0]                    down_tail_np;
   logic                                              abort_tail_q;
   logic                                              abort_tail_decode_q;
   logic                                              abort_push;
@@ -409,6 +416,7 @@ module lbn_ingress
   logic         [       TagW-1:0]                    new_tag;
 
   assign flush = hs_ctrl.ing_flush;
+  assign host_down = !host_link_up || host_hot_reset;
 
   // The partition and the initial credits are taken while the host link is down and hold from
   // link-up, because the controller keeps the credits it was given until its link goes down.
@@ -626,7 +634,8 @@ module lbn_ingress
   // marker, so that they are never read as the data of a later header. The first flush cycle can
   // cut off a TLP in the write stage and one more whose header is in the decode register or is
   // taken in that cycle. Only the P and Cpl headers of a far host loss are taken while a tail is
-  // owed, and they add their tails behind those of the flush.
+  // owed, and they add their tails behind those of the flush. The controller starts afresh after
+  // a local down and never sends the rest of a TLP, so every tail is forgotten then.
   assign tail_drop = (tails_q != '0);
   assign tail_end  = tail_drop && host_ing_data_valid && data_ready_q && host_ing_data_last;
 
@@ -639,8 +648,11 @@ module lbn_ingress
     tails_next = tails_q - TailCountW'(tail_end)
         + TailCountW'(hdr_fire && fire_dw0.fmt[1] && (flush || stale_fire));
     if (flush) begin
-      tails_next = tails_next + TailCountW'((state_q == W_RECV) && !last_beat)
+      tails_next = tails_next + TailCountW'(cut_write_owed)
           + TailCountW'(decode_valid_q && decode_q.with_data);
+    end
+    if (host_down) begin
+      tails_next = '0;
     end
   end
 
@@ -658,23 +670,29 @@ module lbn_ingress
   // The aborts are built from tlp_q and decode_q up to a cycle after the last tail ends. Both
   // hold still until then, because no header is taken while a tail is owed. A tail that outlives
   // a discard of the completions belongs to a controller that was reset, so it is not answered.
+  assign cut_write_owed = flush && (state_q == W_RECV) && !last_beat;
   assign cut_write_np = flush && (state_q != W_IDLE) && (tlp_q.tlp_class == CLASS_NP)
       && ((state_q == W_FINISH) || last_beat);
   assign abort_write = cut_write_np && !discontinued;
   assign cut_write_disc = cut_write_np && discontinued;
   assign cut_decode_np = cut_decode_q && (decode_q.tlp_class == CLASS_NP);
   assign abort_decode = cut_decode_np && !decode_q.with_data;
-  assign tail_decode_np = tail_decode_np_q || (cut_decode_np && decode_q.with_data);
+  assign tail_decode_np = tail_decode_np_q || (cut_decode_np && decode_q.with_data && !cut_down_q);
   assign tail_np_end = tail_end && (tail_write_q ? tail_write_np_q : tail_decode_np);
   assign tail_stale = tail_stale_q || ur_discard;
   assign tail_disc = tail_np_end && (host_ing_data_discontinue || tail_stale);
 
+  // an np cut off or owed a tail at a local down gives its promise back at once
+  assign down_write_np = cut_write_owed && host_down && (tlp_q.tlp_class == CLASS_NP);
+  assign down_decode_np = cut_decode_np && decode_q.with_data && cut_down_q;
+  assign down_tail_np = 2'(host_down && tail_write_np_q) + 2'(host_down && tail_decode_np);
+
   // An owed np that the drain timer abandons is answered at once, and its beats that still come
   // are dropped and counted. A tail that ends in the cycle of the abandon is answered as usual.
-  assign ing_hs_np_owed = (tail_write_np_q || tail_decode_np) && !tail_stale_q;
-  assign abandon_write = hs_ing_abandon && tail_write_np_q && !tail_stale
+  assign ing_hs_np_owed = (tail_write_np_q || tail_decode_np) && !tail_stale_q && !host_down;
+  assign abandon_write = hs_ing_abandon && tail_write_np_q && !tail_stale && !host_down
       && !(tail_end && tail_write_q);
-  assign abandon_decode = hs_ing_abandon && tail_decode_np && !tail_stale
+  assign abandon_decode = hs_ing_abandon && tail_decode_np && !tail_stale && !host_down
       && !(tail_end && !tail_write_q);
   assign late_beat = tail_drop && data_fire && (tail_write_q ? late_write_q : late_decode_q);
 
@@ -699,12 +717,12 @@ module lbn_ingress
     end else begin
       if (abandon_write) begin
         late_write_q <= 1'b1;
-      end else if (tail_end && tail_write_q) begin
+      end else if ((tail_end && tail_write_q) || host_down) begin
         late_write_q <= 1'b0;
       end
       if (abandon_decode) begin
         late_decode_q <= 1'b1;
-      end else if (tail_end && !tail_write_q) begin
+      end else if ((tail_end && !tail_write_q) || host_down) begin
         late_decode_q <= 1'b0;
       end
       if (abandon_write) begin
@@ -726,6 +744,7 @@ module lbn_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_decode_q        <= 1'b0;
+      cut_down_q          <= 1'b0;
       tail_write_q        <= 1'b0;
       tail_write_np_q     <= 1'b0;
       tail_decode_np_q    <= 1'b0;
@@ -734,6 +753,7 @@ module lbn_ingress
       tail_stale_q        <= 1'b0;
     end else if (!host_link_up) begin
       cut_decode_q        <= 1'b0;
+      cut_down_q          <= 1'b0;
       tail_write_q        <= 1'b0;
       tail_write_np_q     <= 1'b0;
       tail_decode_np_q    <= 1'b0;
@@ -742,7 +762,11 @@ module lbn_ingress
       tail_stale_q        <= 1'b0;
     end else begin
       cut_decode_q <= (flush && (decode_valid_q || (hdr_fire && !stale_fire))) || stale_abort;
-      if (flush && (state_q == W_RECV) && !last_beat) begin
+      cut_down_q   <= flush && host_down;
+      if (host_down) begin
+        tail_write_q    <= 1'b0;
+        tail_write_np_q <= 1'b0;
+      end else if (cut_write_owed) begin
         tail_write_q    <= 1'b1;
         tail_write_np_q <= tlp_q.tlp_class == CLASS_NP;
       end else if (tail_end && tail_write_q) begin
@@ -751,10 +775,11 @@ module lbn_ingress
       end else if (abandon_write) begin
         tail_write_np_q <= 1'b0;
       end
-      tail_decode_np_q    <= tail_decode_np && !(tail_end && !tail_write_q) && !abandon_decode;
-      abort_tail_q        <= tail_np_end && !host_ing_data_discontinue && !tail_stale;
+      tail_decode_np_q    <= tail_decode_np && !(tail_end && !tail_write_q) && !abandon_decode
+          && !host_down;
+      abort_tail_q <= tail_np_end && !host_ing_data_discontinue && !tail_stale;
       abort_tail_decode_q <= !tail_write_q;
-      tail_stale_q        <= tail_stale && (tails_next != '0);
+      tail_stale_q <= tail_stale && (tails_next != '0);
     end
   end
 
@@ -1167,7 +1192,8 @@ module lbn_ingress
 
   // a dropped or cut-off np keeps its promise until its completion enters the egress or is
   // discarded, a discontinued one or one without an abort gives it back at once
-  assign promise_back = 3'(np_disc_q) + 3'(cut_write_disc) + 3'(tail_disc) + 3'(stale_quiet_np_q);
+  assign promise_back = 3'(np_disc_q) + 3'(cut_write_disc) + 3'(tail_disc) + 3'(stale_quiet_np_q)
+      + 3'(down_write_np) + 3'(down_decode_np) + 3'(down_tail_np);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

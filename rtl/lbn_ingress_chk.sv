@@ -20,6 +20,7 @@ module lbn_ingress_chk
     input logic       [NumClasses-1:0][ PortCredHdrW-1:0] host_ing_cred_hdr_init,
     input logic       [NumClasses-1:0][PortCredDataW-1:0] host_ing_cred_data_init,
     input logic                                           host_link_up,
+    input logic                                           host_hot_reset,
     input logic       [           2:0]                    cfg_max_payload,
     input fw_cfg_t                                        cfg_firewall,
     input ring_cfg_t                                      cfg_ring,
@@ -304,6 +305,10 @@ module lbn_ingress_chk
   a_late_tail_owed :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       late_write_q || late_decode_q |-> tails_q != '0);
+  // the controller starts afresh after a local down, so no beat of it is owed
+  a_down_forgets_tails :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      host_hot_reset |=> (tails_q == '0) && !late_write_q && !late_decode_q);
   a_late_beat_owed :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       ing_rg_late_beat |-> $past(

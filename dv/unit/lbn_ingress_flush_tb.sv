@@ -84,6 +84,7 @@ module lbn_ingress_flush_tb;
       .host_ing_cred_hdr_init   (cred_hdr_init),
       .host_ing_cred_data_init  (cred_data_init),
       .host_link_up             (link_up),
+      .host_hot_reset           (hot_reset),
       .cfg_max_payload          (3'd2),
       .cfg_firewall             ('0),
       .cfg_ring                 (cfg_ring),
@@ -176,6 +177,11 @@ module lbn_ingress_flush_tb;
   bit     far_reset_q;
   int     closed_taken;
   logic   link_up;
+  logic   hot_reset;
+  int     hot_at;
+  int     hot_cycles;
+  int     hot_wait;
+  int     hot_left;
   int     hdr_spent [NumClasses];
   int     data_spent[NumClasses];
   int     hdr_back  [NumClasses];
@@ -453,6 +459,8 @@ module lbn_ingress_flush_tb;
         flush_left = (abandon_after > 0) ? abandon_after + 4 :
             (abandon_after < 0) ? 3 * FlushCycles : FlushCycles;
         abandon_left = abandon_after;
+        hot_wait = hot_at;
+        hot_left = hot_cycles;
       end
     end
     abandon <= 1'b0;
@@ -477,6 +485,26 @@ module lbn_ingress_flush_tb;
         hs_ctrl.egr_flush  <= 1'b0;
         hs_ctrl.ing_accept <= 1'b1;
       end
+    end
+
+    // A local hot reset inside the flush closes the port, and the controller model forgets every
+    // header and beat it still owed, as a controller that starts afresh.
+    hot_reset <= 1'b0;
+    if (hot_left > 0 && hot_wait > 0) begin
+      hot_wait--;
+    end else if (hot_left > 0) begin
+      hot_left--;
+      hot_reset <= 1'b1;
+      down_flush = 1'b1;
+      hs_ctrl.egr_flush <= 1'b1;
+      hdr_q.delete();
+      beat_q.delete();
+      beat_idx  = 0;
+      data_hold = 0;
+      hdr_valid  <= 1'b0;
+      data_valid <= 1'b0;
+      data_last  <= 1'b0;
+      data_disc  <= 1'b0;
     end
   end
 
@@ -506,6 +534,9 @@ module lbn_ingress_flush_tb;
     late_beats     = 0;
     owed_cycles    = 0;
     link_up        = 1'b1;
+    hot_reset      = 1'b0;
+    hot_wait       = 0;
+    hot_left       = 0;
     closed_taken   = 0;
     far_reset      = 1'b0;
     far_reset_q    = 1'b0;
@@ -794,12 +825,26 @@ module lbn_ingress_flush_tb;
              name);
   endtask
 
+  // A local hot reset of that many cycles comes that many cycles into a flush. Every TLP that
+  // it cuts off must be forgotten, with its owed beats, and the next TLP stored with its own beat.
+  task automatic run_hot_case(input string name, input tlp_t cut[$], input flush_point_e point,
+                              input int count, input np_end_e ends[$], input int at,
+                              input int cycles);
+    hot_at = at;
+    hot_cycles = cycles;
+    run_abandon_case(name, cut, point, count, ends, 0, (at == 0), 0, 0);
+    hot_cycles = 0;
+  endtask
+
   initial begin
     tlp_t one[$];
     tlp_t two[$];
     np_end_e no_np[$];
     cycle      = 0;
     armed      = 1'b0;
+    hot_at     = 0;
+    hot_cycles = 0;
+    hot_reset  = 1'b0;
     flush_left = 0;
     down_flush = 1'b0;
     rst_n      = 1'b0;
@@ -891,6 +936,21 @@ module lbn_ingress_flush_tb;
              '{END_NONE, END_NONE, END_NONE}, 1, 1);
     run_case("FetchAdd waiting for its beat past the local host down", '{fetch_add(8'hc2, 14, 0)},
              AT_BEAT, 0, '{END_NONE}, 0, 1);
+
+    // a local hot reset forgets the beats still owed, also those of a flush before it
+    run_hot_case("hot reset after the first beat", one, AT_BEAT, 1, no_np, 0, 1);
+    run_hot_case("hot reset with a TLP in the write stage and the next in decode", two, AT_DECODE,
+                 0, no_np, 0, 1);
+    run_hot_case("hot reset with a FetchAdd waiting for its beat", '{fetch_add(8'hc2, 6, 0)},
+                 AT_BEAT, 0, '{END_NONE}, 0, 1);
+    run_hot_case("hot reset with two FetchAdds waiting for their beats",
+                 '{fetch_add(8'hc2, 6, 0), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+                 '{END_NONE, END_NONE}, 0, 3);
+    run_hot_case("hot reset behind a flush with a paused write and a write in decode",
+                 '{mwr_paused(32, 8'ha0, 30), mwr(16, 8'ha1)}, AT_DECODE, 0, no_np, 3, 1);
+    run_hot_case("hot reset behind a flush with two FetchAdds waiting for their beats",
+                 '{fetch_add(8'hc2, 30, 0), fetch_add(8'hc3, 0, 0)}, AT_DECODE, 0,
+                 '{END_NONE, END_NONE}, 3, 2);
 
     // the drain timer abandons requests whose beat is still owed
     run_abandon_case("FetchAdd abandoned before its beat", '{fetch_add(8'hc2, 40, 0)}, AT_BEAT,

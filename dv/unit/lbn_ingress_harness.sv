@@ -169,6 +169,7 @@ module lbn_ingress_harness
       .host_ing_cred_hdr_init (host_ing_cred_hdr_init),
       .host_ing_cred_data_init(host_ing_cred_data_init),
       .host_link_up           (host_link_up),
+      .host_hot_reset         (1'b0),
       .cfg_max_payload        (cfg_max_payload),
       .cfg_firewall           (cfg_firewall),
       .cfg_ring               (cfg_ring),
