@@ -1036,7 +1036,9 @@ change behind H37 was reviewed twice: H38 to H40 are findings of the first
 review, and its first RTL lost an abort made in the drain's last cycle
 (H38). H41 to H45 are findings of the review of the amended rule, which
 arrived after the amended RTL was written and was answered by a second RTL
-change (H41, H44) and by specification text (H42, H43, H45).
+change (H41, H44) and by specification text (H42, H43, H45). H46 was found
+by the random host storm test after those repairs and is mended with a unit
+test that failed before the mend.
 
 .. list-table::
    :header-rows: 1
@@ -1557,3 +1559,18 @@ change (H41, H44) and by specification text (H42, H43, H45).
      - low
      - Specification: the sentence excepts a far host loss.
      - none (documentation)
+   * - H46
+     - A one-cycle hot reset of a host cuts a CplD after one of its two beats,
+       with the header of the next CplD already taken. The ingress counts two
+       owed tails in the flush and clears them only on link-down, so after the
+       rejoin it takes the beats of the controller's new TLPs as those tails.
+       Later writes are lost, TLPs arrive with another TLP's payload and a
+       well-formed FetchAdd gets a UR. A cut NP whose beat is owed also keeps
+       its NP header credit.
+     - high
+     - The ingress takes the registered ``host_hot_reset``. A link-down or hot
+       reset forgets every owed tail and late beat, also of an earlier flush,
+       and a cut NP whose beat is owed gives its promise back at once.
+     - ``lbn_ingress_flush_tb`` (six hot reset cases), checker
+       ``a_down_forgets_tails``, top-level test ``host_storm`` seeds 1, 2 and 4 to 6
+       and 1 to 2 on the minimal build
