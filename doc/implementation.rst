@@ -278,7 +278,124 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` ran on the RTL of this landing before its last
+``make synth`` on ``lbn_d2d`` ran at the start of this landing's work on the
+final sources of the previous landing (its quiesce answer round, flit FIFO
+pointer hold and egress local entry included), with the sign-off constraints
+of Constraints. It ran on 23 December 2026 from 05:15 to 06:00 UTC, 44.5
+minutes beside up to eight test builds at a load average of 16 to 24. Yosys
+took 39 minutes (2,275 s of CPU) and the run peaked at 5.5 GB. The run of the
+far-loss window, the port path changes of the egress and the register file and
+the hot reset tail repair is described under Full top, this landing's sources.
+
+.. list-table:: Full top after synthesis (``make synth``, previous landing's final sources)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,401,108
+   * - ``fakeregfile_128x64`` macros
+     - 296
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 267,738 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, previous landing's final sources)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - WC crossing
+     - BC internal
+     - BC port
+     - BC crossing
+   * - ``clk_core``
+     - -183.1
+     - -19.1
+     - 1101.0
+     - 865.8
+     - 644.0
+     - 1500.9
+   * - ``clk_tx``
+     - 979.4
+     - 1431.9
+     - 1208.9
+     - 1486.4
+     - 1498.2
+     - 1556.1
+   * - ``clk_rx``
+     - 685.6
+     - 1414.8
+     - 1691.1
+     - 1343.4
+     - 1434.4
+     - 1791.9
+
+``clk_core`` misses at WC by 183.1 ps between registers on the tracker path
+of the runs before: the stage-1 entry index ``p1_idx_q`` of tracker host 2
+now ends in the free list's read pointer (``u_free_list.rd_ptr_q``) rather
+than the reservation totals. The worst port path runs from ``paddr`` into the
+host event counters of the register file (-19.1 ps, five endpoints below
+zero). The path from ``host_hot_reset`` into the egress Cpl queue of the run
+below no longer appears, because the egress local entry change removed the
+RO and IDO marks from that queue's pick. Every crossing meets its bound. The
+worst BC hold slack is -16.3 ps on the ingress header tile write data, left
+to hold repair after clock tree synthesis.
+
+Port paths of the egress and the register file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress now gates its class pick with the header handshake last, and its
+order queues add the popped head after the release, so the host status that
+reaches ``host_egr_hdr_ready`` meets the queue counters through one select.
+The register file takes the APB address from a register loaded while ``psel``
+is high (the setup phase), so ``paddr`` ends in that register alone. The unit
+runs below were made on the sources of that change (``make synth
+UNIT=lbn_egress`` before and after, ``make synth UNIT=lbn_regs`` after), with
+the unit port budgets.
+
+.. list-table:: Unit timing around the port path change, WC setup slack in ps
+   :header-rows: 1
+
+   * - Unit and path
+     - Before
+     - After
+   * - ``lbn_egress``, worst from ``host_egr_hdr_ready``
+     - 169.6
+     - 532.8
+   * - ``lbn_egress``, ``host_egr_hdr_ready`` to ``out_slots_q``
+     - 169.6
+     - 732.3
+   * - ``lbn_egress``, internal
+     - 167.7
+     - 247.7
+   * - ``lbn_egress``, worst port path (from ``dfr_eg_*``)
+     - -331.7
+     - -246.4
+   * - ``lbn_egress``, cells
+     - 63,531
+     - 62,709
+   * - ``lbn_regs``, from ``paddr`` (to ``apb_addr_q`` only)
+     - not run
+     - 1195.1
+   * - ``lbn_regs``, worst port path (``psel`` to ``host_count``)
+     - not run
+     - 157.1
+   * - ``lbn_regs``, internal
+     - not run
+     - 640.0
+
+``psel`` and ``penable`` still pass through the access grant, the decode and
+the write strobes into the host event counters, and ``pwdata``, ``pstrb``
+and ``pwrite`` are not registered, so the full top can still fail at those
+ports.
+
+Full top, previous landing before its last merges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on ``lbn_d2d`` ran on the RTL of the previous landing before its last
 merges: the host-down, packer, management, egress, log, counter, training-word
 and flit FIFO repairs were in, the quiesce answer round, the flit FIFO pointer
 hold and the egress local entry without RO and IDO marks were not. It was the
@@ -287,7 +404,7 @@ clock uncertainty, port drive and load). It ran on 23 December 2026 from 03:06
 to about 03:52 UTC beside the top-level test builds. Yosys took 42 minutes
 (1,966 s of CPU) and the run peaked at 5.5 GB.
 
-.. list-table:: Full top after synthesis (``make synth``, this landing)
+.. list-table:: Full top after synthesis (``make synth``, previous landing before its last merges)
    :header-rows: 1
 
    * - Figure
@@ -301,7 +418,7 @@ to about 03:52 UTC beside the top-level test builds. Yosys took 42 minutes
    * - Area, total
      - 267,700 um2
 
-.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, previous landing before its last merges)
    :header-rows: 1
 
    * - Clock
@@ -343,11 +460,11 @@ the register file (-49.1 ps). Every crossing meets its bound. The worst BC
 hold slack is -16.3 ps on the ingress header tile write data and is left to
 hold repair after clock tree synthesis. Failing endpoints were not counted.
 
-Full top, sources of the previous landing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Full top, sources two landings back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` ran again at the start of this landing's work on the sources of
-the previous landing, with its egress change for local completions beside a
+``make synth`` ran again at the start of the previous landing's work on the
+sources of the landing before it, with its egress change for local completions beside a
 paused TLP and the constraints of that landing (no crossing bounds, no
 uncertainty, ideal ports). It took 28 minutes on the idle machine and gave
 1,402,277 cells and 267,976 um2, ``clk_core`` -69.3 ps internal on the same
@@ -358,7 +475,7 @@ word clocks met.
 The run below, on those sources less that egress change, is kept for
 comparison.
 
-``make synth`` on ``lbn_d2d`` (``NUM_CORES=4``) ran on the RTL of the previous
+``make synth`` on ``lbn_d2d`` (``NUM_CORES=4``) ran on the RTL of that
 landing without the egress change for local completions beside a paused TLP
 (design review rows M6 to M8), which was merged after the run started. It held
 the registered ingress partition apply, the tracker's grant register and the
@@ -419,13 +536,13 @@ previous run no longer appear among the worst paths, and the ports and both
 word clocks meet. The worst BC hold slack is -1.3 ps on the ingress header
 tile write data, as before, and is left to hold repair after clock tree
 synthesis. ``find_timing_paths`` in OpenROAD, one path per endpoint, counts 65
-failing endpoints (3,130 two landings back), every one of them reached
+failing endpoints (3,130 in the run three landings back), every one of them reached
 from ``p1_idx_q``: 18 in ``resv_total_slots_q``, 15 in ``resv_total_hdr_q``,
 17 in the free list's RAM count, 10 in its read pointer, 4 at its RAM tile and
 one in its ``fresh_q`` flags.
 
-Full top, two landings back
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Full top, three landings back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` on ``lbn_d2d`` ran on the sources of the landing before, which
 hold the core-clock changes (registered grant loop, receive pipeline and host

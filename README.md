@@ -147,13 +147,14 @@ it.
 | gate-level reset check, `lbn_phy_tx` netlist of that layout | every control output known after reset | met (2 control outputs, no output at X) | `make gls UNIT=lbn_phy_tx` |
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
-| `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, this landing before its quiesce, flit FIFO pointer and egress entry changes, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 46 min beside test builds. Core -154.8 ps internal (tracker host stage-1 entry index into its reservation totals), -97.0 ps port (`host_hot_reset` into the egress Cpl queue), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +753.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
-| same, sources of the previous landing with its egress change, its constraints (no crossing bounds, no uncertainty, ideal ports) | within an hour, 0 ps or more | 28 min on the idle machine. Core -69.3 ps internal (same tracker path), -12.8 ps port (`paddr` into the host event counters), both word clocks met | `make synth` |
-| same, sources of the previous landing without its egress change | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal, 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps | `make synth` |
-| same, sources two landings back (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
+| `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` |
+| full-size synthesis, run time and worst setup slack at the slow corner, final sources of the previous landing, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 44.5 min beside eight test builds. Core -183.1 ps internal (tracker host stage-1 entry index into its free list read pointer), -19.1 ps port (`paddr` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +685.6 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| same, previous landing before its quiesce, flit FIFO pointer and egress entry changes | within an hour, 0 ps or more | 46 min beside test builds. Core -154.8 ps internal (tracker host stage-1 entry index into its reservation totals), -97.0 ps port (`host_hot_reset` into the egress Cpl queue), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +753.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| same, sources two landings back with their egress change, their constraints (no crossing bounds, no uncertainty, ideal ports) | within an hour, 0 ps or more | 28 min on the idle machine. Core -69.3 ps internal (same tracker path), -12.8 ps port (`paddr` into the host event counters), both word clocks met | `make synth` |
+| same, sources two landings back without their egress change | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal, 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps | `make synth` |
+| same, sources three landings back (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
 | same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
-| full-size cells and area, this landing (same run) | | 1,400,435 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,700 um2 (previous landing 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
+| full-size cells and area, final sources of the previous landing (first run above) | | 1,401,108 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,738 um2 (before its last merges 1,400,435 cells and 267,700 um2, two landings back 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -179,16 +180,18 @@ granted a ring on consecutive cycles.
   host's far NP ring as above.
 
 The synthesis figures are post-synthesis on ASAP7 with the RAM macros. The
-full-size figures of this landing are from its RTL before the quiesce answer
-round, the flit FIFO pointer hold and the egress local entry change, which
-were merged after the run started and were not synthesized. The units not
-changed by the core-clock work were not synthesized again on their own, and
-their unit figures in the implementation notes (Implementation, Results) are
-from earlier landings. The layout of `lbn_phy_tx` was run on this landing's
-sources after its last change to that unit, the training-word repair. A
-layout of `lbn_phy_rx` in an earlier landing was stopped by the out-of-memory
-killer in detailed routing and was not run again. No other unit has been
-placed and routed to sign-off.
+full-size run of this landing's own sources (the far-loss window, the port
+path changes and the hot reset tail repair) is in the implementation notes
+(Implementation, Results, Full top) where it finished, and the figures above
+are from the final sources of the previous landing. The `lbn_egress` and
+`lbn_regs` unit figures after the port path change are in the implementation
+notes. The units not changed by the core-clock work were not synthesized again
+on their own, and their unit figures in the implementation notes are from
+earlier landings. The layout of `lbn_phy_tx` was run on the previous landing's
+sources after its last change to that unit, the training-word repair, and
+that unit has not changed since. A layout of `lbn_phy_rx` in an earlier landing
+was stopped by the out-of-memory killer in detailed routing and was not run
+again. No other unit has been placed and routed to sign-off.
 
 ## Known issues
 
