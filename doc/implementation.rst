@@ -278,14 +278,80 @@ a port budget.
 Full top
 ~~~~~~~~
 
+``make synth`` on ``lbn_d2d`` ran on this landing's sources with the far-loss
+window, the port path changes of the egress and the register file and the
+host state checker additions, before the hot reset tail repair of the ingress
+(design review, H46), which was merged after the run started and was not
+synthesized. It ran on 23 December 2026 from 07:49 to 08:46 UTC, 57 minutes
+beside the test run before landing and three test builds (load average 13 to
+32). Yosys took 51 minutes (1,994 s of CPU) and the run peaked at 5.5 GB.
+
+.. list-table:: Full top after synthesis (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,408,404
+   * - ``fakeregfile_128x64`` macros
+     - 296
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 268,451 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - WC crossing
+     - BC internal
+     - BC port
+     - BC crossing
+   * - ``clk_core``
+     - -189.9
+     - -63.7
+     - 1101.0
+     - 860.9
+     - 622.9
+     - 1500.9
+   * - ``clk_tx``
+     - 979.4
+     - 1431.9
+     - 1207.6
+     - 1486.4
+     - 1498.2
+     - 1555.3
+   * - ``clk_rx``
+     - 841.0
+     - 1414.8
+     - 1691.1
+     - 1417.8
+     - 1434.4
+     - 1791.9
+
+``clk_core`` misses at WC by
+189.9 ps between registers on the same tracker path (stage-1 entry index
+``p1_idx_q`` of tracker host 1 into its free list's RAM count). The register
+file's address register removed the ``paddr`` path, and the worst port path
+now runs from ``psel`` through the access grant and decode into the host event
+counters (-63.7 ps), as the unit run of the port path change pointed to. No
+ingress setup path is among the worst paths that the report lists. Every crossing
+meets its bound. The worst BC hold slack is again -16.3 ps on the ingress
+header tile write data.
+
+Full top, previous landing's final sources
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make synth`` on ``lbn_d2d`` ran at the start of this landing's work on the
 final sources of the previous landing (its quiesce answer round, flit FIFO
 pointer hold and egress local entry included), with the sign-off constraints
 of Constraints. It ran on 23 December 2026 from 05:15 to 06:00 UTC, 44.5
 minutes beside up to eight test builds at a load average of 16 to 24. Yosys
 took 39 minutes (2,275 s of CPU) and the run peaked at 5.5 GB. The run of the
-far-loss window, the port path changes of the egress and the register file and
-the hot reset tail repair is described under Full top, this landing's sources.
+far-loss window and the port path changes is described under Full top.
 
 .. list-table:: Full top after synthesis (``make synth``, previous landing's final sources)
    :header-rows: 1

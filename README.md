@@ -149,13 +149,14 @@ it.
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, final sources of the previous landing, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 44.5 min beside eight test builds. Core -183.1 ps internal (tracker host stage-1 entry index into its free list read pointer), -19.1 ps port (`paddr` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +685.6 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner, this landing before its hot reset tail repair, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 57 min beside the test run before landing. Core -189.9 ps internal (tracker host stage-1 entry index into its free list RAM count), -63.7 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +841.0 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| same, final sources of the previous landing | within an hour, 0 ps or more | 44.5 min beside eight test builds. Core -183.1 ps internal (tracker host stage-1 entry index into its free list read pointer), -19.1 ps port (`paddr` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +685.6 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, previous landing before its quiesce, flit FIFO pointer and egress entry changes | within an hour, 0 ps or more | 46 min beside test builds. Core -154.8 ps internal (tracker host stage-1 entry index into its reservation totals), -97.0 ps port (`host_hot_reset` into the egress Cpl queue), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +753.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, sources two landings back with their egress change, their constraints (no crossing bounds, no uncertainty, ideal ports) | within an hour, 0 ps or more | 28 min on the idle machine. Core -69.3 ps internal (same tracker path), -12.8 ps port (`paddr` into the host event counters), both word clocks met | `make synth` |
 | same, sources two landings back without their egress change | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal, 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps | `make synth` |
 | same, sources three landings back (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
 | same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
-| full-size cells and area, final sources of the previous landing (first run above) | | 1,401,108 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,738 um2 (before its last merges 1,400,435 cells and 267,700 um2, two landings back 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
+| full-size cells and area, this landing before its hot reset tail repair (first run above) | | 1,408,404 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 268,451 um2 (final sources of the previous landing 1,401,108 cells and 267,738 um2, that landing before its last merges 1,400,435 cells and 267,700 um2, two landings back 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -181,10 +182,8 @@ granted a ring on consecutive cycles.
   host's far NP ring as above.
 
 The synthesis figures are post-synthesis on ASAP7 with the RAM macros. The
-full-size run of this landing's own sources (the far-loss window, the port
-path changes and the hot reset tail repair) is in the implementation notes
-(Implementation, Results, Full top) where it finished, and the figures above
-are from the final sources of the previous landing. The `lbn_egress` and
+full-size run of this landing started before the hot reset tail repair of the
+ingress was merged, so that repair was not synthesized. The `lbn_egress` and
 `lbn_regs` unit figures after the port path change are in the implementation
 notes. The units not changed by the core-clock work were not synthesized again
 on their own, and their unit figures in the implementation notes are from
@@ -215,6 +214,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | A read that the controller presents during a far host loss can be left to `host_far_hot_reset` instead of a Completer Abort, and then ends later than the completion deadline | From a far host loss until `host_far_link_up` rises the ingress takes and drops what the controller presents. A read taken early in the drain gets one Completer Abort before the reset. A read taken in the drain's last cycle, after its timer, with the reset high or after a local down gets no completion and is ended by the reset, which can come up to 2 x DRAIN_TIME + 1 cycles after the loss plus the wait for an open TLP. No register rule keeps DRAIN_TIME below the controller's completion timeout (design review, H43). Headers held behind 511 owed data tails are dropped after the window without an abort, and the two-die scoreboard would expect them forwarded, but no test reaches that case. The scoreboard takes a TLP offered while the far host is lost as optional and does not wait for the completion of such an NP, so a missing abort is caught only by the loss window tests (`farloss_*`, `np_window_end`), which check every NP of the window themselves. The ingress ready flop now sees the drain timer compare and the class of the presented header, which the full-size synthesis of these sources measures (Implementation, Results). |
 | `host_storm` seed 3 fails: die B host 3 receives a CplD with the right tag but the lower address, TC and NS of another request, and the expected completion never arrives | Seen about 90 cycles after a 78-cycle hot reset of die B host 3 (cycle 18,762, from 38.1 us) in the random host storm test, after the repair that forgets owed tails at a hot reset. It looks like request fields restored from a tracker entry of the same tag left from before the hot reset, but it has not been diagnosed. The other five seeds and both seeds on `lbn_d2d_minimal` pass. |
-| The core clock misses 533 MHz in the full top by 154.8 ps between registers and 97.0 ps at the ports with the sign-off constraints, after two full attempts at the path | The run on this landing's sources (before its quiesce, flit FIFO pointer and egress entry changes) is the first with 50 ps of setup uncertainty, BUFx2 input drive and 4 fF output load. Between registers the same tracker path fails as in the two runs before (-69.3 ps without uncertainty): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals (`resv_total_slots_q`, `resv_total_hdr_q`) and the free list's read pointer and RAM count in the same cycle. At the ports `host_hot_reset` reaches the egress Cpl queue's `out_slots_q` (-97.0 ps on hosts 1 and 2, -55.3 ps on host 0, +49.8 ps with ideal ports) and `paddr` the register file's host event counters (-49.1 ps, -12.8 ps with ideal ports). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
+| The core clock misses 533 MHz in the full top by 189.9 ps between registers and 63.7 ps at the ports with the sign-off constraints, after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1 and -189.9 ps in the three runs with the sign-off constraints): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would come close to the 120-minute limit | The `.ci/run` before this landing took 2,030 s on 8 cores (33.8 minutes), above the half-hour aim, with 12,902 s of processor time, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
