@@ -72,7 +72,7 @@ module lbn_ingress_chk
     input logic                                           abort_tail_q,
     input logic                                           ur_discard,
     input logic                                           ur_drop,
-    input logic       [           1:0]                    promise_back,
+    input logic       [           2:0]                    promise_back,
     input logic                                           late_push,
     input logic                                           late_write_q,
     input logic                                           late_decode_q,
