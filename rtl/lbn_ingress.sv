@@ -272,6 +272,7 @@ module lbn_ingress
   logic                                              host_down;
 
   // headers presented during a far host loss
+  logic                                              loss_window;
   logic                                              loss_window_q;
   logic                                              stale_hdr_q;
   logic                                              stale_hdr_next;
@@ -487,8 +488,9 @@ module lbn_ingress
   // The header taken in the pulse cycle is cut off by the flush instead. A dropped NP that is
   // owed a Completer Abort gets it built from the decode register, so a stale header also waits
   // for room in the completion queue and for the abort of an abandoned NP.
+  assign loss_window = hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
   assign stale_hdr_next = host_link_up && host_ing_hdr_valid && !hdr_fire
-      && (hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept) || stale_hdr_q);
+      && (loss_window || stale_hdr_q);
   assign stale_fire = hdr_fire && stale_hdr_q;
 
   // The far hot reset ends every request of the function, so an NP taken while it is up, while
@@ -500,7 +502,7 @@ module lbn_ingress
   // computed there must not let an NP that is owed its abort pass owed tails.
   assign drain_late = hs_ctrl.drain_late || drain_late_q;
   assign stale_quiet = hs_ing_far_reset || hs_ctrl.egr_flush || drain_late
-      || !(hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept));
+      || !loss_window;
   assign stale_abort = stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -511,7 +513,7 @@ module lbn_ingress
       stale_quiet_np_q <= 1'b0;
       drain_late_q     <= 1'b0;
     end else begin
-      loss_window_q    <= hs_ctrl.far_lost || (loss_window_q && !hs_ctrl.ing_accept);
+      loss_window_q    <= loss_window;
       stale_hdr_q      <= stale_hdr_next;
       stale_fire_q     <= stale_fire;
       stale_quiet_np_q <= stale_fire && (port_info.tlp_class == CLASS_NP) && !stale_abort;
