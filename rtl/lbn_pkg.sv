@@ -98,6 +98,7 @@ package lbn_pkg;
   // completion tracker
   localparam int TrkEntries = 512;
   localparam int TrkIdxW = 9;
+  localparam int TrkGenW = 8;
   localparam int TagW = 10;
   localparam int TagBase = 256;
   localparam int TsW = 18;
@@ -285,6 +286,7 @@ package lbn_pkg;
     logic                 ido;
     logic [IdoHashW-1:0]  ido_hash;
     logic [TrkIdxW-1:0]   trk_idx;
+    logic [TrkGenW-1:0]   trk_gen;
     logic                 local_cpl;
   } hdr_entry_t;
 
