@@ -507,9 +507,10 @@ data slots of its worst-case completions (64-byte read completion boundary,
 16-byte slots). For a memory read of L DW at DW offset a = Addr[5:2] in its
 64-byte block, n = floor((a + L + 15) / 16), S = ceil(L / 4) when n = 1, and
 S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
-when n > 1. An NP is sent only if at least two header entries of the ring stay
-free after it, and a credit is given only while at least one entry is free.
-Credits can therefore take the last two entries, and every entry can be in
+when n > 1. A credit is given only while at least one header entry of the ring
+is free. An NP with n = 1 is sent without a header check, because its only
+entry was taken with its credit. An NP with n > 1 is sent only if at least two
+header entries stay free after it. Every entry of the ring can therefore be in
 use.
 
 With the egress completion ring at H header entries and D data slots, no
@@ -517,13 +518,13 @@ completion waiting in it, and R entries held at ingress (NPs queued but not
 sent, plus NP header credits the host has not used), a host never has more
 than N reads of one size sent and outstanding::
 
-   N = min(512 - R, floor((H - R - 2) / n), floor(D / S))
+   N = min(512 - R, floor((H - R) / n), floor(D / S))
 
 While a read is queued, sending stops only when the next read does not fit,
-that is when fewer than n + 1 header entries or fewer than S data slots are
-free. A host that is limited by header entries therefore reaches N or N - 1,
-depending on whether its last credit was given before or after its last read
-was sent.
+that is when n > 1 and fewer than n + 1 header entries are free, or when fewer
+than S data slots are free. A host that is limited by header entries therefore
+reaches N, or N - 1 when n > 1 and exactly n entries stay free because no
+further credit can be given.
 
 With the reset ring sizes (H = 544, D = 704) and R = 0:
 

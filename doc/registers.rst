@@ -366,10 +366,10 @@ check rules that span registers, which software must keep:
   waits for ever,
 * EGR_RING_CPL.HDR is at least the initial NP header credit, min(32,
   ING_RING_NP.HDR), plus 2, because the initial credits are given at link-up
-  without a check, each reserves a header of that ring, and an NP is sent
-  only while two more stay free. Later NP header credits, up to
-  ING_RING_NP.HDR, are given only while a header of that ring is free, so
-  they need no room in this rule.
+  without a check, each reserves a header of that ring, and an NP with more
+  than one completion is sent only while two headers of that ring stay free
+  after it. Later NP header credits, up to ING_RING_NP.HDR, are given only
+  while a header of that ring is free, so they never overrun it.
 
 Write a ring register whole. A change made byte by byte can pass through a
 refused value.
