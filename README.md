@@ -120,8 +120,11 @@ measured.
 
 ## Measured results
 
-Figures from the runs of this landing. Each names the make target that measured
-it.
+Figures from the runs of this landing and of the previous one. This landing
+changes the design only by a tracker generation field in the header store
+entry, which is written as zero, so the top-level and throughput figures of
+the previous landing's runs stand where no rerun is named. Each figure names
+the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -149,14 +152,15 @@ it.
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` |
-| full-size synthesis, run time and worst setup slack at the slow corner, this landing before its hot reset tail repair, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 57 min beside the test run before landing. Core -189.9 ps internal (tracker host stage-1 entry index into its free list RAM count), -63.7 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +841.0 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| full-size synthesis, run time and worst setup slack at the slow corner, the previous landing before its hot reset tail repair, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 57 min beside the test run before landing. Core -189.9 ps internal (tracker host stage-1 entry index into its free list RAM count), -63.7 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +841.0 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
+| same, final sources of the previous landing, rerun at the start of this session | within an hour, 0 ps or more | 51 min beside test builds. Core -107.5 ps internal (tracker host stage-1 entry index into its reservation totals), -5.8 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +968.5 ps, receive word +704.9 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis, 1,403,283 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,736 um2 | `make synth` |
 | same, final sources of the previous landing | within an hour, 0 ps or more | 44.5 min beside eight test builds. Core -183.1 ps internal (tracker host stage-1 entry index into its free list read pointer), -19.1 ps port (`paddr` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +685.6 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, previous landing before its quiesce, flit FIFO pointer and egress entry changes | within an hour, 0 ps or more | 46 min beside test builds. Core -154.8 ps internal (tracker host stage-1 entry index into its reservation totals), -97.0 ps port (`host_hot_reset` into the egress Cpl queue), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +753.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, sources two landings back with their egress change, their constraints (no crossing bounds, no uncertainty, ideal ports) | within an hour, 0 ps or more | 28 min on the idle machine. Core -69.3 ps internal (same tracker path), -12.8 ps port (`paddr` into the host event counters), both word clocks met | `make synth` |
 | same, sources two landings back without their egress change | within an hour, 0 ps or more | 88 min beside a layout run and test builds. Core -69.3 ps internal, 65 failing endpoints, +30.1 ps port, transmit word +1,064.2 ps, receive word +817.7 ps | `make synth` |
 | same, sources three landings back (core-clock changes, before the abort queues and held link-up credits) | within an hour, 0 ps or more | 146 min beside eight builds. Core -357.8 ps internal (host state re-initialization flag through the register file and the ingress partition apply to the ID-based ordering tables of the ingress stores), 3,130 failing endpoints, +12.7 ps port, transmit word +1,076.3 ps, receive word +773.2 ps | `make synth` |
 | same, sources before the core-clock changes | | 96 min. Core -966.2 ps internal (grant loop), 15,061 failing endpoints, -123.9 ps port (`host_link_up`) | `make synth` |
-| full-size cells and area, this landing before its hot reset tail repair (first run above) | | 1,408,404 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 268,451 um2 (final sources of the previous landing 1,401,108 cells and 267,738 um2, that landing before its last merges 1,400,435 cells and 267,700 um2, two landings back 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
+| full-size cells and area, the previous landing before its hot reset tail repair | | 1,408,404 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 268,451 um2 (final sources of the previous landing 1,401,108 cells and 267,738 um2, that landing before its last merges 1,400,435 cells and 267,700 um2, two landings back 1,397,878 cells and 267,324 um2, before the core-clock changes 1,084,633 cells and 215,660 um2) | `make synth` |
 
 The top-level figures were measured by the top-level testbench on fixed seeds
 with the PHY model at zero delay (latency) or at a 200 ns round trip
@@ -182,8 +186,9 @@ granted a ring on consecutive cycles.
   host's far NP ring as above.
 
 The synthesis figures are post-synthesis on ASAP7 with the RAM macros. The
-full-size run of this landing started before the hot reset tail repair of the
-ingress was merged, so that repair was not synthesized. The `lbn_egress` and
+first full-size run of the previous landing started before its hot reset tail
+repair of the ingress was merged, and the rerun at the start of this session
+covers its final sources. The `lbn_egress` and
 `lbn_regs` unit figures after the port path change are in the implementation
 notes. The units not changed by the core-clock work were not synthesized again
 on their own, and their unit figures in the implementation notes are from
@@ -205,7 +210,8 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A locally made Completer Abort or UR still waits behind a completion from the far die that waits for a posted TLP held for P credits, so it can miss the completion deadline while the controller gives no P credits | Local completions are no longer held by posted ordering, but they keep their place among the completions of their host in one ring, because that keeps an abort behind the earlier completions of its own request. The interface counts a cycle in which a far completion waits behind such a posted TLP as occupied for the deadline. Letting the local completion pass needs a queue of its own ordered by requester ID and tag, which is not built (design review, H12). No test covers the case. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, its end-bound task does not reach the sweep bound, and the job is longer than the one-hour limit of `dv/formal/run.sh` | `make formal` runs the five default tasks of the tracker job two processes at a time: at-most-one end and no late delivery to depth 14, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. The end-bound constants were rederived for the abort-queue push one cycle after the visit (24 cycles, 20 in test mode, and 27 cycles after a far-host loss or link reset), and the end-bound task now passes at depth 28 with `smtbmc --syn --nopresat bitwuzla` in 2,902 s of wall time at a load average of 18 to 24. Depth 28 reaches the end bound of requests allocated in the first two steps after reset (six in test mode), but the sweep bound can fail no earlier than step 30, so it is not checked. A run to depth 31 took 27 minutes for step 27 and was stopped in step 28. The at-most-one-end task now runs with `smtbmc --nopresat bitwuzla` and passed in 857 s of wall time at a load average of 6 to 14 (851 s of process time, against 1,438 s before, when it took about 83 minutes of wall time at a load average of 30 to 50). The window, cover and unreached tasks took about 47, 12 and 25 minutes of wall time on this tracker at that higher load and were not run again, so from these single-task runs the job is expected to stay above the one-hour limit and a 20-minute CI slot on 2 cores. The harness holds the invariants for k-induction of the at-most-one-end task, and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, its induction step still fails, last in the scan stamp invariants, and its scan queue group still describes the tracker with one decision queue beside the side queue. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The five host state cover points added since (a down in DOWN, in the far drain, in the far acknowledge, while the link trains, and a crossed down) were counted in `lbn_host_state_tb` only, where each is reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
-| The outstanding-NP rule leaves a header-limited host at N or N - 1 reads (doc/interface.rst states the band) | The ingress and the arbiter race for the last completion header entries, so an exact count cannot hold. |
+| A host limited by completion header entries reaches N or, for reads of more than one completion, N - 1 outstanding reads (interface, Tags and completion tracking) | NP header credits are given while one header entry of the egress Cpl ring is free, and a read of n > 1 completions is sent only while n + 1 are free, so n free entries can stay unused. |
+| At the smallest EGR_RING_CPL.HDR that the register rules allow (the initial NP header credit plus 2), a read of more than one completion can wait for ever | With every NP header credit given or used, queued NPs and unused credits hold all but two header entries of the requester's egress Cpl ring, and a read of n > 1 completions needs n + 1 free. A scratch top-level case, not kept in the repository, with EGR_RING_CPL.HDR 34, 32 NP credits and two-completion reads sent none of them. Such reads make progress only when EGR_RING_CPL.HDR is at least ING_RING_NP.HDR plus the largest completion count in use plus 1. Neither the register rule nor the send check was changed. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
@@ -214,6 +220,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | A read that the controller presents during a far host loss can be left to `host_far_hot_reset` instead of a Completer Abort, and then ends later than the completion deadline | From a far host loss until `host_far_link_up` rises the ingress takes and drops what the controller presents. A read taken early in the drain gets one Completer Abort before the reset. A read taken in the drain's last cycle, after its timer, with the reset high or after a local down gets no completion and is ended by the reset, which can come up to 2 x DRAIN_TIME + 1 cycles after the loss plus the wait for an open TLP. No register rule keeps DRAIN_TIME below the controller's completion timeout (design review, H43). Headers held behind 511 owed data tails are dropped after the window without an abort, and the two-die scoreboard would expect them forwarded, but no test reaches that case. The scoreboard takes a TLP offered while the far host is lost as optional and does not wait for the completion of such an NP, so a missing abort is caught only by the loss window tests (`farloss_*`, `np_window_end`), which check every NP of the window themselves. The ingress ready flop now sees the drain timer compare and the class of the presented header, which the full-size synthesis of these sources measures (Implementation, Results). |
 | `host_storm` seed 3 fails: die B host 3 receives a CplD with the right tag but the lower address, TC and NS of another request, and the expected completion never arrives | A reading of the log and the testbench points to the controller model, not the design: die A host 3's model answers NPs that it took during the far drain even after its `host_far_hot_reset` rose (it drops owed completions at that rise only in one test mode), so it sends a completion of a request that the reset ended. Die B had reused the tracker entry for a new request with the same requester ID, so the stale completion matched it. The fix (the model drops every owed completion when `host_far_hot_reset` rises) has not been made or run. The other five seeds and both seeds on `lbn_d2d_minimal` pass. |
-| The core clock misses 533 MHz in the full top by 189.9 ps between registers and 63.7 ps at the ports with the sign-off constraints, after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1 and -189.9 ps in the three runs with the sign-off constraints): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
+| The core clock misses 533 MHz in the full top by 107.5 ps between registers and 5.8 ps at the ports with the sign-off constraints (last run, on the previous landing's final sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9 and -107.5 ps in the four runs with the sign-off constraints, the last two on nearly the same sources): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would come close to the 120-minute limit | The `.ci/run` before this landing took 2,030 s on 8 cores (33.8 minutes), above the half-hour aim, with 12,902 s of processor time, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
