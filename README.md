@@ -94,21 +94,24 @@ platform's cell models. These run outside CI.
 
 The table gives the wall and processor time of each step of `.ci/run` in a clean
 clone with an empty HOME on 8 cores, on the sources of this landing (only
-documents changed after it). The quiesce model ran beside it on one core.
+documents changed after it). A full-size synthesis ran beside it for its first
+31 minutes, and top-level builds of a development branch before that.
 
 | Step | Wall time | Processor time (user) | Run |
 |---|---|---|---|
-| `make lint` | 78 s | 121 s | `.ci/run` before landing |
-| `make elab` | 105 s | 342 s | same |
-| `make test` | 1,756 s | 12,080 s | same, 166 passed and 2 listed known failures |
-| `make mutants` | 83 s | 357 s | same, 30 killed, 0 survived, 6 retired rows not run |
-| all steps | 2,030 s | 12,902 s | same |
+| `make lint` | 31 s | 176 s | `.ci/run` before landing |
+| `make elab` | 81 s | 491 s | same |
+| `make test` | 2,827 s | 20,536 s | same, 166 passed and 2 listed known failures |
+| `make mutants` | 128 s | 643 s | same, 30 killed, 0 survived, 6 retired rows not run |
+| all steps | 3,067 s | 21,849 s | same |
 
-Within `make test` the default top-level build took 528 s of wall time and
-1,200 s of processor time (much of it from the compiler cache), and each of the
-five option builds about 1,220 s of wall and 1,150 s of processor time, at
-about 1.7 GB each. On 2 cores the 12,902 s of processor time alone would take
-at least 108 minutes, close to the 120-minute limit.
+Within `make test` the default top-level build took 925 s of wall time and
+2,275 s of processor time, and each of the five option builds about 2,200 s of
+wall and 2,150 s of processor time, at about 1.7 GB each, with the compiler
+cache of the empty HOME. The run before the
+previous landing took 2,030 s and 12,902 s of processor time on a quieter
+machine. On 2 cores 21,849 s of processor time alone would take at least 182
+minutes, above the 120-minute limit.
 
 `COVERAGE=1 make test` builds every testbench with line and user coverage and
 keeps the coverage file of each case in `build/coverage/<label>.dat`, so that one
@@ -223,4 +226,4 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `host_storm` seed 3 fails: die B host 3 receives a CplD with the right tag but the lower address, TC and NS of another request, and the expected completion never arrives | A reading of the log and the testbench points to the controller model, not the design: die A host 3's model answers NPs that it took during the far drain even after its `host_far_hot_reset` rose (it drops owed completions at that rise only in one test mode), so it sends a completion of a request that the reset ended. Die B had reused the tracker entry for a new request with the same requester ID, so the stale completion matched it. The fix (the model drops every owed completion when `host_far_hot_reset` rises) has not been made or run. The other five seeds and both seeds on `lbn_d2d_minimal` pass. |
 | The core clock misses 533 MHz in the full top by 107.5 ps between registers and 5.8 ps at the ports with the sign-off constraints (last run, on the previous landing's final sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9 and -107.5 ps in the four runs with the sign-off constraints, the last two on nearly the same sources): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
-| The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would come close to the 120-minute limit | The `.ci/run` before this landing took 2,030 s on 8 cores (33.8 minutes), above the half-hour aim, with 12,902 s of processor time, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
+| The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would pass the 120-minute limit | The `.ci/run` before this landing took 3,067 s on 8 cores (51.1 minutes) beside a synthesis run, with 21,849 s of processor time, and the one before the previous landing 2,030 s with 12,902 s on a quieter machine, both above the half-hour aim, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
