@@ -15,7 +15,7 @@ leaves the far port when the controller has credits for it.
                      firewall)     class queues)       credits)   prefix)   replay,    word clock) idle, parity,
                                                                             CRC)                   training)
 
-   lanes -> PHY RX -> RX FIFO -> link RX -> deframer -> egress x4 (store, ordering, port credits) -> host ports x4
+   lanes -> PHY RX -> RX FIFO -> link RX -> deframer -> egress x4 (store, local completions, ordering, port credits) -> host ports x4
            (align,    (word      (seq, ACK,  (slots,
             deskew,    clock to   NAK)        routing)
             lane map,  core)
@@ -76,10 +76,11 @@ Units
      - slot unpacking, routing to the egress stores, CTRL and MGMT delivery,
        credit return for discarded TLPs
    * - egress (x4)
-     - ``lbn_egress`` (with its own ``lbn_tlp_store``)
+     - ``lbn_egress`` (with its own ``lbn_tlp_store`` and
+       ``lbn_egress_local``)
      - core
-     - per-class controller credits, ordering, local completions, link credit
-       release
+     - per-class controller credits, ordering, local completion queues and
+       abort parking, link credit release
    * - completion tracker
      - ``lbn_cpl_tracker``
      - core
@@ -141,6 +142,15 @@ Memories
    * - egress header store
      - per host 640 entries 1R1W
      - 4 x 15 KB
+   * - egress local completion queues (direct and released)
+     - per host 2 x (640 x 96) 1R1W
+     - 4 x 15 KB
+   * - egress park store
+     - per host 1024 x 96 1R1W
+     - 4 x 12 KB
+   * - egress completion sequence record
+     - per host 512 x 32 1R1W
+     - 4 x 2 KB
    * - tracker entries and timestamps
      - per host 512 entries, lookup and scan in separate RAMs
      - about 20 KB
@@ -360,6 +370,9 @@ egress store and every earlier TLP of its port has all its data in the store
 or has ended. Local completions without data are exempt. So at most one TLP
 per port is waiting for data from the link, and a later TLP never waits
 behind a paused one on the data channel. Its data follows as it arrives.
+Completions made on the die (UR and Completer Abort) wait beside the store in
+queues of their own, and an abort is held back only by an earlier completion
+of its own request (Receive side, Local completions).
 Egress ordering applies to the order in which headers are offered. A TLP ends on the port with
 discontinue on its last data beat when it ends nullified, or when its
 remainder can no longer arrive (link reset, far host lost) after its header

@@ -1176,8 +1176,8 @@ test that failed before the mend.
        after its deadline.
      - medium
      - A local completion without data is not held by the egress posted
-       ordering. It keeps its place among the completions of its host
-       (H12).
+       ordering. It kept its place among the completions of its host until
+       the local completion queue change (H12, Q1).
      - lbn_rx_tb; top-level test local_cpl_held_writes, also on
        lbn_d2d_minimal
    * - H12
@@ -1190,15 +1190,12 @@ test that failed before the mend.
        happens when the completion ahead is an earlier split completion of
        the timed-out read itself.
      - high
-     - Not fixed. Local completions keep their place among the completions
+     - Fixed by the local completion queue change (row Q1). At the time of
+       this review local completions kept their place among the completions
        of their host, because one FIFO ring for link and local completions
-       is what keeps an abort behind the earlier completions of its own
-       request. Passing a link completion of another request needs a queue
-       outside the ring ordered by requester ID and tag, and the same-request
-       case needs the queued completion dropped at the timeout. The link
-       completion ahead misses the same bound for its own request, so the
-       case is listed in the known issues.
-     - no test yet
+       was what kept an abort behind the earlier completions of its own
+       request, and the case was listed in the known issues.
+     - rows Q1 to Q7
    * - H13
      - A UR and a timeout abort of die A host 0 wait in the egress for Cpl
        credits when the host goes through a hot reset. The change note said
@@ -1574,3 +1571,167 @@ test that failed before the mend.
      - ``lbn_ingress_flush_tb`` (six hot reset cases), checker
        ``a_down_forgets_tails``, top-level test ``host_storm`` seeds 1, 2 and 4 to 6
        and 1 to 2 on the minimal build
+
+Local completion queue change
+-----------------------------
+
+Local completions of a host were written into its Cpl ring and waited behind
+any completion from the far die that posted ordering held (row H12). The
+change moves them into ``lbn_egress_local`` beside the store, where an abort
+is parked only behind the last completion of its own request still in the
+ring (Receive side, Local completions). It was reviewed from the
+specification and the change alone before its RTL was written, and the change
+was amended for the review's findings (rows Q2 to Q6). Row Q7 answers the
+review's open question on the margin between a completion's lookup and the
+abort of its request. The tests named below are to be run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - Die B sends a write and then a completion without RO or IDO for a
+       read of die A host 0, and die A's controller gives no P credit. A
+       UR or Completer Abort of another request of host 0 is written into
+       the Cpl ring behind that completion and waits for the P credits with
+       it, past its completion deadline.
+     - high
+     - Local completions never enter the Cpl ring. A UR, and an abort with
+       no completion of its request left in the ring, go to the direct queue
+       and wait only for the port and a Cpl header credit. An abort whose
+       request still has a completion in the ring is parked until that
+       completion is popped, and then goes to the released queue.
+     - ``lbn_egress_local_tb``, ``lbn_rx_tb``, top-level tests
+       ``lq_behind_held_cpl`` and ``lq_flood`` (to be run)
+   * - Q2
+     - The change took the tracker index of a completion as Tag[8]
+       followed by Tag[7:0]. The completion of entry 3 (link tag 259) was
+       recorded under entry 259, so the abort of entry 3 found no record
+       and left before its own request's completion, which waited for P
+       credits, and the abort of entry 259 was parked behind another
+       request's completion.
+     - high
+     - The index is Tag[9] followed by Tag[7:0] (header bit 23 and bits
+       79:72), the tracker's own decode. The deframer writes it into the
+       header entry of a matched completion (``trk_idx``).
+     - ``lbn_rx_tb``, top-level test ``lq_same_request`` (to be run)
+   * - Q3
+     - The park store was indexed by tracker entry. An abort parked behind
+       the nullified last completion of a request, which waited for P
+       credits, stayed parked while its entry was freed and given to a new
+       request. The abort of the new request, parked behind its own
+       completion, overwrote it, so the first request never got a
+       completion, the parked count stayed high and ``eg_hs_empty`` never
+       rose. Parked aborts can also outnumber the live entries, so a
+       512-deep released queue could overflow.
+     - high
+     - The park store is indexed by the ring sequence of the gating
+       completion modulo 1024 (1024 x 96 RAM and a valid flop per slot), and
+       every pop tests the slot of its own sequence. The released queue
+       holds 640. The checker asserts that no abort is parked into a valid
+       slot and that the parked count equals the number of valid slots.
+     - ``lbn_egress_local_tb``, top-level tests ``lq_entry_reuse`` and
+       ``lq_host_down_parked`` (to be run)
+   * - Q4
+     - The record of an entry was cleared 8 cycles after the entry's
+       allocation. A far-host loss swept an entry allocated within that
+       window while the last completion of its previous request still
+       waited for P credits, so the new request's abort was parked behind a
+       completion of another request and was lost to the drain's flush.
+     - medium
+     - A completion is recorded only when the tracker's lookup answer shows
+       its entry still allocated (``trk_dfr_rsp_live``, written as
+       ``trk_live``). The only completion written after its entry was freed
+       is one whose own lookup freed it, and no abort follows it. The record
+       was first cleared in the allocation cycle, which row Q8 replaced.
+     - ``lbn_egress_local_tb``, top-level test ``lq_storm`` (to be run)
+   * - Q5
+     - Interface, Tags and completion tracking said that an abort never
+       leaves the port after an abort of a newer bucket. An abort parked
+       behind its own completion, which waits for P credits, is passed by an
+       abort of a newer bucket that goes to the direct queue.
+     - medium
+     - Specification: the rule excepts an abort that waits behind an
+       earlier completion of its own request. The interface specification
+       (Credits) and the receive side document (Egress, Known limits) no
+       longer say that local completions keep their place in the Cpl ring.
+     - top-level test ``lq_abort_passes_other`` (to be run)
+   * - Q6
+     - A head of one local queue waits for a completion with its requester
+       ID and tag in the reader. With the turn between the two heads moving
+       only at a pick, every UR in the other queue would wait for that
+       completion's data.
+     - low
+     - The two heads are offered to the pick separately, and a head held by
+       the reader does not hold the other.
+     - ``lbn_rx_tb``, ``lbn_egress_local_tb`` (to be run)
+   * - Q7
+     - Open question of the review. The change relied on the tracker's hold
+       of aborts during lookups and on a take only in a cycle without a
+       header write from the link. Neither covers a completion between its
+       lookup and its header write, and the least delay from the tracker's
+       last stage 1 of an entry to the abort of that entry was not given.
+     - low
+     - The tracker's latency leaves a margin of 1 to 3 cycles (timeout,
+       far-host loss, link reset and nullify). The egress checker asserts
+       that no local completion is sent while a completion with its
+       requester ID and tag is still in the Cpl ring (row Q11).
+     - checker assertion, in every test that builds the egress; top-level
+       test ``lq_storm`` (to be run)
+   * - Q8
+     - Found while wiring the tracker, after the review. A nullify with
+       nothing left, an expire of a late-owed entry and the loss sweeps free
+       the entry in the cycle in which they decide the abort, which then
+       waits in the tracker's abort queue. With few free entries the entry
+       is given to a new request before the egress takes the abort, the
+       allocation clears the record, and the abort goes to the direct queue
+       ahead of an earlier completion of its own request that waits for P
+       credits.
+     - high
+     - The abort carries ``trk_eg_ca_follows``, set when its request matched
+       a completion (entry state not SENT, QUEUED or EXPIRED at the
+       decision). Only such an abort reads the record, and records are
+       cleared only at a reinit. A request that matched a completion has
+       replaced the record of the entry's earlier request with its own. The
+       change was reviewed from the specification and the amendment alone.
+     - ``lbn_cpl_tracker_tb`` (every abort after a matched completion is
+       marked), top-level tests ``lq_entry_reuse`` and ``lq_storm`` (to be
+       run)
+   * - Q9
+     - Review of the Q8 amendment. An entry freed with its abort (nullify with
+       nothing left, expire of a late-owed entry, end of an ending entry) is
+       given to a new request, which is answered before the egress takes the
+       old abort, for example while a far header is written into the host's
+       store in every cycle. The new request's completion replaces the
+       record, so the old abort parks behind it and waits for P credits with
+       it. If that completion is aborted as well, both aborts are parked
+       into one slot and one is lost.
+     - high
+     - Not fixed. Returning such an entry to the free list only when the
+       egress takes its abort would close it. Listed in the README known
+       issues.
+     - ``lbn_egress_local_answered_tb`` (fails, listed as a known failure)
+   * - Q10
+     - Review of the Q8 amendment. A late completion dropped while its
+       request's timeout is decided but not yet acted on moves the entry from
+       SENT to LATE_OWED without a match, so the abort was marked to follow
+       and parked behind the previous request's completion of the entry.
+     - medium
+     - A late-owed abort follows only when the bytes it still owes differ
+       from the request's byte count.
+     - ``lbn_cpl_tracker_tb`` (marked aborts after matched completions; the
+       unmatched late-owed case is not checked on its own)
+   * - Q11
+     - Review of the Q8 amendment. The checker of row Q7 cannot see an abort
+       that goes to the direct queue ahead of its own completion.
+     - medium
+     - The egress checker keeps the requester ID and tag of every completion
+       in the Cpl ring and asserts that no local completion is sent while a
+       completion with its requester ID and tag is still there
+       (``a_local_after_ring_cpl``).
+     - checker assertion, in every test that builds the egress

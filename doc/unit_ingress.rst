@@ -214,8 +214,9 @@ initial credit. One more NP header credit is released only when promised + 1
 is no more than each of the free tracker entries, the free NP header entries of
 the store, and ``cm_ing_cpl_hdr_free`` + promised. A committed NP uses its
 promise at the tracker allocation edge. A dropped NP, and an NP that a flush
-cuts off, keeps it until its UR or Completer Abort enters the egress, which
-then holds the egress Cpl header, or until that completion is discarded. An NP
+cuts off, keeps it until its UR or Completer Abort enters the egress, where
+it then counts as one header entry of the egress Cpl ring, or until that
+completion is discarded. An NP
 that gets no completion gives its promise back at once. This is a discontinued
 NP, a cut-off NP whose owed beat carries discontinue or ends after a
 discard, and a cut-off NP whose beat is still owed when the local host goes

@@ -7,9 +7,9 @@ the host port under the controller's credits. Completions are matched against
 the completion tracker on the way in. The tracker also keeps the timeout of
 every non-posted request that the local hosts send to the far die.
 
-The RTL is in ``lbn_deframer``, ``lbn_egress`` (one per host) and
-``lbn_cpl_tracker`` with its parts ``lbn_trk_host``, ``lbn_trk_free_list`` and
-the package ``lbn_trk_pkg``.
+The RTL is in ``lbn_deframer``, ``lbn_egress`` (one per host, with its local
+completion unit ``lbn_egress_local``) and ``lbn_cpl_tracker`` with its parts
+``lbn_trk_host``, ``lbn_trk_free_list`` and the package ``lbn_trk_pkg``.
 
 Deframer
 --------
@@ -47,6 +47,13 @@ header-only TLP of the same host, so each host has a one-entry holding
 register and the second commit goes to the store one cycle later. CTRL and
 MGMT messages leave from stage 3, so they keep their place relative to the
 TLPs around them.
+
+The header entry of a completion that the tracker matches carries the tracker
+index of its request (``trk_idx``), which is Tag[9] followed by Tag[7:0] of
+the link tag as the tracker decodes it (header bit 23 and bits 79:72), and
+the live bit of the lookup answer (``trk_live``). The egress uses both to
+keep a Completer Abort behind the completions of its own request (see Local
+completions).
 
 Each host has one open TLP register: its class, the data slots not yet
 carried, its header entry, whether its header is in the store and whether it
@@ -162,70 +169,60 @@ Egress
 ------
 
 Each egress contains an ``lbn_tlp_store`` with 640 header entries and 1,024
-data slots. The deframer owns the store write port. Local completions
-(Unsupported Request from the ingress, Completer Abort from the tracker) are
-committed in cycles without a deframer commit, alternating between the two
-sources, with ``local_cpl`` set and no data. The deframer's output registers
-drive the store write port, including the abort, so the ring accounting of the
-store starts from a flop without a register of its own in the egress. A local
-completion is taken into a one-entry register in a cycle without a deframer
-commit and is committed from it in the next cycle without one.
+data slots for the TLPs from the link, and an ``lbn_egress_local`` for the
+completions made on this die (see Local completions). The deframer owns the
+store write port. Its output registers drive the store write port, including
+the abort, so the ring accounting of the store starts from a flop without a
+register of its own in the egress.
 
 The dispatcher picks one head per cycle, round robin over the classes whose
 head is valid, eligible by the store's ordering rule and covered by the
-controller's credits (one header, and data credits equal to the data slots).
-The pick takes the ordering rule from flops. A P head is always eligible, and
-so is a local completion, because the ordering rules bind only TLPs that
-crossed the link. A local completion keeps its place among the completions of
-the Cpl ring, so a link completion ahead of it that waits for a P TLP still
-holds it. Every other NP or Cpl head is eligible when the store holds no P
-TLP, counted in a register from the commits and P pops of the cycle before, or
-when the same head was eligible by the store's rule in the cycle before and
-was not popped. A P TLP committed after a head is younger than it, so the registered rule never
-lets a head pass a P TLP that the store's rule holds it behind. A head that
-becomes eligible only through a P pop, or that arrives while P TLPs are held,
-goes one cycle later than the store's rule would allow. On an idle link no P
-TLP is held, so the latency is that of the store's rule.
-A head is offered once its first port beat (two slots, or all of a shorter
-TLP) is in the store. A local completion without data is not held by this
-test, so it can follow a TLP of its ring whose header has gone to the port
-while that TLP still waits for data. A class that lacks credits does not block
-the others.
-The pick reads this test, and the test that all data of the head is in the
-store (used when the head is dropped), from one register per class. Both are
-formed a cycle ahead for the head of the next cycle, from the written count of
-the next cycle, once for the case that the class is popped and once for the
-case that it is not, and the pop selects. The store supplies the data slots of
-the next cycle's head for both cases. The registers hold exactly the result
-that the test would give in the next cycle, so they add no latency and cost no
-pick.
-Credits are loaded from ``host_egr_cred_*_init`` in the first cycle of
-``host_link_up``, a zero value meaning infinite, and are cleared while the link
-is down. The header goes to a registered output, and the data is read into a
-four-entry beat FIFO that feeds the 256-bit data channel as it arrives, four
-slots at a time, or two when fewer are in the store, so every port beat is
-whole. The next TLP is not started before every data read of the current one
-has been issued, except a local completion without data. Such a completion is
-not picked in a cycle in which the current TLP ends, because both would enter
-the release pipeline. The pick reads this from a register that is set a cycle
+controller's credits (one header, and data credits equal to the data slots),
+and over the local completions. The pick takes the ordering rule from flops. A
+P head is always eligible, and so is a local completion, because the ordering
+rules bind only TLPs that crossed the link. Every other NP or Cpl head is
+eligible when the store holds no P TLP, counted in a register from the commits
+and P pops of the cycle before, or when the same head was eligible by the
+store's rule in the cycle before and was not popped. A P TLP committed after a
+head is younger than it, so the registered rule never lets a head pass a P TLP
+that the store's rule holds it behind. A head that becomes eligible only
+through a P pop, or that arrives while P TLPs are held, goes one cycle later
+than the store's rule would allow. On an idle link no P TLP is held, so the
+latency is that of the store's rule. A head is offered once its first port
+beat (two slots, or all of a shorter TLP) is in the store. A local completion
+has no data and is not held by this test, so it can follow a TLP whose header
+has gone to the port while that TLP still waits for data. A class that lacks
+credits does not block the others. The pick reads this test, and the test that
+all data of the head is in the store (used when the head is dropped), from one
+register per class. Both are formed a cycle ahead for the head of the next
+cycle, from the written count of the next cycle, once for the case that the
+class is popped and once for the case that it is not, and the pop selects. The
+store supplies the data slots of the next cycle's head for both cases. The
+registers hold exactly the result that the test would give in the next cycle,
+so they add no latency and cost no pick. Credits are loaded from
+``host_egr_cred_*_init`` in the first cycle of ``host_link_up``, a zero value
+meaning infinite, and are cleared while the link is down. The header goes to a
+registered output, and the data is read into a four-entry beat FIFO that feeds
+the 256-bit data channel as it arrives, four slots at a time, or two when
+fewer are in the store, so every port beat is whole. The next TLP is not
+started before every data read of the current one has been issued, except a
+local completion. Such a completion is not picked in a cycle in which the
+current TLP ends. The pick reads this from a register that is set a cycle
 ahead when at most one read of the current TLP is left and all of its slots
 are in the store, and from the register that marks a discontinue beat as owed.
 A local completion therefore never waits for data that has not arrived. The
 exception is a completion in the reader with the requester ID and tag of the
 local completion. The Completer Abort of a timed-out request must follow the
 discontinue beat of its cut completion, and the deframer can hold that abort
-back for a while, so the local completion waits until the reader has ended.
-The requester ID and tag of the TLP being read are kept in a register from
-the start of its reads.
+back for a while, so the local completion waits until the reader has ended. A
+local completion held this way does not hold the head of the other local
+queue. The requester ID and tag of the TLP being read are kept in a register
+from the start of its reads.
 
 ``lbn_egress_track`` follows the store writes. Per class it counts slots
 committed, written and popped since the last partition load, and it keeps one
 dead flag per header entry. An abort marks the last committed TLP of a class
-dead when some of its slots are missing. Local completions that pass a popped
-TLP are released before it, so the ring can come round and commit a local
-completion into the header entry of that TLP while it is still being read. The
-mark is not written once this has happened, and the reader ends the TLP as
-described below. A dead head is popped and released
+dead when some of its slots are missing. A dead head is popped and released
 without going to the port. The dead flag of each head is held in a register
 for the pick. The flags at the current and at the next pop position are both
 read, the flag writes of the cycle are applied to them, and the pop selects
@@ -236,13 +233,15 @@ reading, and once its reads are back a beat with ``host_egr_data_last`` and
 A TLP is released in the store two cycles after its last data read or its
 discontinue beat, or after its pop if it has no data or is dropped. The whole
 allocation is released in every case. The release reported by the store becomes
-``eg_cm_rel_*``, except for local completions, which did not cross the link.
-``eg_cm_cpl_free_*`` is the free space of the Cpl ring.
+``eg_cm_rel_*``. ``eg_cm_cpl_free_data`` is the free data space of the Cpl
+ring, and ``eg_cm_cpl_free_hdr`` its free header entries less the local
+completions held (see Local completions).
 
 ``hs_ctrl.egr_flush`` drains the store instead of clearing it. Every eligible
 head is popped and released without going to the port, ignoring credits,
 until the store is empty, so TLPs that crossed the link still return their
-credits. A head whose data is still arriving is dropped only once all of it is
+credits. The local heads are dropped in the same way until the local queues
+are empty. A head whose data is still arriving is dropped only once all of it is
 in the store or the TLP is dead, so its credits are never returned while its
 sender still owes data. A TLP already handed to the port is finished, or ends
 with a discontinue beat if it dies, unless the port itself has gone down.
@@ -259,7 +258,7 @@ head is picked in that cycle, and a commit in that cycle is lost with the old
 content. At the end of a quiesce the host state
 manager pulses ``reinit`` in the cycle after it sees ``eg_hs_empty`` high, so
 ``eg_hs_empty`` is also low while a local completion is offered, which would
-otherwise be committed in the reinit cycle. No link TLP of the host can arrive
+otherwise be taken in the reinit cycle. No link TLP of the host can arrive
 then, because the far die has no credit of the new epoch before this die has
 re-initialized. A release still in the two-cycle pipeline is dropped, and the
 TLP still being read ends with a discontinue beat and without a release,
@@ -295,6 +294,106 @@ content remains.
    * - Beat 0 at the deframer to header valid at the port, header-only posted
        TLP, idle port
      - 6
+
+Local completions
+~~~~~~~~~~~~~~~~~
+
+The completions made on this die, the Unsupported Request of the ingress and
+the Completer Abort of the tracker, are held in ``lbn_egress_local`` and never
+enter the store, so the Cpl ring holds completions from the link only. A local
+completion waits for no posted TLP and may pass the completions of other
+requests. An abort must not pass a completion of its own request, so an abort
+whose request still has a completion in the Cpl ring is parked until that
+completion has been popped.
+
+.. list-table:: Local completion storage per host
+   :header-rows: 1
+
+   * - Store
+     - Contents
+   * - Direct queue, RAM FIFO 640 x 96
+     - URs, and aborts whose request has no completion left in the Cpl ring
+   * - Released queue, RAM FIFO 640 x 96
+     - Parked aborts whose completion has been popped
+   * - Sequence RAM 512 x 32, and a valid flop per tracker entry
+     - Ring sequence of the last completion of the entry's request written
+       into the Cpl ring
+   * - Park RAM 1024 x 96, and a valid flop per slot
+     - Parked aborts, at the ring sequence of the completion they wait for,
+       modulo 1024
+
+Headers are held as their first three DW, and DW3 of a local completion is
+zero at the port.
+
+Every completion header that the deframer writes into the Cpl ring takes the
+value of a 32-bit write sequence, which then advances, and every pop of the
+Cpl ring head, sent or dropped, advances a 32-bit pop sequence. A completion
+of sequence s has left the ring once s minus the pop sequence is negative as
+a signed 32-bit number. Both sequences restart at 0 at a reinit, which
+empties the ring.
+
+A completion written with ``trk_live`` set sets the valid flop of its tracker
+entry and writes its sequence into the sequence RAM, so the record names the
+last completion of the request in the ring. A completion whose lookup ended its
+request is not recorded, because no abort of that request can follow it. A
+reinit clears every flop, and nothing else does. A record therefore outlives
+its request, and the entry's next request reads it only when that request
+matched a completion of its own, whose write replaced it. The abort says so
+with ``trk_eg_ca_follows``, which the tracker sets when the entry was in a
+state other than SENT, QUEUED and EXPIRED at the abort's decision. An abort
+without it never reads the record. A completion matched but then dropped by
+the deframer before its write leaves the earlier request's record in place,
+so such an abort can wait for that request's completion, but never passes one
+of its own.
+
+The egress takes one local completion per cycle, in a cycle in which no header
+from the link is written into the host's store and the direct queue has room
+for it beside the completion in stage 1. URs and aborts are taken in turn when
+both wait, and a full direct queue holds back the ingress's UR queue and the
+tracker's Completer Abort queue. An abort comes with the entry index of its
+request (``trk_eg_ca_idx``), and its take reads the entry's record. Every
+completion of the request that the tracker matched before it decided the abort
+has been written into the ring and recorded by then. The tracker's latency
+gives this with a margin of only 1 to 3 cycles. The egress checker keeps the
+requester ID and tag of every completion in the Cpl ring and asserts that no
+local completion is sent while one with its requester ID and tag is still
+there. A later completion of a request cannot be written into the ring, and
+the host cannot reuse the tag of a request still waiting for its completion,
+so a match is a completion of the same request.
+
+In the cycle after the take, stage 1 parks an abort marked to follow whose
+record is valid and
+whose recorded completion has not left the ring by the end of that cycle, a
+pop in that cycle included. Every UR and every other abort is written into the
+direct queue. A parked abort is written into the park RAM at its recorded
+sequence modulo 1024, and the slot's valid flop is set. Every pop of the Cpl
+ring tests the slot of the popped sequence. When its flop is set, the slot is
+read in the cycle of the pop, the abort is written into the released queue in
+the next cycle and the flop is cleared, so the abort is offered two cycles
+after the pop at the earliest. The ring holds at most 640 completions from the
+link, and each of them gates at most one abort, so live slots never collide.
+
+The heads of the direct and the released queue are offered to the pick
+separately, and the pick takes them in turn when both can go. A local head
+needs one Cpl header credit. Its pop uses no store release and returns no link
+credit.
+
+The unit counts the local completions it holds: the one in stage 1, both
+queues, the parked aborts and an abort on its way from the park RAM to the
+released queue.
+``eg_cm_cpl_free_hdr`` is the Cpl ring's free header entries less this count,
+and 0 when the count is larger, so the NP credit rule sees the local
+completions as occupying Cpl header entries. ``eg_hs_empty`` needs the count
+at zero. A flush releases a parked abort when it drops the abort's completion,
+and then drops the abort as well. A reinit restarts the sequences and clears
+the records. Outside a flush it comes only with the egress empty, which the
+egress checker asserts. The reinit at a DOWN_ACK can come while the flush still
+drops local completions. It empties the ring under the parked aborts, so they
+are dropped at once, and the queued ones leave through the flush as before.
+
+The bound checker of the unit also asserts that no queue is written while
+full, that no abort is parked into a valid slot and that the count of parked
+aborts equals the number of valid slots.
 
 Completion tracker
 ------------------
@@ -529,6 +628,9 @@ two-stage pipeline per host. Stage 0 chooses an operation and reads the three
 entry RAMs. Stage 1 reads the state flops, decides, writes the dynamic RAM and
 the state, pushes the free list and the Completer Abort queue, and registers
 the lookup answer, which reaches the deframer two cycles after its request.
+Beside the match, the answer carries ``trk_dfr_rsp_live``, which is low when
+the lookup ends the request (a last completion that is not open) and high
+otherwise.
 The dynamic RAM word written in stage 1 and a grant applied in the same or the
 previous cycle are forwarded to the next operation. An allocation is not
 forwarded. An entry goes back to the free list only when no scan operation of
@@ -684,16 +786,17 @@ of the last abort word written.
 Stage 0 chooses, among the abort operations waiting at the heads of the four
 queues, the one of the oldest bucket. Bucket ``a`` is older than bucket ``b``
 when ``b - a`` modulo 16 is between 1 and 7, and the head buckets are compared
-in pairs. An operation already taken into the pipeline is never overtaken.
-The choice is registered. It is made a cycle ahead from the heads that the
-next cycle will show, once for the word in service kept and once for it
-taken, and the select of stage 0 picks between the two, so the comparison
-adds no logic in front of the entry RAM addresses. At the port, an abort
-never leaves after an abort of a newer bucket that was still waiting when its
-own timeout was decided. This order holds while the aborts owed by the host
-span fewer than 8 buckets (512 cycles). Beyond that, with a port held back for
-hundreds of cycles, every abort still leaves exactly once, but aborts 8 or
-more buckets apart can leave in either order.
+in pairs. An operation already taken into the pipeline is never overtaken. The
+choice is registered. It is made a cycle ahead from the heads that the next
+cycle will show, once for the word in service kept and once for it taken, and
+the select of stage 0 picks between the two, so the comparison adds no logic
+in front of the entry RAM addresses. At the port, an abort never leaves after
+an abort of a newer bucket that was still waiting when its own timeout was
+decided, except an abort that the egress parks behind a completion of its own
+request. This order holds while the aborts owed by the host span fewer than 8
+buckets (512 cycles). Beyond that, with a port held back for hundreds of
+cycles, every abort still leaves exactly once, but aborts 8 or more buckets
+apart can leave in either order.
 
 Aborts leave the tracker at one per cycle while the egress takes an abort in
 every cycle and the host's pipeline has no lookups or discards. An abort with
@@ -720,9 +823,12 @@ target (see Known limits).
 
 The Completer Abort has status CA, completer ID 0, no data, the request's
 requester ID, original tag, TC, attributes and lower address, and the
-remaining byte count (4,096 encoded as 0). ``trk_hs_expired_over`` is raised
-while the number of QUARANTINE entries is at least ``cfg_expired_limit``. A
-limit of 0 disables it.
+remaining byte count (4,096 encoded as 0). It leaves on ``trk_eg_ca_hdr`` with
+the entry index of its request on ``trk_eg_ca_idx``, and ``trk_eg_ca_follows``
+is set when the request matched a completion before the abort was decided.
+``trk_hs_expired_over``
+is raised while the number of QUARANTINE entries is at least
+``cfg_expired_limit``. A limit of 0 disables it.
 
 Host and link events
 ~~~~~~~~~~~~~~~~~~~~
@@ -895,7 +1001,7 @@ FAIL line.
        RTL that lets a local completion pass the reader only while more than
        four slots are left to read, the UR waits for the rest of the write.
        The phase is repeated with a 32 DW completion of host 1 in place of
-       the write, so the UR sits behind it in the Cpl ring. A Completer Abort
+       the write. A Completer Abort
        with the requester ID and tag of that completion is then offered. It
        must still be held 40 cycles later, while the completion waits, and
        must reach the port once the rest of the completion has been sent.
@@ -974,15 +1080,6 @@ built. The bucket order has removed the other miss. With 255 timeouts of one
 host sharing a timestamp and the abort port held for 64 cycles in their pass,
 29 aborts left late, by up to 29 cycles, in decision order. In bucket order
 none is late, and the least spare is 97 cycles (``lbn_cpl_tracker_deadline_tb``).
-
-A local completion keeps its place among the completions of its host in
-the Cpl ring. A link completion that waits for a P TLP under the ordering
-rules, because the controller gives no P credits, therefore holds the local
-completions written after it, and the completion deadline is missed for them
-as for that completion. The same holds when the completion ahead is an earlier
-completion of the timed-out request itself. Passing such a completion needs a
-queue of its own for local completions, ordered against the link completions
-of the same requester ID and tag, which is not built.
 
 The discard queue holds eight entries. It can overflow only if one host's
 completions fill every cycle while the arbiter discards more than eight

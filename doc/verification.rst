@@ -248,8 +248,64 @@ whose entry into the store waits for its last beat, 64 cycles are added because
 the scoreboard does not pair ingress data beats with headers. The host model
 records the cycles in which its egress port offers neither a header nor a data
 beat. A completion offered after the deadline is an error when the port was
-idle in any of the last 192 cycles before it, and is otherwise counted as held
-by the port, as the specification's port condition allows.
+idle with a Cpl header credit in any of the last 192 cycles before it, and is
+otherwise counted as held by the port, as the specification's port condition
+allows. For a completion from the far die, and for a local completion whose
+request had a far completion offered within that window, an idle cycle counts
+only when the controller also had Cpl data credits for the largest completion
+and no posted TLP expected at the port was short of P credits.
+
+Local completion tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/cases/top_tests_localq.txt`` and
+``top_tests_lqedge.txt`` hold P credits at die A so that completions from die
+B wait behind posted writes, and check that URs and Completer Aborts pass them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``lq_behind_held_cpl``
+     - Die A host 1 gives 2 P header credits and no more. A read answered by
+       die B's controller behind four writes waits at die A. A read that is
+       never answered and a read across 4 KB must get their abort and UR by
+       the deadline while P credits are held. After the credits return, the
+       writes and then the CplD, each once. Also on lbn_d2d_minimal.
+   * - ``lq_same_request``
+     - A 256-byte read answered by two CplDs, of which only the first is sent,
+       behind held writes, and a later read across 4 KB. The UR must come
+       while P credits are held, the abort (byte count 128) only after the
+       first CplD.
+   * - ``lq_abort_passes_other``
+     - An abort and a UR must pass two held CplDs of other reads.
+   * - ``lq_entry_reuse``
+     - 480 reads keep most tracker entries in use and their CplDs wait behind
+       held writes. 40 later reads that die B never answers must get their
+       aborts by the deadline, at least one on a link tag whose earlier CplD
+       still waits.
+   * - ``lq_flood``, ``lq_flood_small_ring``
+     - 40 reads across 4 KB and 40 timeouts while Cpl and P credits are held.
+       Each must be answered within 1,024 cycles of the Cpl credit return,
+       with P credits still held. The second runs with EGR_RING_CPL.HDR 34.
+   * - ``lq_host_down_parked``, ``lq_link_down_parked``,
+       ``lq_far_down_parked``
+     - An abort parked behind its own request's CplD when the local host goes
+       down (hot reset, link-down) or the far host is lost. No old completion
+       may reach the host after it returns, every other read ends exactly once.
+       The ``+lq_keep_link`` case keeps ``host_link_up`` high through the hot
+       reset.
+   * - ``lq_storm``
+     - Random reads of 1 to 4 completions, writes, unanswered reads and reads
+       across 4 KB on all eight ports for 200,000 cycles with P and Cpl
+       credit holds switched at random, checked by the scoreboard.
+
+``lbn_egress_local_tb`` checks the local completion unit against its own model
+of the Cpl ring and of each tracker entry with directed cases and 60,000
+random cycles. ``lbn_egress_local_answered_tb`` runs its case of an entry
+handed to a new request that is answered before the old abort is taken.
 
 Tests
 -----

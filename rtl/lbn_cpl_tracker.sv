@@ -38,6 +38,7 @@ module lbn_cpl_tracker
     input  logic                 dfr_trk_req_split,
     output logic                 trk_dfr_rsp_valid,
     output logic                 trk_dfr_rsp_match,
+    output logic                 trk_dfr_rsp_live,
     output tlp_hdr_t             trk_dfr_rsp_hdr,
 
     // completions open on the link
@@ -47,9 +48,11 @@ module lbn_cpl_tracker
     output logic [NumHosts-1:0] trk_dfr_cut,
 
     // completer abort to the egress
-    output logic     [NumHosts-1:0] trk_eg_ca_valid,
-    input  logic     [NumHosts-1:0] eg_trk_ca_ready,
-    output tlp_hdr_t [NumHosts-1:0] trk_eg_ca_hdr,
+    output logic     [NumHosts-1:0]           trk_eg_ca_valid,
+    input  logic     [NumHosts-1:0]           eg_trk_ca_ready,
+    output tlp_hdr_t [NumHosts-1:0]           trk_eg_ca_hdr,
+    output logic     [NumHosts-1:0][IdxW-1:0] trk_eg_ca_idx,
+    output logic     [NumHosts-1:0]           trk_eg_ca_follows,
 
     // reservation release
     output logic                trk_cm_unreserve_valid,
@@ -129,6 +132,7 @@ module lbn_cpl_tracker
 
   logic     [NumHosts-1:0]               rsp_valid;
   logic     [NumHosts-1:0]               rsp_match;
+  logic     [NumHosts-1:0]               rsp_live;
   tlp_hdr_t [NumHosts-1:0]               rsp_hdr;
   logic     [NumHosts-1:0][RingHdrW-1:0] unres_hdr;
   logic     [NumHosts-1:0][ RingSlotW:0] unres_slots;
@@ -167,6 +171,7 @@ module lbn_cpl_tracker
         .lookup_split     (dfr_trk_req_split),
         .rsp_valid        (rsp_valid[h]),
         .rsp_match        (rsp_match[h]),
+        .rsp_live         (rsp_live[h]),
         .rsp_hdr          (rsp_hdr[h]),
         .end_valid        (dfr_trk_end[h]),
         .null_valid       (dfr_trk_null_valid && (dfr_trk_null_host == HostW'(h))),
@@ -174,6 +179,8 @@ module lbn_cpl_tracker
         .ca_valid         (trk_eg_ca_valid[h]),
         .ca_ready         (eg_trk_ca_ready[h]),
         .ca_hdr           (trk_eg_ca_hdr[h]),
+        .ca_idx           (trk_eg_ca_idx[h]),
+        .ca_follows       (trk_eg_ca_follows[h]),
         .unres_hdr        (unres_hdr[h]),
         .unres_slots      (unres_slots[h]),
         .unres_take       (unres_take[h]),
@@ -191,10 +198,12 @@ module lbn_cpl_tracker
   always_comb begin
     trk_dfr_rsp_valid = |rsp_valid;
     trk_dfr_rsp_match = 1'b0;
+    trk_dfr_rsp_live  = 1'b0;
     trk_dfr_rsp_hdr   = '0;
     for (int h = 0; h < NumHosts; h++) begin
       if (rsp_valid[h]) begin
         trk_dfr_rsp_match = rsp_match[h];
+        trk_dfr_rsp_live  = rsp_live[h];
         trk_dfr_rsp_hdr   = rsp_hdr[h];
       end
     end

@@ -28,10 +28,12 @@ module lbn_cpl_tracker_chk
     input logic                                      dfr_trk_null_valid,
     input logic                                      trk_dfr_rsp_valid,
     input logic                                      trk_dfr_rsp_match,
+    input logic                                      trk_dfr_rsp_live,
     input tlp_hdr_t                                  trk_dfr_rsp_hdr,
     input logic       [NumHosts-1:0]                 trk_eg_ca_valid,
     input logic       [NumHosts-1:0]                 eg_trk_ca_ready,
     input tlp_hdr_t   [NumHosts-1:0]                 trk_eg_ca_hdr,
+    input logic       [NumHosts-1:0][   TrkIdxW-1:0] trk_eg_ca_idx,
     input logic                                      trk_cm_unreserve_valid,
     input logic       [   HostW-1:0]                 trk_cm_unreserve_host,
     input logic       [RingHdrW-1:0]                 trk_cm_unreserve_hdr,
@@ -63,6 +65,10 @@ module lbn_cpl_tracker_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       dfr_trk_req_valid && dfr_trk_req_split |-> dfr_trk_req_open);
 
+  a_live_matched :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      trk_dfr_rsp_live |-> trk_dfr_rsp_valid && trk_dfr_rsp_match);
+
   a_match_tag_range :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) $past(
       dfr_trk_req_valid, 2
@@ -89,6 +95,8 @@ module lbn_cpl_tracker_chk
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset || hs_ctrl[h].local_down)
         trk_eg_ca_valid[h] && !eg_trk_ca_ready[h] |=> trk_eg_ca_valid[h] && $stable(
         trk_eg_ca_hdr[h]
+    ) && $stable(
+        trk_eg_ca_idx[h]
     ));
 
     a_ca_is_abort :

@@ -7,6 +7,7 @@ rtl/lbn_crc32.sv
 rtl/lbn_credit_mgr.sv
 rtl/lbn_d2d.sv
 rtl/lbn_deframer.sv
+rtl/lbn_egress_local.sv
 rtl/lbn_egress_track.sv
 rtl/lbn_egress.sv
 rtl/lbn_firewall.sv

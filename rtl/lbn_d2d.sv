@@ -233,10 +233,13 @@ module lbn_d2d
   logic       [NumHosts-1:0]                 trk_dfr_cut;
   logic                                      trk_dfr_rsp_valid;
   logic                                      trk_dfr_rsp_match;
+  logic                                      trk_dfr_rsp_live;
   tlp_hdr_t                                  trk_dfr_rsp_hdr;
   logic       [NumHosts-1:0]                 trk_eg_ca_valid;
   logic       [NumHosts-1:0]                 eg_trk_ca_ready;
   tlp_hdr_t   [NumHosts-1:0]                 trk_eg_ca_hdr;
+  logic       [NumHosts-1:0][TrkIdxW-1:0]    trk_eg_ca_idx;
+  logic       [NumHosts-1:0]                 trk_eg_ca_follows;
   logic                                      trk_cm_unreserve_valid;
   logic       [HostW-1:0]                    trk_cm_unreserve_host;
   logic       [RingHdrW-1:0]                 trk_cm_unreserve_hdr;
@@ -518,6 +521,8 @@ module lbn_d2d
         .trk_eg_ca_valid        (trk_eg_ca_valid[h]),
         .eg_trk_ca_ready        (eg_trk_ca_ready[h]),
         .trk_eg_ca_hdr          (trk_eg_ca_hdr[h]),
+        .trk_eg_ca_idx          (trk_eg_ca_idx[h]),
+        .trk_eg_ca_follows      (trk_eg_ca_follows[h]),
         .host_egr_hdr_valid     (eg_hdr_valid[h]),
         .host_egr_hdr_ready     (eg_hdr_ready[h]),
         .host_egr_hdr           (host_egr_hdr[h]),
@@ -848,6 +853,7 @@ module lbn_d2d
       .dfr_trk_req_split(dfr_trk_req_split),
       .trk_dfr_rsp_valid(trk_dfr_rsp_valid),
       .trk_dfr_rsp_match(trk_dfr_rsp_match),
+      .trk_dfr_rsp_live (trk_dfr_rsp_live),
       .trk_dfr_rsp_hdr  (trk_dfr_rsp_hdr),
       .dfr_trk_end      (dfr_trk_end),
       .dfr_trk_null_valid(dfr_trk_null_valid),
@@ -892,6 +898,7 @@ module lbn_d2d
       .dfr_trk_req_split     (dfr_trk_req_split),
       .trk_dfr_rsp_valid     (trk_dfr_rsp_valid),
       .trk_dfr_rsp_match     (trk_dfr_rsp_match),
+      .trk_dfr_rsp_live      (trk_dfr_rsp_live),
       .trk_dfr_rsp_hdr       (trk_dfr_rsp_hdr),
       .dfr_trk_end           (dfr_trk_end),
       .dfr_trk_null_valid    (dfr_trk_null_valid),
@@ -900,6 +907,8 @@ module lbn_d2d
       .trk_eg_ca_valid       (trk_eg_ca_valid),
       .eg_trk_ca_ready       (eg_trk_ca_ready),
       .trk_eg_ca_hdr         (trk_eg_ca_hdr),
+      .trk_eg_ca_idx         (trk_eg_ca_idx),
+      .trk_eg_ca_follows     (trk_eg_ca_follows),
       .trk_cm_unreserve_valid(trk_cm_unreserve_valid),
       .trk_cm_unreserve_host (trk_cm_unreserve_host),
       .trk_cm_unreserve_hdr  (trk_cm_unreserve_hdr),

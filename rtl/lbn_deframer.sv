@@ -34,6 +34,7 @@ module lbn_deframer
     input  logic                 trk_dfr_rsp_valid,
     input  logic                 trk_dfr_rsp_match,
     input  tlp_hdr_t             trk_dfr_rsp_hdr,
+    input  logic                 trk_dfr_rsp_live,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // completions open on the link
@@ -493,8 +494,11 @@ module lbn_deframer
 
     new_entry = '0;
     new_entry.hdr = d3_hdr_q;
+    // the tracker entry of a matched completion, decoded from the link tag as the tracker does
     if (w.lookup) begin
       new_entry.hdr[95:0] = trk_dfr_rsp_hdr[95:0];
+      new_entry.trk_idx   = {d3_hdr_q[23], d3_hdr_q[79:72]};
+      new_entry.trk_live  = trk_dfr_rsp_live;
     end
     dw0 = new_entry.hdr[31:0];
     new_entry.tlp_class = new_class;

@@ -22,6 +22,7 @@ module lbn_deframer_chk
     input logic                                        trk_dfr_rsp_valid,
     input logic                                        trk_dfr_rsp_match,
     input tlp_hdr_t                                    trk_dfr_rsp_hdr,
+    input logic                                        trk_dfr_rsp_live,
     input logic                                        dfr_cm_rel_valid,
     input logic       [     HostW-1:0]                 dfr_cm_rel_host,
     input logic       [    ClassW-1:0]                 dfr_cm_rel_class,
@@ -160,6 +161,28 @@ module lbn_deframer_chk
   a_rsp_meets_beat :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       trk_dfr_rsp_valid == lookup_s3);
+
+  // a matched completion carries the entry of its link tag (256 + entry) and the live bit of
+  // its answer, every other header neither
+  logic [TagW-1:0] req_tag_s2_q;
+  logic [TagW-1:0] req_tag_s3_q;
+
+  always_ff @(posedge clk) begin
+    req_tag_s2_q <= {dfr_trk_req_hdr[23], dfr_trk_req_hdr[19], dfr_trk_req_hdr[79:72]};
+    req_tag_s3_q <= req_tag_s2_q;
+  end
+
+  a_entry_of_tag :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      trk_dfr_rsp_valid && trk_dfr_rsp_match |-> (TagW'(TagBase) + TagW'(new_entry.trk_idx)
+      == req_tag_s3_q) && (new_entry.trk_live == trk_dfr_rsp_live));
+
+  for (genvar h = 0; h < NumHosts; h++) begin : g_entry
+    a_entry_cpl_only :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        dfr_eg_hdr_valid[h] && (dfr_eg_hdr[h].tlp_class != CLASS_CPL)
+        |-> !dfr_eg_hdr[h].trk_live && (dfr_eg_hdr[h].trk_idx == '0));
+  end
 
   a_cpl_lookup_class :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)

@@ -27,12 +27,14 @@ module lbn_egress
     output logic                    eg_dfr_ready,
 
     // local completions
-    input  logic     ing_eg_ur_valid,
-    output logic     eg_ing_ur_ready,
-    input  tlp_hdr_t ing_eg_ur_hdr,
-    input  logic     trk_eg_ca_valid,
-    output logic     eg_trk_ca_ready,
-    input  tlp_hdr_t trk_eg_ca_hdr,
+    input  logic                   ing_eg_ur_valid,
+    output logic                   eg_ing_ur_ready,
+    input  tlp_hdr_t               ing_eg_ur_hdr,
+    input  logic                   trk_eg_ca_valid,
+    output logic                   eg_trk_ca_ready,
+    input  tlp_hdr_t               trk_eg_ca_hdr,
+    input  logic     [TrkIdxW-1:0] trk_eg_ca_idx,
+    input  logic                   trk_eg_ca_follows,
 
     // host port
     output logic                                         host_egr_hdr_valid,
@@ -85,61 +87,14 @@ module lbn_egress
     return {dw2.requester_id, dw0.tag9, dw0.tag8, dw2.tag};
   endfunction
 
-  // a local completion is never held by posted ordering, so it carries no RO or IDO marks
-  function automatic hdr_entry_t local_entry(input tlp_hdr_t hdr);
-    hdr_entry_t entry;
-    entry = '0;
-    entry.hdr = hdr;
-    entry.tlp_class = CLASS_CPL;
-    entry.local_cpl = 1'b1;
-    return entry;
-  endfunction
-
-  // The deframer's output flops drive the store write port. Local completions wait in one
-  // register for a cycle without a deframer commit, alternating between the two sources.
-  logic ur_turn_q;
-  logic local_free;
-  logic take_ur;
-  logic take_ca;
-  logic local_valid_q;
-  hdr_entry_t local_q;
   logic store_hdr_valid;
   hdr_entry_t store_hdr;
   logic [NumClasses-1:0][RingHdrW-1:0] st_free_hdr;
   logic [NumClasses-1:0][RingSlotW:0] st_free_data;
 
-  assign local_free = !dfr_eg_hdr_valid;
-  assign take_ur = local_free && ing_eg_ur_valid && (ur_turn_q || !trk_eg_ca_valid);
-  assign take_ca = local_free && trk_eg_ca_valid && !take_ur;
-  assign eg_ing_ur_ready = take_ur;
-  assign eg_trk_ca_ready = take_ca;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ur_turn_q <= 1'b0;
-      local_valid_q <= 1'b0;
-    end else begin
-      if (take_ur || take_ca) begin
-        ur_turn_q <= !take_ur;
-      end
-      if (take_ur || take_ca) begin
-        local_valid_q <= 1'b1;
-      end else if (!dfr_eg_hdr_valid) begin
-        local_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_ur) begin
-      local_q <= local_entry(ing_eg_ur_hdr);
-    end else if (take_ca) begin
-      local_q <= local_entry(trk_eg_ca_hdr);
-    end
-  end
-
-  assign store_hdr_valid = dfr_eg_hdr_valid || local_valid_q;
-  assign store_hdr = dfr_eg_hdr_valid ? dfr_eg_hdr : local_q;
+  // local completions never enter the store
+  assign store_hdr_valid = dfr_eg_hdr_valid;
+  assign store_hdr = dfr_eg_hdr;
 
   // A reinit empties the store, so the slots that a link TLP still missed at the reinit are not
   // written. They are cut from the front of the later writes of its class, which can also carry
@@ -318,7 +273,6 @@ module lbn_egress
       .wr_hdr_valid  (store_hdr_valid),
       .wr_hdr_class  (store_hdr.tlp_class),
       .wr_hdr_slots  (store_hdr.data_slots),
-      .wr_hdr_local  (store_hdr.local_cpl),
       .wr_abort      (dfr_eg_abort),
       .pop           (pop),
       .head_slots    (head_slots),
@@ -336,7 +290,51 @@ module lbn_egress
       .head_dead_read(head_dead_read)
   );
 
-  assign eg_cm_cpl_free_hdr  = st_free_hdr[CLASS_CPL];
+  // local completions, beside the store
+  localparam int LocalCountW = RingHdrW + 2;
+
+  logic direct_valid;
+  tlp_hdr_t direct_hdr;
+  logic direct_pop;
+  logic released_valid;
+  tlp_hdr_t released_hdr;
+  logic released_pop;
+  logic [LocalCountW-1:0] local_count;
+  logic local_empty;
+
+  lbn_egress_local u_local (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reinit        (hs_ctrl.reinit),
+      .ur_valid      (ing_eg_ur_valid),
+      .ur_ready      (eg_ing_ur_ready),
+      .ur_hdr        (ing_eg_ur_hdr),
+      .ca_valid      (trk_eg_ca_valid),
+      .ca_ready      (eg_trk_ca_ready),
+      .ca_hdr        (trk_eg_ca_hdr),
+      .ca_idx        (trk_eg_ca_idx),
+      .ca_follows    (trk_eg_ca_follows),
+      .far_hdr_write (dfr_eg_hdr_valid),
+      .cpl_write     (dfr_eg_hdr_valid && (dfr_eg_hdr.tlp_class == CLASS_CPL)),
+      .cpl_write_idx (dfr_eg_hdr.trk_idx),
+      .cpl_write_live(dfr_eg_hdr.trk_live),
+      .cpl_pop       (pop[CLASS_CPL]),
+      .direct_valid  (direct_valid),
+      .direct_hdr    (direct_hdr),
+      .direct_pop    (direct_pop),
+      .released_valid(released_valid),
+      .released_hdr  (released_hdr),
+      .released_pop  (released_pop),
+      .count         (local_count),
+      .empty         (local_empty)
+  );
+
+  // held local completions count as Cpl ring entries in use
+  logic [LocalCountW:0] cpl_free_left;
+
+  assign cpl_free_left = (LocalCountW + 1)'(st_free_hdr[CLASS_CPL])
+      - (LocalCountW + 1)'(local_count);
+  assign eg_cm_cpl_free_hdr = cpl_free_left[LocalCountW] ? '0 : RingHdrW'(cpl_free_left);
   assign eg_cm_cpl_free_data = st_free_data[CLASS_CPL];
 
   // controller credits, an initial value of zero means infinite
@@ -347,6 +345,7 @@ module lbn_egress
   logic [NumClasses-1:0][DataCredW-1:0] data_credit_q;
   logic [NumClasses-1:0] credit_ok;
   logic [ClassW-1:0] pick_class;
+  logic pick_local;
   logic pick;
   logic send;
 
@@ -360,7 +359,9 @@ module lbn_egress
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_credit
     logic used;
+    logic used_data;
     assign used = send && (pick_class == ClassW'(c));
+    assign used_data = used && !pick_local;
     assign credit_ok[c] = (hdr_infinite_q[c] || (hdr_credit_q[c] != '0))
         && (data_infinite_q[c] || (data_credit_q[c] >= DataCredW'(head[c].data_slots)));
 
@@ -384,7 +385,7 @@ module lbn_egress
         hdr_credit_q[c] <= hdr_credit_q[c] + HdrCredW'(host_egr_cred_hdr_inc[c])
             - HdrCredW'(used && !hdr_infinite_q[c]);
         data_credit_q[c] <= data_credit_q[c] + DataCredW'(host_egr_cred_data_inc[c])
-            - ((used && !data_infinite_q[c]) ? DataCredW'(head[c].data_slots) : '0);
+            - ((used_data && !data_infinite_q[c]) ? DataCredW'(head[c].data_slots) : '0);
       end
     end
   end
@@ -399,7 +400,7 @@ module lbn_egress
     if (!rst_n) begin
       flushing_q <= 1'b0;
     end else begin
-      flushing_q <= hs_ctrl.egr_flush || (flushing_q && !st_empty);
+      flushing_q <= hs_ctrl.egr_flush || (flushing_q && !(st_empty && local_empty));
     end
   end
 
@@ -445,21 +446,30 @@ module lbn_egress
 
   assign abandon = port_down_q || abandon_q;
 
-  // class pick, round robin over heads that may go
+  // pick, round robin over the three rings and the local heads
+  localparam int NumSources = NumClasses + 1;
+  localparam int SourceW = $clog2(NumSources);
+  localparam logic [SourceW-1:0] SourceLocal = SourceW'(NumClasses);
+
   logic hdr_valid_q;
   tlp_hdr_t hdr_q;
   logic [DataSlotsW-1:0] reads_left_q;
-  logic tlp_local_q;
   logic [DataSlotsW-1:0] tlp_slots_q;
-  logic [NumClasses-1:0] candidate;
-  logic [ClassW-1:0] rr_q;
+  logic [NumSources-1:0] candidate;
+  logic [SourceW-1:0] rr_q;
+  logic [SourceW-1:0] pick_source;
   logic hdr_free;
   logic reader_busy;
   logic reader_ending;
   logic reader_may_end_q;
   logic local_pass;
-  logic [NumClasses-1:0] local_head;
-  logic [NumClasses-1:0] own_cpl_read;
+  logic local_credit_ok;
+  logic direct_candidate;
+  logic released_candidate;
+  logic released_turn_q;
+  logic local_released;
+  logic direct_own_read;
+  logic released_own_read;
   logic [CplKeyW-1:0] rd_key_q;
 
   // A local completion has no data, so it may go while an earlier TLP still waits for data. It
@@ -471,7 +481,7 @@ module lbn_egress
   // The pick takes the ordering rule from flops. A head is eligible when the store holds no
   // posted TLP, or when the same head was eligible in the cycle before, because a posted TLP
   // that arrives behind it cannot make it wait. Other heads go a cycle later than the store
-  // rule allows. A local completion never crossed the link, so no posted TLP holds it.
+  // rule allows.
   localparam int PostedW = RingHdrW + 1;
 
   logic [PostedW-1:0] posted_held_q;
@@ -501,16 +511,21 @@ module lbn_egress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      local_head[c] = head[c].local_cpl && (head[c].data_slots == '0);
+      pick_eligible[c] = head_valid[c]
+          && ((ClassW'(c) == CLASS_P) || ordered_q[c] || posted_none_q);
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      pick_eligible[c] = head_valid[c]
-          && ((ClassW'(c) == CLASS_P) || ordered_q[c] || posted_none_q || local_head[c]);
-    end
-  end
+  // A local head never crossed the link, so no posted TLP holds it, and it needs one Cpl header
+  // credit only. Each queue head waits for the reader on its own.
+  assign local_credit_ok = hdr_infinite_q[CLASS_CPL] || (hdr_credit_q[CLASS_CPL] != '0);
+  assign direct_own_read = (rd_class_q == CLASS_CPL) && (cpl_key(direct_hdr[95:0]) == rd_key_q);
+  assign released_own_read = (rd_class_q == CLASS_CPL) && (cpl_key(released_hdr[95:0]) == rd_key_q);
+  assign direct_candidate = direct_valid && (flushing || local_credit_ok)
+      && (!reader_busy || (local_pass && !direct_own_read));
+  assign released_candidate = released_valid && (flushing || local_credit_ok)
+      && (!reader_busy || (local_pass && !released_own_read));
+  assign local_released = released_candidate && (released_turn_q || !direct_candidate);
 
   // hdr_free gates the pick last. Through host_egr_hdr_ready it carries the host status of the
   // port, which arrives late, and the pop fans out to every class queue.
@@ -519,35 +534,42 @@ module lbn_egress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      own_cpl_read[c] = (rd_class_q == CLASS_CPL) && (cpl_key(head[c].hdr[95:0]) == rd_key_q);
-      candidate[c] = pick_eligible[c]
-          && (!reader_busy || (local_head[c] && local_pass && !own_cpl_read[c]))
-          && (head_dead[c] || (drop_class[c] ? (head_done[c] || local_head[c])
-          : (credit_ok[c] && (head_first[c] || local_head[c]))));
+      candidate[c] = pick_eligible[c] && !reader_busy
+          && (head_dead[c] || (drop_class[c] ? head_done[c] : (credit_ok[c] && head_first[c])));
     end
+    candidate[SourceLocal] = direct_candidate || released_candidate;
     pick_ready = 1'b0;
-    pick_class = '0;
-    for (int k = NumClasses - 1; k >= 0; k--) begin
-      logic [ClassW-1:0] c;
-      c = ClassW'((32'(rr_q) + k) % NumClasses);
+    pick_source = '0;
+    for (int k = NumSources - 1; k >= 0; k--) begin
+      logic [SourceW-1:0] c;
+      c = SourceW'((32'(rr_q) + k) % NumSources);
       if (candidate[c]) begin
-        pick_ready = 1'b1;
-        pick_class = c;
+        pick_ready  = 1'b1;
+        pick_source = c;
       end
     end
+    pick_local = (pick_source == SourceLocal);
+    pick_class = pick_local ? CLASS_CPL : ClassW'(pick_source);
     pick_ready = pick_ready && !abandon && !hs_ctrl.reinit;
-    send_ready = pick_ready && !drop_class[pick_class] && !head_dead[pick_class];
+    send_ready = pick_ready && (pick_local ? !flushing
+        : (!drop_class[pick_class] && !head_dead[pick_class]));
     pick = pick_ready && hdr_free;
     send = send_ready && hdr_free;
     pop = '0;
-    pop[pick_class] = pick;
+    pop[pick_class] = pick && !pick_local;
+    direct_pop = pick && pick_local && !local_released;
+    released_pop = pick && pick_local && local_released;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_q <= '0;
+      released_turn_q <= 1'b0;
     end else if (pick) begin
-      rr_q <= (pick_class == ClassW'(NumClasses - 1)) ? '0 : pick_class + 1'b1;
+      rr_q <= (pick_source == SourceW'(NumSources - 1)) ? '0 : pick_source + 1'b1;
+      if (pick_local) begin
+        released_turn_q <= !local_released;
+      end
     end
   end
 
@@ -566,7 +588,13 @@ module lbn_egress
 
   always_ff @(posedge clk) begin
     if (send) begin
-      hdr_q <= head[pick_class].hdr;
+      if (!pick_local) begin
+        hdr_q <= head[pick_class].hdr;
+      end else if (local_released) begin
+        hdr_q <= released_hdr;
+      end else begin
+        hdr_q <= direct_hdr;
+      end
     end
   end
 
@@ -581,8 +609,6 @@ module lbn_egress
   logic [1:0] release_pipe_q;
   logic [1:0][ClassW-1:0] release_class_q;
   logic [1:0][DataSlotsW-1:0] release_slots_q;
-  logic [1:0] release_local_q;
-  logic rel_local_q;
   logic [1:0] read_last_q;
   logic [1:0] read_two_q;
   logic start_reads;
@@ -596,7 +622,7 @@ module lbn_egress
   logic disc_now;
 
   // reads follow the data as it arrives, in even slot counts so port beats stay whole
-  assign start_reads = send && (head[pick_class].data_slots != '0);
+  assign start_reads = send && !pick_local && (head[pick_class].data_slots != '0);
   assign beat_room = (32'(beat_count) + 32'(reads_inflight_q)) < BeatFifoDepth;
   assign avail = written[rd_class_q] - next_pos_q;
   assign want = (reads_left_q > DataSlotsW'(BeatSlots)) ? 3'(BeatSlots) : 3'(reads_left_q);
@@ -618,10 +644,10 @@ module lbn_egress
   assign disc_now = reader_busy && cur_dead_q && (reads_inflight_q == '0) && beat_room;
   assign reader_ending = last_read || disc_now;
 
-  // A local completion picked beside the reader takes the release stage, so the reader must not
-  // end in that cycle. The pick reads this from a flop, set a cycle ahead when the next cycle
-  // leaves at most one read and all its slots are written. A reinit blocks for a cycle, and a
-  // discontinue owed blocks through cur_dead_q itself.
+  // A local completion is not picked beside the reader in a cycle in which the reader may end.
+  // The pick reads this from a flop, set a cycle ahead when the next cycle leaves at most one
+  // read and all its slots are written. A reinit blocks for a cycle, and a discontinue owed
+  // blocks through cur_dead_q itself.
   logic [DataSlotsW-1:0] reads_after;
   logic [NumClasses-1:0] ends_at_start;
   logic may_end_next;
@@ -692,7 +718,6 @@ module lbn_egress
     if (start_reads) begin
       rd_class_q <= pick_class;
       rd_ptr_q <= head[pick_class].data_ptr;
-      tlp_local_q <= head[pick_class].local_cpl;
       tlp_slots_q <= head[pick_class].data_slots;
       rd_key_q <= cpl_key(head[pick_class].hdr[95:0]);
       next_pos_q <= head_start[pick_class];
@@ -708,7 +733,7 @@ module lbn_egress
   // release two cycles after the last read, or after the pop of a tlp without data
   logic pick_release;
   logic release_void_q;
-  assign pick_release = pick && (drop_class[pick_class] || head_dead[pick_class]
+  assign pick_release = pick && !pick_local && (drop_class[pick_class] || head_dead[pick_class]
       || (head[pick_class].data_slots == '0));
   assign release_now = pick_release || (reader_ending && !release_void_q);
 
@@ -727,13 +752,10 @@ module lbn_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_pipe_q <= '0;
-      rel_local_q <= 1'b0;
     end else if (hs_ctrl.reinit) begin
       release_pipe_q <= '0;
-      rel_local_q <= release_local_q[1];
     end else begin
       release_pipe_q <= {release_pipe_q[0], release_now};
-      rel_local_q <= release_local_q[1];
     end
   end
 
@@ -741,23 +763,20 @@ module lbn_egress
     if (pick_release) begin
       release_class_q[0] <= pick_class;
       release_slots_q[0] <= head[pick_class].data_slots;
-      release_local_q[0] <= head[pick_class].local_cpl;
     end else if (reader_ending) begin
       release_class_q[0] <= rd_class_q;
       release_slots_q[0] <= tlp_slots_q;
-      release_local_q[0] <= tlp_local_q;
     end
     release_class_q[1] <= release_class_q[0];
     release_slots_q[1] <= release_slots_q[0];
-    release_local_q[1] <= release_local_q[0];
   end
 
   assign release_valid   = release_pipe_q[1] && !hs_ctrl.reinit;
   assign release_class   = release_class_q[1];
   assign release_slots   = release_slots_q[1];
 
-  // local completions never crossed the link, and the old link's credits restarted at reset
-  assign eg_cm_rel_valid = st_rel_valid && !rel_local_q && !stale_q;
+  // the old link's credits restarted at reset
+  assign eg_cm_rel_valid = st_rel_valid && !stale_q;
   assign eg_cm_rel_class = st_rel_class;
   assign eg_cm_rel_slots = st_rel_slots;
 
@@ -821,10 +840,8 @@ module lbn_egress
     end
   end
 
-  // A local completion offered now would be committed in the next cycle, where a reinit
-  // started from this flag would drop it, so the egress is not empty while one is offered or
-  // held.
-  assign eg_hs_empty = st_empty && !dfr_eg_hdr_valid && !dfr_eg_data_valid && !local_valid_q
+  // a local completion offered now is only counted from the next cycle
+  assign eg_hs_empty = st_empty && local_empty && !dfr_eg_hdr_valid && !dfr_eg_data_valid
       && !hdr_valid_q
       && !ing_eg_ur_valid && !trk_eg_ca_valid && (reads_left_q == '0)
       && (reads_inflight_q == '0) && !beat_head_valid && (release_pipe_q == '0)

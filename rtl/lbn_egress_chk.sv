@@ -24,6 +24,7 @@ module lbn_egress_chk
     input logic                                           trk_eg_ca_valid,
     input logic                                           eg_trk_ca_ready,
     input tlp_hdr_t                                       trk_eg_ca_hdr,
+    input logic       [   TrkIdxW-1:0]                    trk_eg_ca_idx,
     input logic                                           host_egr_hdr_valid,
     input logic                                           host_egr_hdr_ready,
     input tlp_hdr_t                                       host_egr_hdr,
@@ -80,8 +81,18 @@ module lbn_egress_chk
     input logic       [NumClasses-1:0]                    head_eligible,
     input logic                                           posted_none_q,
     input logic       [NumClasses-1:0]                    head_dead_read,
-    input logic                                           local_valid_q,
-    input hdr_entry_t                                     local_q
+    input logic                                           pick_local,
+    input logic                                           local_released,
+    input logic                                           direct_valid,
+    input tlp_hdr_t                                       direct_hdr,
+    input logic                                           direct_pop,
+    input logic                                           released_valid,
+    input tlp_hdr_t                                       released_hdr,
+    input logic                                           released_pop,
+    input logic       [  RingHdrW+1:0]                    local_count,
+    input logic                                           local_empty,
+    input logic       [NumClasses-1:0][     RingHdrW-1:0] st_free_hdr,
+    input logic                                           flushing
 );
 
   // first edge skipped, flops still hold their random start values
@@ -117,7 +128,8 @@ module lbn_egress_chk
           avail_hdr_q[c] <= avail_hdr_q[c] + int'(host_egr_cred_hdr_inc[c])
               - ((send && (pick_class == ClassW'(c))) ? 1 : 0);
           avail_data_q[c] <= avail_data_q[c] + int'(host_egr_cred_data_inc[c])
-              - ((send && (pick_class == ClassW'(c))) ? int'(head[c].data_slots) : 0);
+              - ((send && !pick_local && (pick_class == ClassW'(c))) ? int'(head[c].data_slots)
+              : 0);
         end
       end
     end
@@ -127,8 +139,14 @@ module lbn_egress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       send |-> host_link_up && link_up_q
       && (infinite_hdr_q[pick_class] || (avail_hdr_q[pick_class] >= 1))
-      && (infinite_data_q[pick_class]
+      && (pick_local || infinite_data_q[pick_class]
       || (avail_data_q[pick_class] >= int'(head[pick_class].data_slots))));
+
+  // a local completion takes one Cpl header credit and no data credit
+  a_local_cpl_credit :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send && pick_local |-> (pick_class == CLASS_CPL)
+      && (infinite_hdr_q[CLASS_CPL] || (avail_hdr_q[CLASS_CPL] >= 1)));
 
   // port handshakes, an offer is withdrawn only when the port has gone down
   a_hdr_stable :
@@ -169,14 +187,11 @@ module lbn_egress_chk
   // is still coming, and every other header has its first port beat in the store
   a_offer_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      send |-> (reads_left_q == '0)
-      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)));
+      send |-> (reads_left_q == '0) || pick_local);
 
   a_offer_first_beat :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      send |-> (head_first[pick_class]
-      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)))
-      && !head_dead[pick_class]);
+      send && !pick_local |-> head_first[pick_class] && !head_dead[pick_class]);
 
   // a local completion never passes a completion of its own request in the reader
   localparam int CplKeyW = 26;
@@ -189,25 +204,86 @@ module lbn_egress_chk
   logic read_cpl_q;
 
   always_ff @(posedge clk) begin
-    if (send && (head[pick_class].data_slots != '0)) begin
+    if (send && !pick_local && (head[pick_class].data_slots != '0)) begin
       read_key_q <= req_tag(head[pick_class].hdr);
       read_cpl_q <= (pick_class == CLASS_CPL);
     end
   end
 
+  tlp_hdr_t local_pick_hdr;
+
+  assign local_pick_hdr = local_released ? released_hdr : direct_hdr;
+
   a_local_after_own_cpl :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      send && (reads_left_q != '0) && read_cpl_q
+      pick && pick_local && (reads_left_q != '0) && read_cpl_q
       |-> req_tag(
-      head[pick_class].hdr
+      local_pick_hdr
   ) != read_key_q);
 
-  // an abort marks only the entry of the last link tlp, which a local completion may reuse
-  for (genvar c = 0; c < NumClasses; c++) begin : g_local_live
-    a_local_never_dead :
-    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-        head_valid[c] && head[c].local_cpl |-> !head_dead[c]);
+  // A local completion never passes a completion of its own request still in the Cpl ring. A
+  // later completion of the request cannot be written, so a key in the ring is of the same one.
+  logic [CplKeyW-1:0] ring_keys[$];
+  bit local_key_in_ring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_keys.delete();
+    end else if (hs_ctrl.reinit) begin
+      ring_keys.delete();
+    end else begin
+      if (pop[CLASS_CPL] && (ring_keys.size() != 0)) begin
+        void'(ring_keys.pop_front());
+      end
+      if (store_hdr_valid && (store_hdr.tlp_class == CLASS_CPL)) begin
+        ring_keys.push_back(req_tag(store_hdr.hdr));
+      end
+    end
   end
+
+  always_comb begin
+    local_key_in_ring = 1'b0;
+    foreach (ring_keys[k]) begin
+      if (ring_keys[k] == req_tag(local_pick_hdr)) local_key_in_ring = 1'b1;
+    end
+  end
+
+  a_local_after_ring_cpl :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send && pick_local |-> !local_key_in_ring);
+
+  // local heads leave only through the pick, one at a time, and the port gets the picked one
+  a_local_pop :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (direct_pop |-> direct_valid && pick && pick_local)
+      and (released_pop |-> released_valid && pick && pick_local)
+      and !(direct_pop && released_pop)
+      and (pick && pick_local |-> direct_pop || released_pop));
+
+  a_local_sent_hdr :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      send && pick_local |=> host_egr_hdr == $past(
+      local_pick_hdr
+  ));
+
+  a_local_drop_only_flushing :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      pick && pick_local |-> send == !flushing);
+
+  // local completions no longer enter the store, and held ones count against the Cpl ring
+  a_store_far_only :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      store_hdr_valid |-> dfr_eg_hdr_valid && !store_hdr.local_cpl);
+
+  a_cpl_free_hdr :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      (eg_cm_cpl_free_hdr <= st_free_hdr[CLASS_CPL])
+      && (int'(eg_cm_cpl_free_hdr) == ((int'(st_free_hdr[CLASS_CPL]) > int'(local_count)) ?
+      int'(st_free_hdr[CLASS_CPL]) - int'(local_count) : 0)));
+
+  a_empty_local :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      eg_hs_empty |-> local_empty && (local_count == '0));
 
   // a dead tlp stops reading at once
   a_dead_no_read :
@@ -255,19 +331,14 @@ module lbn_egress_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
       hs_ctrl.reinit && hs_ctrl.up |-> !store_hdr_valid);
 
-  // a held local completion is committed before any reinit, and waits only for the deframer
+  // A reinit outside a flush comes only with the egress empty, so no local completion is held
+  // across it. The reinit at a DOWN_ACK can come while the flush still drops them.
   a_local_not_lost :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      local_valid_q |-> !hs_ctrl.reinit);
-
-  a_local_held :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      local_valid_q && dfr_eg_hdr_valid |=> local_valid_q && $stable(
-      local_q
-  ));
+      hs_ctrl.reinit && !flushing |-> local_empty);
 
   // the pick never lets a link TLP pass a posted TLP that the store's ordering rule still waits
-  // for, and only a local completion without data is exempt
+  // for
   logic [NumClasses-1:0] eligible_kept_q;
 
   always_ff @(posedge clk) begin
@@ -276,8 +347,7 @@ module lbn_egress_chk
 
   a_pick_ordered :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      pick |-> head_eligible[pick_class] || eligible_kept_q[pick_class]
-      || (head[pick_class].local_cpl && (head[pick_class].data_slots == '0)));
+      pick && !pick_local |-> head_eligible[pick_class] || eligible_kept_q[pick_class]);
 
   a_posted_none_head :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
@@ -345,7 +415,7 @@ module lbn_egress_chk
   // slots still missing from before a reinit must all be cut before the next tlp of the ring
   a_void_before_next :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
-      store_hdr_valid && !store_hdr.local_cpl && !hs_ctrl.reinit
+      store_hdr_valid && !hs_ctrl.reinit
       |-> void_left[store_hdr.tlp_class] == '0);
 
   a_local_not_over_deframer :

@@ -16,7 +16,6 @@ module lbn_egress_track
     input logic                  wr_hdr_valid,
     input logic [    ClassW-1:0] wr_hdr_class,
     input logic [DataSlotsW-1:0] wr_hdr_slots,
-    input logic                  wr_hdr_local,
     input logic                  wr_abort,
 
     // heads
@@ -55,10 +54,7 @@ module lbn_egress_track
   logic [NumClasses-1:0][CUM_W-1:0] committed_next;
   logic [NumClasses-1:0][RingHdrW-1:0] commit_ptr_next;
   logic [NumClasses-1:0][RingHdrW-1:0] last_ptr;
-  logic [NumClasses-1:0][RingHdrW-1:0] remote_ptr_q;
-  logic [NumClasses-1:0] remote_live_q;
-  logic [NumClasses-1:0] remote_live_next;
-  logic [NumClasses-1:0] mark_dead;
+  logic [NumClasses-1:0][RingHdrW-1:0] last_ptr_q;
 
   function automatic logic [RingHdrW-1:0] ptr_next(input logic [RingHdrW-1:0] ptr,
                                                    input logic [RingHdrW-1:0] size);
@@ -83,7 +79,7 @@ module lbn_egress_track
   end
 
   // An abort counts the missing slots of the last tlp from the link as written, as the store
-  // does, and that tlp is dead if any were missing; local completions may sit behind it.
+  // does, and that tlp is dead if any were missing.
   // The backlog is taken before the write, and the write count, which comes late from the void
   // skip, only selects one of the compares against 0 to 4.
   logic [NumClasses-1:0][2:0] wrote;
@@ -102,37 +98,28 @@ module lbn_egress_track
       dying[c] = wr_abort && short_left[c];
       written_next[c] = wr_abort ? committed_next[c] : written_q[c] + CUM_W'(wrote[c]);
       commit_ptr_next[c] = commit[c] ? ptr_next(commit_ptr_q[c], hdr_size_q[c]) : commit_ptr_q[c];
-      last_ptr[c] = (commit[c] && !wr_hdr_local) ? commit_ptr_q[c] : remote_ptr_q[c];
-      // A local completion can pass a popped link TLP that still waits for data, so the ring
-      // can come round and commit into that TLP's entry. Its dead mark is then dropped, the
-      // reader already ends that TLP by itself.
-      remote_live_next[c] = commit[c] ? (!wr_hdr_local || (remote_live_q[c]
-          && (commit_ptr_q[c] != remote_ptr_q[c]))) : remote_live_q[c];
-      mark_dead[c] = dying[c] && remote_live_next[c];
+      last_ptr[c] = commit[c] ? commit_ptr_q[c] : last_ptr_q[c];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_ptr_q <= '0;
-      remote_ptr_q <= '0;
-      remote_live_q <= '0;
+      last_ptr_q <= '0;
       pop_ptr_q <= '0;
       committed_q <= '0;
       written_q <= '0;
       popped_q <= '0;
     end else if (apply) begin
       commit_ptr_q <= '0;
-      remote_ptr_q <= '0;
-      remote_live_q <= '0;
+      last_ptr_q <= '0;
       pop_ptr_q <= '0;
       committed_q <= '0;
       written_q <= '0;
       popped_q <= '0;
     end else begin
       commit_ptr_q <= commit_ptr_next;
-      remote_ptr_q <= last_ptr;
-      remote_live_q <= remote_live_next;
+      last_ptr_q <= last_ptr;
       committed_q <= committed_next;
       written_q <= written_next;
       for (int c = 0; c < NumClasses; c++) begin
@@ -152,7 +139,7 @@ module lbn_egress_track
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      if (mark_dead[c]) begin
+      if (dying[c]) begin
         dead_q[hdr_base_q[c]+HdrAddrW'(last_ptr[c])] <= 1'b1;
       end
     end
@@ -216,13 +203,13 @@ module lbn_egress_track
 
     always_comb begin
       dead_cur = dead_q[hdr_base_q[c]+HdrAddrW'(pop_ptr_q[c])];
-      if (mark_dead[c] && (last_ptr[c] == pop_ptr_q[c])) begin
+      if (dying[c] && (last_ptr[c] == pop_ptr_q[c])) begin
         dead_cur = 1'b1;
       end else if (commit[c] && (commit_ptr_q[c] == pop_ptr_q[c])) begin
         dead_cur = 1'b0;
       end
       dead_next = dead_q[hdr_base_q[c]+HdrAddrW'(next_ptr)];
-      if (mark_dead[c] && (last_ptr[c] == next_ptr)) begin
+      if (dying[c] && (last_ptr[c] == next_ptr)) begin
         dead_next = 1'b1;
       end else if (commit[c] && (commit_ptr_q[c] == next_ptr)) begin
         dead_next = 1'b0;

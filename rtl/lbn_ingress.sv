@@ -928,7 +928,7 @@ module lbn_ingress
           ido: (tlp_q.tlp_class != CLASS_P) && tlp_q.hdr[18],
           ido_hash: tlp_q.ido_hash,
           trk_idx: trk_ing_alloc_idx,
-          trk_gen: '0,
+          trk_live: 1'b0,
           local_cpl: 1'b0
       };
       if (tlp_q.tlp_class == CLASS_NP) begin

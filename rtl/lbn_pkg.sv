@@ -98,7 +98,6 @@ package lbn_pkg;
   // completion tracker
   localparam int TrkEntries = 512;
   localparam int TrkIdxW = 9;
-  localparam int TrkGenW = 8;
   localparam int TagW = 10;
   localparam int TagBase = 256;
   localparam int TsW = 18;
@@ -286,7 +285,7 @@ package lbn_pkg;
     logic                 ido;
     logic [IdoHashW-1:0]  ido_hash;
     logic [TrkIdxW-1:0]   trk_idx;
-    logic [TrkGenW-1:0]   trk_gen;
+    logic                 trk_live;
     logic                 local_cpl;
   } hdr_entry_t;
 

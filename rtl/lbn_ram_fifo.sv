@@ -36,6 +36,17 @@ module lbn_ram_fifo #(
   logic take_direct;
   logic issue_read;
   logic ram_push;
+  logic [PtrW-1:0] wr_ptr_next;
+  logic [PtrW-1:0] rd_ptr_next;
+
+  // pointers wrap at the depth, which need not be a power of two
+  if (DEPTH == 2 ** PtrW) begin : g_wrap_pow2
+    assign wr_ptr_next = wr_ptr_q + 1'b1;
+    assign rd_ptr_next = rd_ptr_q + 1'b1;
+  end else begin : g_wrap_depth
+    assign wr_ptr_next = (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+    assign rd_ptr_next = (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+  end
 
   // the ram alone sets the room, the prefetch registers and a read in flight come on top
   assign wr_ready = (ram_count_q != (PtrW + 1)'(DEPTH));
@@ -86,10 +97,10 @@ module lbn_ram_fifo #(
       head_count_q <= head_count_next;
       inflight_q   <= issue_read;
       if (ram_push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q <= wr_ptr_next;
       end
       if (issue_read) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q <= rd_ptr_next;
       end
       ram_count_q <= ram_count_q + (PtrW + 1)'(ram_push) - (PtrW + 1)'(issue_read);
     end

@@ -4,6 +4,7 @@ rtl/lbn_crc32_chk.sv
 rtl/lbn_credit_mgr_chk.sv
 rtl/lbn_deframer_chk.sv
 rtl/lbn_egress_chk.sv
+rtl/lbn_egress_local_chk.sv
 rtl/lbn_flit_fifo_chk.sv
 rtl/lbn_flit_packer_chk.sv
 rtl/lbn_host_state_chk.sv

@@ -199,7 +199,7 @@ module lbn_tlp_store_core
           ido: wr_hdr.ido,
           ido_hash: wr_hdr.ido_hash,
           trk_idx: wr_hdr.trk_idx,
-          trk_gen: wr_hdr.trk_gen,
+          trk_live: wr_hdr.trk_live,
           local_cpl: wr_hdr.local_cpl
       };
   assign ram_rd_entry = hdr_entry_t'(hdr_ram_rd_data);

@@ -43,15 +43,18 @@ module lbn_trk_host
     input  logic     lookup_split,
     output logic     rsp_valid,
     output logic     rsp_match,
+    output logic     rsp_live,
     output tlp_hdr_t rsp_hdr,
 
     input  logic end_valid,
     input  logic null_valid,
     output logic cut,
 
-    output logic     ca_valid,
-    input  logic     ca_ready,
-    output tlp_hdr_t ca_hdr,
+    output logic                ca_valid,
+    input  logic                ca_ready,
+    output tlp_hdr_t            ca_hdr,
+    output logic     [IdxW-1:0] ca_idx,
+    output logic                ca_follows,
 
     output logic [RingHdrW-1:0] unres_hdr,
     output logic [ RingSlotW:0] unres_slots,
@@ -351,6 +354,8 @@ module lbn_trk_host
   // offered in the local-down edge cycle either, because the host's entries are freed in it.
   assign ca_valid = ca_head_valid && (ca_head.gen == gen_q) && !clear;
   assign ca_hdr = ca_head.hdr;
+  assign ca_idx = IdxW'(ca_head.idx);
+  assign ca_follows = ca_head.follows;
   assign ca_pop = ca_head_valid && ((ca_ready && !clear) || (ca_head.gen != gen_q));
 
   lbn_sync_fifo #(
@@ -625,6 +630,7 @@ module lbn_trk_host
   logic [RingHdrW-1:0] unres_end_hdr;
   logic [RingSlotW:0] unres_end_slots;
   logic rsp_match_d;
+  logic rsp_live_d;
   tlp_hdr_t rsp_hdr_d;
   trk_event_t event_d;
   logic sent_dec;
@@ -747,6 +753,7 @@ module lbn_trk_host
     unres_add_hdr = '0;
     unres_add_slots = '0;
     rsp_match_d = 1'b0;
+    rsp_live_d = 1'b0;
     rsp_hdr_d = p1_hdr_q;
     event_d = '0;
     sent_dec = 1'b0;
@@ -775,6 +782,7 @@ module lbn_trk_host
             });
           end else if (cpl_id_ok && was_sent) begin
             rsp_match_d = 1'b1;
+            rsp_live_d = 1'b1;
             rsp_hdr_d[23] = static_rd.orig_tag[9];
             rsp_hdr_d[19] = static_rd.orig_tag[8];
             rsp_hdr_d[79:72] = static_rd.orig_tag[7:0];
@@ -796,6 +804,8 @@ module lbn_trk_host
                 dyn_wdata.resv_slots = resv_slots - own_slots;
               end
             end else if (cpl_last) begin
+              // this lookup ends the request, its entry may be reused before the header is stored
+              rsp_live_d = 1'b0;
               next_state = TRK_FREE;
               unres_add_hdr = resv_hdr;
               unres_add_slots = resv_slots;
@@ -1043,6 +1053,13 @@ module lbn_trk_host
   end
 
   assign ca_wr.gen = gen_q;
+  assign ca_wr.idx = TrkIdxW'(p1_idx_q);
+  // A request that never matched a completion has none of its own in the egress to follow. A
+  // late-owed entry also comes from SENT, through a late completion that was dropped, so there
+  // the bytes still owed tell whether one was matched.
+  assign ca_wr.follows = !((eff_state == TRK_SENT) || (eff_state == TRK_QUEUED)
+      || (eff_state == TRK_EXPIRED)
+      || ((eff_state == TRK_LATE_OWED) && (abort_bytes == static_rd.byte_count)));
   assign ca_wr.hdr = ca_header(static_rd, ca_bytes);
 
   // freed entries return to the free list
@@ -1221,10 +1238,12 @@ module lbn_trk_host
     if (!rst_n) begin
       rsp_valid   <= 1'b0;
       rsp_match   <= 1'b0;
+      rsp_live    <= 1'b0;
       event_pulse <= '0;
     end else begin
       rsp_valid   <= p1_valid_q && (p1_op_q == OP_LOOKUP);
       rsp_match   <= rsp_match_d;
+      rsp_live    <= rsp_live_d;
       event_pulse <= clear ? '0 : event_d;
     end
   end

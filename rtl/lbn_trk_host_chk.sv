@@ -17,6 +17,9 @@ module lbn_trk_host_chk
     input trk_op_e                            p1_op_q,
     input logic          [          IdxW-1:0] p1_idx_q,
     input logic                               rsp_match_d,
+    input logic                               rsp_valid,
+    input logic                               rsp_match,
+    input logic                               rsp_live,
     input logic                               cpl_last,
     input logic                               open_take,
     input logic                               end_ends,
@@ -138,6 +141,11 @@ module lbn_trk_host_chk
       p1_valid_q && (p1_op_q == OP_DISCARD) && (state_q[p1_idx_q] == TRK_QUEUED)
       |-> pending_q[p1_idx_q] && queued_q[p1_idx_q]);
 
+  // every abort names the entry of its request, taken until the abort is made
+  a_abort_of_entry :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      ca_push |-> !in_free_q[p1_idx_q] && (state_q[p1_idx_q] != TRK_FREE));
+
   a_one_abort_per_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
 
@@ -167,6 +175,33 @@ module lbn_trk_host_chk
   a_cut_split :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
       cut_d |-> rec_valid_q && rec_split_q);
+
+  // the live bit of a matched lookup tells whether its entry is still taken after the commit
+  logic look_q;
+  logic [IdxW-1:0] look_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_q <= 1'b0;
+    end else begin
+      look_q <= p1_valid_q && (p1_op_q == OP_LOOKUP) && rsp_match_d && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) look_idx_q <= p1_idx_q;
+
+  a_live_shadow :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      look_q |-> rsp_match && (rsp_live == (!in_free_q[look_idx_q] && !ended_q[look_idx_q])));
+
+  a_live_state :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      look_q |-> rsp_live == ((state_q[look_idx_q] == TRK_PARTIAL)
+      || (state_q[look_idx_q] == TRK_CLOSING)));
+
+  a_live_matched :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      rsp_live |-> rsp_valid && rsp_match);
 
   a_no_late_delivery :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)

@@ -92,8 +92,10 @@ package lbn_trk_pkg;
   } trk_discard_t;
 
   typedef struct packed {
-    logic     gen;
-    tlp_hdr_t hdr;
+    logic               gen;
+    logic [TrkIdxW-1:0] idx;
+    logic               follows;
+    tlp_hdr_t           hdr;
   } trk_ca_t;
 
   // true when bucket a was allocated before bucket b, both within the span

@@ -107,10 +107,12 @@ module trk_exactly_once
   logic [Entries-1:0] expired;
   logic rsp_valid;
   logic rsp_match;
+  logic rsp_live;
   tlp_hdr_t rsp_hdr;
   logic cut;
   logic ca_valid;
   tlp_hdr_t ca_hdr;
+  logic [IdxW-1:0] ca_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RingHdrW-1:0] unres_hdr;
   logic [RingSlotW:0] unres_slots;
@@ -189,6 +191,7 @@ module trk_exactly_once
       .lookup_split     (lookup_split),
       .rsp_valid        (rsp_valid),
       .rsp_match        (rsp_match),
+      .rsp_live         (rsp_live),
       .rsp_hdr          (rsp_hdr),
       .end_valid        (end_valid),
       .null_valid       (null_valid),
@@ -196,6 +199,7 @@ module trk_exactly_once
       .ca_valid         (ca_valid),
       .ca_ready         (ca_ready),
       .ca_hdr           (ca_hdr),
+      .ca_idx           (ca_entry),
       .unres_hdr        (unres_hdr),
       .unres_slots      (unres_slots),
       .unres_take       (unres_take),
@@ -562,6 +566,7 @@ module trk_exactly_once
       if (ABORT && ca_valid && ca_ready) begin
         assert (open_q[ca_idx][ca_inc]);
         assert (ca_hdr[47:45] == CplStatusCa);
+        assert (ca_entry == ca_idx);
       end
 
       if (MATCH) begin
@@ -572,7 +577,11 @@ module trk_exactly_once
           assert (rsp_inc == inc_q[rsp_idx]);
           assert (rsp_idx == req[74:72]);
           assert (!timed_q[rsp_idx]);
+          // A whole last completion frees its entry at the lookup. An open last one keeps it
+          // unless a loss left the open register dead, so that case is not judged here.
+          if (!open_pipe_q[1] || !rsp_last) assert (rsp_live == (open_pipe_q[1] || !rsp_last));
         end
+        assert (!rsp_live || matched);
         assert (rsp_valid == lookup_pipe_q[1]);
 
         // the last beat of an open completion ends a request that is still open

@@ -139,6 +139,28 @@ module lbn_tb_host
     if (!ctl.ing_cred_infinite_data[cls]) ctl.ing_cred_data[cls] -= slots;
   endfunction
 
+  function automatic bit cpl_credit_ready();
+    return ctl.egr_cred_hdr_init[CLASS_CPL] == 0 || egr_hdr_avail[CLASS_CPL] > 0;
+  endfunction
+
+  // room for the largest completion with data
+  function automatic bit cpl_data_ready();
+    return ctl.egr_cred_data_init[CLASS_CPL] == 0 ||
+        egr_data_avail[CLASS_CPL] >= data_units(MaxPayloadDw);
+  endfunction
+
+  // a posted TLP for this port lacks P credits, so far completions may wait behind it
+  function automatic bit posted_blocked();
+    int slots;
+    bit hdr_short = ctl.egr_cred_hdr_init[CLASS_P] != 0 && egr_hdr_avail[CLASS_P] < 1;
+    bit data_short = ctl.egr_cred_data_init[CLASS_P] != 0 &&
+        egr_data_avail[CLASS_P] < data_units(MaxPayloadDw);
+    if (!hdr_short && !data_short) return 0;
+    slots = sb.posted_slots(DIE, HOST);
+    if (slots < 0) return 0;
+    return hdr_short || egr_data_avail[CLASS_P] < slots;
+  endfunction
+
   // commit one tlp to the port, tags of requests assigned here
   function automatic bit try_commit(input lbn_tb_tlp tlp);
     if (!ing_credit_ok(tlp)) return 0;
@@ -267,7 +289,9 @@ module lbn_tb_host
     releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
                        hdr_has_data(obs.hdr) ? data_units(obs.payload.size()) : 0});
 
-    if (cls == CLASS_NP && !ctl.silent) answer(obs.hdr);
+    if (cls == CLASS_NP && !ctl.silent &&
+        !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)))
+      answer(obs.hdr);
   endfunction
 
   function automatic void egress_beats();
@@ -379,6 +403,10 @@ module lbn_tb_host
     cycle++;
     ctl.cycle = cycle;
     if (!egr_hdr_valid && !egr_data_valid) ctl.note_idle($time, previous_edge);
+    if (!egr_hdr_valid && !egr_data_valid && cpl_credit_ready()) begin
+      ctl.open_spans.note($time, previous_edge);
+      if (!posted_blocked() && cpl_data_ready()) ctl.clear_spans.note($time, previous_edge);
+    end
     previous_edge = $time;
 
     // nothing transfers while the core is in reset
@@ -577,10 +605,17 @@ module lbn_tb_host
     link_up_q   = ctl.link_up;
 
     // egress credit release
-    while (!ctl.hold_credits && releases.size() > 0 && releases[0].due <= cycle) begin
-      automatic release_t item = releases.pop_front();
-      release_hdr[item.cls] += item.hdr;
-      release_data[item.cls] += item.data;
+    if (!ctl.hold_credits) begin
+      for (int i = 0; i < releases.size() && releases[i].due <= cycle;) begin
+        automatic release_t item = releases[i];
+        if (ctl.hold_class[item.cls]) begin
+          i++;
+          continue;
+        end
+        release_hdr[item.cls] += item.hdr;
+        release_data[item.cls] += item.data;
+        releases.delete(i);
+      end
     end
     for (int c = 0; c < NumClasses; c++) begin
       automatic int data_step = (release_data[c] > 63) ? 63 : release_data[c];

@@ -301,6 +301,31 @@ package lbn_tb_pkg;
     endfunction
   endclass
 
+  // edge times of cycles with a given port condition, as intervals
+  class lbn_tb_spans;
+    time from_edge[$];
+    time to_edge[$];
+
+    function void note(input time now, input time previous_edge);
+      if (to_edge.size() > 0 && to_edge[$] == previous_edge) begin
+        to_edge[$] = now;
+      end else begin
+        from_edge.push_back(now);
+        to_edge.push_back(now);
+      end
+      while (to_edge.size() > 100_000) begin
+        void'(from_edge.pop_front());
+        void'(to_edge.pop_front());
+      end
+    endfunction
+
+    function bit between(input time first, input time last);
+      for (int i = to_edge.size() - 1; i >= 0 && to_edge[i] >= first; i--)
+      if (from_edge[i] <= last) return 1;
+      return 0;
+    endfunction
+  endclass
+
   // knobs and statistics of one host controller model
   class lbn_tb_host_ctl;
     int die;
@@ -317,6 +342,10 @@ package lbn_tb_pkg;
     bit silent = 0;
     bit hold_completions = 0;
     bit hold_credits = 0;
+    // egress credit returns held for single classes
+    bit hold_class[NumClasses] = '{default: 0};
+    // share of memory reads that this completer never answers, in percent
+    int unanswered_percent = 0;
     bit hold_requests = 0;
     bit link_up = 0;
     bit hot_reset = 0;
@@ -404,6 +433,12 @@ package lbn_tb_pkg;
         void'(idle_to.pop_front());
       end
     endfunction
+
+    // idle cycles with a Cpl header credit, for the deadline of local completions, and those of
+    // them with Cpl data credits for any completion and no posted TLP waiting for P credits,
+    // for the deadline of far completions
+    lbn_tb_spans open_spans = new();
+    lbn_tb_spans clear_spans = new();
 
     function bit idle_between(input time first, input time last);
       for (int i = idle_to.size() - 1; i >= 0 && idle_to[i] >= first; i--)

@@ -39,6 +39,8 @@ package lbn_tb_scoreboard;
     bit may_end = 0;
     time lost_time;
     time deadline;
+    // offer time of the last completion from the far die delivered for it
+    time far_cpl_time = 0;
   endclass
 
   class lbn_tb_expect;
@@ -381,7 +383,7 @@ package lbn_tb_scoreboard;
               ) == "" && obs.payload.size() == 0) begin
             local_cpl[die][host].delete(i);
             ur_count[die][host]++;
-            requester_cpl(die, host, obs);
+            requester_cpl(die, host, obs, 1);
             return;
           end
         end
@@ -424,7 +426,7 @@ package lbn_tb_scoreboard;
         bit passed = 0;
         for (int j = 0; j < index; j++) begin
           lbn_tb_expect earlier = ordered[die][host][j];
-          if (earlier.optional) continue;
+          if (earlier.optional || unsent_expired(earlier)) continue;
           if (tlp_class_of(earlier.sent.hdr) == CLASS_P && tlp_class_of(found.sent.hdr) != CLASS_P)
             passed = 1;
           if (!ref_model.may_pass(found.sent.hdr, earlier.sent.hdr)) begin
@@ -451,6 +453,12 @@ package lbn_tb_scoreboard;
         end
         if (passed) passed_posted[die][host][tlp_class_of(found.sent.hdr)]++;
       end
+    endfunction
+
+    // The timeout of an NP runs from its ingress store write, and one that times out before
+    // it is sent may be dropped there, so it no longer holds back the NPs behind it.
+    function bit unsent_expired(input lbn_tb_expect item);
+      return item.kind == EXP_NP && item.np != null && (item.np.done || timed_out(item.np));
     endfunction
 
     // the sent payload starts with every DW seen before the discontinue beat
@@ -559,7 +567,7 @@ package lbn_tb_scoreboard;
           ) && np_by_link[die][host][np.link_tag] == np)
         np_by_link[die][host].delete(np.link_tag);
       np.link_closed = 1;
-      requester_cpl(die, host, obs);
+      requester_cpl(die, host, obs, 1);
       return 1;
     endfunction
 
@@ -587,7 +595,8 @@ package lbn_tb_scoreboard;
     endfunction
 
     // pcie completion rules at the requester
-    function void requester_cpl(input int die, input int host, input lbn_tb_tlp obs);
+    function void requester_cpl(input int die, input int host, input lbn_tb_tlp obs,
+                                input bit local_made = 0);
       int tag = int'(cpl_tag(obs.hdr));
       lbn_tb_np np;
       int bytes;
@@ -603,8 +612,9 @@ package lbn_tb_scoreboard;
             "die %0d host %0d: completion requester id %04h", die, host, cpl_requester_id(obs.hdr)
             ));
       np.got_cpl = 1;
+      if (!local_made) np.far_cpl_time = obs.egress_valid_time;
       if (cpl_status(obs.hdr) != CplStatusSc) begin
-        check_deadline(np, obs);
+        check_deadline(np, obs, local_made);
         close_np(np);
         return;
       end
@@ -654,13 +664,16 @@ package lbn_tb_scoreboard;
       np.remaining -= bytes;
       np.next_byte += 64'(bytes);
       if (np.remaining <= 0) begin
-        check_deadline(np, obs);
+        check_deadline(np, obs, local_made);
         close_np(np);
       end
     endfunction
 
     // the answer that ends a request is offered by its timeout plus one scan period
-    function void check_deadline(input lbn_tb_np np, input lbn_tb_tlp obs);
+    function void check_deadline(input lbn_tb_np np, input lbn_tb_tlp obs, input bit local_made);
+      lbn_tb_host_ctl port = get_host(np.die, np.host);
+      time window = time'(DeadlineIdleCycles) * core_period_ps(np.die);
+      bit free;
       if (ca_min != 0 && cpl_status(obs.hdr) == CplStatusSc &&
           obs.egress_valid_time >= np.req.ingress_time + ca_min)
         answered_after_min++;
@@ -668,9 +681,13 @@ package lbn_tb_scoreboard;
         answered_in_time++;
         return;
       end
-      // a port occupied by earlier tlps through the end of the bound holds the answer back
-      if (!get_host(np.die, np.host).idle_between(
-              np.deadline - time'(DeadlineIdleCycles) * core_period_ps(np.die), np.deadline)) begin
+      // A port occupied by earlier tlps through the end of the bound holds the answer back.
+      // Waiting far completions occupy it only for far completions and for a local one queued
+      // behind a completion of its own request.
+      if (local_made && np.far_cpl_time < np.deadline - window)
+        free = port.open_spans.between(np.deadline - window, np.deadline);
+      else free = port.clear_spans.between(np.deadline - window, np.deadline);
+      if (!free) begin
         deadline_port_busy++;
         return;
       end
@@ -684,6 +701,16 @@ package lbn_tb_scoreboard;
                (np.deadline - np.req.ingress_time) / core_period_ps(np.die),
                obs.describe()
                ));
+    endfunction
+
+    // data slots of the first posted TLP still expected at a port, -1 with none
+    function int posted_slots(input int die, input int host);
+      foreach (ordered[die][host][i]) begin
+        lbn_tb_expect item = ordered[die][host][i];
+        if (item.optional || tlp_class_of(item.sent.hdr) != CLASS_P) continue;
+        return hdr_has_data(item.sent.hdr) ? data_units(hdr_length_dw(item.sent.hdr)) : 0;
+      end
+      return -1;
     endfunction
 
     function void close_np(input lbn_tb_np np);
@@ -835,7 +862,8 @@ package lbn_tb_scoreboard;
       for (int h = 0; h < NumHosts; h++) begin
         total += local_cpl[d][h].size();
         foreach (np_by_tag[d][h][tag]) if (!np_by_tag[d][h][tag].may_end) total++;
-        foreach (ordered[d][h][i]) if (!ordered[d][h][i].optional) total++;
+        foreach (ordered[d][h][i])
+        if (!ordered[d][h][i].optional && !unsent_expired(ordered[d][h][i])) total++;
       end
       return total;
     endfunction
@@ -844,7 +872,7 @@ package lbn_tb_scoreboard;
       for (int d = 0; d < NumDies; d++) begin
         for (int h = 0; h < NumHosts; h++) begin
           for (int i = ordered[d][h].size() - 1; i >= 0; i--) begin
-            if (ordered[d][h][i].optional) begin
+            if (ordered[d][h][i].optional || unsent_expired(ordered[d][h][i])) begin
               if (ordered[d][h][i].abandon) abandoned_unseen[d][h]++;
               else lost_count[d][h]++;
               ordered[d][h].delete(i);

@@ -1128,9 +1128,11 @@ module lbn_top_tb;
 `include "lbn_top_tests_farnp.svh"
 `include "lbn_top_tests_align.svh"
 `include "lbn_top_tests_repair.svh"
+`include "lbn_top_tests_localq.svh"
 `include "lbn_top_tests_train.svh"
 `include "lbn_top_tests_farloss.svh"
 `include "lbn_top_tests_storm.svh"
+`include "lbn_top_tests_lqedge.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1181,9 +1183,11 @@ module lbn_top_tb;
         if (!test_found) fork run_farnp_test(test_name, test_found); join
         if (!test_found) fork run_align_test(test_name, test_found); join
         if (!test_found) fork run_repair_test(test_name, test_found); join
+        if (!test_found) fork run_localq_test(test_name, test_found); join
         if (!test_found) fork run_train_test(test_name, test_found); join
         if (!test_found) fork run_farloss_test(test_name, test_found); join
         if (!test_found) fork run_storm_test(test_name, test_found); join
+        if (!test_found) fork run_lqedge_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -76,10 +76,13 @@ module lbn_cpl_tracker_tb #(
   logic       [NumHosts-1:0]                 trk_dfr_cut;
   logic                                      trk_dfr_rsp_valid;
   logic                                      trk_dfr_rsp_match;
+  logic                                      trk_dfr_rsp_live;
   tlp_hdr_t                                  trk_dfr_rsp_hdr;
   logic       [NumHosts-1:0]                 trk_eg_ca_valid;
   logic       [NumHosts-1:0]                 eg_trk_ca_ready;
   tlp_hdr_t   [NumHosts-1:0]                 trk_eg_ca_hdr;
+  logic       [NumHosts-1:0][   TrkIdxW-1:0] trk_eg_ca_idx;
+  logic       [NumHosts-1:0]                 trk_eg_ca_follows;
   logic                                      trk_cm_unreserve_valid;
   logic       [   HostW-1:0]                 trk_cm_unreserve_host;
   logic       [RingHdrW-1:0]                 trk_cm_unreserve_hdr;
@@ -132,6 +135,9 @@ module lbn_cpl_tracker_tb #(
   bit m_tag_used[NumHosts][1024];
   // abort owed for a nullified completion
   bit m_null[NumHosts][TrkEntries];
+  // a completion of the request was matched since its allocation
+  bit m_had_cpl[NumHosts][TrkEntries];
+  int follow_checks = 0;
   // the completion open on the link per host, as the tracker keeps it
   int o_idx[NumHosts] = '{default: -1};
   int o_bytes[NumHosts];
@@ -168,6 +174,8 @@ module lbn_cpl_tracker_tb #(
   longint cycle = 0;
   int checks = 0;
   int log_checks = 0;
+  int live_checks = 0;
+  int freed_checks = 0;
   bit lost_mode[NumHosts];
   longint lost_from = 0;
 
@@ -175,6 +183,8 @@ module lbn_cpl_tracker_tb #(
     longint   due;
     bit       race;
     bit       match;
+    // the entry stays taken after a matched lookup
+    bit       live;
     tlp_hdr_t hdr;
     tlp_hdr_t req;
     int       host;
@@ -315,6 +325,7 @@ module lbn_cpl_tracker_tb #(
         m_resv_slots[h][i] = 0;
         m_alloc_cycle[h][i] = cycle;
         m_ca_count[h][i] = 0;
+        m_had_cpl[h][i] = 0;
         m_stall[h][i] = 0;
         m_blocked[h][i] = 0;
         m_busy[h][i] = 0;
@@ -476,14 +487,17 @@ module lbn_cpl_tracker_tb #(
     e.due = cycle + 2;
     e.race = race;
     e.match = 1'b0;
+    e.live = 1'b0;
     e.hdr = hdr;
     e.req = hdr;
     e.host = h;
     e.idx = in_range ? i : -1;
     // the end of the open completion in the same beat goes first
     if (with_end) end_model(h);
+    last = (dw1.status != CplStatusSc) || !has_data || (room >= m_bc[h][i]);
+    // a race probe judges its live bit by the match the tracker gives
+    if (race) e.live = open || !last;
     if (!race) begin
-      last = (dw1.status != CplStatusSc) || !has_data || (room >= m_bc[h][i]);
       if (in_range && (int'(dw2.requester_id) == m_rid[h][i]) && (m_state[h][i] == M_SENT)
           && (m_decided[h][i] >= 0)) begin
         // timed out before its abort left: late, and the reservation goes at once
@@ -497,6 +511,8 @@ module lbn_cpl_tracker_tb #(
       end else if (in_range && (int'(dw2.requester_id) == m_rid[h][i])
                    && (m_state[h][i] == M_SENT)) begin
         e.match = 1'b1;
+        m_had_cpl[h][i] = 1;
+        e.live  = open || !last;
         e.hdr   = with_tag(hdr, m_tag[h][i]);
         if (open) begin
           if (o_idx[h] >= 0) fail("test opens a second completion on one host");
@@ -602,7 +618,11 @@ module lbn_cpl_tracker_tb #(
         if (!trk_dfr_rsp_valid) fail("no lookup response two cycles after the request");
         if (e.race) begin
           last_race_match = trk_dfr_rsp_match;
+          if (trk_dfr_rsp_match && e.idx >= 0) m_had_cpl[e.host][e.idx] = 1;
           race_responses++;
+          if (trk_dfr_rsp_live !== (trk_dfr_rsp_match && e.live))
+            fail($sformatf("race probe live %0d with match %0d", trk_dfr_rsp_live, trk_dfr_rsp_match
+                 ));
         end else begin
           if (trk_dfr_rsp_match !== e.match)
             fail($sformatf(
@@ -614,6 +634,16 @@ module lbn_cpl_tracker_tb #(
                  (e.idx >= 0) ? m_decided[e.host][e.idx] : -1
                  ));
           if (trk_dfr_rsp_hdr !== e.hdr) fail("response header differs");
+          if (trk_dfr_rsp_live !== e.live)
+            fail($sformatf(
+                 "live %0d expected %0d for host %0d entry %0d",
+                 trk_dfr_rsp_live,
+                 e.live,
+                 e.host,
+                 e.idx
+                 ));
+          if (e.live) live_checks++;
+          else if (e.match) freed_checks++;
         end
         // the register file takes the header in the cycle of the event
         if (trk_rg_event[e.host].late_cpl || trk_rg_event[e.host].stray_cpl) begin
@@ -708,13 +738,15 @@ module lbn_cpl_tracker_tb #(
         if (trk_rg_event[h].late_cpl) got_late[h]++;
         if (trk_rg_event[h].stray_cpl) got_stray[h]++;
         if (trk_rg_event[h].timeout) got_timeout[h]++;
-        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h]) check_ca(h, trk_eg_ca_hdr[h]);
+        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h])
+          check_ca(h, trk_eg_ca_hdr[h], int'(trk_eg_ca_idx[h]), trk_eg_ca_follows[h]);
       end
     end
   end
 
   // a completer abort must belong to exactly one entry that is due for it
-  function automatic void check_ca(input int h, input tlp_hdr_t hdr);
+  function automatic void check_ca(input int h, input tlp_hdr_t hdr, input int ca_idx,
+                                   input bit follows);
     tlp_dw0_t dw0;
     tlp_cpl_dw1_t dw1;
     tlp_cpl_dw2_t dw2;
@@ -746,6 +778,11 @@ module lbn_cpl_tracker_tb #(
       fail($sformatf("completer abort on host %0d for tag %0d with no live entry", h, tag));
     end
     if (m_ca_count[h][i] != 0) fail("second completer abort for one entry");
+    if (m_had_cpl[h][i] && !follows)
+      fail($sformatf("completer abort for host %0d entry %0d after a matched completion is not marked to follow it", h, i));
+    if (m_had_cpl[h][i]) follow_checks++;
+    if (ca_idx != i)
+      fail($sformatf("completer abort for host %0d entry %0d names entry %0d", h, i, ca_idx));
     if (dw0.fmt != FmtNoData3Dw || dw0.tlp_type != TypeCpl || dw0.length != 0)
       fail("completer abort is not a Cpl without data");
     if (dw1.status != CplStatusCa || dw1.completer_id != 0 || dw1.bcm != 0)
@@ -2107,8 +2144,11 @@ module lbn_cpl_tracker_tb #(
     lost_open_tests();
 
     if (log_checks == 0) fail("no late or stray completion logged");
-    $display("checks %0d, log checks %0d, completer aborts %0d %0d %0d %0d", checks, log_checks,
-             ca_seen[0], ca_seen[1], ca_seen[2], ca_seen[3]);
+    if (live_checks == 0 || freed_checks == 0) fail("live bit not seen both ways");
+    if (follow_checks == 0) fail("no completer abort after a matched completion");
+    $display("checks %0d, log checks %0d, live %0d, freed %0d, follows %0d, completer aborts %0d %0d %0d %0d",
+             checks, log_checks, live_checks, freed_checks, follow_checks, ca_seen[0], ca_seen[1],
+             ca_seen[2], ca_seen[3]);
   endtask
 
   initial begin

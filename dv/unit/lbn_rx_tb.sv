@@ -30,6 +30,7 @@ module lbn_rx_tb;
   logic trk_dfr_rsp_valid;
   logic trk_dfr_rsp_match;
   tlp_hdr_t trk_dfr_rsp_hdr;
+  logic trk_dfr_rsp_live;
   logic dfr_trk_req_open;
   logic dfr_trk_req_split;
   logic [NumHosts-1:0] dfr_trk_end;
@@ -55,6 +56,10 @@ module lbn_rx_tb;
   logic [NumHosts-1:0] trk_eg_ca_valid;
   logic [NumHosts-1:0] eg_trk_ca_ready;
   tlp_hdr_t [NumHosts-1:0] trk_eg_ca_hdr;
+  logic [NumHosts-1:0][TrkIdxW-1:0] trk_eg_ca_idx;
+  logic [NumHosts-1:0] trk_eg_ca_follows;
+  logic [NumHosts-1:0] ing_eg_alloc_valid;
+  logic [NumHosts-1:0][TrkIdxW-1:0] trk_eg_alloc_idx;
   logic [NumHosts-1:0] host_egr_hdr_valid;
   logic [NumHosts-1:0] host_egr_hdr_ready;
   tlp_hdr_t [NumHosts-1:0] host_egr_hdr;
@@ -102,6 +107,8 @@ module lbn_rx_tb;
         .trk_eg_ca_valid        (trk_eg_ca_valid[h]),
         .eg_trk_ca_ready        (eg_trk_ca_ready[h]),
         .trk_eg_ca_hdr          (trk_eg_ca_hdr[h]),
+        .trk_eg_ca_idx          (trk_eg_ca_idx[h]),
+        .trk_eg_ca_follows      (trk_eg_ca_follows[h]),
         .host_egr_hdr_valid     (host_egr_hdr_valid[h]),
         .host_egr_hdr_ready     (host_egr_hdr_ready[h]),
         .host_egr_hdr           (host_egr_hdr[h]),
@@ -155,6 +162,9 @@ module lbn_rx_tb;
     int          beat;
     int          last_beat;
     logic [31:0] data[$];
+    bit          live_set;
+    bit          live;
+    tlp_hdr_t    ahead[$];
   } item_t;
 
   item_t expected[NumHosts][$];
@@ -226,6 +236,30 @@ module lbn_rx_tb;
     dw0.attr_ro = 1'b0;
     dw0.attr_ido = 1'b0;
     hdr[31:0] = dw0;
+    if (cls == CLASS_CPL) hdr = with_tag(hdr, TagBase + $urandom_range(0, TrkEntries - 1));
+    return hdr;
+  endfunction
+
+  // link tag of a completion, 256 + tracker entry
+  function automatic tlp_hdr_t with_tag(input tlp_hdr_t hdr, input int tag);
+    hdr[23] = tag[9];
+    hdr[19] = tag[8];
+    hdr[79:72] = tag[7:0];
+    return hdr;
+  endfunction
+
+  function automatic int entry_of(input tlp_hdr_t link_hdr);
+    return int'({link_hdr[23], link_hdr[79:72]});
+  endfunction
+
+  // a local completion with the requester ID and tag of a completion at the port
+  function automatic tlp_hdr_t abort_for(input tlp_hdr_t cpl_out);
+    tlp_hdr_t hdr;
+    hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+    hdr[95:80] = cpl_out[95:80];
+    hdr[79:72] = cpl_out[79:72];
+    hdr[23] = cpl_out[23];
+    hdr[19] = cpl_out[19];
     return hdr;
   endfunction
 
@@ -590,6 +624,22 @@ module lbn_rx_tb;
   logic [1:0] rsp_pipe;
   tlp_hdr_t rsp_hdr_pipe[2];
   logic rsp_match_pipe[2];
+  logic rsp_live_pipe[2];
+
+  // Completions of an entry that stays allocated after their lookup, since its last allocation
+  // or abort. The header reaches the store 3 cycles after the lookup, so an abort taken from the
+  // 4th cycle on must follow it at the port.
+  typedef struct {
+    tlp_hdr_t hdr;
+    longint   ready;
+  } pending_t;
+
+  pending_t pending[NumHosts][TrkEntries][$];
+  longint entry_seen[NumHosts][TrkEntries];
+  // a completion of the entry's request was matched since its allocation
+  bit entry_matched[NumHosts][TrkEntries];
+  int live_pct = 70;
+  int aborts_behind_own = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -603,6 +653,7 @@ module lbn_rx_tb;
     rsp_pipe <= {rsp_pipe[0], 1'b0};
     rsp_hdr_pipe[1] <= rsp_hdr_pipe[0];
     rsp_match_pipe[1] <= rsp_match_pipe[0];
+    rsp_live_pipe[1] <= rsp_live_pipe[0];
     if (dfr_trk_req_valid) begin
       item_t it;
       if (cpl_lookups.size() == 0) begin
@@ -625,6 +676,22 @@ module lbn_rx_tb;
       rsp_pipe[0] <= 1'b1;
       rsp_hdr_pipe[0] <= it.drop ? it.hdr : it.out_hdr;
       rsp_match_pipe[0] <= !it.drop;
+      rsp_live_pipe[0] <= 1'b0;
+      if (!it.drop) begin
+        bit live;
+        int e;
+        pending_t pend;
+        live = it.live_set ? it.live : ($urandom_range(0, 99) < live_pct);
+        e = entry_of(it.hdr);
+        entry_seen[it.host][e] = cycle;
+        entry_matched[it.host][e] = 1'b1;
+        rsp_live_pipe[0] <= live;
+        pend.hdr = it.out_hdr;
+        pend.ready = cycle + 4;
+        // an entry freed by its lookup is allocated again before any abort of it
+        if (live) pending[it.host][e].push_back(pend);
+        else pending[it.host][e].delete();
+      end
     end
   end
 
@@ -641,15 +708,99 @@ module lbn_rx_tb;
   assign trk_dfr_rsp_valid = rsp_pipe[1];
   assign trk_dfr_rsp_hdr   = rsp_hdr_pipe[1];
   assign trk_dfr_rsp_match = rsp_match_pipe[1];
+  assign trk_dfr_rsp_live  = rsp_live_pipe[1];
+
+  // allocations of the ingress, one a cycle per host, each ends the entry's earlier request
+  int alloc_queue[NumHosts][$];
+  int allocs_done[NumHosts];
+
+  always @(negedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_eg_alloc_valid[h] <= 1'b0;
+      if (alloc_queue[h].size() != 0) begin
+        ing_eg_alloc_valid[h] <= 1'b1;
+        trk_eg_alloc_idx[h] <= TrkIdxW'(alloc_queue[h].pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int h = 0; h < NumHosts; h++) begin
+      if (ing_eg_alloc_valid[h]) begin
+        pending[h][trk_eg_alloc_idx[h]].delete();
+        entry_matched[h][trk_eg_alloc_idx[h]] = 1'b0;
+        allocs_done[h]++;
+      end
+    end
+  end
+
+  // an entry whose last completion lookup is at least 8 cycles old
+  function automatic bit entry_quiet(input int h, input int e);
+    return cycle > entry_seen[h][e] + 8;
+  endfunction
+
+  task automatic allocate(input int h, input int e);
+    int target;
+    target = allocs_done[h] + alloc_queue[h].size() + 1;
+    alloc_queue[h].push_back(e);
+    while (allocs_done[h] < target) @(posedge clk);
+    #0.5;
+  endtask
+
+  // A quiet entry with or without completions since its last allocation, -1 if none. No
+  // completion of an aborted request follows its abort, so the entry must have none left in
+  // the stream.
+  function automatic int pick_entry(input int h, input bit with_pending);
+    int found[$];
+    bit later[TrkEntries];
+    foreach (cpl_lookups[k])
+      if (cpl_lookups[k].host == h && !cpl_lookups[k].drop)
+        later[entry_of(cpl_lookups[k].hdr)] = 1'b1;
+    for (int e = 0; e < TrkEntries; e++)
+      if (entry_quiet(h, e) && !later[e] && ((pending[h][e].size() != 0) == with_pending))
+        found.push_back(e);
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(0, found.size() - 1)];
+  endfunction
+
+  // random allocations beside the traffic
+  bit alloc_noise = 1'b0;
+
+  always @(posedge clk) begin
+    if (alloc_noise) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if ($urandom_range(0, 15) == 0) begin
+          int e;
+          e = $urandom_range(0, TrkEntries - 1);
+          if (entry_quiet(h, e)) alloc_queue[h].push_back(e);
+        end
+      end
+    end
+  end
 
   // port monitors, headers then data beats per host
   item_t in_flight[NumHosts][$];
   int beat_pos[NumHosts];
 
+  // Local completions may pass each other and the far completions of other requests, never a
+  // far completion of their own request that was in the store when they were taken.
+  function automatic int find_local(input int h, input tlp_hdr_t hdr);
+    foreach (cpl_local[h][k]) if (cpl_local[h][k].out_hdr === hdr) return k;
+    return -1;
+  endfunction
+
   function automatic void check_header(input int h, input tlp_hdr_t hdr);
     int found;
-    if (cpl_local[h].size() != 0 && hdr === cpl_local[h][0].out_hdr) begin
-      void'(cpl_local[h].pop_front());
+    int local_at;
+    local_at = find_local(h, hdr);
+    if (local_at >= 0) begin
+      foreach (cpl_local[h][local_at].ahead[a])
+        foreach (expected[h][k])
+          if (expected[h][k].out_hdr === cpl_local[h][local_at].ahead[a]
+              && !expected[h][k].nullified)
+            fail($sformatf("host %0d local completion %h passed completion %h of its own request",
+                           h, hdr, expected[h][k].out_hdr));
+      cpl_local[h].delete(local_at);
       if (!credit_infinite_hdr[h][CLASS_CPL]) begin
         if (credit_hdr[h][CLASS_CPL] < 1) fail("local completion sent without controller credit");
         credit_hdr[h][CLASS_CPL]--;
@@ -809,8 +960,17 @@ module lbn_rx_tb;
         end
         if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h]) begin
           item_t it;
+          int e;
+          e = int'(trk_eg_ca_idx[h]);
           it.out_hdr = trk_eg_ca_hdr[h];
+          it.ahead.delete();
+          foreach (pending[h][e][k]) if (pending[h][e][k].ready <= cycle)
+            it.ahead.push_back(pending[h][e][k].hdr);
+          if (it.ahead.size() != 0) aborts_behind_own++;
+          pending[h][e].delete();
           cpl_local[h].push_back(it);
+          // the entry goes to a new request before any later completion can name it
+          alloc_queue[h].push_back(e);
         end
         if (dfr_eg_data_valid[h] && !eg_dfr_ready[h])
           fail("egress store without room for the deframer");
@@ -886,16 +1046,36 @@ module lbn_rx_tb;
     #0.5 ing_eg_ur_valid[h] = 1'b0;
   endtask
 
-  task automatic offer_ca(input int h, input tlp_hdr_t hdr);
+  task automatic offer_ca(input int h, input tlp_hdr_t hdr, input int idx);
     bit taken;
     trk_eg_ca_valid[h] = 1'b1;
     trk_eg_ca_hdr[h]   = hdr;
+    trk_eg_ca_idx[h]   = TrkIdxW'(idx);
+    trk_eg_ca_follows[h] = entry_matched[h][idx];
     do begin
       @(negedge clk);
       taken = eg_trk_ca_ready[h];
       @(posedge clk);
     end while (!taken);
     #0.5 trk_eg_ca_valid[h] = 1'b0;
+  endtask
+
+  // The abort of an entry with completions since its allocation carries their requester ID and
+  // tag, any other abort is for a request just allocated.
+  task automatic offer_abort(input int h);
+    int e;
+    e = pick_entry(h, 1'b1);
+    if (e >= 0 && $urandom_range(0, 1) != 0) begin
+      offer_ca(h, abort_for(pending[h][e][$].hdr), e);
+    end else begin
+      e = pick_entry(h, 1'b0);
+      if (e < 0) begin
+        offer_ur(h, random_hdr(CLASS_CPL, 1'b0, 0));
+      end else begin
+        allocate(h, e);
+        offer_ca(h, random_hdr(CLASS_CPL, 1'b0, 0), e);
+      end
+    end
   endtask
 
   task automatic inject_local(input int count);
@@ -907,7 +1087,7 @@ module lbn_rx_tb;
       if ($urandom_range(0, 1) != 0) begin
         offer_ur(h, hdr);
       end else begin
-        offer_ca(h, hdr);
+        offer_abort(h);
       end
       repeat ($urandom_range(0, 40)) @(posedge clk);
       #0.5;
@@ -985,10 +1165,12 @@ module lbn_rx_tb;
     for (int h = 0; h < NumHosts; h++) hs_ctrl[h].up = (h != down_host);
     end_seen.delete();
     null_seen.delete();
+    alloc_noise = 1'b1;
     fork
       send_stream();
       inject_local(count / 40);
     join
+    alloc_noise = 1'b0;
     wait_idle();
     check_tracker_events(name);
     bad_cpl_beat.delete();
@@ -1602,6 +1784,8 @@ module lbn_rx_tb;
           end else begin
             trk_eg_ca_valid[1] = 1'b1;
             trk_eg_ca_hdr[1] = random_hdr(CLASS_CPL, 1'b0, 0);
+            trk_eg_ca_idx[1] = TrkIdxW'($urandom_range(0, TrkEntries - 1));
+            trk_eg_ca_follows[1] = entry_matched[1][trk_eg_ca_idx[1]];
           end
           do begin
             @(negedge clk);
@@ -2141,6 +2325,7 @@ module lbn_rx_tb;
     tlp_hdr_t ca;
     tlp_hdr_t ur;
     tlp_dw0_t dw0;
+    int e;
     int cycles;
     int waiting;
     longint hold_start;
@@ -2192,7 +2377,9 @@ module lbn_rx_tb;
     #0.5;
 
     ca = random_hdr(CLASS_CPL, 1'b0, 0);
-    offer_ca(1, ca);
+    e = pick_entry(1, 1'b0);
+    allocate(1, e);
+    offer_ca(1, ca, e);
     wait_local_out(40, cycles);
     if (cpl_local[1].size() != 0)
       fail("held writes phase: Completer Abort held behind writes without controller credit");
@@ -2221,6 +2408,177 @@ module lbn_rx_tb;
     check_phase("local completions beside writes without controller credit");
 
     // the earlier controller credits of host 1
+    host_link_up[1] = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    host_egr_cred_hdr_init[1] = saved_hdr_init;
+    host_egr_cred_data_init[1] = saved_data_init;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit_infinite_hdr[1][c] = (host_egr_cred_hdr_init[1][c] == 0);
+      credit_infinite_data[1][c] = (host_egr_cred_data_init[1][c] == 0);
+    end
+    restart_port(1);
+    repeat (4) @(posedge clk);
+    #0.5;
+  endtask
+
+  // cycles until the local completion hdr of host h has left, at most limit
+  task automatic wait_gone(input int h, input tlp_hdr_t hdr, input int limit, output int cycles);
+    cycles = 0;
+    while (find_local(h, hdr) >= 0 && cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    #0.5;
+  endtask
+
+  // Two writes of host 1 wait for P credits, and completions of three requests wait behind them:
+  // two of request A, one of request B and the last one of request C, which frees its entry.
+  // URs and the aborts of new requests, one on C's entry after it is allocated again, must
+  // leave while the credits are held. The aborts of A and B wait until their own completions
+  // have gone to the port.
+  function automatic item_t held_cpl(input int entry, input bit live, input int len_dw);
+    item_t it;
+    it = directed_item(CLASS_CPL, len_dw);
+    it.hdr = with_tag(it.hdr, TagBase + entry);
+    it.out_hdr = it.hdr;
+    it.live_set = 1'b1;
+    it.live = live;
+    return it;
+  endfunction
+
+  task automatic held_posted_cpl_phase();
+    item_t writes[4];
+    item_t cpls[4];
+    int entry_a;
+    int entry_b;
+    int entry_c;
+    int e;
+    int cycles;
+    int waiting;
+    tlp_hdr_t abort_a;
+    tlp_hdr_t abort_b;
+    tlp_hdr_t hdr;
+    logic [NumClasses-1:0][PortCredHdrW-1:0] saved_hdr_init;
+    logic [NumClasses-1:0][PortCredDataW-1:0] saved_data_init;
+
+    // controller link of host 1 back with two P credits, Cpl and P data infinite
+    saved_hdr_init = host_egr_cred_hdr_init[1];
+    saved_data_init = host_egr_cred_data_init[1];
+    host_link_up[1] = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    host_egr_cred_hdr_init[1][CLASS_P] = 2;
+    host_egr_cred_data_init[1][CLASS_P] = 0;
+    host_egr_cred_hdr_init[1][CLASS_CPL] = 0;
+    host_egr_cred_data_init[1][CLASS_CPL] = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit_infinite_hdr[1][c] = (host_egr_cred_hdr_init[1][c] == 0);
+      credit_infinite_data[1][c] = (host_egr_cred_data_init[1][c] == 0);
+    end
+    credit_hold[1][CLASS_P] = 1'b1;
+    restart_port(1);
+    repeat (4) @(posedge clk);
+    #0.5;
+
+    // requests A, B and C
+    entry_a = pick_entry(1, 1'b0);
+    allocate(1, entry_a);
+    do entry_b = pick_entry(1, 1'b0); while (entry_b == entry_a);
+    allocate(1, entry_b);
+    do entry_c = pick_entry(1, 1'b0); while (entry_c == entry_a || entry_c == entry_b);
+    allocate(1, entry_c);
+
+    gen_items.delete();
+    cur_slot = 0;
+    foreach (writes[n]) begin
+      writes[n] = directed_item(CLASS_P, 8);
+      emit_whole(writes[n]);
+      gen_items.push_back(writes[n]);
+      expected[1].push_back(writes[n]);
+      p_order[1].push_back(writes[n].seq);
+      exp_rel_count[1][CLASS_P]++;
+      exp_rel_slots[1][CLASS_P] += slots_of(writes[n].len_dw);
+    end
+    cpls[0] = held_cpl(entry_a, 1'b1, 16);
+    cpls[1] = held_cpl(entry_a, 1'b1, 8);
+    cpls[1].hdr[95:80] = cpls[0].hdr[95:80];
+    cpls[1].hdr[79:72] = cpls[0].hdr[79:72];
+    cpls[1].out_hdr = cpls[1].hdr;
+    cpls[2] = held_cpl(entry_b, 1'b1, 4);
+    cpls[3] = held_cpl(entry_c, 1'b0, 0);
+    foreach (cpls[n]) begin
+      emit_whole(cpls[n]);
+      gen_items.push_back(cpls[n]);
+      expected[1].push_back(cpls[n]);
+      cpl_lookups.push_back(cpls[n]);
+      exp_rel_count[1][CLASS_CPL]++;
+      exp_rel_slots[1][CLASS_CPL] += slots_of(cpls[n].len_dw);
+    end
+    send_stream();
+
+    cycles = 0;
+    while (expected[1].size() > 6 && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (20) @(posedge clk);
+    #0.5;
+    if (expected[1].size() != 6)
+      fail($sformatf("held completions phase: %0d tlps waiting, expected 6", expected[1].size()));
+
+    // a UR while everything waits
+    hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+    offer_ur(1, hdr);
+    wait_gone(1, hdr, 40, cycles);
+    if (find_local(1, hdr) >= 0) fail("held completions phase: UR held behind other completions");
+
+    // the aborts of A and B are taken and wait
+    abort_a = abort_for(cpls[1].out_hdr);
+    offer_ca(1, abort_a, entry_a);
+    abort_b = abort_for(cpls[2].out_hdr);
+    offer_ca(1, abort_b, entry_b);
+
+    // C's entry allocated again, its new abort must not wait for C's last completion
+    allocate(1, entry_c);
+    hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+    offer_ca(1, hdr, entry_c);
+    wait_gone(1, hdr, 40, cycles);
+    if (find_local(1, hdr) >= 0)
+      fail("held completions phase: abort held behind the completion of an earlier request");
+    $display("held completions phase: abort on a reused entry out %0d cycles after it was taken",
+             cycles);
+
+    // neither parked abort holds later local completions
+    do e = pick_entry(1, 1'b0); while (e == entry_a || e == entry_b || e == entry_c);
+    allocate(1, e);
+    hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+    offer_ca(1, hdr, e);
+    wait_gone(1, hdr, 40, cycles);
+    if (find_local(1, hdr) >= 0)
+      fail("held completions phase: abort held behind the aborts of other requests");
+    hdr = random_hdr(CLASS_CPL, 1'b0, 0);
+    offer_ur(1, hdr);
+    wait_gone(1, hdr, 40, cycles);
+    if (find_local(1, hdr) >= 0)
+      fail("held completions phase: UR held behind the aborts of other requests");
+
+    repeat (200) @(posedge clk);
+    #0.5;
+    if (find_local(1, abort_a) < 0 || find_local(1, abort_b) < 0)
+      fail("held completions phase: abort left ahead of its own completion");
+    if (cpl_local[1].size() != 2)
+      fail($sformatf("held completions phase: %0d local completions left", cpl_local[1].size()));
+    waiting = 0;
+    foreach (expected[1][k]) if (expected[1][k].cls == CLASS_CPL) waiting++;
+    if (waiting != 4) fail($sformatf("held completions phase: %0d completions waiting", waiting));
+
+    // with P credits back, every completion and then its abort leaves
+    credit_hold[1][CLASS_P] = 1'b0;
+    wait_idle();
+    p_order[1].delete();
+    check_phase("aborts behind their own completions, writes without controller credit");
+
     host_link_up[1] = 1'b0;
     repeat (4) @(posedge clk);
     #0.5;
@@ -2301,7 +2659,7 @@ module lbn_rx_tb;
       ca[95:72] = it.out_hdr[95:72];
       ca[23] = it.out_hdr[23];
       ca[19] = it.out_hdr[19];
-      offer_ca(1, ca);
+      offer_ca(1, ca, entry_of(it.hdr));
       repeat (40) @(posedge clk);
       #0.5;
       if (cpl_local[1].size() != 1 || in_flight[1].size() == 0)
@@ -2382,6 +2740,10 @@ module lbn_rx_tb;
     trk_eg_ca_valid = '0;
     ing_eg_ur_hdr = '0;
     trk_eg_ca_hdr = '0;
+    trk_eg_ca_idx = '0;
+    trk_eg_ca_follows = '0;
+    ing_eg_alloc_valid = '0;
+    trk_eg_alloc_idx = '0;
     trk_dfr_cut = '0;
     host_link_up = '0;
     rsp_pipe = '0;
@@ -2444,6 +2806,7 @@ module lbn_rx_tb;
     host_up_down_phase();
     for (int lead = 0; lead < 4; lead++) far_lost_phase(lead);
     held_posted_phase();
+    held_posted_cpl_phase();
     local_beside_pause_phase(CLASS_P, 2);
     local_beside_pause_phase(CLASS_P, 4);
     local_beside_pause_phase(CLASS_CPL, 2);
@@ -2453,6 +2816,8 @@ module lbn_rx_tb;
     cpl_before_loss_phase();
     link_reset_phase(80);
     run_phase("after link reset", NumItems, 10, -1);
+    $display("aborts taken behind completions of their own request: %0d", aborts_behind_own);
+    if (aborts_behind_own < 20) fail("too few aborts behind completions of their own request");
     $display("PASS lbn_rx_tb");
     $finish;
   end
