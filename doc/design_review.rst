@@ -805,14 +805,18 @@ listed below. The change was fixed as stated before its RTL was written.
        for software.
      - no test, stated as a software rule
    * - K5
-     - EGR_RING_CPL is set to 2 headers while the controller holds 32 NP
-       header credits. A read needs three free entries to be sent, so every
-       read of the host ends in a completion timeout.
+     - EGR_RING_CPL is set to 34 headers while the controller keeps its 32
+       NP header credits. A read of two completions needs three free entries
+       to be sent, so every such read of the host ends in a completion
+       timeout. Later NP credits that fill the ring do the same at any size.
      - medium
-     - Not checked, because the rule spans two registers that go active at
-       different times. The register reference states that EGR_RING_CPL.HDR
-       must be at least the NP header credit plus 2.
-     - no test, stated as a software rule
+     - Later NP header credits leave 65 entries free, enough for a 4 KB
+       read, and a write of EGR_RING_CPL below 193 headers or 256 slots is
+       refused, so the spare holds whatever ingress NP ring is in use after a
+       quiesce. The rule needs no second register.
+     - ``lbn_regs_tb`` Cpl ring minimum cases, ``lbn_credit_mgr_chk``
+       ``a_read_spare``, top-level ``cpl_ring_smallest`` and
+       ``cpl_ring_later_credits``
    * - K6
      - The hold would return the last release if ``st_ing_empty`` rose in the
        cycle of ``rd_release`` rather than in that of its report.

@@ -508,26 +508,44 @@ data slots of its worst-case completions (64-byte read completion boundary,
 16-byte slots). For a memory read of L DW at DW offset a = Addr[5:2] in its
 64-byte block, n = floor((a + L + 15) / 16), S = ceil(L / 4) when n = 1, and
 S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
-when n > 1. A credit is given only while at least one header entry of the ring
-is free. An NP with n = 1 is sent without a header check, because its only
-entry was taken with its credit. An NP with n > 1 is sent only if at least two
-header entries stay free after it. Every entry of the ring can therefore be in
-use. A locally made completion (UR or Completer Abort) is held outside the
-ring, but for these rules it occupies one header entry of the ring from
-the cycle the egress takes it until it is sent or dropped.
+when n > 1. A read that is forwarded ends within its 4 KB page, so n is at
+most 64 and S at most 256.
+
+A header entry of the ring is free when it holds no completion, is not
+counted for a locally made completion, and is not taken by an NP header
+credit or a sent NP. A locally made completion (UR or Completer Abort) is held
+outside the ring, but for these rules it occupies one header entry of the ring
+from the cycle the egress takes it until it is sent or dropped. The three rules
+are:
+
+* The initial NP header credits are given at link-up without a check.
+* A later NP header credit is given only while at least 66 header entries of
+  the ring are free, so 65 stay free after it. These are the 64 completions of
+  the largest read and one more entry.
+* An NP with n = 1 is sent without a header check, because its only entry was
+  taken with its credit. An NP with n > 1 is sent only if at least two header
+  entries stay free after it, that is while n + 1 are free. Every NP is sent
+  only while S data slots are free.
+
+Because the registers refuse an EGR_RING_CPL below 193 header entries and 256
+data slots (register reference, Address map), a read of any size at the head
+of the host's NP ring can be sent once no completion waits in the ring and no
+read is outstanding, whatever credits the host keeps.
 
 With the egress completion ring at H header entries and D data slots, no
 completion waiting in it, and R entries held at ingress (NPs queued but not
-sent, plus NP header credits the host has not used), a host never has more
-than N reads of one size sent and outstanding::
+sent, plus NP header credits the host has not used), a host that sends reads of
+one size has no more than N of them sent and outstanding::
 
-   N = min(512 - R, floor((H - R) / n), floor(D / S))
+   N = min(512 - R, N_H, floor(D / S))
 
-While a read is queued, sending stops only when the next read does not fit,
-that is when n > 1 and fewer than n + 1 header entries are free, or when fewer
-than S data slots are free. A host that is limited by header entries therefore
-reaches N, or N - 1 when n > 1 and exactly n entries stay free because no
-further credit can be given.
+For n = 1, N_H = H - 65 - R, and a host that uses every credit it is given
+reaches N, because such reads leave the free count as it is and later credits
+stop at 65. For n > 1, sending stops when fewer than n + 1 header entries are
+free or fewer than S data slots are free, and N_H lies between
+ceil((H - R - 65) / n) and floor((H - R - 2) / n). Where in that band a host
+stops depends on how many of its reads were queued when the last credit was
+given.
 
 With the reset ring sizes (H = 544, D = 704) and R = 0:
 
@@ -541,7 +559,7 @@ With the reset ring sizes (H = 544, D = 704) and R = 0:
    * - 4 bytes
      - 1
      - 1
-     - 512
+     - 479
    * - 64 bytes, 64-byte aligned
      - 1
      - 4
@@ -550,6 +568,9 @@ With the reset ring sizes (H = 544, D = 704) and R = 0:
      - 2
      - 5
      - 140
+
+A host can use all 512 tracker entries for reads of one completion only with
+EGR_RING_CPL.HDR of at least 577.
 
 Each host has a completion timeout T, programmed in units of 512 core cycles
 (960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the

@@ -23,7 +23,9 @@ no strobe set changes no read-write field.
 * a write that sets HOST_CTRL.QUIESCE (bit 0 with its strobe) while
   HOST_STATE.STATE of that host is not UP,
 * a write to ING_RING_P, _NP, _CPL or EGR_RING_P, _NP, _CPL whose value after
-  the strobe merge has HDR of 0, or DATA that is 0 or not a multiple of 4.
+  the strobe merge has HDR of 0, or DATA that is 0 or not a multiple of 4,
+* a write to EGR_RING_CPL whose value after the strobe merge has HDR below 193
+  or DATA below 256.
 
 A read of a WO register returns 0 without an error. Unused bits read as 0 and
 ignore writes.
@@ -356,23 +358,30 @@ Every ring must hold at least one header entry and a nonzero multiple of 4
 data slots. A PCIe controller reads an initial credit of 0 as infinite, and
 the egress store rounds a data ring down to a multiple of 4 while the credit
 manager advertises the register value, so a smaller or unaligned ring would be
-overrun. The registers refuse such a write and keep the old value. They do not
-check rules that span registers, which software must keep:
+overrun.
+
+EGR_RING_CPL must also hold at least 193 header entries and 256 data slots.
+Later NP header credits always leave 65 header entries of that ring free for
+the completions of the largest read (interface specification, Tags and
+completion tracking). The ring must hold that spare on top of the NP credits
+that the controller keeps, which can be as many as the ingress NP ring holds
+(up to 128 headers), because a quiesce can apply a smaller ring while the
+controller keeps credits given under the larger one. 256 slots hold the data
+of one 4 KB read.
+
+The registers refuse a write that breaks these rules and keep the old value.
+Write a ring register whole. A change made byte by byte can pass through a
+refused value, for example 544 to 255 headers with the high byte written
+first.
+
+The registers do not check rules that span registers, which software must
+keep:
 
 * the rings of each store fit in it (128 headers and 512 slots for the
   ingress, 640 and 1,024 for the egress),
 * the P and Cpl data rings of both stores hold one TLP of the largest payload
   in use (MAX_PAYLOAD bytes / 16 slots, on both dies), because a larger TLP
-  waits for ever,
-* EGR_RING_CPL.HDR is at least the initial NP header credit, min(32,
-  ING_RING_NP.HDR), plus 2, because the initial credits are given at link-up
-  without a check, each reserves a header of that ring, and an NP with more
-  than one completion is sent only while two headers of that ring stay free
-  after it. Later NP header credits, up to ING_RING_NP.HDR, are given only
-  while a header of that ring is free, so they never overrun it.
-
-Write a ring register whole. A change made byte by byte can pass through a
-refused value.
+  waits for ever.
 
 The ingress log and the tracker log keep the last event and are overwritten by
 the next one. When several hosts report a tracker event in one cycle, the

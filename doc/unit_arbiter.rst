@@ -45,13 +45,17 @@ Completion space is tracked per host as a reservation of header entries and
 data slots against the local egress Cpl ring. It grows by one header for every
 NP written at ingress (``ing_cm_np_write``) and by the grant reservation
 (``arb_cm_resv_*``). It shrinks by ``trk_cm_unreserve_*``. The ingress sees the
-free space less the reservation less ``ing_cm_np_promised``, the NP header
-credits given to the host and not yet written. The arbiter sees that space less
-two further headers. Promised credits are left out of the arbiter's view
-because each one already owns a ring entry, and a grant that took it would
-leave an NP written later without room for its completion. The two headers are
-held back because the ingress can give a credit in each of the two cycles
-before its count reaches the arbiter's view.
+free space less the reservation, less ``ing_cm_np_promised`` (the NP header
+credits given to the host and not yet written) and less the 65 headers of the
+read spare, floored at zero, so it gives a later credit only by the rule of
+the interface specification, Tags and completion tracking. This figure is
+registered once, like the arbiter's. The arbiter sees the space less the
+reservation and the promised credits, less two further headers. Promised
+credits are left out of the arbiter's view because each one already owns a
+ring entry, and a grant that took it would leave an NP written later without
+room for its completion. The two headers are held back because the ingress can
+give a credit in each of the two cycles before its count reaches the arbiter's
+view.
 
 The far target has two MGMT request buffers. ``cm_mg_credit_ok`` is high while
 the far MGMT limit exceeds the requests sent. Every ``mg_cm_req_freed`` pulse

@@ -212,7 +212,9 @@ NP header credits follow the promise count ``ing_cm_np_promised``, which is
 the number of NP header credits released and not yet used. It starts at the NP
 initial credit. One more NP header credit is released only when promised + 1
 is no more than each of the free tracker entries, the free NP header entries of
-the store, and ``cm_ing_cpl_hdr_free`` + promised. A committed NP uses its
+the store, and ``cm_ing_cpl_hdr_free`` + promised. The credit manager
+leaves the read spare of the interface specification (Tags and completion
+tracking) out of ``cm_ing_cpl_hdr_free``. A committed NP uses its
 promise at the tracker allocation edge. A dropped NP, and an NP that a flush
 cuts off, keeps it until its UR or Completer Abort enters the egress, where
 it then counts as one header entry of the egress Cpl ring, or until that

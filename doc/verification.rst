@@ -282,14 +282,32 @@ B wait behind posted writes, and check that URs and Completer Aborts pass them.
    * - ``lq_abort_passes_other``
      - An abort and a UR must pass two held CplDs of other reads.
    * - ``lq_entry_reuse``
-     - 480 reads keep most tracker entries in use and their CplDs wait behind
-       held writes. 40 later reads that die B never answers must get their
+     - Die A's Cpl ring of the host is set to 585 headers (P ring 23) by a
+       hot reset, so that 40 later reads still get NP credits while 480 CplDs
+       wait in it. 480 reads keep most tracker entries in use and their CplDs
+       wait behind held writes. 40 later reads that die B never answers must get their
        aborts by the deadline, at least one on a link tag whose earlier CplD
        still waits.
    * - ``lq_flood``, ``lq_flood_small_ring``
      - 40 reads across 4 KB and 40 timeouts while Cpl and P credits are held.
        Each must be answered within 1,024 cycles of the Cpl credit return,
-       with P credits still held. The second runs with EGR_RING_CPL.HDR 34.
+       with P credits still held. The second runs with EGR_RING_CPL.HDR 193,
+       the smallest value the registers take.
+   * - ``cpl_ring_smallest``
+     - A write of 34 headers to EGR_RING_CPL of die A's host must get PSLVERR
+       and leave the reset value, and a quiesce and a hot reset follow. The
+       host keeps its 32 initial NP credits and sends a 32-DW read at a
+       64-byte boundary and a 16-DW read at DW offset 3 (two completions
+       each). Both must end with their data from die B by their deadline,
+       not with a Completer Abort.
+   * - ``cpl_ring_later_credits``
+     - Die A's host gets ingress rings of 32, 64 and 32 headers (P, NP, Cpl)
+       and EGR_RING_CPL.HDR 193. With die B holding its completions, the
+       host sends 100 one-DW reads and keeps every later NP credit. It must
+       then hold exactly 193 - 65 - 100 = 28 credits. A 4 KB read at a 4 KB
+       boundary must reach die B within 5,000 cycles while the 100 reads are
+       outstanding, and once die B answers, it and a 16-DW read at DW offset
+       1 must end with their data by their deadlines.
    * - ``lq_host_down_parked``, ``lq_link_down_parked``,
        ``lq_far_down_parked``
      - An abort parked behind its own request's CplD when the local host goes
@@ -333,8 +351,11 @@ end the scoreboard must be empty after a drain timeout.
        5% and their order must hold. Host 0 then drains.
    * - ``np_2048``
      - 520 reads of one DW per host of die A while die B holds its
-       completions. Exactly 512 per host must reach die B, with unique tags,
-       before the completions are released.
+       completions. A hot reset first sets die A's egress Cpl ring to 577
+       headers and its egress P ring to 31 on every host, because later NP
+       credits reach every tracker entry only from 577 headers. Exactly 512
+       per host must reach die B, with unique tags, before the completions
+       are released.
    * - ``np_2048_mixed``
      - Reads of one size and offset per host of die A (4 bytes, 64 bytes
        aligned, 64 bytes one DW past a 64-byte boundary, 32 bytes at DW 12)
@@ -342,14 +363,17 @@ end the scoreboard must be empty after a drain timeout.
        reads at die B, the reads accepted at die A and not sent, and the NP
        header credits die A's host still holds must fit the reset ring sizes
        and the tracker, and a host with a read still queued must have too
-       little room left for it. Once the completions are released every read
-       must complete without a UR.
+       little room left for it. A host with none queued and reads still to
+       send must have its tracker full or no more than the 65 headers of the
+       read spare free. Once the completions are released every read must
+       complete without a UR.
    * - ``np_2048_sizes``
      - 520 reads per host of die A while die B holds its completions, each of
        1 to 4 DW at a DW offset that keeps it inside one 16-byte slot of its
        64-byte block (one completion, one slot), through 32-bit and 64-bit
-       headers. By the capacity rule every host must reach exactly 512 reads
-       at die B, 2,048 in all, and the held entries must fit the ring and
+       headers, with die A's Cpl ring at 577 headers as in ``np_2048``. By
+       the capacity rule every host must reach exactly 512 reads at die B,
+       2,048 in all, and the held entries must fit the ring and
        the tracker as in ``np_2048_mixed``. Every read must then complete
        without a UR.
    * - ``stray_cpl``
@@ -863,8 +887,9 @@ about one core cycle at the receiver.
      - Die B is silent on all four hosts. Die A has a timeout of 11 units on
        the real time base, EXPIRED_LIMIT 1023 and ports that take every
        completion at once. Die A's ingress rings are set to 16, 96 and 16
-       headers (P, NP, Cpl) and die B's egress NP and Cpl rings to 256 and 320
-       headers, applied by a hot reset of die A's four hosts, so that a host's
+       headers (P, NP, Cpl), die A's egress P and Cpl rings to 31 and 577
+       headers and die B's egress NP and Cpl rings to 256 and 320 headers,
+       applied by a hot reset of die A's four hosts, so that a host's
        reads enter at the rate of its port rather than that of the NP link
        credits. Completed warm-up reads (128 for host 1, 256 for host 2, 384
        for host 3) then move each host's next free tracker entry. Each host

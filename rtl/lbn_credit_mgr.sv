@@ -98,6 +98,7 @@ module lbn_credit_mgr
   logic        [    NumHosts-1:0][    ResvHdrW:0]                hdr_room;
   logic        [    NumHosts-1:0][   ResvSlotW:0]                slot_room;
   logic        [    NumHosts-1:0][    ResvHdrW:0]                arb_hdr_held;
+  logic        [    NumHosts-1:0][    ResvHdrW:0]                ing_hdr_held;
 
   // update rotation
   chan_vec_t                                                     dirty_q;
@@ -307,6 +308,9 @@ module lbn_credit_mgr
       hdr_room[h] = (ResvHdrW + 1)'(eg_cm_cpl_free_hdr[h]) - (ResvHdrW + 1)'(resv_hdr_next[h]);
       slot_room[h] = (ResvSlotW + 1)'(eg_cm_cpl_free_data[h]) - (ResvSlotW + 1)'(resv_slots_next[h]);
       arb_hdr_held[h] = (ResvHdrW + 1)'(ing_cm_np_promised[h]) + (ResvHdrW + 1)'(CplHdrGuard);
+      // The ingress view keeps the completions of the largest read back, so the credits a host
+      // keeps never leave its next read without room.
+      ing_hdr_held[h] = (ResvHdrW + 1)'(ing_cm_np_promised[h]) + (ResvHdrW + 1)'(CplHdrReadSpare);
     end
   end
 
@@ -322,10 +326,10 @@ module lbn_credit_mgr
         end else begin
           cm_arb_cpl_hdr_avail[h] <= RingHdrW'(hdr_room[h] - arb_hdr_held[h]);
         end
-        if (hdr_room[h][ResvHdrW] || (hdr_room[h] < (ResvHdrW + 1)'(ing_cm_np_promised[h]))) begin
+        if (hdr_room[h][ResvHdrW] || (hdr_room[h] < ing_hdr_held[h])) begin
           cm_ing_cpl_hdr_free[h] <= '0;
         end else begin
-          cm_ing_cpl_hdr_free[h] <= RingHdrW'(hdr_room[h] - (ResvHdrW + 1)'(ing_cm_np_promised[h]));
+          cm_ing_cpl_hdr_free[h] <= RingHdrW'(hdr_room[h] - ing_hdr_held[h]);
         end
         cm_arb_cpl_data_avail[h] <= slot_room[h][ResvSlotW] ? '0 : (RingSlotW + 1)'(slot_room[h]);
       end

@@ -95,7 +95,30 @@ module lbn_credit_mgr_chk
     end
   end
 
+  // count that a later NP credit may spend, from the inputs of the cycle the ingress figure is
+  // formed in
+  logic [NumHosts-1:0][CountW:0] ing_settled;
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      ing_settled[h] = (CountW + 1)'(eg_cm_cpl_free_hdr[h]) - (CountW + 1)'(resv_hdr_add[h])
+          + (unreserve_here[h] ? (CountW + 1)'(trk_cm_unreserve_hdr) : '0)
+          - (CountW + 1)'(ing_cm_np_promised[h]);
+    end
+  end
+
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
+    // The ingress gives a later NP credit only on a nonzero figure, so every such credit leaves
+    // the completions of the largest read and one header unspoken.
+    a_read_spare :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
+        (cm_ing_cpl_hdr_free[h] != '0) |->
+        !$past(
+        ing_settled[h][CountW]
+    ) && ($past(
+        ing_settled[h]
+    ) > (CountW + 1)'(CplHdrReadSpare)));
+
     a_reservation_within_ring :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || link_reset)
         (resv_hdr_q[h] <= CountW'(cfg_egr_ring[h].hdr_size[CLASS_CPL])) &&

@@ -95,6 +95,17 @@ package lbn_pkg;
   localparam int IdoHashW = 4;
   localparam int DataSlotsW = 6;
 
+  // egress Cpl ring floor
+  // A later NP header credit leaves room for every completion of the largest read (4 KB at the
+  // 64-byte completion boundary) plus one header. The registers refuse a ring that cannot also
+  // hold a whole ingress store of NP credits, because a quiesce can shrink the ring under credits
+  // already given.
+  localparam int LargestReadBytes = 4096;
+  localparam int LargestReadCpls = LargestReadBytes / 64;
+  localparam int CplHdrReadSpare = LargestReadCpls + 1;
+  localparam int EgrCplHdrMin = IngHdrDepth + CplHdrReadSpare;
+  localparam int EgrCplSlotsMin = LargestReadBytes / SlotBytes;
+
   // completion tracker
   localparam int TrkEntries = 512;
   localparam int TrkIdxW = 9;
@@ -114,19 +125,19 @@ package lbn_pkg;
   typedef logic [HdrW-1:0] tlp_hdr_t;
 
   typedef struct packed {
-    logic [2:0]     fmt;
-    logic [4:0]     tlp_type;
-    logic           tag9;
-    logic [2:0]     tc;
-    logic           tag8;
-    logic           attr_ido;
-    logic           ln;
-    logic           th;
-    logic           td;
-    logic           ep;
-    logic           attr_ro;
-    logic           attr_ns;
-    logic [1:0]     at;
+    logic [2:0]      fmt;
+    logic [4:0]      tlp_type;
+    logic            tag9;
+    logic [2:0]      tc;
+    logic            tag8;
+    logic            attr_ido;
+    logic            ln;
+    logic            th;
+    logic            td;
+    logic            ep;
+    logic            attr_ro;
+    logic            attr_ns;
+    logic [1:0]      at;
     logic [LenW-1:0] length;
   } tlp_dw0_t;
 
@@ -191,10 +202,10 @@ package lbn_pkg;
     logic                 seg_end;
     logic                 cont;
     logic [LenW-1:0]      length_dw;
-    logic            hdr_4dw;
-    logic [ClassW-1:0] tlp_class;
-    logic [HostW-1:0] host;
-    pfx_kind_e       kind;
+    logic                 hdr_4dw;
+    logic [ClassW-1:0]    tlp_class;
+    logic [HostW-1:0]     host;
+    pfx_kind_e            kind;
   } prefix_t;
 
   // flit header, slot 0
@@ -274,25 +285,25 @@ package lbn_pkg;
 
   // header store entry
   typedef struct packed {
-    tlp_hdr_t             hdr;
-    logic [ClassW-1:0]    tlp_class;
-    logic                 hdr_4dw;
-    logic [LenW-1:0]      length_dw;
+    tlp_hdr_t              hdr;
+    logic [ClassW-1:0]     tlp_class;
+    logic                  hdr_4dw;
+    logic [LenW-1:0]       length_dw;
     logic [DataSlotsW-1:0] data_slots;
-    logic [RingSlotW-1:0] data_ptr;
-    logic [StampW-1:0]    stamp;
-    logic                 ro;
-    logic                 ido;
-    logic [IdoHashW-1:0]  ido_hash;
-    logic [TrkIdxW-1:0]   trk_idx;
-    logic                 trk_live;
-    logic                 local_cpl;
+    logic [RingSlotW-1:0]  data_ptr;
+    logic [StampW-1:0]     stamp;
+    logic                  ro;
+    logic                  ido;
+    logic [IdoHashW-1:0]   ido_hash;
+    logic [TrkIdxW-1:0]    trk_idx;
+    logic                  trk_live;
+    logic                  local_cpl;
   } hdr_entry_t;
 
   // ring partition, sizes per class, bases follow in class order
   typedef struct packed {
-    logic [NumClasses-1:0][RingHdrW-1:0]  hdr_size;
-    logic [NumClasses-1:0][RingSlotW:0]   data_size;
+    logic [NumClasses-1:0][RingHdrW-1:0] hdr_size;
+    logic [NumClasses-1:0][RingSlotW:0]  data_size;
   } ring_cfg_t;
 
   // tracker allocation at ingress
@@ -318,39 +329,39 @@ package lbn_pkg;
   } fw_window_t;
 
   typedef struct packed {
-    logic                         enable;
-    logic [15:0]                  rid_lo;
-    logic [15:0]                  rid_hi;
+    logic                       enable;
+    logic [15:0]                rid_lo;
+    logic [15:0]                rid_hi;
     fw_window_t [FwWindows-1:0] window;
   } fw_cfg_t;
 
   // active configuration, applied at a flit boundary
   typedef struct packed {
-    logic [NumHosts-1:0][11:0]     drr_quantum;
-    logic [15:0]                   starve_bound;
-    logic [NumHosts-1:0][TsW-1:0]  cpl_timeout;
-    fw_cfg_t [NumHosts-1:0] firewall;
-    logic [2:0]                    max_payload;
-    logic [15:0]                   ack_coalesce_count;
-    logic [15:0]                   ack_timer;
-    logic [15:0]                   replay_timer;
-    logic [15:0]                   credit_refresh;
-    logic [7:0]                    crc_retrain_limit;
-    logic [15:0]                   drain_time;
-    logic [9:0]                    expired_limit;
-    logic                          trk_test_time;
+    logic [NumHosts-1:0][11:0]    drr_quantum;
+    logic [15:0]                  starve_bound;
+    logic [NumHosts-1:0][TsW-1:0] cpl_timeout;
+    fw_cfg_t [NumHosts-1:0]       firewall;
+    logic [2:0]                   max_payload;
+    logic [15:0]                  ack_coalesce_count;
+    logic [15:0]                  ack_timer;
+    logic [15:0]                  replay_timer;
+    logic [15:0]                  credit_refresh;
+    logic [7:0]                   crc_retrain_limit;
+    logic [15:0]                  drain_time;
+    logic [9:0]                   expired_limit;
+    logic                         trk_test_time;
   } lbn_cfg_t;
 
   // link and lane status
   typedef struct packed {
-    logic                           link_up;
-    logic                           training;
-    logic                           width_x8;
-    logic                           x8_upper;
-    logic                           spare_used;
-    logic [LaneIdxW-1:0]            spare_for;
-    logic [NumLanes-1:0]            lane_good;
-    logic [15:0]                    retrain_count;
+    logic                              link_up;
+    logic                              training;
+    logic                              width_x8;
+    logic                              x8_upper;
+    logic                              spare_used;
+    logic [LaneIdxW-1:0]               spare_for;
+    logic [NumLanes-1:0]               lane_good;
+    logic [15:0]                       retrain_count;
     logic [NumLanes-1:0][LaneErrW-1:0] lane_err;
   } phy_status_t;
 

@@ -33,7 +33,7 @@ module lbn_regs
     input  logic        [NumHosts-1:0][1:0] hs_rg_state,
     output logic                            rg_tc_retrain_req,
     input  phy_status_t                     tc_rg_status,
-    input  logic        [             15:0] tc_rg_far_retrain_count,
+    input  logic        [        15:0]      tc_rg_far_retrain_count,
 
     input ing_event_t  [NumHosts-1:0] ing_rg_event,
     input tlp_hdr_t    [NumHosts-1:0] ing_rg_log_hdr,
@@ -400,8 +400,8 @@ module lbn_regs
       hit       = 1'b1;
       read_only = 1'b1;
       unique case (dec_off)
-        OffId: acc_rdata = IdValue;
-        OffVersion: acc_rdata = VersionValue;
+        OffId:                  acc_rdata = IdValue;
+        OffVersion:             acc_rdata = VersionValue;
         OffLinkStatus: begin
           acc_rdata[0]    = tc_rg_status.link_up;
           acc_rdata[1]    = tc_rg_status.training;
@@ -410,10 +410,10 @@ module lbn_regs
           acc_rdata[4]    = tc_rg_status.spare_used;
           acc_rdata[12:8] = tc_rg_status.spare_for;
         end
-        OffLaneGood: acc_rdata[NumLanes-1:0] = tc_rg_status.lane_good;
-        OffRetrainCount: acc_rdata[15:0] = tc_rg_status.retrain_count;
+        OffLaneGood:            acc_rdata[NumLanes-1:0] = tc_rg_status.lane_good;
+        OffRetrainCount:        acc_rdata[15:0] = tc_rg_status.retrain_count;
         OffLinkCtrl, OffCommit: read_only = 1'b0;
-        OffCommitStatus: acc_rdata[0] = commit_pending_q;
+        OffCommitStatus:        acc_rdata[0] = commit_pending_q;
         OffIrqStatus: begin
           acc_rdata[IrqBits-1:0] = irq_status;
           read_only              = 1'b0;
@@ -422,7 +422,7 @@ module lbn_regs
           acc_rdata[IrqBits-1:0] = irq_enable;
           read_only              = 1'b0;
         end
-        OffFarRetrainCount: acc_rdata[15:0] = tc_rg_far_retrain_count;
+        OffFarRetrainCount:     acc_rdata[15:0] = tc_rg_far_retrain_count;
         OffTrkLogInfo: begin
           acc_rdata[31]  = trk_log_valid;
           acc_rdata[5]   = trk_log_stray;
@@ -493,8 +493,10 @@ module lbn_regs
       acc_strb[0] && (hs_rg_state[dec_host_idx] != HostStateUp);
   // a ring partition keeps at least one header entry and a nonzero multiple of four data slots
   logic                ring_word;
+  logic                egr_cpl_word;
   logic [RingHdrW-1:0] ring_hdr_merged;
   logic [ RingSlotW:0] ring_data_merged;
+  logic                egr_cpl_small;
   logic                ring_refused;
 
   assign ring_word = dec_host && host_word_hit && (host_word_idx >= 5'(HwIngRing)) &&
@@ -505,8 +507,12 @@ module lbn_regs
   assign ring_data_merged =
       (host_words_q[dec_host_idx][host_word_idx][16+RingSlotW:16] & ~byte_mask[16+RingSlotW:16]) |
       (acc_wdata[16+RingSlotW:16] & byte_mask[16+RingSlotW:16]);
+  // the egress Cpl ring also keeps the floor of the NP credit rule
+  assign egr_cpl_word = ring_word && (host_word_idx == 5'(HwEgrRing + int'(CLASS_CPL)));
+  assign egr_cpl_small = egr_cpl_word && ((ring_hdr_merged < RingHdrW'(EgrCplHdrMin)) ||
+      (ring_data_merged < (RingSlotW + 1)'(EgrCplSlotsMin)));
   assign ring_refused = acc_write && ring_word && ((ring_hdr_merged == '0) ||
-      (ring_data_merged[RingSlotW:2] == '0) || (ring_data_merged[1:0] != '0));
+      (ring_data_merged[RingSlotW:2] == '0) || (ring_data_merged[1:0] != '0) || egr_cpl_small);
 
   assign acc_err = !hit || (acc_write && read_only) || quiesce_refused || ring_refused;
 
@@ -667,39 +673,39 @@ module lbn_regs
       .HOST_COUNT_W (HostCountW),
       .IRQ_BITS     (IrqBits)
   ) u_events (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .link_up       (tc_rg_status.link_up),
-      .ing_rg_event  (ing_rg_event),
-      .ing_rg_log_hdr(ing_rg_log_hdr),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .link_up         (tc_rg_status.link_up),
+      .ing_rg_event    (ing_rg_event),
+      .ing_rg_log_hdr  (ing_rg_log_hdr),
       .ing_rg_late_beat(ing_rg_late_beat),
-      .trk_rg_event  (trk_rg_event),
-      .trk_rg_log_hdr(trk_rg_log_hdr),
-      .lrx_rg_event  (lrx_rg_event),
-      .ltx_rg_replay (ltx_rg_replay),
+      .trk_rg_event    (trk_rg_event),
+      .trk_rg_log_hdr  (trk_rg_log_hdr),
+      .lrx_rg_event    (lrx_rg_event),
+      .ltx_rg_replay   (ltx_rg_replay),
       .dfr_rg_proto_err(dfr_rg_proto_err),
-      .wr_link_count (wr_link_count),
-      .wr_host_count (wr_host_count),
-      .wr_late_count (wr_late_count),
-      .wr_irq_status (wr_irq_status),
-      .wr_irq_enable (wr_irq_enable),
-      .wr_data       (acc_wdata[IrqBits-1:0]),
-      .wr_mask       (byte_mask[IrqBits-1:0]),
-      .link_count    (link_count),
-      .host_count    (host_count),
-      .late_count    (late_count),
-      .ing_log_valid (ing_log_valid),
-      .ing_log_event (ing_log_event),
-      .ing_log_hdr   (ing_log_hdr),
-      .trk_log_valid (trk_log_valid),
-      .trk_log_host  (trk_log_host),
-      .trk_log_late  (trk_log_late),
-      .trk_log_stray (trk_log_stray),
-      .trk_log_hdr   (trk_log_hdr),
-      .irq_status    (irq_status),
-      .irq_enable    (irq_enable),
-      .irq           (irq),
-      .host_err_irq  (host_err_irq)
+      .wr_link_count   (wr_link_count),
+      .wr_host_count   (wr_host_count),
+      .wr_late_count   (wr_late_count),
+      .wr_irq_status   (wr_irq_status),
+      .wr_irq_enable   (wr_irq_enable),
+      .wr_data         (acc_wdata[IrqBits-1:0]),
+      .wr_mask         (byte_mask[IrqBits-1:0]),
+      .link_count      (link_count),
+      .host_count      (host_count),
+      .late_count      (late_count),
+      .ing_log_valid   (ing_log_valid),
+      .ing_log_event   (ing_log_event),
+      .ing_log_hdr     (ing_log_hdr),
+      .trk_log_valid   (trk_log_valid),
+      .trk_log_host    (trk_log_host),
+      .trk_log_late    (trk_log_late),
+      .trk_log_stray   (trk_log_stray),
+      .trk_log_hdr     (trk_log_hdr),
+      .irq_status      (irq_status),
+      .irq_enable      (irq_enable),
+      .irq             (irq),
+      .host_err_irq    (host_err_irq)
   );
 
   // remote window

@@ -146,5 +146,8 @@
 #define LBN_RING_HDR_MIN            1u
 #define LBN_RING_DATA_MIN           4u
 #define LBN_RING_DATA_STEP          4u
+/* EGR_RING_CPL only */
+#define LBN_EGR_RING_CPL_HDR_MIN    193u
+#define LBN_EGR_RING_CPL_DATA_MIN   256u
 
 #endif

@@ -560,6 +560,7 @@ module lbn_top_tb;
       target.hold_completions = 1;
     end
     bring_up();
+    cpl_ring_tracker_rings(4'hf, 0);
     for (int h = 0; h < NumHosts; h++) begin
       lbn_tb_host_ctl ctl = get_host(0, h);
       repeat (per_host + extra)
@@ -648,9 +649,11 @@ module lbn_top_tb;
       if (queued > 0 && hdr_free >= cpl_count - 1 + cpl_hdr_kept && slots_free >= cpl_slots)
         tb_error($sformatf("host %0d: %0d reads queued while the next one fits (%0d headers free)",
                            h, queued, hdr_free));
-      if (queued == 0 && seen + held != TrkEntries && sb.np_count[0][h] != count[h])
-        tb_error($sformatf("host %0d: %0d of %0d reads accepted with tracker entries left", h,
-                           sb.np_count[0][h], count[h]));
+      // later NP credits stop when the read spare alone is left unspoken
+      if (queued == 0 && seen + held != TrkEntries && hdr_free > cpl_ring_read_spare() &&
+          sb.np_count[0][h] != count[h])
+        tb_error($sformatf("host %0d: %0d of %0d reads accepted with tracker entries and %0d headers left",
+                           h, sb.np_count[0][h], count[h], hdr_free));
     end
     for (int h = 0; h < NumHosts; h++) begin
       lbn_tb_host_ctl target = get_host(1, h);
@@ -1133,6 +1136,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_farloss.svh"
 `include "lbn_top_tests_storm.svh"
 `include "lbn_top_tests_lqedge.svh"
+`include "lbn_top_tests_cplring.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1188,6 +1192,7 @@ module lbn_top_tb;
         if (!test_found) fork run_farloss_test(test_name, test_found); join
         if (!test_found) fork run_storm_test(test_name, test_found); join
         if (!test_found) fork run_lqedge_test(test_name, test_found); join
+        if (!test_found) fork run_cplring_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase

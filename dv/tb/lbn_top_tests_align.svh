@@ -191,8 +191,9 @@
     drain(100_000);
   endtask
 
-  // Reads with the completions held at the far port, checked against the capacity rule of the
-  // specification: N = min(512 - R, (H - R) / n, D / S), N - 1 allowed when headers limit.
+  // Reads of one completion each with the completions held at the far port, checked against the
+  // capacity rule of the specification: N = min(512 - R, H - 65 - R, D / S), because later NP
+  // credits stop when 65 headers are left unspoken and such reads do not change that count.
   task automatic align_read_fill(input int die, input int host, input int bytes, input int count,
                                  input string phase);
     lbn_tb_host_ctl requester = get_host(die, host);
@@ -222,11 +223,13 @@
     queued = sb.np_count[die][host] - sent_start - seen;
     held = queued + requester.ing_cred_hdr[CLASS_NP];
     sb.ref_model.read_cpl_need(bytes / 4, 0, cpl_count, cpl_slots);
-    by_hdr = (AlignEgrCplHdr - held) / cpl_count;
+    if (cpl_count != 1)
+      tb_error($sformatf("%s: a fill read of %0d bytes has %0d completions", phase, bytes, cpl_count));
+    by_hdr = AlignEgrCplHdr - cpl_ring_read_spare() - held;
     limit = align_min(align_min(TrkEntries - held, by_hdr), AlignEgrCplSlots / cpl_slots);
     $display("%s: die %0d host %0d sent %0d reads of %0d bytes with completions held, %0d held at ingress, limit %0d",
              phase, die, host, seen, bytes, held, limit);
-    if (seen != limit && !(seen == limit - 1 && limit == by_hdr))
+    if (seen != limit)
       tb_error($sformatf("%s: die %0d host %0d sent %0d reads of %0d bytes, the capacity rule gives %0d",
                          phase, die, host, seen, bytes, limit));
     completer.hold_completions = 0;

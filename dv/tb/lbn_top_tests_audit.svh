@@ -692,7 +692,7 @@
 
   // every host of die A reaches all 512 entries with reads of 1 to 4 DW at any offset
   task automatic test_np_2048_sizes();
-    int cpl_ring_hdr = 544;
+    int cpl_ring_hdr = cpl_ring_tracker_hdr(0);
     int cpl_ring_slots = 704;
     int count = TrkEntries + 8;
     int cycles = 0;
@@ -701,6 +701,7 @@
     int total = 0;
     for (int h = 0; h < NumHosts; h++) get_host(1, h).hold_completions = 1;
     bring_up();
+    cpl_ring_tracker_rings(4'hf, 0);
     for (int h = 0; h < NumHosts; h++) begin
       lbn_tb_host_ctl ctl = get_host(0, h);
       repeat (count) begin

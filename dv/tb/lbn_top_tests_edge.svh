@@ -889,14 +889,18 @@
     bring_up();
 
     // Die A's ingress NP ring and die B's egress NP ring are enlarged, so a host's reads are
-    // taken as fast as its port runs instead of as fast as NP link credits come back. The
-    // partitions apply at a host-down exchange and, for the ingress, at the rising link-up.
+    // taken as fast as its port runs instead of as fast as NP link credits come back. Die A's
+    // Cpl ring grows so that later NP credits reach every tracker entry. The partitions apply
+    // at a host-down exchange and, for the ingress, at the rising link-up.
     for (int h = 0; h < NumHosts; h++) begin
       reg_write(0, host_reg(h, EdgeIngRingP), (256 << 16) | EdgeIngPHdr);
       reg_write(0, host_reg(h, EdgeIngRingNp), (64 << 16) | 96);
       reg_write(0, host_reg(h, EdgeIngRingCpl), (192 << 16) | 16);
       reg_write(1, host_reg(h, EdgeEgrRingNp), (64 << 16) | 256);
       reg_write(1, host_reg(h, EdgeEgrRingCpl), (704 << 16) | 320);
+      reg_write(0, host_reg(h, ReconfigEgrRingP),
+                (256 << 16) | (EgrHdrDepth - 32 - cpl_ring_tracker_hdr(0)));
+      reg_write(0, host_reg(h, EdgeEgrRingCpl), (704 << 16) | cpl_ring_tracker_hdr(0));
       reg_write(0, host_reg(h, RegCplTimeout), units);
     end
     reg_write(0, EdgeExpiredLimit, 1023);

@@ -21,8 +21,9 @@
   localparam int LqFloodCplHold = 9000;
   localparam int LqFloodReturnCycles = 1024;
   localparam int LqFloodLimit = 150_000;
-  // the smallest Cpl ring the register rules allow with the reset ingress NP ring, min(32, 32) + 2
-  localparam int LqSmallRingHdr = 34;
+  // the smallest Cpl ring the registers take, a full ingress store of NP credits (128) plus the
+  // 65 headers a later NP credit leaves free
+  localparam int LqSmallRingHdr = 193;
   localparam int LqCplRingSlots = 704;
 
   // abort parked behind a completion of its own request
@@ -171,6 +172,7 @@
     requester.egr_cred_hdr_init[CLASS_P] = 2;
     requester.hold_class[CLASS_P] = 1;
     bring_up();
+    cpl_ring_tracker_rings(1 << host, LqReuseFirst + LqReuseSecond - TrkEntries);
     lq_program(LqReuseTimeout, 0);
     lq_hold_writes(host, LqHeldWrites, writes);
 
@@ -307,9 +309,7 @@
     lq_program(LqFloodTimeout, 0);
     lq_hold_writes(host, LqFloodWrites, writes);
 
-    // Answered reads, their completions wait behind the writes. Every read has one completion,
-    // because a read with more is not sent while the smallest ring has only its two spare
-    // headers free.
+    // answered reads of one completion each, their completions wait behind the writes
     reads = sb.received_class[1][host][CLASS_NP];
     repeat (LqFloodAnswered) begin
       answered.push_back(lq_read_blocks(requester, 1));

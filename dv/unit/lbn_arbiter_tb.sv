@@ -8,6 +8,9 @@ module lbn_arbiter_tb;
   localparam longint WatchdogCycles = 400000;
   localparam int NumChans = NumCredChans;
   localparam int CplGuard = 2;
+  // headers a later NP credit leaves free: the 64 completions of a 4 KB read and one more
+  localparam int CplReadSpare = 65;
+  localparam int CplRingHdrMin = 128 + CplReadSpare;
   localparam int TakePeriod = 4;
   localparam int RefreshCycles = 64;
   localparam int HistoryDepth = 4;
@@ -715,7 +718,8 @@ module lbn_arbiter_tb;
           fail($sformatf(
                "host %0d completion ring overbooked with %0d headers promised", h, promised[h]));
         end
-        if (promised[h] != 0 && resv_hdr[h] + occ_hdr[h] + promised[h] + CplGuard >= cpl_ring_hdr) begin
+        if (promised[h] != 0 &&
+            resv_hdr[h] + occ_hdr[h] + promised[h] + CplReadSpare >= cpl_ring_hdr) begin
           tight_promised++;
         end
         if (resv_hdr[h] < 0 || resv_slots[h] < 0) begin
@@ -1081,10 +1085,11 @@ module lbn_arbiter_tb;
   endtask
 
   task automatic check_space_returned(input string phase);
+    int ing_free = (cpl_ring_hdr > CplReadSpare) ? cpl_ring_hdr - CplReadSpare : 0;
     for (int h = 0; h < NumHosts; h++) begin
       if (int'(cm_arb_cpl_hdr_avail[h]) != cpl_ring_hdr - CplGuard ||
           int'(cm_arb_cpl_data_avail[h]) != cpl_ring_slots ||
-          int'(cm_ing_cpl_hdr_free[h]) != cpl_ring_hdr) begin
+          int'(cm_ing_cpl_hdr_free[h]) != ing_free) begin
         fail($sformatf(
              "%s: host %0d completion space %0d/%0d/%0d not back to %0d/%0d",
              phase,
@@ -1422,7 +1427,7 @@ module lbn_arbiter_tb;
     far_ring_hdr  = '{2000, 2000, 2000};
     far_ring_data = '{4000, 4000, 4000};
     repeat (200) @(negedge clk);
-    cpl_ring_hdr = 96;
+    cpl_ring_hdr = CplRingHdrMin;
     for (int h = 0; h < NumHosts; h++) begin
       cfg_egr_ring[h].hdr_size[CLASS_CPL] = RingHdrW'(cpl_ring_hdr);
     end

@@ -435,7 +435,20 @@ module lbn_regs_tb;
     return 1'b0;
   endfunction
 
+  // the egress Cpl ring holds the credits of the largest ingress NP ring (128 headers), the 64
+  // completions of a 4 KB read and one more header, and the 256 slots of that read
+  localparam int CplRingHdrMin = 128 + 64 + 1;
+  localparam int CplRingDataMin = 4096 / 16;
+
+  function automatic bit is_egr_cpl_ring(input int addr);
+    for (int h = 0; h < NumHosts; h++) if (addr == host_base(h) + 16'h94) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit ring_refused(input int addr, input logic [31:0] value);
+    if (is_egr_cpl_ring(addr) && ((int'(value[9:0]) < CplRingHdrMin) ||
+                                  (int'(value[26:16]) < CplRingDataMin)))
+      return 1'b1;
     return is_ring(addr) && ((value[9:0] == '0) || (value[26:18] == '0) || (value[17:16] != '0));
   endfunction
 
@@ -722,6 +735,10 @@ module lbn_regs_tb;
           if (value[26:18] == '0) value[18] = 1'b1;
           if (value[9:0] == '0) value[0] = 1'b1;
         end
+        if (is_egr_cpl_ring(regs[i].addr)) begin
+          if (int'(value[9:0]) < CplRingHdrMin) value[9:0] = 10'(CplRingHdrMin + value[5:0]);
+          if (int'(value[26:16]) < CplRingDataMin) value[26:16] = 11'(CplRingDataMin + 4 * value[21:18]);
+        end
         refused = ring_refused(regs[i].addr, value);
         expect_write(regs[i].addr, value, 4'hf, refused, "shadow");
         if (!refused) model[regs[i].addr] = value;
@@ -806,8 +823,9 @@ module lbn_regs_tb;
     cases.push_back('{16'h88, 32'h0000_0000, 4'h2, 1'b0});
     for (int h = 0; h < NumHosts; h++) begin
       for (int a = host_base(h) + 16'h80; a <= host_base(h) + 16'h94; a += 4) begin
-        expect_write(a, 32'h0100_0020, 4'hf, 1'b0, "ring start value");
-        model[a] = 32'h0100_0020;
+        logic [31:0] start = is_egr_cpl_ring(a) ? 32'h0100_00c1 : 32'h0100_0020;
+        expect_write(a, start, 4'hf, 1'b0, "ring start value");
+        model[a] = start;
       end
       foreach (cases[i]) begin
         int addr = host_base(h) + cases[i].offset;
@@ -849,6 +867,73 @@ module lbn_regs_tb;
       @(posedge clk);
     end
     $display("ring partitions: %0d cases per host, refused writes leave the partition", cases.size());
+  endtask
+
+  // EGR_RING_CPL below 193 headers or 256 slots after the strobe merge is refused, the other
+  // rings keep their one header and four slots
+  task automatic test_cpl_ring_minimum();
+    logic [31:0] rdata;
+    logic err;
+    ring_case_t cases[$];
+    cases.push_back('{16'h94, {16'd256, 16'd193}, 4'hf, 1'b0});
+    cases.push_back('{16'h94, {16'd256, 16'd192}, 4'hf, 1'b1});
+    cases.push_back('{16'h94, {16'd252, 16'd193}, 4'hf, 1'b1});
+    cases.push_back('{16'h94, {16'd252, 16'd192}, 4'hf, 1'b1});
+    cases.push_back('{16'h94, {16'd0, 16'd192}, 4'h3, 1'b1});
+    cases.push_back('{16'h94, {16'd252, 16'd0}, 4'hc, 1'b1});
+    cases.push_back('{16'h94, {16'd260, 16'd0}, 4'hc, 1'b0});
+    cases.push_back('{16'h94, {16'd0, 16'd544}, 4'h3, 1'b0});
+    cases.push_back('{16'h94, {16'd704, 16'd34}, 4'hf, 1'b1});
+    cases.push_back('{16'h94, {16'd704, 16'd97}, 4'hf, 1'b1});
+    cases.push_back('{16'h94, {16'd1024, 16'd1023}, 4'hf, 1'b0});
+    cases.push_back('{16'h80, {16'd4, 16'd1}, 4'hf, 1'b0});
+    cases.push_back('{16'h84, {16'd4, 16'd1}, 4'hf, 1'b0});
+    cases.push_back('{16'h88, {16'd4, 16'd1}, 4'hf, 1'b0});
+    cases.push_back('{16'h8c, {16'd4, 16'd1}, 4'hf, 1'b0});
+    cases.push_back('{16'h90, {16'd4, 16'd1}, 4'hf, 1'b0});
+    cases.push_back('{16'h8c, {16'd252, 16'd192}, 4'hf, 1'b0});
+    cases.push_back('{16'h88, {16'd252, 16'd192}, 4'hf, 1'b0});
+    cases.push_back('{16'h94, {16'd704, 16'd544}, 4'hf, 1'b0});
+    for (int h = 0; h < NumHosts; h++) begin
+      foreach (cases[i]) begin
+        int addr = host_base(h) + cases[i].offset;
+        logic [31:0] m = strobe_mask(cases[i].strb);
+        logic [31:0] merged = ((model[addr] & ~m) | (cases[i].value & m)) & 32'h07ff_03ff;
+        if (ring_refused(addr, merged) != cases[i].refused)
+          fail($sformatf("cpl ring case %0d: the model disagrees with the listed result", i));
+        expect_write(addr, cases[i].value, cases[i].strb, cases[i].refused,
+                     $sformatf("cpl ring case %0d, host %0d, %08x", i, h, merged));
+        if (!cases[i].refused) model[addr] = merged;
+        expect_read(addr, model[addr], $sformatf("cpl ring case %0d, host %0d", i, h));
+      end
+    end
+
+    // the far die refuses the same write
+    remote(1'b1, host_base(2) + 16'h94, {16'd256, 16'd192}, rdata, err);
+    if (!err) fail("remote EGR_RING_CPL write of 192 headers not refused");
+    remote(1'b0, host_base(2) + 16'h94, '0, rdata, err);
+    if (err || rdata !== {16'd704, 16'd544}) fail("remote refused EGR_RING_CPL write changed it");
+
+    // only the kept values reach the committed partition
+    expect_write(16'h018, 32'h1, 4'hf, 1'b0, "commit after EGR_RING_CPL writes");
+    flit_boundary[0] <= 1'b1;
+    @(posedge clk);
+    flit_boundary[0] <= 1'b0;
+    @(posedge clk);
+    for (int h = 0; h < NumHosts; h++) begin
+      hs_ctrl[0][h].reinit <= 1'b1;
+      #1;
+      if (cfg_egr_ring[0][h] !== ring_model(h, 1'b1) ||
+          cfg_egr_ring[0][h].hdr_size[CLASS_CPL] < CplRingHdrMin ||
+          cfg_egr_ring[0][h].data_size[CLASS_CPL] < CplRingDataMin)
+        fail($sformatf("host %0d: committed Cpl ring %0d/%0d", h,
+                       cfg_egr_ring[0][h].hdr_size[CLASS_CPL],
+                       cfg_egr_ring[0][h].data_size[CLASS_CPL]));
+      @(posedge clk);
+      hs_ctrl[0][h].reinit <= 1'b0;
+      @(posedge clk);
+    end
+    $display("egress Cpl ring minimum: %0d cases per host", cases.size());
   endtask
 
   // the tracker test time base follows TEST_CTRL through the shadow commit
@@ -1382,6 +1467,7 @@ module lbn_regs_tb;
     repeat (2) @(posedge clk);
 
     test_reset_values();
+    test_cpl_ring_minimum();
     test_access_types();
     test_unmapped();
     test_first_cycle();

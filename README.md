@@ -217,13 +217,12 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `lbn_cpl_tracker_stray_tb` fails: the completion deadline (timeout plus one scan period) can be missed when a host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | Lookups of dropped completions take priority over the tracker's scan operations, so with a stray completion in every beat none of 128 aborts of host 0 leaves during 3,584 strays, and all leave late, by up to 354 cycles. Answering lookups that cannot match beside the pipeline was reviewed and is not built, because its verdict must come from a flop and so needs the lookup's tag from the deframer one cycle ahead. The tracker now serves the aborts of a host by the half pass in which their requests were allocated, in four abort queues, with the operations that send no abort in a queue of their own. `lbn_cpl_tracker_deadline_tb` (255 timeouts of host 0 sharing a timestamp, a 64-cycle hold) then has no abort late, with 97 cycles to spare, where decision order left 29 late by up to 29 cycles. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the target of 512 x T + 288 cycles with 81 cycles to spare. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) met the deadline in decision order and has not been run in bucket order. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, its end-bound task does not reach the sweep bound, and the job is longer than the one-hour limit of `dv/formal/run.sh` | `make formal` runs the five default tasks of the tracker job two processes at a time: at-most-one end and no late delivery to depth 14, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. The end-bound constants were rederived for the abort-queue push one cycle after the visit (24 cycles, 20 in test mode, and 27 cycles after a far-host loss or link reset), and the end-bound task now passes at depth 28 with `smtbmc --syn --nopresat bitwuzla` in 2,902 s of wall time at a load average of 18 to 24. Depth 28 reaches the end bound of requests allocated in the first two steps after reset (six in test mode), but the sweep bound can fail no earlier than step 30, so it is not checked. A run to depth 31 took 27 minutes for step 27 and was stopped in step 28. The at-most-one-end task now runs with `smtbmc --nopresat bitwuzla` and passed in 857 s of wall time at a load average of 6 to 14 (851 s of process time, against 1,438 s before, when it took about 83 minutes of wall time at a load average of 30 to 50). The window, cover and unreached tasks took about 47, 12 and 25 minutes of wall time on this tracker at that higher load and were not run again, so from these single-task runs the job is expected to stay above the one-hour limit and a 20-minute CI slot on 2 cores. The harness holds the invariants for k-induction of the at-most-one-end task, and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, its induction step still fails, last in the scan stamp invariants, and its scan queue group still describes the tracker with one decision queue beside the side queue. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The five host state cover points added since (a down in DOWN, in the far drain, in the far acknowledge, while the link trains, and a crossed down) were counted in `lbn_host_state_tb` only, where each is reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
-| A host limited by completion header entries reaches N or, for reads of more than one completion, N - 1 outstanding reads (interface, Tags and completion tracking) | NP header credits are given while one header entry of the egress Cpl ring is free, and a read of n > 1 completions is sent only while n + 1 are free, so n free entries can stay unused. |
-| At the smallest EGR_RING_CPL.HDR that the register rules allow (the initial NP header credit plus 2), a read of more than one completion can wait for ever | With every NP header credit given or used, queued NPs and unused credits hold all but two header entries of the requester's egress Cpl ring, and a read of n > 1 completions needs n + 1 free. A scratch top-level case, not kept in the repository, with EGR_RING_CPL.HDR 34, 32 NP credits and two-completion reads sent none of them. Such reads make progress only when EGR_RING_CPL.HDR is at least ING_RING_NP.HDR plus the largest completion count in use plus 1. Neither the register rule nor the send check was changed. |
+| A host stops within a band of outstanding reads of more than one completion, and at the reset ring sizes reaches 479 reads of one completion instead of its 512 tracker entries (interface, Tags and completion tracking) | Later NP header credits stop when 65 header entries of the egress Cpl ring would stay free, the spare for a 4 KB read, and each read sent after the last credit takes its further entries, so where a host stops depends on how many reads were queued then. Reads of one completion reach all 512 entries only with EGR_RING_CPL.HDR of at least 577, which needs a smaller egress P or NP ring to fit the store. |
 | A Completer Abort can wait behind a completion of another request when its tracker entry was handed to a new request before the egress took the abort (`lbn_egress_local_answered_tb` fails) | A nullify with nothing left, the expire of a late-owed entry and the end of an ending entry free the entry in the cycle that decides the abort, which then waits in the tracker's abort queue. When the egress takes it more than a link round trip later (a far header written into the host's store in every cycle, or a full local queue) and the new request of the entry has had a completion written meanwhile, that completion replaces the entry's record, so the abort parks behind it, and if it waits for P credits the abort waits with it. If that completion is aborted too, both aborts meet in one park slot and one is lost (the unit checker stops on `a_park_free_slot`). Returning such an entry to the free list only when the egress takes its abort would close it, and is not built. A completion matched by the tracker but dropped before its header was written (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches either case (design review, Local completion queue change). |
 | `lq_storm` fails on seeds 1 to 3 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | On every seed completions from the far die, and on seed 1 one local completion, are offered a few hundred cycles past the deadline the scoreboard allows, after a credit hold drains with short idle gaps between back-to-back TLPs. Whether the specification's occupied-port wording covers such gaps, or the design is late, was not decided. On seed 2 the scoreboard also reports a far CplD passing an earlier one of another request at die A host 0, which was not diagnosed. It may be a completion dropped as late after its request's abort that the scoreboard still expected, or an ordering fault. The directed local completion tests pass. |
 | `lq_host_down_parked` seed 2 with `+lq_keep_link` fails on the ingress store checker `a_pop_order` of die B | Die A's host is hot reset with `host_link_up` kept high and its owed P credits never returned, so die B's writes and requests to it wait and die B's requests time out in its ingress store. The arbiter pops a timed-out NP as a discard without the ordering test, which the checker does not tell from a send. A discard forwards nothing, so this is believed to be a checker limit, not confirmed. It fails the same way on the sources before the local completion change. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
+| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4, and an EGR_RING_CPL below 193 headers or 256 slots, is refused, but the sum of a store's rings and a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The quiesce model is cut down to stay under five minutes, and only its run without hot resets shows the quiesce deadlock by liveness | The longest run, with host 1 live, takes up to 161 s at a load average of 19 to 23. In the runs with hot resets the quiesce deadlock of a controller that keeps completions behind posted writes is caught only by an invariant on the P credit hold, because a hot reset always ends the wait, and the old protocol passes their liveness properties. The run without hot resets fails both liveness properties on the old protocol, but it leaves out the hot reset and every cover that only a hot reset reaches. The deadlock check cannot fail, because a credit update can always be sent. The run with host 1 live checks the liveness of host 0, and host 1 has no liveness property of its own. All runs send the stray completion only in the drained round and have no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
