@@ -8,9 +8,11 @@ seed_base=lambarene-d2d-mutants
 per_kind=15
 add=0
 only=""
+files=()
+since=""
 
 usage() {
-  echo "usage: dv/mutants/draw.sh [--add N [--kind control|data]]" >&2
+  echo "usage: dv/mutants/draw.sh [--add N [--kind control|data] [--file F ...] [--since REV]]" >&2
   exit 2
 }
 
@@ -26,6 +28,16 @@ while [ $# -gt 0 ]; do
       only=$2
       shift 2
       ;;
+    --file)
+      [ $# -ge 2 ] && [ -f "$2" ] || usage
+      files+=("$2")
+      shift 2
+      ;;
+    --since)
+      [ $# -ge 2 ] && git rev-parse -q --verify "$2^{commit}" >/dev/null || usage
+      since=$2
+      shift 2
+      ;;
     *) usage ;;
   esac
 done
@@ -35,7 +47,7 @@ if [ -e "$table" ] && [ "$add" -eq 0 ]; then
   echo "draw.sh: $table exists and its lines stay drawn; use --add N to append rows" >&2
   exit 1
 fi
-if [ -n "$only" ] && [ "$add" -eq 0 ]; then
+if { [ -n "$only" ] || [ ${#files[@]} -gt 0 ] || [ -n "$since" ]; } && [ "$add" -eq 0 ]; then
   usage
 fi
 if [ ! -e "$table" ] && [ "$add" -gt 0 ]; then
@@ -59,6 +71,26 @@ fi
 rm -rf "$work"
 mkdir -p "$work"
 python3 dv/mutants/mutate.py list >"$work/candidates.tsv"
+
+# a draw for new logic keeps to the given files and to the lines added since REV
+if [ ${#files[@]} -gt 0 ]; then
+  printf '%s\n' "${files[@]}" >"$work/files.txt"
+  awk -F'\t' 'NR == FNR { keep[$1] = 1; next } $2 in keep' "$work/files.txt" "$work/candidates.tsv" \
+    >"$work/kept.tsv"
+  mv "$work/kept.tsv" "$work/candidates.tsv"
+fi
+if [ -n "$since" ]; then
+  git diff --no-color -U0 "$since" -- rtl | awk '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / {
+      split(substr($3, 2), range, ",")
+      count = (2 in range) ? range[2] : 1
+      for (n = range[1]; n < range[1] + count; n++) print file "\t" n
+    }' >"$work/added.tsv"
+  awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } ($2 "\t" $3) in keep' "$work/added.tsv" \
+    "$work/candidates.tsv" >"$work/kept.tsv"
+  mv "$work/kept.tsv" "$work/candidates.tsv"
+fi
 
 # each draw has its own seed, named by its first id
 random_source() {
