@@ -91,6 +91,11 @@ the seed of their first id. ``--kind control`` or ``--kind data`` draws all
 ``N`` rows of that kind, which is how a retired row is replaced by one of its
 own kind.
 
+A draw for new logic names its files with ``--file`` (once per file) and can
+give ``--since REV``, which keeps only the lines added or changed since the
+commit ``REV``. Both options narrow the candidate lines before the shuffle, and
+the seed and the walk stay those of any other draw.
+
 Each row names one test. It is the unit testbench named after the file
 (``lbn_<name>_tb``), else ``lbn_wrappers_tb`` for a wrapper, else the
 smallest unit testbench whose file list contains the file. A line under an
@@ -251,8 +256,29 @@ gone, and row 30 is retired. Row 36 (data, ``lbn_arbiter.sv``) was drawn in
 its place with ``draw.sh --add 1 --kind data``, and ``dv/mutants/run.sh 36``
 killed it with ``lbn_arbiter_tb``.
 
-The five rows that survived the first run and row 32, with the cases that
-now kill them, are kept below.
+The local completion queue moved the lines of ``lbn_trk_host.sv``, so row 26
+is placed on line 831 instead of 821, with all eight of its neighbours found.
+Every other row sits where it sat on the landed sources. ``make mutants``
+killed the 30 rows that are not retired, with every baseline passing.
+
+Rows 37 to 44 were drawn for the new logic, 37 to 40 with
+``draw.sh --add 4 --kind control --file rtl/lbn_egress_local.sv``, 41 with
+``draw.sh --add 1 --kind data --file rtl/lbn_egress_local.sv`` and 42 to 44
+with ``draw.sh --add 3 --kind control --file rtl/lbn_trk_host.sv --since
+8d3fcdb``, the last landed commit before the queue. Only one data line of
+``lbn_egress_local.sv`` has a change to offer (the turn of the take), so the
+file gave one data row. The lines that set the live bit of a lookup response
+assign sized constants alone (``1'b0``, ``1'b1``), for which ``mutate.py``
+offers no change, so the tracker rows all fall on the three lines of the
+follow mark of a completer abort.
+
+``dv/mutants/run.sh`` killed rows 37 to 42 with both baselines passing. Rows
+37, 39 and 40 are caught by ``lbn_egress_local_chk`` and rows 38 and 41 by the
+alternation check of ``lbn_egress_local_tb``. Rows 43 and 44 survived
+``lbn_cpl_tracker_tb`` and are killed by the case in the table below.
+
+The five rows that survived the first run, row 32 and rows 43 and 44, with the
+cases that now kill them, are kept below.
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -293,6 +319,19 @@ now kill them, are kept below.
      - ``lbn_link_tx_tb``: with ``cfg_ack_timer`` at 0, stop traffic after
        the last ACK has gone out. No NOP may be launched in the next 1,000
        cycles.
+   * - 43
+     - ``lbn_trk_host.sv`` 1062
+     - a completer abort of a request that timed out while queued and was
+       popped before its expire operation, or whose only completion came after
+       its timeout, is marked to follow a far completion it never had
+     - ``lbn_cpl_tracker_tb``: every completer abort must be marked to follow
+       exactly when the model matched a completion of its request since the
+       allocation, and the run must see aborts both ways.
+   * - 44
+     - ``lbn_trk_host.sv`` 1061
+     - a completer abort of a request still queued at its timeout is marked
+       to follow a far completion
+     - ``lbn_cpl_tracker_tb``: the same check as row 43.
    * - 30
      - ``lbn_egress.sv`` 72
      - a local completion gets a different IDO hash from the deframer's P

@@ -138,6 +138,7 @@ module lbn_cpl_tracker_tb #(
   // a completion of the request was matched since its allocation
   bit m_had_cpl[NumHosts][TrkEntries];
   int follow_checks = 0;
+  int alone_checks = 0;
   // the completion open on the link per host, as the tracker keeps it
   int o_idx[NumHosts] = '{default: -1};
   int o_bytes[NumHosts];
@@ -778,9 +779,17 @@ module lbn_cpl_tracker_tb #(
       fail($sformatf("completer abort on host %0d for tag %0d with no live entry", h, tag));
     end
     if (m_ca_count[h][i] != 0) fail("second completer abort for one entry");
-    if (m_had_cpl[h][i] && !follows)
-      fail($sformatf("completer abort for host %0d entry %0d after a matched completion is not marked to follow it", h, i));
+    // an abort follows a far completion exactly when one of its request was matched
+    if (follows != m_had_cpl[h][i])
+      fail($sformatf(
+           "completer abort for host %0d entry %0d follows %0d, matched completion %0d",
+           h,
+           i,
+           follows,
+           m_had_cpl[h][i]
+           ));
     if (m_had_cpl[h][i]) follow_checks++;
+    else alone_checks++;
     if (ca_idx != i)
       fail($sformatf("completer abort for host %0d entry %0d names entry %0d", h, i, ca_idx));
     if (dw0.fmt != FmtNoData3Dw || dw0.tlp_type != TypeCpl || dw0.length != 0)
@@ -2146,6 +2155,7 @@ module lbn_cpl_tracker_tb #(
     if (log_checks == 0) fail("no late or stray completion logged");
     if (live_checks == 0 || freed_checks == 0) fail("live bit not seen both ways");
     if (follow_checks == 0) fail("no completer abort after a matched completion");
+    if (alone_checks == 0) fail("no completer abort without a matched completion");
     $display("checks %0d, log checks %0d, live %0d, freed %0d, follows %0d, completer aborts %0d %0d %0d %0d",
              checks, log_checks, live_checks, freed_checks, follow_checks, ca_seen[0], ca_seen[1],
              ca_seen[2], ca_seen[3]);
