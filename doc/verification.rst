@@ -307,6 +307,55 @@ of the Cpl ring and of each tracker entry with directed cases and 60,000
 random cycles. ``lbn_egress_local_answered_tb`` runs its case of an entry
 handed to a new request that is answered before the old abort is taken.
 
+Completion ring tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/cases/top_tests_ring.txt`` check the Cpl ring
+accounting of one host of die A, picked by the seed, with the completion
+timeout on the test time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``ring_local_behind_held``
+     - Die A's controller gives 2 P header credits and 32 P data credits and
+       returns no P credit. A read answered by die B waits behind two of four
+       writes held at die A, which die B's controller sends just ahead of the
+       answer so that it arrives before the shortest timeout. A read that die B never answers (CPL_TIMEOUT 11
+       to 50) and an 8-DW read across 4 KB must be offered their abort and UR
+       by the abort's deadline while P credits are held, each once. After the
+       return, the writes come before the CplD. Seed 1 sends 4-byte reads and
+       32-byte writes, the other seeds vary the held read and the writes.
+   * - ``ring_min_read``
+     - EGR_RING_CPL writes with HDR 34, HDR 96 and DATA 252 must be refused
+       with ``pslverr`` and leave the register unchanged. At HDR 97 and DATA
+       256 the controller sends one read at a time and keeps its other NP
+       credits: reads of two completions (32 DW at a 64-byte boundary, 16 DW
+       at each DW offset 1 to 15), a 4 KB read at a 4 KB boundary and reads
+       of one completion must each end with all their data by the deadline.
+       The round runs again with ING_RING_NP.HDR 126, the most that the
+       ingress store holds beside one-entry P and Cpl rings, after the
+       controller has collected every later NP credit the adapter gives.
+   * - ``ring_np_credit``
+     - EGR_RING_CPL.HDR 97 to 104. The controller gives 1 to 4 Cpl header
+       credits and returns none for 3,000 to 5,000 cycles, while it sends 100
+       to 200 NPs: 8-DW reads across 4 KB, 4-byte reads that die B never
+       answers and reads of one to four completions that die B answers. The
+       controller stops presenting NPs early enough that every deadline
+       passes while the credits are held, and once the backlog has left it
+       sends the rest with at most eight open at a time. In
+       every cycle the unused NP credits and the header entries held by the
+       host's requests, counted from the ports, must not pass the ring. A
+       request holds one entry from its credit until it is sent and n entries
+       less the completions taken after that, a UR one entry until it is
+       taken, and a request that ends with an abort is counted only up to
+       its earliest timeout. Every request must end once (UR, abort, or all
+       its data or an abort for the answered reads), and TIMEOUT_COUNT must
+       match the aborts.
+
 Tests
 -----
 

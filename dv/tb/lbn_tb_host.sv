@@ -290,7 +290,8 @@ module lbn_tb_host
                        hdr_has_data(obs.hdr) ? data_units(obs.payload.size()) : 0});
 
     if (cls == CLASS_NP && !ctl.silent &&
-        !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)))
+        !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)) &&
+        !(is_mrd(obs.hdr) && ctl.unanswered_pages.exists(longint'(hdr_addr(obs.hdr) >> 12))))
       answer(obs.hdr);
   endfunction
 

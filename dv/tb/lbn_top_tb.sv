@@ -1117,7 +1117,7 @@ module lbn_top_tb;
   endtask
 
   // tests of the recovery, reconfiguration, option, cut-through, corner, edge, audit, far-loss,
-  // cycle-alignment, training-word and loss-window areas
+  // cycle-alignment, training-word, loss-window and completion ring areas
 `include "lbn_top_tests_recovery.svh"
 `include "lbn_top_tests_reconfig.svh"
 `include "lbn_top_tests_options.svh"
@@ -1133,6 +1133,7 @@ module lbn_top_tb;
 `include "lbn_top_tests_farloss.svh"
 `include "lbn_top_tests_storm.svh"
 `include "lbn_top_tests_lqedge.svh"
+`include "lbn_top_tests_ring.svh"
 // the cover points read the dies' internal signals, which a netlist does not keep
 `ifndef LBN_GATE_LEVEL
 `include "lbn_top_tb_cover.svh"
@@ -1188,6 +1189,7 @@ module lbn_top_tb;
         if (!test_found) fork run_farloss_test(test_name, test_found); join
         if (!test_found) fork run_storm_test(test_name, test_found); join
         if (!test_found) fork run_lqedge_test(test_name, test_found); join
+        if (!test_found) fork run_ring_test(test_name, test_found); join
         if (!test_found) finish_test($sformatf("unknown test %s", test_name));
       end
     endcase
