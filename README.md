@@ -222,6 +222,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A Completer Abort can wait behind a completion of another request when its tracker entry was handed to a new request before the egress took the abort (`lbn_egress_local_answered_tb` fails) | A nullify with nothing left, the expire of a late-owed entry and the end of an ending entry free the entry in the cycle that decides the abort, which then waits in the tracker's abort queue. When the egress takes it more than a link round trip later (a far header written into the host's store in every cycle, or a full local queue) and the new request of the entry has had a completion written meanwhile, that completion replaces the entry's record, so the abort parks behind it, and if it waits for P credits the abort waits with it. If that completion is aborted too, both aborts meet in one park slot and one is lost (the unit checker stops on `a_park_free_slot`). Returning such an entry to the free list only when the egress takes its abort would close it, and is not built. A completion matched by the tracker but dropped before its header was written (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches either case (design review, Local completion queue change). |
 | `lq_storm` fails on seeds 1 to 3 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | On every seed completions from the far die, and on seed 1 one local completion, are offered a few hundred cycles past the deadline the scoreboard allows, after a credit hold drains with short idle gaps between back-to-back TLPs. Whether the specification's occupied-port wording covers such gaps, or the design is late, was not decided. On seed 2 the scoreboard also reports a far CplD passing an earlier one of another request at die A host 0, which was not diagnosed. It may be a completion dropped as late after its request's abort that the scoreboard still expected, or an ordering fault. The directed local completion tests pass. |
 | `lq_host_down_parked` seed 2 with `+lq_keep_link` fails on the ingress store checker `a_pop_order` of die B | Die A's host is hot reset with `host_link_up` kept high and its owed P credits never returned, so die B's writes and requests to it wait and die B's requests time out in its ingress store. The arbiter pops a timed-out NP as a discard without the ordering test, which the checker does not tell from a send. A discard forwards nothing, so this is believed to be a checker limit, not confirmed. It fails the same way on the sources before the local completion change. |
+| `ring_min_read` fails on both seeds: EGR_RING_CPL takes HDR 34, HDR 96 and DATA 252, and at HDR 97 with ING_RING_NP.HDR 126 every read of more than one completion ends with a Completer Abort | The registers refuse only HDR 0, DATA 0 and DATA that is not a multiple of 4. With an NP ring above 32 headers the adapter gives later NP credits while one Cpl ring header is free, so a controller that keeps them holds 97 credits at HDR 97, and a read with n > 1 then never finds n + 1 free headers and times out unsent (18 of 18 such reads on each seed, the 4 KB read included, none reached die B). With the reset NP ring of 32 the same 21 reads all complete. The refusal of rings below 97 headers or 256 slots and a spare of 65 headers before later NP credits are not on this branch. `ring_np_credit` passes on seeds 1 to 3, with the Cpl ring counted full (99 or 100 of 99 or 100 headers) and never above. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
