@@ -523,6 +523,42 @@ end signal that caused it. The store counts the data of that beat from 4
 cycles after it, and a header held for a cycle from 5. The share of a
 completion open on the link is held until its last beat.
 
+The credit manager counts a Cpl header entry of a host as in use or spoken
+for through three inputs: the ring size less ``eg_cm_cpl_free_hdr``, the
+reservation it builds from ``ing_cm_np_write``, ``arb_cm_resv_*`` and
+``trk_cm_unreserve_*``, and ``ing_cm_np_promised``. In every cycle these must
+count every entry in use or spoken for, so an entry that moves between them
+must appear at its destination no later than it leaves its source. Each input
+shows a move at a fixed depth.
+
+.. list-table:: Credit manager inputs for Cpl header entries
+   :header-rows: 1
+
+   * - Input
+     - Shows a move from
+   * - ``ing_cm_np_promised``
+     - The cycle after a credit is given, an NP is written into the store, or
+       a UR or ingress Completer Abort is taken by the egress
+   * - ``ing_cm_np_write``
+     - The cycle of the store write, counted in the reservation at once
+   * - ``arb_cm_resv_*``
+     - The cycle of the grant
+   * - ``trk_cm_unreserve_*``
+     - 5 to 8 cycles after the stage-1 operation that releases it
+   * - ``eg_cm_cpl_free_hdr``
+     - The cycle after a header is committed to the store, a ring entry is
+       released, or a local completion is taken or sent
+
+``eg_cm_cpl_free_hdr`` is formed from the store's header count and the local
+count without a further register. An NP write is therefore counted twice for
+a cycle, and a UR or ingress Completer Abort leaves the promise in the cycle
+in which the local count shows it. A far completion's header is counted from
+4 cycles after its lookup request (5 if held), at least one cycle before its
+share is released. The one exception is the tracker's Completer Abort, whose
+reservation is released at its push while the local count shows it only from
+the cycle after its take. A bound checker on the top level asserts this
+accounting, allowing for that exception.
+
 Completions open on the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -301,6 +301,23 @@ B wait behind posted writes, and check that URs and Completer Aborts pass them.
      - Random reads of 1 to 4 completions, writes, unanswered reads and reads
        across 4 KB on all eight ports for 200,000 cycles with P and Cpl
        credit holds switched at random, checked by the scoreboard.
+   * - ``lq_ring_limit``
+     - EGR_RING_CPL.HDR 97 to 100. Die A's controller gives 1 to 4 Cpl header
+       credits and returns none for 3,000 to 5,000 cycles. It sends 16 reads
+       of 4 to 8 completions that die B answers, then more 8 DW reads across
+       4 KB than the ring has later NP credits for, then a mix of such reads
+       and 4-byte reads that die B never answers (CPL_TIMEOUT 11 to 50, test
+       time base). Every cycle, the NP credits the controller holds plus the
+       completions its open requests can still bring must not exceed the
+       ring, and must reach the ring size less 10. Every request must end
+       once, every read across 4 KB with a UR, and TIMEOUT_COUNT must match
+       the aborts the scoreboard accepted.
+
+``lbn_cpl_acct_chk`` is bound to the top level. It checks for each host that
+the credit manager's inputs count every Cpl header entry in use or spoken for,
+and that no NP header credit and no NP with n > 1 leaves while the entries
+spoken for would exceed the ring. It rebuilds the entries spoken for from the
+units' own counts in the cycle of each move (see Receive side, Reservation).
 
 ``lbn_egress_local_tb`` checks the local completion unit against its own model
 of the Cpl ring and of each tracker entry with directed cases and 60,000

@@ -1,4 +1,5 @@
 rtl/lbn_arbiter_chk.sv
+rtl/lbn_cpl_acct_chk.sv
 rtl/lbn_cpl_tracker_chk.sv
 rtl/lbn_crc32_chk.sv
 rtl/lbn_credit_mgr_chk.sv

@@ -290,6 +290,7 @@ module lbn_tb_host
                        hdr_has_data(obs.hdr) ? data_units(obs.payload.size()) : 0});
 
     if (cls == CLASS_NP && !ctl.silent &&
+        !(is_mrd(obs.hdr) && ctl.quiet_pages.exists(longint'(request_first_byte(obs.hdr) >> 12))) &&
         !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)))
       answer(obs.hdr);
   endfunction

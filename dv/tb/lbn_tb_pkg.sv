@@ -346,6 +346,8 @@ package lbn_tb_pkg;
     bit hold_class[NumClasses] = '{default: 0};
     // share of memory reads that this completer never answers, in percent
     int unanswered_percent = 0;
+    // 4 KB pages whose memory reads this completer never answers
+    bit quiet_pages[longint];
     bit hold_requests = 0;
     bit link_up = 0;
     bit hot_reset = 0;

@@ -34,6 +34,25 @@
   localparam int LqParkLinkDown = 1;
   localparam int LqParkFarReset = 2;
 
+  // Cpl ring driven to its header limit with URs behind held completions
+  localparam int LqLimitRingMin = 97;
+  localparam int LqLimitRingMax = 100;
+  localparam int LqLimitReads = 16;
+  localparam int LqLimitBlocksMin = 4;
+  localparam int LqLimitBlocksMax = 8;
+  localparam int LqLimitNpCredits = 32;
+  localparam int LqLimitUrSpare = 8;
+  localparam int LqLimitMixMin = 40;
+  localparam int LqLimitMixMax = 60;
+  localparam int LqLimitTimeoutMin = 11;
+  localparam int LqLimitTimeoutMax = 50;
+  localparam int LqLimitHoldMin = 3000;
+  localparam int LqLimitHoldMax = 5000;
+  // the arbiter keeps up to n + 1 headers free ahead of a read of n completions
+  localparam int LqLimitSlack = LqLimitBlocksMax + 2;
+  // cycles from a completion crossing the link to its lookup, with margin
+  localparam int LqLimitLookupCycles = 64;
+
   // random mix on every host
   localparam int LqStormCycles = 200_000;
   localparam int LqStormTimeout = 11;
@@ -257,12 +276,12 @@
     lqe_check_timeouts(host, LqReuseSecond);
   endtask
 
-  // The Cpl ring of die A's host is set to its smallest legal header count, which takes
-  // effect at the host-down exchange of a hot reset.
-  task automatic lq_small_ring(input int host);
+  // The Cpl ring of die A's host is set to a small header count, which takes effect at the
+  // host-down exchange of a hot reset.
+  task automatic lq_small_ring(input int host, input int hdr = LqSmallRingHdr);
     lbn_tb_host_ctl requester = get_host(0, host);
     logic [ApbDataW-1:0] value;
-    reg_write(0, host_reg(host, LqEgrRingCpl), (LqCplRingSlots << 16) | LqSmallRingHdr);
+    reg_write(0, host_reg(host, LqEgrRingCpl), (LqCplRingSlots << 16) | hdr);
     reg_write(0, RegCommit, 1);
     wait_core(0, 300);
     sb.loss_allowed[0][host] = 1;
@@ -278,8 +297,160 @@
     sb.far_up(0, host);
     sb.far_up(1, host);
     reg_read(0, host_reg(host, LqEgrRingCpl), value);
-    if (value != ((LqCplRingSlots << 16) | LqSmallRingHdr))
+    if (value != ((LqCplRingSlots << 16) | hdr))
       tb_error($sformatf("EGR_RING_CPL reads %08h after the write", value));
+  endtask
+
+  // an 8 DW read that crosses a 4 KB boundary, dropped at the ingress with a UR
+  function automatic lbn_tb_tlp lq_read_across_short(input lbn_tb_host_ctl ctl);
+    lbn_tb_tlp tlp = lqe_read(ctl, 32);
+    tlp.hdr = set_addr(tlp.hdr, (hdr_addr(tlp.hdr) & ~64'hfff) |
+                       64'(12'hfe4 + 4 * urand_range(0, 6)));
+    return tlp;
+  endfunction
+
+  // a 4-byte read to a page that the far completer never answers
+  function automatic lbn_tb_tlp lq_read_quiet(input lbn_tb_host_ctl ctl, input longint page);
+    lbn_tb_tlp tlp = lqe_read(ctl, 4);
+    tlp.hdr = set_addr(tlp.hdr, (64'(page) << 12) | 64'(64 * urand_range(0, 63)) |
+                       64'(4 * urand_range(0, 15)));
+    return tlp;
+  endfunction
+
+  // Completions a request can still bring into the Cpl ring of its requester, never more than
+  // the ring holds for it. One that may have timed out counts none, because its abort is
+  // counted only once the egress takes it, unless its completions crossed the link well before
+  // its timeout and wait in the ring.
+  function automatic int lq_owed(input int host, input lbn_tb_tlp tlp, input bit ur,
+                                 input time crossed, input time timeout_min);
+    lbn_tb_np np = lq_np(0, host, tlp);
+    if (tlp.ingress_time == 0) return 0;
+    if (np == null) return 0;
+    if (ur) return 1;
+    if (np.link_tag < 0) return sb.timed_out(np) ? 0 : 1;
+    if (np.remaining <= 0) return 0;
+    if (sb.timed_out(np) && !(crossed != 0 && crossed + time'(LqLimitLookupCycles) * CorePeriodPs <
+                                                np.req.ingress_time + timeout_min))
+      return 0;
+    return int'(((np.next_byte + 64'(np.remaining) - 1) >> 6) - (np.next_byte >> 6)) + 1;
+  endfunction
+
+  // Every NP header credit given to die A's host, used or not, holds a Cpl ring entry until
+  // the last completion of its request leaves the port. Die A's host keeps its few Cpl credits
+  // while answered reads of several completions, then URs and reads that time out, take every
+  // credit it gets.
+  task automatic test_lq_ring_limit();
+    int host = int'($urandom % NumHosts);
+    lbn_tb_host_ctl requester = get_host(0, host);
+    lbn_tb_host_ctl completer = get_host(1, host);
+    int ring_hdr = int'(urand_range(LqLimitRingMin, LqLimitRingMax));
+    int cpl_credits = int'(urand_range(1, 4));
+    int timeout = int'(urand_range(LqLimitTimeoutMin, LqLimitTimeoutMax));
+    int hold = int'(urand_range(LqLimitHoldMin, LqLimitHoldMax));
+    int mix = int'(urand_range(LqLimitMixMin, LqLimitMixMax));
+    time timeout_min;
+    longint quiet_page;
+    lbn_tb_tlp requests[$];
+    bit is_ur[$];
+    bit is_quiet[$];
+    time crossed[$];
+    int urs = 0;
+    int quiet = 0;
+    int ur_base;
+    int timeout_base;
+    int peak = 0;
+    time peak_time = 0;
+    int over = 0;
+    bit watching = 1;
+    int open;
+
+    requester.egr_cred_hdr_init[CLASS_CPL] = cpl_credits;
+    bring_up();
+    lq_small_ring(host, ring_hdr);
+    lq_program(timeout, 1);
+    timeout_min = time'(sb.ref_model.timeout_min_cycles(timeout, 1)) * CorePeriodPs;
+
+    // one page stays unanswered
+    quiet_page = longint'(hdr_addr(make_request(requester, GEN_MRD32, 4).hdr) >> 12);
+    completer.quiet_pages[quiet_page] = 1;
+
+    // answered reads first, then URs beyond the credits the ring can give, then a mix
+    repeat (LqLimitReads) begin
+      lbn_tb_tlp tlp;
+      do tlp = lq_read_blocks(requester, int'(urand_range(LqLimitBlocksMin, LqLimitBlocksMax)));
+      while (longint'(hdr_addr(tlp.hdr) >> 12) == quiet_page);
+      requests.push_back(tlp);
+      is_ur.push_back(0);
+      is_quiet.push_back(0);
+    end
+    repeat (ring_hdr - LqLimitNpCredits + LqLimitUrSpare) begin
+      requests.push_back(lq_read_across_short(requester));
+      is_ur.push_back(1);
+      is_quiet.push_back(0);
+    end
+    repeat (mix) begin
+      bit ur = urand_range(0, 1) == 1;
+      requests.push_back(ur ? lq_read_across_short(requester) : lq_read_quiet(requester, quiet_page));
+      is_ur.push_back(ur);
+      is_quiet.push_back(!ur);
+    end
+    foreach (requests[i]) begin
+      crossed.push_back(0);
+      if (is_ur[i]) urs++;
+      if (is_quiet[i]) quiet++;
+    end
+    $display("die A host %0d: Cpl ring of %0d headers, %0d Cpl credits held, timeout %0d test units, %0d reads answered, %0d URs, %0d unanswered, credits back after %0d cycles",
+             host, ring_hdr, cpl_credits, timeout, LqLimitReads, urs, quiet, hold);
+
+    ur_base = sb.ur_count[0][host];
+    timeout_base = sb.timeout_aborts[0][host];
+    requester.hold_class[CLASS_CPL] = 1;
+    foreach (requests[i]) requester.send_queue.push_back(requests[i]);
+
+    // entries held for die A's host, from its credits and its open requests
+    fork
+      while (watching) begin
+        int held = requester.ing_cred_hdr[CLASS_NP];
+        foreach (requests[i]) begin
+          lbn_tb_np np = lq_np(0, host, requests[i]);
+          if (np != null && np.link_closed && crossed[i] == 0) crossed[i] = $time;
+          held += lq_owed(host, requests[i], is_ur[i], crossed[i], timeout_min);
+        end
+        if (held > peak) begin
+          peak = held;
+          peak_time = $time;
+        end
+        if (held > ring_hdr && over++ == 0)
+          tb_error($sformatf("die A host %0d: %0d Cpl ring entries promised or in use, the ring holds %0d",
+                             host, held, ring_hdr));
+        wait_core(0);
+      end
+    join_none
+
+    wait_core(0, hold);
+    requester.hold_class[CLASS_CPL] = 0;
+    drain(100_000);
+    watching = 0;
+    wait_core(0, 2);
+
+    open = 0;
+    foreach (requests[i]) if (!lq_ended(0, host, requests[i])) open++;
+    $display("die A host %0d: at most %0d of %0d Cpl ring entries held (at %0t), %0d cycles over, %0d requests open, %0d URs, %0d timeouts",
+             host, peak, ring_hdr, peak_time, over, open, sb.ur_count[0][host] - ur_base,
+             sb.timeout_aborts[0][host] - timeout_base);
+    if (peak < ring_hdr - LqLimitSlack)
+      tb_error($sformatf("die A host %0d: at most %0d of %0d Cpl ring entries held, the ring was not driven to its limit",
+                         host, peak, ring_hdr));
+    if (open > 0)
+      tb_error($sformatf("die A host %0d: %0d of %0d requests never completed", host, open,
+                         requests.size()));
+    if (sb.ur_count[0][host] - ur_base != urs)
+      tb_error($sformatf("die A host %0d: %0d URs, expected %0d", host,
+                         sb.ur_count[0][host] - ur_base, urs));
+    if (sb.timeout_aborts[0][host] - timeout_base < quiet)
+      tb_error($sformatf("die A host %0d: %0d timeouts, at least %0d reads were never answered",
+                         host, sb.timeout_aborts[0][host] - timeout_base, quiet));
+    lqe_check_timeouts(host, sb.timeout_aborts[0][host] - timeout_base);
   endtask
 
   // URs and timeouts at once while Cpl and P credits are held
@@ -596,6 +767,7 @@
       "lq_link_down_parked": fork test_lq_parked(LqParkLinkDown); join
       "lq_far_down_parked": fork test_lq_parked(LqParkFarReset); join
       "lq_storm": fork test_lq_storm(); join
+      "lq_ring_limit": fork test_lq_ring_limit(); join
       default: found = 1'b0;
     endcase
   endtask
