@@ -291,8 +291,7 @@ module lbn_tb_host
 
     if (cls == CLASS_NP && !ctl.silent &&
         !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)) &&
-        !(is_mrd(obs.hdr) && ctl.unanswered_pages.exists(longint'(hdr_addr(obs.hdr) >> 12))) &&
-        !(is_mrd(obs.hdr) && ctl.quiet_pages.exists(longint'(request_first_byte(obs.hdr) >> 12))))
+        !(is_mrd(obs.hdr) && ctl.unanswered_pages.exists(longint'(hdr_addr(obs.hdr) >> 12))))
       answer(obs.hdr);
   endfunction
 

@@ -348,8 +348,6 @@ package lbn_tb_pkg;
     int unanswered_percent = 0;
     // memory reads into these 4 KB pages, by page number, are never answered
     bit unanswered_pages[longint];
-    // 4 KB pages whose memory reads this completer never answers
-    bit quiet_pages[longint];
     bit hold_requests = 0;
     bit link_up = 0;
     bit hot_reset = 0;

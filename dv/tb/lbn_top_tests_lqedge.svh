@@ -374,7 +374,7 @@
 
     // one page stays unanswered
     quiet_page = longint'(hdr_addr(make_request(requester, GEN_MRD32, 4).hdr) >> 12);
-    completer.quiet_pages[quiet_page] = 1;
+    completer.unanswered_pages[quiet_page] = 1;
 
     // answered reads first, then URs beyond the credits the ring can give, then a mix
     repeat (LqLimitReads) begin
