@@ -320,7 +320,7 @@ B wait behind posted writes, and check that URs and Completer Aborts pass them.
        across 4 KB on all eight ports for 200,000 cycles with P and Cpl
        credit holds switched at random, checked by the scoreboard.
    * - ``lq_ring_limit``
-     - EGR_RING_CPL.HDR 97 to 100. Die A's controller gives 1 to 4 Cpl header
+     - EGR_RING_CPL.HDR 193 to 200. Die A's controller gives 1 to 4 Cpl header
        credits and returns none for 3,000 to 5,000 cycles. It sends 16 reads
        of 4 to 8 completions that die B answers, then more 8 DW reads across
        4 KB than the ring has later NP credits for, then a mix of such reads
@@ -359,14 +359,14 @@ timeout on the test time base.
      - Die A's controller gives 2 P header credits and 32 P data credits and
        returns no P credit. A read answered by die B waits behind two of four
        writes held at die A, which die B's controller sends just ahead of the
-       answer so that it arrives before the shortest timeout. A read that die B never answers (CPL_TIMEOUT 11
-       to 50) and an 8-DW read across 4 KB must be offered their abort and UR
+       answer so that it arrives before the shortest timeout. A read that die
+       B never answers (CPL_TIMEOUT 11 to 50) and an 8-DW read across 4 KB must be offered their abort and UR
        by the abort's deadline while P credits are held, each once. After the
        return, the writes come before the CplD. Seed 1 sends 4-byte reads and
        32-byte writes, the other seeds vary the held read and the writes.
    * - ``ring_min_read``
-     - EGR_RING_CPL writes with HDR 34, HDR 96 and DATA 252 must be refused
-       with ``pslverr`` and leave the register unchanged. At HDR 97 and DATA
+     - EGR_RING_CPL writes with HDR 34, HDR 192 and DATA 252 must be refused
+       with ``pslverr`` and leave the register unchanged. At HDR 193 and DATA
        256 the controller sends one read at a time and keeps its other NP
        credits: reads of two completions (32 DW at a 64-byte boundary, 16 DW
        at each DW offset 1 to 15), a 4 KB read at a 4 KB boundary and reads
@@ -375,7 +375,7 @@ timeout on the test time base.
        ingress store holds beside one-entry P and Cpl rings, after the
        controller has collected every later NP credit the adapter gives.
    * - ``ring_np_credit``
-     - EGR_RING_CPL.HDR 97 to 104. The controller gives 1 to 4 Cpl header
+     - EGR_RING_CPL.HDR 193 to 200. The controller gives 1 to 4 Cpl header
        credits and returns none for 3,000 to 5,000 cycles, while it sends 100
        to 200 NPs: 8-DW reads across 4 KB, 4-byte reads that die B never
        answers and reads of one to four completions that die B answers. The

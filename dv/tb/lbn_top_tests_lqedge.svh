@@ -36,8 +36,8 @@
   localparam int LqParkFarReset = 2;
 
   // Cpl ring driven to its header limit with URs behind held completions
-  localparam int LqLimitRingMin = 97;
-  localparam int LqLimitRingMax = 100;
+  localparam int LqLimitRingMin = 193;
+  localparam int LqLimitRingMax = 200;
   localparam int LqLimitReads = 16;
   localparam int LqLimitBlocksMin = 4;
   localparam int LqLimitBlocksMax = 8;

@@ -12,7 +12,7 @@
   localparam int RingHoldMargin = 300;
 
   // smallest Cpl ring
-  localparam int RingMinHdr = 97;
+  localparam int RingMinHdr = 193;
   localparam int RingMinSlots = 256;
   localparam int RingResetSlots = 704;
   localparam int RingRefusedHdr = 34;
@@ -506,7 +506,7 @@
     lq_program(RingMinTimeout, 1);
 
     ring_refused(host, (RingResetSlots << 16) | RingRefusedHdr, "HDR 34");
-    ring_refused(host, (RingResetSlots << 16) | (RingMinHdr - 1), "HDR 96");
+    ring_refused(host, (RingResetSlots << 16) | (RingMinHdr - 1), "HDR 192");
     ring_refused(host, ((RingMinSlots - 4) << 16) | RingMinHdr, "DATA 252");
 
     ring_apply(host, smallest, 0);
