@@ -175,6 +175,11 @@ Egress order is the order of header transfers, because the header of one TLP
 may be transferred before the payload of the one before it. A TLP ended with
 discontinue is placed in that order by its header as well.
 
+An older pending NP whose request may have timed out, and an older pending
+completion whose request may have timed out by the time the matched TLP's
+header was offered, are skipped. The tracker may drop such a completion as
+late, and the request's Completer Abort then removes it from the list.
+
 A TLP ended with discontinue at a port must match an expected TLP by header
 and by the payload it carried so far. It is accepted only when the expected TLP
 was abandoned by its sender, when its loss is allowed (a hot reset of either
@@ -253,7 +258,9 @@ otherwise counted as held by the port, as the specification's port condition
 allows. For a completion from the far die, and for a local completion whose
 request had a far completion offered within that window, an idle cycle counts
 only when the controller also had Cpl data credits for the largest completion
-and no posted TLP expected at the port was short of P credits.
+and no posted TLP expected at the port was short of P credits. With
+``+verbose`` every answer offered after its deadline is followed by the port
+state of each cycle from 199 cycles before the deadline up to the offer.
 
 Local completion tests
 ~~~~~~~~~~~~~~~~~~~~~~

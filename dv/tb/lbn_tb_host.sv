@@ -161,6 +161,26 @@ module lbn_tb_host
     return hdr_short || egr_data_avail[CLASS_P] < slots;
   endfunction
 
+  function automatic int port_state();
+    int state = 0;
+    int cls = tlp_class_of(egr_hdr);
+    state[0] = egr_hdr_valid;
+    state[1] = egr_hdr_ready;
+    state[2] = egr_data_valid;
+    state[3] = egr_data_ready;
+    state[4] = cpl_credit_ready();
+    state[5] = cpl_data_ready();
+    state[6] = posted_blocked();
+    state[7] = ctl.hold_class[CLASS_P] || ctl.hold_credits;
+    state[8] = ctl.hold_class[CLASS_CPL] || ctl.hold_credits;
+    if (egr_hdr_valid)
+      state[10:9] = (cls == CLASS_P) ? 2'd0 : (cls == CLASS_NP) ? 2'd1 : (cls == CLASS_CPL) ? 2'd2 : 2'd3;
+    state[11] = verbose && sb.cpl_behind_posted(DIE, HOST);
+    state[19:12] = 8'((egr_hdr_avail[CLASS_P] > 255) ? 255 : egr_hdr_avail[CLASS_P]);
+    state[27:20] = 8'((egr_data_avail[CLASS_P] > 255) ? 255 : egr_data_avail[CLASS_P]);
+    return state;
+  endfunction
+
   // commit one tlp to the port, tags of requests assigned here
   function automatic bit try_commit(input lbn_tb_tlp tlp);
     if (!ing_credit_ok(tlp)) return 0;
@@ -407,6 +427,7 @@ module lbn_tb_host
       ctl.open_spans.note($time, previous_edge);
       if (!posted_blocked() && cpl_data_ready()) ctl.clear_spans.note($time, previous_edge);
     end
+    ctl.trace($time, port_state());
     previous_edge = $time;
 
     // nothing transfers while the core is in reset
@@ -479,6 +500,7 @@ module lbn_tb_host
     end else if (ing_data_valid && ing_data_ready) begin
       data_beat++;
       if (data_beat == data_pending[0].data_beats()) begin
+        data_pending[0].last_beat_time = $time;
         if (data_pending[0].abandon) ctl.ing_abandoned++;
         void'(data_pending.pop_front());
         data_beat = 0;

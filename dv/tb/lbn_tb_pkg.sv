@@ -223,6 +223,7 @@ package lbn_tb_pkg;
     int die;
     int host;
     time ingress_time;
+    time last_beat_time;
     time egress_valid_time;
     bit complete = 0;
 
@@ -439,6 +440,54 @@ package lbn_tb_pkg;
     // for the deadline of far completions
     lbn_tb_spans open_spans = new();
     lbn_tb_spans clear_spans = new();
+
+    // egress port state of the last cycles, printed with a late answer
+    localparam int TraceDepth = 8192;
+    int trace_state[TraceDepth];
+    time trace_edge[TraceDepth];
+    longint trace_count = 0;
+
+    function void trace(input time now, input int state);
+      trace_state[trace_count % TraceDepth] = state;
+      trace_edge[trace_count % TraceDepth] = now;
+      trace_count++;
+    endfunction
+
+    // runs of equal state between two edge times, in cycles relative to the edge mark
+    function void trace_print(input time first, input time last, input time mark,
+                              input int period);
+      longint start = (trace_count > TraceDepth) ? trace_count - TraceDepth : 0;
+      longint run_from = -1;
+      for (longint i = start; i <= trace_count; i++) begin
+        bit in_range = i < trace_count && trace_edge[i % TraceDepth] >= first &&
+            trace_edge[i % TraceDepth] <= last;
+        if (run_from >= 0 && (!in_range || trace_state[i % TraceDepth] !=
+                                          trace_state[run_from % TraceDepth])) begin
+          $display("  %0d..%0d %s",
+                   longint'(trace_edge[run_from % TraceDepth] - mark) / period,
+                   longint'(trace_edge[(i - 1) % TraceDepth] - mark) / period,
+                   trace_text(trace_state[run_from % TraceDepth]));
+          run_from = -1;
+        end
+        if (in_range && run_from < 0) run_from = i;
+      end
+    endfunction
+
+    function string trace_text(input int state);
+      string offer[4] = '{"P", "NP", "Cpl", "?"};
+      string text = "";
+      if (state[0]) text = {text, "hdr ", offer[state[10:9]], state[1] ? " taken" : " held"};
+      else text = "no hdr";
+      if (state[2]) text = {text, state[3] ? ", beat taken" : ", beat held"};
+      text = {text, state[4] ? ", Cpl hdr credit" : ", no Cpl hdr credit"};
+      if (!state[5]) text = {text, ", Cpl data short"};
+      if (state[6]) text = {text, ", posted short of P credits"};
+      if (state[11]) text = {text, ", far Cpl expected behind a posted TLP"};
+      text = {text, $sformatf(", P credits %0d/%0d", state[19:12], state[27:20])};
+      if (state[7]) text = {text, ", P returns held"};
+      if (state[8]) text = {text, ", Cpl returns held"};
+      return text;
+    endfunction
 
     function bit idle_between(input time first, input time last);
       for (int i = idle_to.size() - 1; i >= 0 && idle_to[i] >= first; i--)

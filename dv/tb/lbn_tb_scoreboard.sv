@@ -353,6 +353,7 @@ package lbn_tb_scoreboard;
 
       if (index >= 0) begin
         lbn_tb_expect found = ordered[die][host][index];
+        if (verbose) $display("%0t egress die %0d host %0d is uid %0d", $time, die, host, found.sent.uid);
         if (found.abandon)
           tb_error($sformatf(
                    "die %0d host %0d: %s (uid %0d) delivered good although its sender ended it",
@@ -362,7 +363,7 @@ package lbn_tb_scoreboard;
                    found.sent.uid
                    ));
         stale_cpl(die, host, index, obs, 0);
-        check_order(die, host, index);
+        check_order(die, host, index, obs.egress_valid_time);
         ordered[die][host].delete(index);
         record_latency(found.sent, obs);
         if (found.kind == EXP_NP) far_np(die, host, found, obs);
@@ -420,13 +421,13 @@ package lbn_tb_scoreboard;
     endfunction
 
     // header order, every earlier tlp still pending must be one the found one may pass
-    function void check_order(input int die, input int host, input int index);
+    function void check_order(input int die, input int host, input int index, input time offered);
       lbn_tb_expect found = ordered[die][host][index];
       begin
         bit passed = 0;
         for (int j = 0; j < index; j++) begin
           lbn_tb_expect earlier = ordered[die][host][j];
-          if (earlier.optional || unsent_expired(earlier)) continue;
+          if (earlier.optional || unsent_expired(earlier) || late_cpl(earlier, offered)) continue;
           if (tlp_class_of(earlier.sent.hdr) == CLASS_P && tlp_class_of(found.sent.hdr) != CLASS_P)
             passed = 1;
           if (!ref_model.may_pass(found.sent.hdr, earlier.sent.hdr)) begin
@@ -448,6 +449,14 @@ package lbn_tb_scoreboard;
                          earlier.sent.hdr
                      )) ? "same class, lost or reordered" : "not allowed to pass"
                      ));
+            if (verbose && earlier.np != null)
+              $display("%0t order: uid %0d answers request uid %0d (tag %0d, link tag %0d) taken at %0t, timed out from %0t, done %0d",
+                       $time, earlier.sent.uid, earlier.np.req.uid, earlier.np.orig_tag,
+                       earlier.np.link_tag, earlier.np.req.ingress_time,
+                       earlier.np.req.ingress_time + time'(ref_model.timeout_min_cycles(
+                           cpl_timeout_units[earlier.np.die][earlier.np.host],
+                           test_time_base[earlier.np.die])) * core_period_ps(earlier.np.die),
+                       earlier.np.done);
             break;
           end
         end
@@ -459,6 +468,17 @@ package lbn_tb_scoreboard;
     // it is sent may be dropped there, so it no longer holds back the NPs behind it.
     function bit unsent_expired(input lbn_tb_expect item);
       return item.kind == EXP_NP && item.np != null && (item.np.done || timed_out(item.np));
+    endfunction
+
+    // An earlier completion reaches the requester's tracker before the one found, so before
+    // that one is offered. If its request may have timed out by then, it may have been dropped
+    // as late.
+    function bit late_cpl(input lbn_tb_expect item, input time offered);
+      longint cycles;
+      if (item.kind != EXP_EXACT || item.np == null || !is_cpl(item.sent.hdr)) return 0;
+      cycles = ref_model.timeout_min_cycles(cpl_timeout_units[item.np.die][item.np.host],
+                                            test_time_base[item.np.die]);
+      return offered >= item.np.req.ingress_time + time'(cycles) * core_period_ps(item.np.die);
     endfunction
 
     // the sent payload starts with every DW seen before the discontinue beat
@@ -518,7 +538,7 @@ package lbn_tb_scoreboard;
                  obs.payload.size()
                  ));
       end
-      check_order(die, host, index);
+      check_order(die, host, index, obs.egress_valid_time);
       ordered[die][host].delete(index);
     endfunction
 
@@ -672,7 +692,8 @@ package lbn_tb_scoreboard;
     // the answer that ends a request is offered by its timeout plus one scan period
     function void check_deadline(input lbn_tb_np np, input lbn_tb_tlp obs, input bit local_made);
       lbn_tb_host_ctl port = get_host(np.die, np.host);
-      time window = time'(DeadlineIdleCycles) * core_period_ps(np.die);
+      // a span edge closes its cycle, so the last cycles of the bound end at these edges
+      time first = np.deadline - time'(DeadlineIdleCycles - 1) * core_period_ps(np.die);
       bit free;
       if (ca_min != 0 && cpl_status(obs.hdr) == CplStatusSc &&
           obs.egress_valid_time >= np.req.ingress_time + ca_min)
@@ -684,9 +705,19 @@ package lbn_tb_scoreboard;
       // A port occupied by earlier tlps through the end of the bound holds the answer back.
       // Waiting far completions occupy it only for far completions and for a local one queued
       // behind a completion of its own request.
-      if (local_made && np.far_cpl_time < np.deadline - window)
-        free = port.open_spans.between(np.deadline - window, np.deadline);
-      else free = port.clear_spans.between(np.deadline - window, np.deadline);
+      if (local_made && np.far_cpl_time < first)
+        free = port.open_spans.between(first, np.deadline);
+      else free = port.clear_spans.between(first, np.deadline);
+      if (verbose) begin
+        $display("%0t deadline die %0d host %0d tag %0d uid %0d %s, last beat at %0d, offered at %0d, port %s, cycles from the bound:",
+                 $time, np.die, np.host, np.orig_tag, np.req.uid, local_made ? "local" : "far",
+                 hdr_has_data(np.req.hdr) ?
+                     (longint'(np.req.last_beat_time) - longint'(np.req.ingress_time)) / core_period_ps(np.die) : 0,
+                 (obs.egress_valid_time - np.deadline) / core_period_ps(np.die),
+                 free ? "free" : "busy");
+        port.trace_print(first - 8 * core_period_ps(np.die), obs.egress_valid_time,
+                         np.deadline, core_period_ps(np.die));
+      end
       if (!free) begin
         deadline_port_busy++;
         return;
@@ -711,6 +742,18 @@ package lbn_tb_scoreboard;
         return hdr_has_data(item.sent.hdr) ? data_units(hdr_length_dw(item.sent.hdr)) : 0;
       end
       return -1;
+    endfunction
+
+    // a far completion still expected at the port behind a posted TLP
+    function bit cpl_behind_posted(input int die, input int host);
+      bit posted = 0;
+      foreach (ordered[die][host][i]) begin
+        lbn_tb_expect item = ordered[die][host][i];
+        if (item.optional) continue;
+        if (tlp_class_of(item.sent.hdr) == CLASS_P) posted = 1;
+        else if (posted && tlp_class_of(item.sent.hdr) == CLASS_CPL) return 1;
+      end
+      return 0;
     endfunction
 
     function void close_np(input lbn_tb_np np);
