@@ -173,7 +173,9 @@ heads only. ``pk_arb_charge`` subtracts the continuation prefixes and padding
 of a host from its deficit.
 
 An NP whose ``trk_arb_expired`` bit is set is popped without credits and passed
-to the packer with ``arb_pk_discard``. ``arb_trk_discard_*`` reports it to the
+to the packer with ``arb_pk_discard``. It does not wait for the store to show
+it eligible, because nothing of it is sent and its Completer Abort comes from
+the tracker's expire operation. ``arb_trk_discard_*`` reports it to the
 tracker one cycle later, from a register of its own, and ``arb_hs_granted``
 stays low. A discard held in that register in a cycle of
 ``hs_ctrl[h].local_down`` is dropped, because the tracker clears the host in

@@ -649,7 +649,10 @@ pop and order rules against a shadow of the posted count, write and commit
 space, read latency, port readiness in reset and while closed, tracker
 allocation and tag rewrite, the promise count and the backing of every NP
 header credit, the credit hold, and a single source and free room for every
-local completion. For the partition, ``lbn_ingress_chk`` asserts that no
+local completion. An NP that the arbiter pops as a discard
+(``rd_pop_discard``, formed in ``lbn_d2d`` from the pop and ``arb_pk_discard``)
+is exempt from the order rule, and the checker asserts that such a pop is of
+the NP ring. For the partition, ``lbn_ingress_chk`` asserts that no
 partition is chosen while ``host_link_up`` is high, that the apply comes
 exactly in the cycle after a choice made with the link down, the store empty
 and no store write, that the store is then given the ``cfg_ring`` of the

@@ -478,6 +478,7 @@ module lbn_d2d
         .rd_next_eligible  (st_arb_next_eligible[h]),
         .rd_next           (st_arb_next[h]),
         .rd_pop            (arb_st_pop[h]),
+        .rd_pop_discard    (arb_st_pop[h][CLASS_NP] && arb_pk_discard && (arb_pk_host == HostW'(h))),
         .rd_hold_slots     (st_ing_hold_slots[h]),
         .rd_pop_slots      (st_ing_pop_slots[h]),
         .rd_data_req       (pk_st_rd_req[h]),

@@ -100,6 +100,7 @@ module lbn_tlp_store
       .rd_next_eligible (next_eligible),
       .rd_next          (next),
       .rd_pop           (rd_pop),
+      .rd_pop_discard   (1'b0),
       .rd_hold_slots    (rd_hold_slots),
       .rd_pop_slots     (rd_pop_slots),
       .rd_open_writing  (open_writing),

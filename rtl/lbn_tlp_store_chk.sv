@@ -33,6 +33,7 @@ module lbn_tlp_store_chk
     input logic       [NumClasses-1:0]                 rd_next_eligible,
     input hdr_entry_t [NumClasses-1:0]                 rd_next,
     input logic       [NumClasses-1:0]                 rd_pop,
+    input logic                                        rd_pop_discard,
     input logic       [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,
     input logic       [NumClasses-1:0][DataSlotsW-1:0] rd_pop_slots,
     input logic                                        rd_data_req,
@@ -107,11 +108,13 @@ module lbn_tlp_store_chk
     end
   end
 
-  // a local completion of the egress is not ordered behind posted TLPs
+  // Neither a local completion of the egress nor an expired NP that the arbiter drops is sent
+  // behind posted TLPs, so neither is held by their order.
   always_comb begin
     order_violation = 1'b0;
     for (int c = 1; c < NumClasses; c++) begin
-      if (rd_pop[c] && rd_head_valid[c] && !rd_head[c].local_cpl && (stamps[c].size() != 0)) begin
+      if (rd_pop[c] && rd_head_valid[c] && !rd_head[c].local_cpl
+          && !(rd_pop_discard && (c == CLASS_NP)) && (stamps[c].size() != 0)) begin
         if ((stamps[c][0] > posted_popped)
             && !(RO_EN && (c == CLASS_CPL) && rd_head[c].ro)
             && !(IDO_EN && rd_head[c].ido && ido_passed[c])) begin
@@ -231,6 +234,9 @@ module lbn_tlp_store_chk
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_pop & ~rd_head_valid) == '0);
   a_eligible_valid :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) (rd_head_eligible & ~rd_head_valid) == '0);
+  a_discard_np :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      rd_pop_discard |-> rd_pop[CLASS_NP]);
   a_pop_order :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !order_violation);
   a_next_valid :

@@ -45,6 +45,10 @@ module lbn_tlp_store_core
     output logic       [NumClasses-1:0] rd_next_eligible,
     output hdr_entry_t [NumClasses-1:0] rd_next,
     input  logic       [NumClasses-1:0] rd_pop,
+    // the NP pop drops an expired request, read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                        rd_pop_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // data slots of each head in the next cycle, without and with its pop
     output logic [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,

@@ -246,6 +246,7 @@ module lbn_ingress_harness
       .rd_next_valid   (rd_next_valid),
       .rd_next         (rd_next),
       .rd_pop          (rd_pop),
+      .rd_pop_discard  (1'b0),
       .rd_open_writing (rd_open_writing),
       .rd_open_nullified(rd_open_nullified),
       .rd_open_written (rd_open_written),

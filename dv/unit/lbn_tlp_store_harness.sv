@@ -163,6 +163,7 @@ module lbn_tlp_store_harness
         .rd_next_eligible (rd_next_eligible),
         .rd_next          (rd_next),
         .rd_pop           (rd_pop),
+        .rd_pop_discard   (1'b0),
         .rd_data_req      (rd_data_req),
         .rd_data_class    (rd_data_class),
         .rd_data_ptr      (rd_data_ptr),
