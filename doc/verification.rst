@@ -109,6 +109,13 @@ model discards the TLP, header included, reports it to the scoreboard as
 discontinued, and returns its header credit and the data credits of its whole
 Length after the usual release delay.
 
+A hot reset with ``host_link_up`` held high leaves the adapter's egress credit
+counts as they are, so the model still returns every credit it owes. This
+includes the credits of the TLPs it had taken when the reset began and those
+whose data the reset cut off, which it returns for the whole Length. A
+link-down or a core reset clears the counts on both sides, and the owed
+credits are dropped.
+
 A received NP is answered from a memory model after a programmable delay.
 Memory reads are split at a programmable completion boundary (64 bytes by
 default). IO and configuration reads return one DW, writes get a completion

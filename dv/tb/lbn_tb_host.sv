@@ -352,8 +352,10 @@ module lbn_tb_host
     while (egr_order.size() > 0 && egr_order[0].complete) egress_done(egr_order.pop_front());
   endfunction
 
-  // requests not yet taken go back to the controller, everything else at the port is lost
-  function automatic void port_reset();
+  // Requests not yet taken go back to the controller, everything else at the port is lost. A
+  // hot reset with the link up keeps the adapter's egress credit counts, so the credits owed for
+  // every TLP the port had taken are still returned, those cut off by the reset included.
+  function automatic void port_reset(input bit keep_credits = 0);
     for (int i = hdr_pending.size() - 1; i >= 0; i--) begin
       automatic lbn_tb_tlp tlp = hdr_pending[i];
       if (is_cpl(tlp.hdr)) continue;
@@ -375,6 +377,15 @@ module lbn_tb_host
           data_pending[0].uid
       );
     if (ctl.egr_open != 0) ctl.egr_reset_open++;
+    if (keep_credits) begin
+      foreach (egr_order[i]) begin
+        automatic int cls = tlp_class_of(egr_order[i].hdr);
+        if (cls < 0) continue;
+        releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
+                           hdr_has_data(egr_order[i].hdr) ?
+                           data_units(hdr_length_dw(egr_order[i].hdr)) : 0});
+      end
+    end
     hdr_pending.delete();
     data_pending.delete();
     data_beat = 0;
@@ -390,10 +401,12 @@ module lbn_tb_host
     egr_beat_held = 0;
     ctl.egr_open = 0;
     hdr_valid_seen = 0;
-    releases.delete();
-    for (int c = 0; c < NumClasses; c++) begin
-      release_hdr[c]  = 0;
-      release_data[c] = 0;
+    if (!keep_credits) begin
+      releases.delete();
+      for (int c = 0; c < NumClasses; c++) begin
+        release_hdr[c]  = 0;
+        release_data[c] = 0;
+      end
     end
   endfunction
 
@@ -598,8 +611,17 @@ module lbn_tb_host
     // the port still transfers in the cycle the controller enters hot reset
     if ((ctl.hot_reset && !hot_reset_q) ||
         (ctl.reset_on_link_down && !ctl.link_up && link_up_q && !ctl.hot_reset)) begin
-      port_reset();
+      port_reset(ctl.hot_reset && ctl.link_up && link_up_q);
       sb.host_reset(DIE, HOST);
+    end
+
+    // the adapter clears its egress credit counts when the link goes down
+    if (ctl.hot_reset && !ctl.link_up && link_up_q) begin
+      releases.delete();
+      for (int c = 0; c < NumClasses; c++) begin
+        release_hdr[c]  = 0;
+        release_data[c] = 0;
+      end
     end
     hot_reset_q = ctl.hot_reset;
     link_up_q   = ctl.link_up;
