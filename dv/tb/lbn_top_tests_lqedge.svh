@@ -38,7 +38,7 @@
   // Cpl ring driven to its header limit with URs behind held completions
   localparam int LqLimitRingMin = 193;
   localparam int LqLimitRingMax = 200;
-  localparam int LqLimitReads = 16;
+  localparam int LqLimitReads = 40;
   localparam int LqLimitBlocksMin = 4;
   localparam int LqLimitBlocksMax = 8;
   localparam int LqLimitNpCredits = 32;
