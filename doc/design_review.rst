@@ -1712,10 +1712,12 @@ abort of its request. The tests named below are to be run.
        it. If that completion is aborted as well, both aborts are parked
        into one slot and one is lost.
      - high
-     - Not fixed. Returning such an entry to the free list only when the
-       egress takes its abort would close it. Listed in the README known
-       issues.
-     - ``lbn_egress_local_answered_tb`` (fails, listed as a known failure)
+     - Fixed. An entry freed while its abort is owed becomes FREE but its
+       index goes to the free list only at the abort's take, and the abort
+       keeps one header entry of the reservation until then (Receive side,
+       Completion tracker).
+     - ``lbn_cpl_tracker_reuse_tb``, ``lbn_egress_local_answered_tb`` (entries
+       handed on after the take), bound checker ``a_free_after_take``
    * - Q10
      - Review of the Q8 amendment. A late completion dropped while its
        request's timeout is decided but not yet acted on moves the entry from

@@ -496,7 +496,10 @@ support 10-bit tags. A completion that crosses the link back is matched on tag
 and requester ID, its tag is restored to the original value, and it leaves the
 original host port. The tracker counts the remaining byte count over split
 completions; the entry ends with the completion that carries the last bytes or
-with any completion whose status is not Successful Completion.
+with any completion whose status is not Successful Completion. An entry
+whose request ends with a Completer Abort is given to a new request only once
+the egress has taken that abort, and it does not count toward the NP header
+credits until then.
 
 The tracker holds 512 entries per host, but fewer requests may be on the link
 at once, because an NP is sent only when the requester's egress completion
@@ -514,7 +517,9 @@ entry was taken with its credit. An NP with n > 1 is sent only if at least two
 header entries stay free after it. Every entry of the ring can therefore be in
 use. A locally made completion (UR or Completer Abort) is held outside the
 ring, but for these rules it occupies one header entry of the ring from
-the cycle the egress takes it until it is sent or dropped.
+the cycle the egress takes it until it is sent or dropped. A request that
+ends with a Completer Abort keeps one header entry of its reservation until
+the egress takes the abort, if it still holds one.
 
 With the egress completion ring at H header entries and D data slots, no
 completion waiting in it, and R entries held at ingress (NPs queued but not

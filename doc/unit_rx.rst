@@ -353,7 +353,9 @@ both wait, and a full direct queue holds back the ingress's UR queue and the
 tracker's Completer Abort queue. An abort comes with the entry index of its
 request (``trk_eg_ca_idx``), and its take reads the entry's record. Every
 completion of the request that the tracker matched before it decided the abort
-has been written into the ring and recorded by then. The tracker's latency
+has been written into the ring and recorded by then. The tracker gives the
+entry to a new request only after the take, so no completion of a later
+request can replace the record before the take reads it. The tracker's latency
 gives this with a margin of only 1 to 3 cycles. The egress checker keeps the
 requester ID and tag of every completion in the Cpl ring and asserts that no
 local completion is sent while one with its requester ID and tag is still
@@ -430,9 +432,13 @@ scan operations, and a flop array of entry states.
      - Scanner
      - Operations that send no abort wanted by one scan cycle: generation,
        lane mask, far-lost mask, offset
-   * - Flops, 512 x 8
+   * - Flops, 512 x 11
      - All
-     - State, timed out, sweep mark, link-reset mark, scan operation queued
+     - State, timed out, sweep mark, link-reset mark, scan operation queued,
+       abort owed, push deferred, header kept
+   * - Return queue, flops 4 x 10
+     - Abort take
+     - Generation and index of an entry freed while its abort was owed
 
 .. list-table:: Entry states
    :header-rows: 1
@@ -440,7 +446,8 @@ scan operations, and a flop array of entry states.
    * - State
      - Meaning
    * - FREE
-     - In the free list
+     - In the free list, or waiting for the take of its Completer Abort before
+       it goes there
    * - QUEUED
      - Allocated at the ingress store write, not yet granted
    * - SENT
@@ -478,6 +485,36 @@ is valid in the first cycle. ``trk_ing_free_count`` counts the counter, the
 RAM, a read in flight and the prefetch registers, and is never above zero
 while the head is empty.
 
+The egress parks a Completer Abort behind the completion recorded for its
+entry, so an entry must not serve a new request before the egress has taken
+its abort. The abort owed flop of an entry is set when stage 1 pushes the
+entry's abort into the abort queue and cleared when the egress takes it
+(``eg_trk_ca_ready`` with ``trk_eg_ca_valid``). The take is registered and
+applied a cycle later. An entry is pushed into the free list at the later of
+its own free in stage 1 and the take of its abort:
+
+* When stage 1 frees an entry whose abort is owed, or pushes the abort in the
+  same operation, the entry becomes FREE but its index is not pushed. Its
+  push deferred flop is set instead.
+* When a take is applied to an entry with push deferred set, the index is
+  written into the return queue. The return queue pushes into the free list
+  in every cycle in which stage 1 does not.
+* When the take comes first (an entry still in QUARANTINE, EXPIRED, ENDING
+  or ENDED), the later free pushes as usual. A take applied in the cycle of
+  the free counts as first.
+
+A FREE entry waiting for its take is not in the free list, so it is not
+counted in ``trk_ing_free_count`` and holds back the NP credits of its host.
+It is swept, timed out and looked up as any other FREE entry. The take needs
+no pipeline cycle, so it never delays an abort. The return queue holds four
+indices, and an abort is offered only while the queue and the registered take
+leave room for the index its take may return. No other take comes while an
+abort waits, so the offer is never withdrawn. A local-down clear empties the
+abort queue and restarts the free list, so it also clears every abort owed and
+push deferred flop, ignores a registered take and drops the return queue by
+generation. A link reset leaves both flags and the return queue as they are,
+because the abort queue and the free list keep their contents.
+
 Grant
 ~~~~~
 
@@ -498,8 +535,9 @@ cycles after the decision, one cycle after the host has applied the grant,
 and it quarantines the entry as a sent one. The arbiter discards an NP whose
 bit is set. The discard can reach the entry before its expire operation, and
 then moves it from QUEUED to EXPIRED and leaves the timeout owed. The expire
-operation sends the abort, releases the entry's header and frees it. Each
-case gives exactly one Completer Abort.
+operation sends the abort and frees the entry, whose header entry is released
+at the abort's take (see Reservation). Each case gives exactly one Completer
+Abort.
 
 Reservation
 ~~~~~~~~~~~
@@ -511,8 +549,17 @@ are taken as the reservation made at grant, the same amounts as
 completion that is not the last unreserves its own header and data slots
 (its share), limited to what the entry still holds. The last completion, the
 Completer Abort of an expiry, nullify or far-lost, and a local-down release
-the whole remainder. Releases of the four hosts are summed per host and leave
-on ``trk_cm_unreserve_*`` in turn, one host per cycle.
+the whole remainder, except that an abort keeps one header entry of it. The
+egress counts an abort as a local completion only from its take, so that
+header entry stays reserved until the take and is released with it, through
+the same delay as the other releases. A late completion that takes an entry to
+LATE_OWED releases the reservation except one header entry in the same way,
+and the entry's abort then releases nothing more at its push. An entry that
+holds no header entry any more (its reservation used up by its completions)
+keeps none. The header kept flop of the entry records the kept header entry,
+and a link reset clears every such flop, because the credit manager drops its
+reservations. Releases of the four hosts are summed per host and leave on
+``trk_cm_unreserve_*`` in turn, one host per cycle.
 
 The egress store counts a completion's header when it is committed and its
 slots as they are written, so a share must not return to the credit manager
@@ -637,7 +684,8 @@ forwarded. An entry goes back to the free list only when no scan operation of
 it is queued. An operation that would free an entry whose scan operation is
 still queued, or is queued by the visit in the same cycle, leaves it in ENDED
 instead, and the queued operation frees it. A scan operation therefore never
-meets a later use of its entry.
+meets a later use of its entry. A free of an entry whose Completer Abort the
+egress has not taken leaves the index to the take (see Completion tracker).
 
 .. list-table:: Pipeline operations, in priority order
    :header-rows: 1
@@ -683,7 +731,7 @@ data, or when it carries at least the remaining byte count.
    * - SENT or PARTIAL and timed out, or LATE_OWED, ID matches
      - No match, TLP dropped
      - LATE_OWED, remaining bytes reduced (to zero if last), reservation
-       released
+       released except one header entry
      - ``late_cpl``, header logged
    * - SENT or PARTIAL, ID matches, last, not open
      - Match, original tag restored
@@ -842,7 +890,8 @@ Host and link events
      - Every entry that is not FREE, and an entry allocated in the same
        cycle, is marked. The scanner sweeps the marked entries within one
        pass, sending one Completer Abort for each QUEUED, SENT, PARTIAL or
-       CLOSING entry, and frees them all. Entries allocated
+       CLOSING entry, and frees them all. An entry whose abort the egress
+       has not taken returns to the free list at the take. Entries allocated
        after the edge are not touched. An end or nullify that is in stage 1
        in the cycle of the edge or earlier counts, because the deframer
        decoded its beat before the loss and writes it. From the cycle after
@@ -854,11 +903,15 @@ Host and link events
        ``hs_ctrl.far_lost`` rises and the deframer looks a completion up only
        while its host is up at the prefix. A grant decided before the edge
        can be applied in the cycle after it. Its entry is marked as QUEUED
-       and swept as SENT, with one abort and the whole reservation released.
+       and swept as SENT, with one abort, and its whole reservation is
+       released by the time the abort is taken.
    * - ``hs_ctrl.local_down`` rising
      - Every entry of the host is freed at once with no completion, queued
        aborts are dropped, no abort is offered in the edge cycle, and the
-       host's whole outstanding reservation is released.
+       host's whole outstanding reservation is released, the header entries
+       kept for aborts included. The free list restarts from its counter, so
+       entries waiting for the take of their abort are free at once and the
+       return queue is dropped.
    * - ``link_reset``
      - Every entry of every host that is not FREE, and an entry allocated in
        the same cycle, is marked and swept as for ``far_lost``. QUEUED, SENT,
@@ -873,7 +926,8 @@ Host and link events
        reservation total, which the reset clears. The marked entries
        release no reservation, because the credit manager clears its own
        reservations at the reset, and reservations waiting to leave on
-       ``trk_cm_unreserve_*`` are dropped.
+       ``trk_cm_unreserve_*`` and the header entries kept for aborts are
+       dropped.
 
 ``trk_hs_sent_empty`` is driven from flops. It is high when the host has no
 grant in the tracker's register or applied in the previous cycle, no entry in
@@ -967,6 +1021,18 @@ FAIL line.
        entry, while 128 of its requests time out. Every abort must leave
        within ``512 x T + 288`` cycles of its allocation with no allowance,
        and every stray must be modelled as stray.
+   * - ``lbn_cpl_tracker_reuse_tb``
+     - The tracker testbench with only its held abort case. Host 1's port
+       holds its aborts while the host allocates until its free list is
+       empty, in three rounds: a timeout discarded by the arbiter, a
+       quarantine drained by late completions and a nullified last
+       completion; a late-owed entry whose abort is queued after the port
+       took one abort from a full abort queue; a far-host loss sweeping
+       queued, sent and partial entries. No entry whose abort the model
+       still owes may be handed out, the free count must stay at zero for
+       two scan periods of the hold, and once the port has taken the aborts
+       exactly those entries must come back. Free counts, events and
+       reservation totals are compared with the model after every round.
    * - ``lbn_rx_tb``
      - Deframer and four egress ports fed with a slot stream built from the
        packer rules, with link credits, random controller credits and

@@ -304,8 +304,9 @@ B wait behind posted writes, and check that URs and Completer Aborts pass them.
 
 ``lbn_egress_local_tb`` checks the local completion unit against its own model
 of the Cpl ring and of each tracker entry with directed cases and 60,000
-random cycles. ``lbn_egress_local_answered_tb`` runs its case of an entry
-handed to a new request that is answered before the old abort is taken.
+random cycles. ``lbn_egress_local_answered_tb`` runs its case of entries
+handed to new requests only after their aborts were taken, as the tracker
+does, with the new requests answered before the old completions pop.
 
 Tests
 -----

@@ -99,6 +99,11 @@ module lbn_cpl_tracker_chk
         trk_eg_ca_idx[h]
     ));
 
+    // the entry of the abort at the port is not handed out again
+    a_alloc_not_at_port :
+    assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+        ing_trk_alloc_valid[h] && trk_eg_ca_valid[h] |-> trk_ing_alloc_idx[h] != trk_eg_ca_idx[h]);
+
     a_ca_is_abort :
     assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
         trk_eg_ca_valid[h] |-> trk_eg_ca_hdr[h][47:45] == CplStatusCa);

@@ -79,6 +79,7 @@ module lbn_trk_host
   // one pass pushes at most one word per cycle, and a side operation refused waits for its next visit
   localparam int SideDepth = LaneEntries;
   localparam int DiscardDepth = 8;
+  localparam int ReturnDepth = 4;
   localparam int StaticW = $bits(trk_static_t);
   localparam int GrantW = $bits(trk_grant_t);
   localparam int DynW = $bits(trk_dyn_t);
@@ -91,6 +92,12 @@ module lbn_trk_host
   logic [ENTRIES-1:0] doomed_q;
   logic [ENTRIES-1:0] stale_q;
   logic [ENTRIES-1:0] queued_q;
+  // the abort is queued or offered, not yet taken by the egress
+  logic [ENTRIES-1:0] abort_owed_q;
+  // freed while its abort was owed, the index waits for the take
+  logic [ENTRIES-1:0] push_deferred_q;
+  // one header of the reservation is held until the abort's take
+  logic [ENTRIES-1:0] header_kept_q;
   logic sent_empty_q;
 
   logic far_lost_q;
@@ -117,6 +124,7 @@ module lbn_trk_host
   logic [$clog2(DiscardDepth+1)-1:0] discard_count;
   logic scan_op_wr_ready;
   logic scan_op_head_valid;
+  logic return_wr_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_apply;
 
@@ -166,6 +174,9 @@ module lbn_trk_host
   logic [ScanLanes-1:0] scan_set_pending;
   logic [OffsetW-1:0] s1_ptr_q;
   logic free_push;
+  logic push_defer;
+  logic free_list_push;
+  logic [IdxW-1:0] free_list_idx;
 
   // entry rams, one writer each
   trk_static_t static_rd;
@@ -280,6 +291,20 @@ module lbn_trk_host
   logic ca_pop;
   logic [$clog2(CaDepth+1)-1:0] ca_count;
 
+  // abort takes and the indices they return
+  logic take_q;
+  logic [IdxW-1:0] take_idx_q;
+  logic take_apply;
+  logic take_release;
+  trk_return_t return_wr;
+  trk_return_t return_head;
+  logic return_push;
+  logic return_head_valid;
+  logic return_ok;
+  logic return_pop;
+  logic [$clog2(ReturnDepth+1)-1:0] return_count;
+  logic return_room;
+
   assign discard_wr.gen = gen_q;
   assign discard_wr.idx = TrkIdxW'(discard_idx);
 
@@ -352,11 +377,14 @@ module lbn_trk_host
 
   // Entries left over from before a clear carry the old generation and are dropped. No abort is
   // offered in the local-down edge cycle either, because the host's entries are freed in it.
-  assign ca_valid = ca_head_valid && (ca_head.gen == gen_q) && !clear;
+  // An abort is offered only with room for the index its take may return. No other take comes
+  // while it waits, so the room stays and the offer is never withdrawn.
+  assign return_room = (32'(return_count) + 32'(take_q)) < ReturnDepth;
+  assign ca_valid = ca_head_valid && (ca_head.gen == gen_q) && !clear && return_room;
   assign ca_hdr = ca_head.hdr;
   assign ca_idx = IdxW'(ca_head.idx);
   assign ca_follows = ca_head.follows;
-  assign ca_pop = ca_head_valid && ((ca_ready && !clear) || (ca_head.gen != gen_q));
+  assign ca_pop = ca_head_valid && ((ca_ready && ca_valid) || (ca_head.gen != gen_q));
 
   lbn_sync_fifo #(
       .WIDTH($bits(trk_ca_t)),
@@ -372,6 +400,46 @@ module lbn_trk_host
       .rd_data (ca_head),
       .count   (ca_count)
   );
+
+  // the take is applied a cycle later, a take registered before a clear is ignored
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= ca_valid && ca_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ca_valid && ca_ready) begin
+      take_idx_q <= ca_idx;
+    end
+  end
+
+  assign take_apply = take_q && !clear;
+  assign take_release = take_apply && header_kept_q[take_idx_q];
+  assign return_push = take_apply && push_deferred_q[take_idx_q];
+  assign return_wr.gen = gen_q;
+  assign return_wr.idx = TrkIdxW'(take_idx_q);
+
+  lbn_sync_fifo #(
+      .WIDTH($bits(trk_return_t)),
+      .DEPTH(ReturnDepth)
+  ) u_return_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(return_push),
+      .wr_ready(return_wr_ready),
+      .wr_data (return_wr),
+      .rd_valid(return_head_valid),
+      .rd_ready(return_pop),
+      .rd_data (return_head),
+      .count   (return_count)
+  );
+
+  // the pipeline's own free goes first, indices from before a clear are dropped
+  assign return_ok  = return_head_valid && (return_head.gen == gen_q);
+  assign return_pop = return_head_valid && (!return_ok || !free_push);
 
   // completion open on the link, at most one per host
   logic rec_valid_q;
@@ -642,6 +710,9 @@ module lbn_trk_host
   logic quarantine_inc;
   logic quarantine_dec;
   logic open_take;
+  logic late_owed_set;
+  logic abort_waiting;
+  logic keep_hdr;
   logic rec_set;
   logic rec_drop;
   logic rec_keep_share;
@@ -746,6 +817,9 @@ module lbn_trk_host
     clear_flags = 1'b0;
     clear_pending = 1'b0;
     free_push = 1'b0;
+    push_defer = 1'b0;
+    keep_hdr = 1'b0;
+    late_owed_set = 1'b0;
     ca_push = 1'b0;
     ca_bytes = abort_bytes;
     dyn_write = 1'b0;
@@ -772,6 +846,7 @@ module lbn_trk_host
             event_d.late_cpl = 1'b1;
             commit_state = 1'b1;
             next_state = TRK_LATE_OWED;
+            late_owed_set = 1'b1;
             unres_add_hdr = resv_hdr;
             unres_add_slots = resv_slots;
             sent_dec = was_sent;
@@ -969,12 +1044,18 @@ module lbn_trk_host
     // An entry that still has a scan operation queued, or gets one from the visit of this cycle,
     // waits in ENDED until that operation frees it. Its index can then never meet an operation
     // of its previous use.
+    // The egress finds a parked abort's completion by the entry index, so an entry whose abort
+    // it has not taken yet becomes FREE but its index waits for the take. A take applied in
+    // this cycle has already cleared the flag for this purpose.
+    abort_waiting = ca_push
+        || (abort_owed_q[p1_idx_q] && !(take_apply && (take_idx_q == p1_idx_q)));
     if (commit_state && (next_state == TRK_FREE)) begin
       if (p1_op_owed) begin
         next_state = TRK_ENDED;
       end else begin
-        free_push   = 1'b1;
         clear_flags = 1'b1;
+        push_defer  = abort_waiting;
+        free_push   = !abort_waiting;
       end
     end
     // the credit manager dropped every reservation made before the link reset
@@ -986,11 +1067,24 @@ module lbn_trk_host
       unres_end_hdr   = '0;
       unres_end_slots = '0;
     end
+    // The abort counts as a local completion only from its take, so one header of the request
+    // stays reserved until then. A late-owed entry keeps it from its late completion.
+    if (ca_push || late_owed_set) begin
+      if (unres_add_hdr != '0) begin
+        unres_add_hdr = unres_add_hdr - 1'b1;
+        keep_hdr = 1'b1;
+      end else if ((rec_drop || rec_keep_share) && (unres_end_hdr != '0)) begin
+        unres_end_hdr = unres_end_hdr - 1'b1;
+        keep_hdr = 1'b1;
+      end
+    end
     if (clear) begin
       commit_state = 1'b0;
       clear_flags = 1'b0;
       clear_pending = 1'b0;
       free_push = 1'b0;
+      push_defer = 1'b0;
+      keep_hdr = 1'b0;
       ca_push = 1'b0;
       dyn_write = 1'b0;
       unres_add_hdr = '0;
@@ -1063,14 +1157,17 @@ module lbn_trk_host
   assign ca_wr.hdr = ca_header(static_rd, ca_bytes);
 
   // freed entries return to the free list
+  assign free_list_push = free_push || return_ok;
+  assign free_list_idx = free_push ? p1_idx_q : IdxW'(return_head.idx);
+
   lbn_trk_free_list #(
       .ENTRIES(ENTRIES)
   ) u_free_list (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .push_valid(free_push),
-      .push_idx  (p1_idx_q),
+      .push_valid(free_list_push),
+      .push_idx  (free_list_idx),
       .pop       (alloc_valid),
       .head_valid(alloc_head_valid),
       .head_idx  (alloc_idx),
@@ -1139,6 +1236,39 @@ module lbn_trk_host
       end
     end
 
+    // the abort queue and the free list restart at a clear, the reservation at a link reset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abort_owed_q[i]    <= 1'b0;
+        push_deferred_q[i] <= 1'b0;
+        header_kept_q[i]   <= 1'b0;
+      end else if (clear) begin
+        abort_owed_q[i]    <= 1'b0;
+        push_deferred_q[i] <= 1'b0;
+        header_kept_q[i]   <= 1'b0;
+      end else begin
+        if (commit_hit && ca_push) begin
+          abort_owed_q[i] <= 1'b1;
+        end else if (take_apply && (take_idx_q == IdxW'(i))) begin
+          abort_owed_q[i] <= 1'b0;
+        end
+
+        if (commit_hit && push_defer) begin
+          push_deferred_q[i] <= 1'b1;
+        end else if (take_apply && (take_idx_q == IdxW'(i))) begin
+          push_deferred_q[i] <= 1'b0;
+        end
+
+        if (link_reset) begin
+          header_kept_q[i] <= 1'b0;
+        end else if (commit_hit && keep_hdr) begin
+          header_kept_q[i] <= 1'b1;
+        end else if (take_apply && (take_idx_q == IdxW'(i))) begin
+          header_kept_q[i] <= 1'b0;
+        end
+      end
+    end
+
     // a timeout decided on a queued entry already stops the arbiter, ahead of its operation
     assign expired[i] = (state_q[i] == TRK_EXPIRED) || ((state_q[i] == TRK_QUEUED) && pending_q[i]);
   end
@@ -1153,7 +1283,7 @@ module lbn_trk_host
   logic [RingHdrW-1:0] delay_sum_hdr;
   logic [ RingSlotW:0] delay_sum_slots;
 
-  assign release_hdr   = unres_add_hdr + unres_end_hdr;
+  assign release_hdr   = unres_add_hdr + unres_end_hdr + RingHdrW'(take_release);
   assign release_slots = unres_add_slots + unres_end_slots;
 
   always_comb begin

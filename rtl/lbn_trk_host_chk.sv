@@ -13,6 +13,17 @@ module lbn_trk_host_chk
     input logic                               alloc_head_valid,
     input logic          [            IdxW:0] free_count,
     input logic                               free_push,
+    input logic                               free_list_push,
+    input logic          [          IdxW-1:0] free_list_idx,
+    input logic                               push_defer,
+    input logic                               return_push,
+    input logic                               return_wr_ready,
+    input logic                               take_apply,
+    input logic                               take_release,
+    input logic                               keep_hdr,
+    input logic                               late_owed_set,
+    input logic                               cur_stale,
+    input logic          [      RingHdrW-1:0] resv_hdr,
     input logic                               p1_valid_q,
     input trk_op_e                            p1_op_q,
     input logic          [          IdxW-1:0] p1_idx_q,
@@ -50,6 +61,8 @@ module lbn_trk_host_chk
     input logic                               select_null,
     input logic                               select_discard,
     input logic                               ca_ready,
+    input logic                               ca_valid,
+    input logic          [          IdxW-1:0] ca_idx,
     input logic          [       ScanTsW-1:0] timeout_span,
     input logic          [       ScanTsW-1:0] scan_now,
     input logic          [       ScanTsW-1:0] scan_next,
@@ -106,8 +119,8 @@ module lbn_trk_host_chk
         ca_sent_q[alloc_idx] <= 1'b0;
         ended_q[alloc_idx]   <= 1'b0;
       end
-      if (free_push) begin
-        in_free_q[p1_idx_q] <= 1'b1;
+      if (free_list_push) begin
+        in_free_q[free_list_idx] <= 1'b1;
       end
       if (ca_push) begin
         ca_sent_q[p1_idx_q] <= 1'b1;
@@ -116,7 +129,11 @@ module lbn_trk_host_chk
   end
 
   a_no_double_free :
-  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) free_push |-> !in_free_q[p1_idx_q]);
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      free_list_push |-> !in_free_q[free_list_idx]);
+
+  a_one_push_source :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) !(free_push && push_defer));
 
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
@@ -148,6 +165,79 @@ module lbn_trk_host_chk
 
   a_one_abort_per_entry :
   assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear) ca_push |-> !ca_sent_q[p1_idx_q]);
+
+  // entries whose abort is queued or offered and not yet taken by the egress
+  logic [ENTRIES-1:0] abort_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_waiting_q <= '0;
+    end else if (clear) begin
+      abort_waiting_q <= '0;
+    end else begin
+      if (ca_valid && ca_ready) begin
+        abort_waiting_q[ca_idx] <= 1'b0;
+      end
+      if (ca_push) begin
+        abort_waiting_q[p1_idx_q] <= 1'b1;
+      end
+    end
+  end
+
+  // the egress keys a waiting abort by its entry, so the entry is not reused before the take
+  a_free_after_take :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      free_list_push |-> !abort_waiting_q[free_list_idx]
+      && !(ca_push && (p1_idx_q == free_list_idx)));
+
+  a_return_queue_room :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) return_push |-> return_wr_ready);
+
+  // One header of the request stays reserved from the abort, or from the late completion of a
+  // late-owed entry, until the take, and is released at the take exactly when it was kept.
+  logic [ENTRIES-1:0] kept_q;
+  logic take_kept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= '0;
+      take_kept_q <= 1'b0;
+    end else if (clear || link_reset) begin
+      kept_q <= '0;
+      take_kept_q <= 1'b0;
+    end else begin
+      take_kept_q <= ca_valid && ca_ready && kept_q[ca_idx];
+      if (ca_valid && ca_ready) begin
+        kept_q[ca_idx] <= 1'b0;
+      end
+      if (keep_hdr) begin
+        kept_q[p1_idx_q] <= 1'b1;
+      end
+    end
+  end
+
+  a_keep_header :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      p1_valid_q && (ca_push || late_owed_set) && !cur_stale && (resv_hdr != '0) |-> keep_hdr);
+
+  a_keep_only_at_abort :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n)
+      keep_hdr |-> p1_valid_q && (ca_push || late_owed_set));
+
+  a_release_at_take :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear || link_reset)
+      take_apply |-> take_release == take_kept_q);
+
+  a_release_only_at_take :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n) take_release |-> take_apply);
+
+  a_alloc_after_take :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      alloc_valid |-> !abort_waiting_q[alloc_idx]);
+
+  a_take_of_waiting :
+  assert property (@(posedge clk) disable iff (!clk_armed_q || !rst_n || clear)
+      ca_valid && ca_ready |-> abort_waiting_q[ca_idx]);
 
   // exactly once: a request ends once, and no completion is delivered after its end or its
   // timeout

@@ -91,6 +91,12 @@ package lbn_trk_pkg;
     logic [TrkIdxW-1:0] idx;
   } trk_discard_t;
 
+  // an entry whose push waited for its abort's take
+  typedef struct packed {
+    logic               gen;
+    logic [TrkIdxW-1:0] idx;
+  } trk_return_t;
+
   typedef struct packed {
     logic               gen;
     logic [TrkIdxW-1:0] idx;

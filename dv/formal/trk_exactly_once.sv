@@ -237,11 +237,8 @@ module trk_exactly_once
     end else begin
       assume (rst_n);
     end
-    // The requester never reuses an original tag whose request is still open, which can happen
-    // here when an abort waits at a closed port while its entry is reused eight times.
     if (alloc_valid) begin
       assume (free_count != '0);
-      assume (!open_q[alloc_idx][inc_q[alloc_idx]+1'b1]);
     end
     // The test bit changes only while no request is open, and not in the cycle of an allocation,
     // because the age of an open request would grow at the new rate.
@@ -569,6 +566,12 @@ module trk_exactly_once
         assert (ca_entry == ca_idx);
       end
 
+      // An entry is handed out again only once its abort has been taken, so an allocation never
+      // takes the original tag of a request still open, even with a port that holds aborts back.
+      if (ABORT && alloc_valid) begin
+        assert (!open_q[alloc_idx][inc_q[alloc_idx]+1'b1]);
+      end
+
       if (MATCH) begin
         // a completion is matched only to the open request of its entry and before its
         // timeout, so a late one is never delivered
@@ -671,6 +674,33 @@ module trk_exactly_once
           + 3'(o))]);
       discard_held[o] = (32'(o) < 32'(dut.u_discard_fifo.count_q));
       discard_current[o] = discard_held[o] && (discard_word[o].gen == dut.gen_q);
+    end
+  end
+
+  // return queue: indices freed while their abort was owed, pushed at the take
+  localparam int ReturnDepth = 4;
+  trk_return_t [ReturnDepth-1:0] return_word;
+  logic [ReturnDepth-1:0] return_word_held;
+  logic [ReturnDepth-1:0] return_word_current;
+  logic [Entries-1:0][IdxW:0] return_held;
+  logic [Entries-1:0] ca_for;
+
+  always_comb begin
+    return_held = '0;
+    for (int o = 0; o < ReturnDepth; o++) begin
+      return_word[o] = trk_return_t'(dut.u_return_fifo.mem[2'(dut.u_return_fifo.rd_ptr_q
+          + 2'(o))]);
+      return_word_held[o] = (32'(o) < 32'(dut.u_return_fifo.count_q));
+      return_word_current[o] = return_word_held[o] && (return_word[o].gen == dut.gen_q);
+      if (return_word_current[o]) begin
+        return_held[IdxW'(return_word[o].idx)] = return_held[IdxW'(return_word[o].idx)] + 1'b1;
+      end
+    end
+    ca_for = '0;
+    for (int o = 0; o < CaDepth; o++) begin
+      if (ca_current[o]) begin
+        ca_for[ca_word_idx[o]] = 1'b1;
+      end
     end
   end
 
@@ -907,8 +937,15 @@ module trk_exactly_once
       if (dut.u_free_list.prefetch_count_q == '0) begin
         assert (!dut.u_free_list.inflight_q);
       end
+      // a FREE entry is in the free list, waits for its abort's take, or waits in the return
+      // queue
       for (int i = 0; i < Entries; i++) begin
-        assert (free_held[i] == (IdxW + 1)'(dut.state_q[i] == TRK_FREE));
+        assert ((free_held[i] + (IdxW + 1)'(dut.push_deferred_q[i]) + return_held[i])
+            == (IdxW + 1)'(dut.state_q[i] == TRK_FREE));
+        if (dut.push_deferred_q[i]) begin
+          assert (dut.abort_owed_q[i]);
+        end
+        assert (dut.abort_owed_q[i] == (ca_for[i] || (dut.take_q && (dut.take_idx_q == IdxW'(i)))));
       end
 
       // entry states
@@ -1021,6 +1058,23 @@ module trk_exactly_once
         end
       end
 
+      // return queue: room for every take, old generations drain before the next clear
+      assert (dut.u_return_fifo.count_q <= 3'(ReturnDepth));
+      assert ((32'(dut.u_return_fifo.count_q) + 32'(dut.take_q)) <= ReturnDepth);
+      assert (dut.u_return_fifo.wr_ptr_q
+          == 2'(dut.u_return_fifo.rd_ptr_q + 2'(dut.u_return_fifo.count_q)));
+      for (int o = 0; o < ReturnDepth; o++) begin
+        if (return_word_current[o]) begin
+          assert (return_word[o].idx < TrkIdxW'(Entries));
+        end
+        if (return_word_held[o] && !return_word_current[o]) begin
+          assert (32'(o) < 32'(down_gap_q));
+        end
+      end
+      if (dut.take_q) begin
+        assert (dut.abort_owed_q[dut.take_idx_q]);
+      end
+
       // abort queue: one abort per open request, old generations drain before the next clear
       assert (down_gap_q <= 4'd8);
       assert (dut.u_ca_fifo.count_q <= 3'(CaDepth));
@@ -1029,6 +1083,8 @@ module trk_exactly_once
         if (ca_current[o]) begin
           assert (ca_word[o].hdr[47:45] == CplStatusCa);
           assert (open_q[ca_word_idx[o]][ca_word_inc[o]]);
+          assert (ca_word_inc[o] == inc_q[ca_word_idx[o]]);
+          assert (ca_word[o].idx == TrkIdxW'(ca_word_idx[o]));
           for (int p = 0; p < o; p++) begin
             assert (!ca_current[p] || (ca_word_idx[p] != ca_word_idx[o])
                 || (ca_word_inc[p] != ca_word_inc[o]));

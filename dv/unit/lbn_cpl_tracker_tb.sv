@@ -1,12 +1,14 @@
 module lbn_cpl_tracker_tb #(
-    // a nonzero value runs one deadline case alone: 1 shared timestamp burst, 2 stray flood
-    parameter int DEADLINE_CASE = 0
+    // a nonzero value runs one case alone: 1 shared timestamp burst, 2 stray flood, 3 aborts
+    // held at the port while the host allocates
+    parameter int ONLY_CASE = 0
 );
   import lbn_pkg::*;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam string Name = (DEADLINE_CASE == 1) ? "lbn_cpl_tracker_deadline_tb"
-      : (DEADLINE_CASE == 2) ? "lbn_cpl_tracker_stray_tb" : "lbn_cpl_tracker_tb";
+  localparam string Name = (ONLY_CASE == 1) ? "lbn_cpl_tracker_deadline_tb"
+      : (ONLY_CASE == 2) ? "lbn_cpl_tracker_stray_tb"
+      : (ONLY_CASE == 3) ? "lbn_cpl_tracker_reuse_tb" : "lbn_cpl_tracker_tb";
 
   localparam int Seed = 5150;
   localparam int Watchdog = 6_000_000;
@@ -137,6 +139,8 @@ module lbn_cpl_tracker_tb #(
   bit m_null[NumHosts][TrkEntries];
   // a completion of the request was matched since its allocation
   bit m_had_cpl[NumHosts][TrkEntries];
+  // the request's abort is due and the port has not taken it yet
+  bit m_ca_owed[NumHosts][TrkEntries];
   int follow_checks = 0;
   // the completion open on the link per host, as the tracker keeps it
   int o_idx[NumHosts] = '{default: -1};
@@ -299,6 +303,8 @@ module lbn_cpl_tracker_tb #(
         int i;
         if (trk_ing_free_count[h] == 0) fail("alloc with no free entry");
         i = int'(trk_ing_alloc_idx[h]);
+        if (m_ca_owed[h][i])
+          fail($sformatf("host %0d entry %0d handed out before the port took its abort", h, i));
         if (m_state[h][i] != M_FREE)
           fail($sformatf("host %0d entry %0d handed out while live", h, i));
         a = '0;
@@ -738,8 +744,10 @@ module lbn_cpl_tracker_tb #(
         if (trk_rg_event[h].late_cpl) got_late[h]++;
         if (trk_rg_event[h].stray_cpl) got_stray[h]++;
         if (trk_rg_event[h].timeout) got_timeout[h]++;
-        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h])
+        if (trk_eg_ca_valid[h] && eg_trk_ca_ready[h]) begin
           check_ca(h, trk_eg_ca_hdr[h], int'(trk_eg_ca_idx[h]), trk_eg_ca_follows[h]);
+          m_ca_owed[h][int'(trk_eg_ca_idx[h])] = 1'b0;
+        end
       end
     end
   end
@@ -832,12 +840,17 @@ module lbn_cpl_tracker_tb #(
       if (!m_doomed[h][i]) fail("completer abort for an entry allocated after far_lost");
       free_entry(h, i);
     end else begin
-      if (age <= timeout_base(int'(cfg_timeout[h]), cfg_test_time))
+      // a timeout raised after the decision leaves the abort due by the entry's own value
+      if (age <= timeout_base(
+              (m_timeout[h][i] < int'(cfg_timeout[h])) ? m_timeout[h][i] : int'(cfg_timeout[h]),
+              cfg_test_time
+          ))
         fail($sformatf(
              "timeout after %0d cycles, not later than %0d",
              age,
              timeout_base(
-                 int'(cfg_timeout[h]), cfg_test_time
+                 (m_timeout[h][i] < int'(cfg_timeout[h])) ? m_timeout[h][i] : int'(cfg_timeout[h]),
+                 cfg_test_time
              )
              ));
       if (deadline_mode) begin
@@ -1757,6 +1770,192 @@ module lbn_cpl_tracker_tb #(
              discards);
   endtask
 
+  // Host 1's port holds its aborts back while the host allocates until its free list is empty.
+  // No entry whose abort waits at the port may be handed out, the free count must stay at zero
+  // through the hold, and once the port has taken the aborts exactly those entries come back.
+  localparam int ReuseHost = 1;
+  int fill_list[$];
+  int held_list[$];
+
+  function automatic int owed_at_port(input int h);
+    int n = 0;
+    for (int k = 0; k < TrkEntries; k++) if (m_ca_owed[h][k]) n++;
+    return n;
+  endfunction
+
+  task automatic fill_host(input int h);
+    int i;
+    while (trk_ing_free_count[h] != 0) begin
+      alloc_one(h, 64, i);
+      m_doomed[h][i] = 1'b0;
+      fill_list.push_back(i);
+    end
+  endtask
+
+  task automatic hold_empty(input int h, input string what);
+    if (owed_at_port(h) == 0) fail($sformatf("%s: no abort waits at the port", what));
+    repeat (2 * Period) begin
+      step();
+      if (trk_ing_free_count[h] != 0)
+        fail($sformatf(
+             "%s: host %0d free count %0d while %0d aborts wait at the port",
+             what,
+             h,
+             trk_ing_free_count[h],
+             owed_at_port(
+                 h
+             )
+             ));
+    end
+  endtask
+
+  task automatic release_port(input int h, input string what);
+    longint start;
+    ca_hold_hosts[h] = 1'b0;
+    start = cycle;
+    while (owed_at_port(h) != 0) begin
+      if (cycle > start + 64)
+        fail($sformatf("%s: %0d aborts not taken with the port open", what, owed_at_port(h)));
+      step();
+    end
+  endtask
+
+  // every other entry is taken, so the ones that come back are exactly those of the held aborts
+  task automatic expect_back(input int h, input string what);
+    int back[$];
+    int i;
+    checkpoint(what);
+    while (trk_ing_free_count[h] != 0) begin
+      alloc_one(h, 64, i);
+      m_doomed[h][i] = 1'b0;
+      back.push_back(i);
+      fill_list.push_back(i);
+    end
+    back.sort();
+    held_list.sort();
+    if (back.size() != held_list.size())
+      fail($sformatf("%s: %0d entries back, expected %0d", what, back.size(), held_list.size()));
+    foreach (back[k])
+      if (back[k] != held_list[k])
+        fail($sformatf("%s: entry %0d back, expected %0d", what, back[k], held_list[k]));
+    $display("%s: %0d entries held until their aborts left, %0d allocations meanwhile", what,
+             held_list.size(), fill_list.size() - back.size());
+  endtask
+
+  task automatic drain_fill(input int h, input string what);
+    foreach (fill_list[k]) begin
+      int i = fill_list[k];
+      if (m_state[h][i] == M_QUEUED) grant(h, i, 1, 4);
+      if (m_state[h][i] == M_SENT) complete_all(h, i);
+    end
+    fill_list.delete();
+    held_list.delete();
+    checkpoint(what);
+  endtask
+
+  task automatic held_abort_reuse();
+    int h = ReuseHost;
+    int a;
+    int b;
+    int c;
+    int x;
+    int filler[3];
+    int doomed[$];
+    ca_open = 1'b1;
+    fill_list.delete();
+    held_list.delete();
+
+    // a timeout discarded by the arbiter, a quarantine drained by late completions and a
+    // nullified last completion, each ending its request before the port takes the abort
+    ca_hold_hosts[h] = 1'b1;
+    cfg_timeout[h] = TsW'(1);
+    alloc_one(h, 64, a);
+    alloc_one(h, 256, b);
+    grant(h, b, 3, 12);
+    wait_decided(h, a);
+    wait_decided(h, b);
+    m_ca_owed[h][a] = 1'b1;
+    m_ca_owed[h][b] = 1'b1;
+    cfg_timeout[h] = TsW'(100000);
+    while (!trk_arb_expired[h][a]) step();
+    arb_trk_discard_valid = 1'b1;
+    arb_trk_discard_host = HostW'(h);
+    arb_trk_discard_idx = TrkIdxW'(a);
+    step();
+    late_drain(h, b);
+    alloc_one(h, 256, c);
+    grant(h, c, 3, 12);
+    lookup(h, part_hdr(h, c, 256), 1'b0, 1'b1, 1'b1);
+    if (m_state[h][c] != M_CLOSING) fail("test setup, last completion not open");
+    null_cpl(h);
+    m_ca_owed[h][c] = 1'b1;
+    wait_cycles(16);
+    fill_host(h);
+    hold_empty(h, "ended while held");
+    release_port(h, "ended while held");
+    if (m_state[h][a] != M_EXPIRED) fail("discarded request not expired at its abort");
+    free_entry(h, a);
+    held_list = '{a, b, c};
+    expect_back(h, "ended while held");
+    drain_fill(h, "ended while held drained");
+
+    // Three unsent timeouts take the abort queue as far as scan operations may fill it, so the
+    // expire operation of a sent request waits and a late completion makes it LATE_OWED. The
+    // port then takes one abort, and the expire operation queues the abort of the late-owed
+    // request, which ends it.
+    ca_hold_hosts[h] = 1'b1;
+    cfg_timeout[h] = TsW'(1);
+    for (int k = 0; k < 3; k++) alloc_one(h, 64, filler[k]);
+    wait_cycles(Visit + 8);
+    alloc_one(h, 256, x);
+    grant(h, x, 3, 12);
+    for (int k = 0; k < 3; k++) begin
+      wait_decided(h, filler[k]);
+      m_ca_owed[h][filler[k]] = 1'b1;
+    end
+    wait_decided(h, x);
+    m_ca_owed[h][x] = 1'b1;
+    cfg_timeout[h] = TsW'(100000);
+    wait_cycles(8);
+    if (dut.g_host[ReuseHost].u_host.ca_count != 3) fail("test setup, abort queue not filled");
+    late_drain(h, x);
+    wait_cycles(2);
+    if (dut.g_host[ReuseHost].u_host.state_q[x] != lbn_trk_pkg::TRK_LATE_OWED)
+      fail("test setup, late-owed entry not reached");
+    ca_hold_hosts[h] = 1'b0;
+    step();
+    ca_hold_hosts[h] = 1'b1;
+    wait_cycles(16);
+    if (m_ca_owed[h][x] == 0) fail("test setup, late-owed abort taken early");
+    fill_host(h);
+    hold_empty(h, "late-owed while held");
+    release_port(h, "late-owed while held");
+    for (int k = 0; k < 3; k++) discard(h, filler[k]);
+    held_list = '{filler[0], filler[1], filler[2], x};
+    expect_back(h, "late-owed while held");
+    drain_fill(h, "late-owed while held drained");
+
+    // a far-host loss sweeps queued, sent and partial entries while the port holds their aborts
+    ca_hold_hosts[h] = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      alloc_one(h, 256, x);
+      if (k % 3 != 0) grant(h, x, 3, 12);
+      if (k % 3 == 2) lookup(h, part_hdr(h, x, 64 - (m_addr[h][x] % 64)), 1'b0);
+      doomed.push_back(x);
+    end
+    lose_far(h);
+    foreach (doomed[k]) m_ca_owed[h][doomed[k]] = 1'b1;
+    wait_cycles(Period + 24);
+    fill_host(h);
+    hold_empty(h, "swept while held");
+    release_port(h, "swept while held");
+    lost_mode[h] = 1'b0;
+    held_list = doomed;
+    expect_back(h, "swept while held");
+    drain_fill(h, "swept while held drained");
+    ca_open = 1'b0;
+  endtask
+
   task automatic run_tests();
     int ca_count_before;
     int owed_count_before;
@@ -1788,8 +1987,12 @@ module lbn_cpl_tracker_tb #(
     #0.5 rst_n = 1'b1;
     wait_cycles(4);
     checkpoint("after reset");
-    if (DEADLINE_CASE != 0) begin
-      if (DEADLINE_CASE == 1) shared_stamp_burst();
+    if (ONLY_CASE == 3) begin
+      held_abort_reuse();
+      return;
+    end
+    if (ONLY_CASE != 0) begin
+      if (ONLY_CASE == 1) shared_stamp_burst();
       else stray_flood();
       foreach (late_cases[k]) $display("%s: aborts late", late_cases[k]);
       if (late_cases.size() != 0) fail($sformatf("%0d deadline cases late", late_cases.size()));

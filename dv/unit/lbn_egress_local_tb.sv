@@ -1,7 +1,7 @@
 `timescale 1ps / 1ps
 
 module lbn_egress_local_tb #(
-    // 1 runs only the abort taken after its entry's new request was answered (a known issue)
+    // 1 runs only the case of entries handed on after their aborts were taken and answered
     parameter bit ANSWERED_CASE = 1'b0
 );
   import lbn_pkg::*;
@@ -716,8 +716,8 @@ module lbn_egress_local_tb #(
     ur_fifo.push_back(req);
   endfunction
 
-  // the tracker frees some entries in the cycle it decides the abort, so the entry can be
-  // handed to a new request before the abort is taken
+  // With free_now the entry is handed on before the abort is taken. The tracker keeps the entry
+  // until the take, and the random phases use this only to stress the egress.
   function automatic void push_abort(input int e, input bit free_now = 1'b0);
     local_req_t req;
     req.hdr = make_hdr(next_serial++, CplStatusCa);
@@ -1419,10 +1419,11 @@ module lbn_egress_local_tb #(
     reinit_request = 1'b0;
   endtask
 
-  // the entry of an aborted request is handed on while the abort waits for a full direct
-  // queue; with answered set the new request gets a completion before the take as well
-  task automatic case_abort_after_handover(input bit answered);
-    start_case(answered ? "abort_after_handover_answered" : "abort_after_handover");
+  // The entry of an aborted request is handed on while the abort waits for a full direct
+  // queue. This is the egress's own margin, since the tracker hands the entry on only after the
+  // take, so the new request is never answered before it.
+  task automatic case_abort_after_handover();
+    start_case("abort_after_handover");
     reuse_while_held = 1'b1;
     alloc_entries(400, 4);
     step(FirstCplDelay);
@@ -1436,13 +1437,6 @@ module lbn_egress_local_tb #(
     for (int k = 0; k < 4; k++) push_abort(400 + k, 1'b1);
     step(5);
     alloc_entries(400, 4);
-
-    // a new request is answered no sooner than a link round trip
-    if (answered) begin
-      step(100);
-      for (int k = 0; k < 4; k++) write_cpl(400 + k);
-      wait_writes();
-    end
     head_permille = 1000;
     wait_takes(2 * DirectDepth);
     expect_only_held_left(2 * DirectDepth, 4);
@@ -1452,13 +1446,55 @@ module lbn_egress_local_tb #(
     for (int k = 0; k < 4; k++) pop_at[cycle+1+10*k] = 1'b1;
     step(45);
     if (held_count != 0) error($sformatf("%0d held after their completions popped", held_count));
-    if (answered) begin
-      for (int k = 0; k < 4; k++) push_abort(400 + k);
-      wait_takes(20);
-      step(10);
-      for (int k = 0; k < 4; k++) pop_at[cycle+1+10*k] = 1'b1;
-      step(45);
-    end
+    end_case();
+  endtask
+
+  // The aborts wait for a full direct queue with their entries still taken, and the entries are
+  // handed on once the aborts are taken. The new requests are answered before the old
+  // completions pop, and every abort must wait for its own request's completion only.
+  task automatic case_handover_after_take();
+    start_case("handover_after_take");
+    reuse_while_held = 1'b1;
+    alloc_entries(400, 4);
+    step(FirstCplDelay);
+    for (int k = 0; k < 4; k++) write_cpl(400 + k);
+    wait_writes();
+
+    head_permille = 0;
+    for (int k = 0; k < DirectDepth; k++) push_ur();
+    wait_takes(2 * DirectDepth);
+    for (int k = 0; k < 4; k++) push_abort(400 + k);
+    step(100);
+    if (ca_fifo.size() != 4) error($sformatf("%0d aborts taken with the direct queue full",
+                                             4 - ca_fifo.size()));
+    head_permille = 1000;
+    wait_takes(2 * DirectDepth);
+    expect_only_held_left(2 * DirectDepth, 4);
+
+    // a new request is answered no sooner than a link round trip
+    for (int k = 0; k < 4; k++)
+      if (entry_waiting_abort[400+k] != 0 || entry_state[400+k] != E_FREE)
+        tb_bug("entry handed on before its abort was taken");
+    alloc_entries(400, 4);
+    step(100);
+    for (int k = 0; k < 4; k++) write_cpl(400 + k);
+    wait_writes();
+
+    // the old completions pop first and free the aborts of their own requests
+    pop_mode = POP_SCHEDULED;
+    for (int k = 0; k < 4; k++) pop_at[cycle+1+10*k] = 1'b1;
+    step(45);
+    if (held_count != 0) error($sformatf("%0d held after their completions popped", held_count));
+
+    // the new requests are aborted in turn and wait for their own completions
+    for (int k = 0; k < 4; k++) push_abort(400 + k);
+    wait_takes(20);
+    step(10);
+    if (held_count != 4)
+      error($sformatf("%0d held behind the new completions, expected 4", held_count));
+    for (int k = 0; k < 4; k++) pop_at[cycle+1+10*k] = 1'b1;
+    step(45);
+    if (held_count != 0) error($sformatf("%0d held after their completions popped", held_count));
     end_case();
   endtask
 
@@ -1511,7 +1547,7 @@ module lbn_egress_local_tb #(
     if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = RandomCycles;
     if (!$value$plusargs("case=%s", only)) only = "";
-    if (ANSWERED_CASE) only = "abort_after_handover_answered";
+    if (ANSWERED_CASE) only = "handover_after_take";
     trace = $test$plusargs("trace");
     rng_state = {32'h9e37_79b9, seed} ^ 64'h2545_f491_4f6c_dd1d;
     repeat (4) void'(rand32());
@@ -1531,8 +1567,8 @@ module lbn_egress_local_tb #(
     if (only == "" || only == "early_abort_after_reuse") case_early_abort_after_reuse();
     if (only == "" || only == "reuse_while_parked") case_reuse_while_parked();
     if (only == "" || only == "reset_under_traffic") case_reset_under_traffic();
-    if (only == "" || only == "abort_after_handover") case_abort_after_handover(1'b0);
-    if (only == "abort_after_handover_answered") case_abort_after_handover(1'b1);
+    if (only == "" || only == "abort_after_handover") case_abort_after_handover();
+    if (only == "" || only == "handover_after_take") case_handover_after_take();
 
     $display("aborts whose completion popped in the take or stage 1 cycle: %0d", pop_race_direct);
     $display(

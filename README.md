@@ -219,7 +219,8 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The five host state cover points added since (a down in DOWN, in the far drain, in the far acknowledge, while the link trains, and a crossed down) were counted in `lbn_host_state_tb` only, where each is reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
 | A host limited by completion header entries reaches N or, for reads of more than one completion, N - 1 outstanding reads (interface, Tags and completion tracking) | NP header credits are given while one header entry of the egress Cpl ring is free, and a read of n > 1 completions is sent only while n + 1 are free, so n free entries can stay unused. |
 | At the smallest EGR_RING_CPL.HDR that the register rules allow (the initial NP header credit plus 2), a read of more than one completion can wait for ever | With every NP header credit given or used, queued NPs and unused credits hold all but two header entries of the requester's egress Cpl ring, and a read of n > 1 completions needs n + 1 free. A scratch top-level case, not kept in the repository, with EGR_RING_CPL.HDR 34, 32 NP credits and two-completion reads sent none of them. Such reads make progress only when EGR_RING_CPL.HDR is at least ING_RING_NP.HDR plus the largest completion count in use plus 1. Neither the register rule nor the send check was changed. |
-| A Completer Abort can wait behind a completion of another request when its tracker entry was handed to a new request before the egress took the abort (`lbn_egress_local_answered_tb` fails) | A nullify with nothing left, the expire of a late-owed entry and the end of an ending entry free the entry in the cycle that decides the abort, which then waits in the tracker's abort queue. When the egress takes it more than a link round trip later (a far header written into the host's store in every cycle, or a full local queue) and the new request of the entry has had a completion written meanwhile, that completion replaces the entry's record, so the abort parks behind it, and if it waits for P credits the abort waits with it. If that completion is aborted too, both aborts meet in one park slot and one is lost (the unit checker stops on `a_park_free_slot`). Returning such an entry to the free list only when the egress takes its abort would close it, and is not built. A completion matched by the tracker but dropped before its header was written (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches either case (design review, Local completion queue change). |
+| A Completer Abort can wait behind a completion of the previous request of its tracker entry when its own matched completion was dropped before its header was written | A completion matched by the tracker but dropped before its header was written into the egress store (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches it (design review, Local completion queue change). |
+| A tracker entry whose request ended with a Completer Abort returns to the free list only when the egress takes the abort | The egress finds the completion an abort must follow by the entry index, so the entry is not reused before the take. While far headers are written into the host's egress store in every cycle, or its local queue is full, such entries are not counted free and hold back NP header credits. |
 | `lq_storm` fails on seeds 1 to 3 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | On every seed completions from the far die, and on seed 1 one local completion, are offered a few hundred cycles past the deadline the scoreboard allows, after a credit hold drains with short idle gaps between back-to-back TLPs. Whether the specification's occupied-port wording covers such gaps, or the design is late, was not decided. On seed 2 the scoreboard also reports a far CplD passing an earlier one of another request at die A host 0, which was not diagnosed. It may be a completion dropped as late after its request's abort that the scoreboard still expected, or an ordering fault. The directed local completion tests pass. |
 | `lq_host_down_parked` seed 2 with `+lq_keep_link` fails on the ingress store checker `a_pop_order` of die B | Die A's host is hot reset with `host_link_up` kept high and its owed P credits never returned, so die B's writes and requests to it wait and die B's requests time out in its ingress store. The arbiter pops a timed-out NP as a discard without the ordering test, which the checker does not tell from a send. A discard forwards nothing, so this is believed to be a checker limit, not confirmed. It fails the same way on the sources before the local completion change. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
