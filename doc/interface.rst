@@ -496,7 +496,10 @@ support 10-bit tags. A completion that crosses the link back is matched on tag
 and requester ID, its tag is restored to the original value, and it leaves the
 original host port. The tracker counts the remaining byte count over split
 completions; the entry ends with the completion that carries the last bytes or
-with any completion whose status is not Successful Completion.
+with any completion whose status is not Successful Completion. An entry
+whose request ends with a Completer Abort is given to a new request only once
+the egress has taken that abort, and it does not count toward the NP header
+credits until then.
 
 The tracker holds 512 entries per host, but fewer requests may be on the link
 at once, because an NP is sent only when the requester's egress completion
@@ -515,8 +518,9 @@ A header entry of the ring is free when it holds no completion, is not
 counted for a locally made completion, and is not taken by an NP header
 credit or a sent NP. A locally made completion (UR or Completer Abort) is held
 outside the ring, but for these rules it occupies one header entry of the ring
-from the cycle the egress takes it until it is sent or dropped. The three rules
-are:
+from the cycle the egress takes it until it is sent or dropped. A request that
+ends with a Completer Abort keeps one header entry of its reservation until
+the egress takes the abort, if it still holds one. The three rules are:
 
 * The initial NP header credits are given at link-up without a check.
 * A later NP header credit is given only while at least 66 header entries of

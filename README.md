@@ -218,10 +218,9 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, its end-bound task does not reach the sweep bound, and the job is longer than the one-hour limit of `dv/formal/run.sh` | `make formal` runs the five default tasks of the tracker job two processes at a time: at-most-one end and no late delivery to depth 14, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. The end-bound constants were rederived for the abort-queue push one cycle after the visit (24 cycles, 20 in test mode, and 27 cycles after a far-host loss or link reset), and the end-bound task now passes at depth 28 with `smtbmc --syn --nopresat bitwuzla` in 2,902 s of wall time at a load average of 18 to 24. Depth 28 reaches the end bound of requests allocated in the first two steps after reset (six in test mode), but the sweep bound can fail no earlier than step 30, so it is not checked. A run to depth 31 took 27 minutes for step 27 and was stopped in step 28. The at-most-one-end task now runs with `smtbmc --nopresat bitwuzla` and passed in 857 s of wall time at a load average of 6 to 14 (851 s of process time, against 1,438 s before, when it took about 83 minutes of wall time at a load average of 30 to 50). The window, cover and unreached tasks took about 47, 12 and 25 minutes of wall time on this tracker at that higher load and were not run again, so from these single-task runs the job is expected to stay above the one-hour limit and a 20-minute CI slot on 2 cores. The harness holds the invariants for k-induction of the at-most-one-end task, and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, its induction step still fails, last in the scan stamp invariants, and its scan queue group still describes the tracker with one decision queue beside the side queue. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The five host state cover points added since (a down in DOWN, in the far drain, in the far acknowledge, while the link trains, and a crossed down) were counted in `lbn_host_state_tb` only, where each is reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
 | A host stops within a band of outstanding reads of more than one completion, and at the reset ring sizes reaches 479 reads of one completion instead of its 512 tracker entries (interface, Tags and completion tracking) | Later NP header credits stop when 65 header entries of the egress Cpl ring would stay free, the spare for a 4 KB read, and each read sent after the last credit takes its further entries, so where a host stops depends on how many reads were queued then. Reads of one completion reach all 512 entries only with EGR_RING_CPL.HDR of at least 577, which needs a smaller egress P or NP ring to fit the store. |
-| A Completer Abort can wait behind a completion of another request when its tracker entry was handed to a new request before the egress took the abort (`lbn_egress_local_answered_tb` fails) | A nullify with nothing left, the expire of a late-owed entry and the end of an ending entry free the entry in the cycle that decides the abort, which then waits in the tracker's abort queue. When the egress takes it more than a link round trip later (a far header written into the host's store in every cycle, or a full local queue) and the new request of the entry has had a completion written meanwhile, that completion replaces the entry's record, so the abort parks behind it, and if it waits for P credits the abort waits with it. If that completion is aborted too, both aborts meet in one park slot and one is lost (the unit checker stops on `a_park_free_slot`). Returning such an entry to the free list only when the egress takes its abort would close it, and is not built. A completion matched by the tracker but dropped before its header was written (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches either case (design review, Local completion queue change). |
+| A Completer Abort can wait behind a completion of the previous request of its tracker entry when its own matched completion was dropped before its header was written | A completion matched by the tracker but dropped before its header was written into the egress store (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches it (design review, Local completion queue change). |
+| A tracker entry whose request ended with a Completer Abort returns to the free list only when the egress takes the abort | The egress finds the completion an abort must follow by the entry index, so the entry is not reused before the take. While far headers are written into the host's egress store in every cycle, or its local queue is full, such entries are not counted free and hold back NP header credits. |
 | `lq_storm` fails on seeds 1 to 3 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | On every seed completions from the far die, and on seed 1 one local completion, are offered a few hundred cycles past the deadline the scoreboard allows, after a credit hold drains with short idle gaps between back-to-back TLPs. Whether the specification's occupied-port wording covers such gaps, or the design is late, was not decided. On seed 2 the scoreboard also reports a far CplD passing an earlier one of another request at die A host 0, which was not diagnosed. It may be a completion dropped as late after its request's abort that the scoreboard still expected, or an ordering fault. The directed local completion tests pass. |
-| `lq_host_down_parked` seed 2 with `+lq_keep_link` fails on the ingress store checker `a_pop_order` of die B | Die A's host is hot reset with `host_link_up` kept high and its owed P credits never returned, so die B's writes and requests to it wait and die B's requests time out in its ingress store. The arbiter pops a timed-out NP as a discard without the ordering test, which the checker does not tell from a send. A discard forwards nothing, so this is believed to be a checker limit, not confirmed. It fails the same way on the sources before the local completion change. |
-| `ring_min_read` fails on both seeds: EGR_RING_CPL takes HDR 34, HDR 96 and DATA 252, and at HDR 97 with ING_RING_NP.HDR 126 every read of more than one completion ends with a Completer Abort | The registers refuse only HDR 0, DATA 0 and DATA that is not a multiple of 4. With an NP ring above 32 headers the adapter gives later NP credits while one Cpl ring header is free, so a controller that keeps them holds 97 credits at HDR 97, and a read with n > 1 then never finds n + 1 free headers and times out unsent (18 of 18 such reads on each seed, the 4 KB read included, none reached die B). With the reset NP ring of 32 the same 21 reads all complete. The refusal of rings below 97 headers or 256 slots and a spare of 65 headers before later NP credits are not on this branch. `ring_np_credit` passes on seeds 1 to 3, with the Cpl ring counted full (99 or 100 of 99 or 100 headers) and never above. |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4, and an EGR_RING_CPL below 193 headers or 256 slots, is refused, but the sum of a store's rings and a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
