@@ -1741,3 +1741,100 @@ abort of its request. The tests named below are to be run.
        completion with its requester ID and tag is still there
        (``a_local_after_ring_cpl``).
      - checker assertion, in every test that builds the egress
+
+Completion ring accounting change
+---------------------------------
+
+Three rules of the completion ring accounting were changed together: later NP
+header credits leave a read spare of 65 header entries and the registers
+refuse an EGR_RING_CPL below 193 headers or 256 slots (Interface, Tags and
+completion tracking), a tracker entry whose Completer Abort is queued goes
+back to the free list only when the egress takes the abort (Receive side,
+Completion tracker), and every Cpl header entry in use or spoken for stays
+counted by the credit manager's inputs in every cycle (Receive side,
+Reservation). The change note was reviewed from the specification and the
+note alone before its RTL was written, and the RTL follows the amended note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Entry 5 holds a sent read. Its timeout moves it to QUARANTINE and
+       queues its abort, and the egress takes the abort in the next cycle.
+       If the take freed the entry, the next NP of the host would get the
+       same link tag and a late CplD of the old read would match it.
+     - high
+     - The entry returns to the free list at the later of its own free and
+       its abort's take. A take only releases an index whose entry is
+       already FREE.
+     - ``lbn_cpl_tracker_reuse_tb`` (discarded timeout, late-owed entry,
+       far host loss), bound checker ``a_free_after_take``
+   * - W2
+     - The egress takes the abort of entry 9, a local down clears the host
+       in the next cycle and the free list restarts from its counter, and
+       the returned index is pushed after that, so entry 9 is given out
+       twice.
+     - high
+     - The returns wait in a four-entry queue beside the pipeline, which a
+       local down empties without pushing, together with every owed-abort
+       flag. An abort is offered only while that queue has room.
+     - ``lbn_cpl_tracker_reuse_tb`` far host loss round, bound checkers
+       ``a_return_queue_room`` and ``a_take_of_waiting``
+   * - W3
+     - Ingress rings of 4, 120 and 4 headers and an egress Cpl ring of 544
+       give the host 120 NP credits. A quiesce then commits an egress Cpl
+       ring of 97, and the credits already given exceed it, so reads of
+       more than one completion wait and 120 reads of one completion
+       reserve 120 headers of 97.
+     - medium
+     - The register minimum is 193 headers, the most NP credits an ingress
+       store can back (128) plus the spare, so no rule spans registers.
+     - ``lbn_regs_tb`` Cpl ring minimum cases, top-level ``ring_min_read``
+       and ``cpl_ring_smallest``
+   * - W4
+     - At 98 headers with one later credit given, the spare is exactly 65.
+       A figure one cycle stale in any input, or one more register on the
+       ingress figure, lets one more credit leave and leaves 64, so a 4 KB
+       read waits until its timeout.
+     - medium
+     - The ingress figure keeps its single register. Every move between
+       the credit manager's inputs is made with no cycle in which an entry
+       is counted by none (row W5), and the figure is checked against the
+       count it was formed from.
+     - ``lbn_credit_mgr_chk`` ``a_read_spare``, ``lbn_cpl_acct_chk``
+   * - W5
+     - The note stated its counting rule without naming where it holds.
+       Each unit can keep its own count in step while the credit manager
+       sees another a cycle late, which is how the UR take of the earlier
+       design gave a credit for an entry in use. The NP store write, the
+       ingress abort of a cut NP and the tracker abort were not listed.
+     - medium
+     - The rule is stated at the credit manager's inputs with the cycle at
+       which each shows a move (Receive side, Reservation). A UR leaves the
+       promise in the cycle the local count shows it. A request ending with
+       a Completer Abort keeps one header of its reservation until the take.
+     - ``lbn_cpl_acct_chk`` (``a_cpl_entry_counted``, ``a_cpl_credit_room``,
+       ``a_cpl_send_room``), top-level ``lq_ring_limit`` and
+       ``ring_np_credit``, bound checkers ``a_keep_header`` and
+       ``a_release_at_take``
+   * - W6
+     - A far host loss frees up to 512 entries with queued aborts. If their
+       returns used pipeline operations they would hold the scan past its
+       allowance.
+     - medium
+     - Returns go through the queue of row W2 into the free list push, in
+       cycles in which the pipeline pushes nothing.
+     - ``lbn_cpl_tracker_reuse_tb`` far host loss round. No test fills the
+       return queue, so the held abort offer is not reached.
+   * - W7
+     - A byte-wise change of EGR_RING_CPL from 544 to 255 that writes the
+       high byte first passes through 32 and is refused.
+     - low
+     - The register reference requires a ring register to be written whole.
+     - stated for software
