@@ -55,7 +55,8 @@ tracks 2,048 non-posted requests for completion timeout.
   keeps completions behind posted writes. During a far host loss the ingress
   takes and drops what the controller presents, so nothing of the lost tunnel
   crosses after the re-initialization. Ring partitions without header entries or
-  with a data ring that is 0 or not a multiple of 4 are refused.
+  with a data ring that is 0 or not a multiple of 4, and an egress Cpl ring below
+  193 headers or 256 slots, are refused.
 - Build options that remove lane repair, the firewall, ID-based ordering and
   relaxed ordering (`rtl/lbn_d2d_*.f`).
 
@@ -220,7 +221,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A host stops within a band of outstanding reads of more than one completion, and at the reset ring sizes reaches 479 reads of one completion instead of its 512 tracker entries (interface, Tags and completion tracking) | Later NP header credits stop when 65 header entries of the egress Cpl ring would stay free, the spare for a 4 KB read, and each read sent after the last credit takes its further entries, so where a host stops depends on how many reads were queued then. Reads of one completion reach all 512 entries only with EGR_RING_CPL.HDR of at least 577, which needs a smaller egress P or NP ring to fit the store. |
 | A Completer Abort can wait behind a completion of the previous request of its tracker entry when its own matched completion was dropped before its header was written | A completion matched by the tracker but dropped before its header was written into the egress store (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches it (design review, Local completion queue change). |
 | A tracker entry whose request ended with a Completer Abort returns to the free list only when the egress takes the abort | The egress finds the completion an abort must follow by the entry index, so the entry is not reused before the take. While far headers are written into the host's egress store in every cycle, or its local queue is full, such entries are not counted free and hold back NP header credits. |
-| `lq_storm` fails on seeds 1 to 3 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | On every seed completions from the far die, and on seed 1 one local completion, are offered a few hundred cycles past the deadline the scoreboard allows, after a credit hold drains with short idle gaps between back-to-back TLPs. Whether the specification's occupied-port wording covers such gaps, or the design is late, was not decided. On seed 2 the scoreboard also reports a far CplD passing an earlier one of another request at die A host 0, which was not diagnosed. It may be a completion dropped as late after its request's abort that the scoreboard still expected, or an ordering fault. The directed local completion tests pass. |
+| `lq_storm` fails on seeds 1 to 6 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | Between 227 and 368 answers per seed, far completions and local completions alike, are offered up to 926 cycles past the deadline of Interface, Tags and completion tracking, every one after a random Cpl or P credit hold ends. While the egress drains the backlog of the hold the port is idle in one-cycle gaps between headers and in gaps of up to 7 cycles between data beats, with Cpl and P credits available, and the specification counts such cycles as idle, so under its present wording these are design faults. The port trace cannot tell a gap between TLPs from one inside a TLP whose data is still arriving. If a port that is draining a backlog was meant to count as occupied, the wording is what must change. In 3 to 33 misses per seed the only idle cycle with credits is the first cycle after a credit return, and the specification does not say from which cycle a returned credit counts as available. Two scoreboard faults were fixed on the way (a window one cycle too long, and a completion dropped as late after its request's timeout that was still expected in order).
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4, and an EGR_RING_CPL below 193 headers or 256 slots, is refused, but the sum of a store's rings and a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
