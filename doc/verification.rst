@@ -124,6 +124,12 @@ silent, can hold its completions until released and can hold its egress
 credits. It can also keep the completions that a far host loss would drop, so
 that a test offers them later.
 
+When ``host_far_hot_reset`` rises, the model drops every completion it still
+owes for NPs taken before the rise, in every test mode and including those
+queued behind posted requests, and it answers no NP taken while the signal is
+high. Completions already committed to the port are still offered, because the
+adapter takes and drops them until ``host_far_link_up`` rises.
+
 Reference model
 ---------------
 

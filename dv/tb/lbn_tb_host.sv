@@ -220,6 +220,7 @@ module lbn_tb_host
     cpl.hdr = hdr;
     cpl.die = DIE;
     cpl.host = HOST;
+    cpl.owed = 1;
     for (int i = 0; i < length_dw; i++) cpl.payload.push_back(memory_dw(dw_addr + 64'(4 * i)));
     return cpl;
   endfunction
@@ -309,7 +310,7 @@ module lbn_tb_host
     releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
                        hdr_has_data(obs.hdr) ? data_units(obs.payload.size()) : 0});
 
-    if (cls == CLASS_NP && !ctl.silent &&
+    if (cls == CLASS_NP && !ctl.silent && !far_hot_reset &&
         !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)) &&
         !(is_mrd(obs.hdr) && ctl.unanswered_pages.exists(longint'(hdr_addr(obs.hdr) >> 12))))
       answer(obs.hdr);
@@ -429,6 +430,17 @@ module lbn_tb_host
         release_data[c] = 0;
       end
     end
+  endfunction
+
+  // The far host's hot reset ends every request this function took before it. Completions
+  // already committed to the port stay, because the adapter takes and drops them until
+  // host_far_link_up rises.
+  function automatic void far_reset_cpls();
+    if (ctl.keep_cpls) foreach (cpl_queue[i]) ctl.kept_cpls.push_back(cpl_queue[i]);
+    cpl_queue.delete();
+    cpl_due.delete();
+    for (int i = ctl.send_queue.size() - 1; i >= 0; i--)
+      if (ctl.send_queue[i].owed) ctl.send_queue.delete(i);
   endfunction
 
   time previous_edge = 0;
@@ -553,6 +565,7 @@ module lbn_tb_host
       cpl_queue.delete();
       cpl_due.delete();
     end
+    if (far_hot_reset && !far_hot_reset_q) far_reset_cpls();
     if ((far_link_up && !far_link_up_q) || !rst_n) far_window = 0;
     if (far_link_up && !far_link_up_q && rst_n) begin
       tunnel_seen = 1;

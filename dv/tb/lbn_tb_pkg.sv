@@ -238,6 +238,9 @@ package lbn_tb_pkg;
     // ingress, offered while host_far_link_up was low, so it belongs to a lost tunnel
     bit stale = 0;
 
+    // ingress, a completion this controller owes for an NP it took
+    bit owed = 0;
+
     // egress, the adapter ended it with discontinue
     bit cut = 0;
 

@@ -229,7 +229,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | A read that the controller presents during a far host loss can be left to `host_far_hot_reset` instead of a Completer Abort, and then ends later than the completion deadline | From a far host loss until `host_far_link_up` rises the ingress takes and drops what the controller presents. A read taken early in the drain gets one Completer Abort before the reset. A read taken in the drain's last cycle, after its timer, with the reset high or after a local down gets no completion and is ended by the reset, which can come up to 2 x DRAIN_TIME + 1 cycles after the loss plus the wait for an open TLP. No register rule keeps DRAIN_TIME below the controller's completion timeout (design review, H43). Headers held behind 511 owed data tails are dropped after the window without an abort, and the two-die scoreboard would expect them forwarded, but no test reaches that case. The scoreboard takes a TLP offered while the far host is lost as optional and does not wait for the completion of such an NP, so a missing abort is caught only by the loss window tests (`farloss_*`, `np_window_end`), which check every NP of the window themselves. The ingress ready flop now sees the drain timer compare and the class of the presented header, which the full-size synthesis of these sources measures (Implementation, Results). |
-| `host_storm` seed 3 fails: die B host 3 receives a CplD with the right tag but the lower address, TC and NS of another request, and the expected completion never arrives | A reading of the log and the testbench points to the controller model, not the design: die A host 3's model answers NPs that it took during the far drain even after its `host_far_hot_reset` rose (it drops owed completions at that rise only in one test mode), so it sends a completion of a request that the reset ended. Die B had reused the tracker entry for a new request with the same requester ID, so the stale completion matched it. The fix (the model drops every owed completion when `host_far_hot_reset` rises) has not been made or run. The other five seeds and both seeds on `lbn_d2d_minimal` pass. |
 | The core clock misses 533 MHz in the full top by 107.5 ps between registers and 5.8 ps at the ports with the sign-off constraints (last run, on the previous landing's final sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9 and -107.5 ps in the four runs with the sign-off constraints, the last two on nearly the same sources): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would pass the 120-minute limit | The `.ci/run` before this landing took 3,067 s on 8 cores (51.1 minutes) beside a synthesis run, with 21,849 s of processor time, and the one before the previous landing 2,030 s with 12,902 s on a quieter machine, both above the half-hour aim, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
