@@ -23,20 +23,20 @@ module lbn_cpl_acct_chk
     input logic [RingHdrW-1:0]               trk_cm_unreserve_hdr,
 
     // entries on their way into the egress
-    input logic       [NumHosts-1:0] trk_eg_ca_valid,
-    input logic       [NumHosts-1:0] eg_trk_ca_ready,
     input logic       [NumHosts-1:0] dfr_eg_hdr_valid,
     input hdr_entry_t [NumHosts-1:0] dfr_eg_hdr,
 
     // taps in the ingress and the tracker
-    input logic [NumHosts-1:0]               ing_np_release,
-    input logic [NumHosts-1:0][RingHdrW-1:0] trk_resv_hdr,
-    input logic [NumHosts-1:0]               trk_rec_valid,
-    input logic [NumHosts-1:0]               trk_rec_live,
-    input logic [NumHosts-1:0][RingHdrW-1:0] trk_rec_hdr,
-    input logic [NumHosts-1:0]               trk_rsp_valid,
-    input logic [NumHosts-1:0]               trk_rsp_match,
-    input logic [NumHosts-1:0][        15:0] trk_ca_count
+    input logic [NumHosts-1:0]                 ing_np_release,
+    input logic [NumHosts-1:0][  RingHdrW-1:0] trk_resv_hdr,
+    input logic [NumHosts-1:0]                 trk_rec_valid,
+    input logic [NumHosts-1:0]                 trk_rec_live,
+    input logic [NumHosts-1:0][  RingHdrW-1:0] trk_rec_hdr,
+    input logic [NumHosts-1:0]                 trk_rsp_valid,
+    input logic [NumHosts-1:0]                 trk_rsp_match,
+    input logic [NumHosts-1:0][          15:0] trk_ca_count,
+    input logic [NumHosts-1:0][TrkEntries-1:0] trk_abort_owed,
+    input logic [NumHosts-1:0][TrkEntries-1:0] trk_header_kept
 );
 
   // first edge skipped, flops still hold their random start values
@@ -99,8 +99,6 @@ module lbn_cpl_acct_chk
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     logic active;
-    logic ca_take;
-    logic ca_take_q;
     logic cpl_write;
     logic rsp_matched;
     logic np_sent;
@@ -111,23 +109,13 @@ module lbn_cpl_acct_chk
     logic [CountW-1:0] tracker_resv;
     logic [CountW-1:0] counted;
     logic [CountW-1:0] spoken;
-    logic [CountW-1:0] aborts_owed;
-    logic [CountW-1:0] aborts_late;
+    logic [CountW-1:0] aborts_kept;
 
     assign active = clk_armed_q && rst_n && !link_reset && (settle_q[h] == SettleW'(SettleCycles));
-    assign ca_take = trk_eg_ca_valid[h] && eg_trk_ca_ready[h];
     assign cpl_write = dfr_eg_hdr_valid[h] && (dfr_eg_hdr[h].tlp_class == CLASS_CPL);
     assign rsp_matched = trk_rsp_valid[h] && trk_rsp_match[h];
     assign np_sent = arb_cm_grant_valid && (arb_cm_grant_host == HostW'(h))
         && (arb_cm_grant_class == CLASS_NP);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ca_take_q <= 1'b0;
-      end else begin
-        ca_take_q <= ca_take;
-      end
-    end
 
     // a store write takes the oldest completion in transit
     always_comb begin
@@ -162,9 +150,12 @@ module lbn_cpl_acct_chk
 
     // The tracker's own total drops in the cycle after the operation that releases it. An open
     // completion keeps its share there until its end, although its header is written already.
+    // An abort between its push and its take keeps one header there, which is taken out here
+    // because the abort itself is counted.
     assign rec_share = (trk_rec_valid[h] && trk_rec_live[h]) ? CountW'(trk_rec_hdr[h]) : '0;
-    assign tracker_resv = (CountW'(trk_resv_hdr[h]) > rec_share) ?
-        CountW'(trk_resv_hdr[h]) - rec_share : '0;
+    assign aborts_kept = CountW'($countones(trk_abort_owed[h] & trk_header_kept[h]));
+    assign tracker_resv = (CountW'(trk_resv_hdr[h]) > rec_share + aborts_kept) ?
+        CountW'(trk_resv_hdr[h]) - rec_share - aborts_kept : '0;
 
     // Entries spoken for beyond those that the egress already counts, each counted once from
     // the cycle it moves: aborts from their push until the local count shows them, a written
@@ -174,26 +165,19 @@ module lbn_cpl_acct_chk
     assign spoken = trk_ca_count[h] + CountW'(cpl_write) + transit
         + CountW'(ing_cm_np_promised[h]) + tracker_resv;
 
-    // the same entries as the credit manager counts them
+    // The same entries as the credit manager counts them. An abort is counted there through
+    // the header that the tracker keeps for it until the take.
     assign counted = resv_hdr_next[h] + CountW'(ing_cm_np_promised[h]);
 
-    // Known exception to the rule that every entry in use or spoken for is counted: the tracker
-    // gives back the reservation of an abort at its push, and the local count shows the abort
-    // from the cycle after its take. Such aborts are counted here for the credit manager, and
-    // a credit or a send that relied on a figure without them is allowed.
-    assign aborts_owed = trk_ca_count[h];
-    assign aborts_late = trk_ca_count[h] + CountW'(ca_take_q);
-
     a_cpl_entry_counted :
-    assert property (@(posedge clk) disable iff (!active) counted + aborts_owed >= spoken);
+    assert property (@(posedge clk) disable iff (!active) counted >= spoken);
     a_cpl_credit_room :
     assert property (@(posedge clk) disable iff (!active)
-        ing_np_release[h] |->
-        (spoken + 1'b1 <= CountW'(eg_cm_cpl_free_hdr[h]) + aborts_late));
+        ing_np_release[h] |-> (spoken + 1'b1 <= CountW'(eg_cm_cpl_free_hdr[h])));
     a_cpl_send_room :
     assert property (@(posedge clk) disable iff (!active)
         np_sent && (arb_cm_resv_hdr != '0) |->
-        (spoken + CountW'(arb_cm_resv_hdr) <= CountW'(eg_cm_cpl_free_hdr[h]) + aborts_late));
+        (spoken + CountW'(arb_cm_resv_hdr) <= CountW'(eg_cm_cpl_free_hdr[h])));
   end
 
 endmodule
@@ -213,8 +197,6 @@ bind lbn_d2d lbn_cpl_acct_chk u_cpl_acct_chk (
     .trk_cm_unreserve_valid(trk_cm_unreserve_valid),
     .trk_cm_unreserve_host(trk_cm_unreserve_host),
     .trk_cm_unreserve_hdr(trk_cm_unreserve_hdr),
-    .trk_eg_ca_valid(trk_eg_ca_valid),
-    .eg_trk_ca_ready(eg_trk_ca_ready),
     .dfr_eg_hdr_valid(dfr_eg_hdr_valid),
     .dfr_eg_hdr(dfr_eg_hdr),
     .ing_np_release({
@@ -254,5 +236,17 @@ bind lbn_d2d lbn_cpl_acct_chk u_cpl_acct_chk (
       16'(u_cpl_tracker.g_host[2].u_host.ca_count),
       16'(u_cpl_tracker.g_host[1].u_host.ca_count),
       16'(u_cpl_tracker.g_host[0].u_host.ca_count)
+    }),
+    .trk_abort_owed({
+      u_cpl_tracker.g_host[3].u_host.abort_owed_q,
+      u_cpl_tracker.g_host[2].u_host.abort_owed_q,
+      u_cpl_tracker.g_host[1].u_host.abort_owed_q,
+      u_cpl_tracker.g_host[0].u_host.abort_owed_q
+    }),
+    .trk_header_kept({
+      u_cpl_tracker.g_host[3].u_host.header_kept_q,
+      u_cpl_tracker.g_host[2].u_host.header_kept_q,
+      u_cpl_tracker.g_host[1].u_host.header_kept_q,
+      u_cpl_tracker.g_host[0].u_host.header_kept_q
     })
 );
