@@ -222,6 +222,7 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A Completer Abort can wait behind a completion of the previous request of its tracker entry when its own matched completion was dropped before its header was written | A completion matched by the tracker but dropped before its header was written into the egress store (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches it (design review, Local completion queue change). |
 | A tracker entry whose request ended with a Completer Abort returns to the free list only when the egress takes the abort | The egress finds the completion an abort must follow by the entry index, so the entry is not reused before the take. While far headers are written into the host's egress store in every cycle, or its local queue is full, such entries are not counted free and hold back NP header credits. |
 | `lq_storm` fails on seeds 1 to 6 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | Between 227 and 368 answers per seed, far completions and local completions alike, are offered up to 926 cycles past the deadline of Interface, Tags and completion tracking, every one after a random Cpl or P credit hold ends. While the egress drains the backlog of the hold the port is idle in one-cycle gaps between headers and in gaps of up to 7 cycles between data beats, with Cpl and P credits available, and the specification counts such cycles as idle, so under its present wording these are design faults. The port trace cannot tell a gap between TLPs from one inside a TLP whose data is still arriving. If a port that is draining a backlog was meant to count as occupied, the wording is what must change. In 3 to 33 misses per seed the only idle cycle with credits is the first cycle after a credit return, and the specification does not say from which cycle a returned credit counts as available. Two scoreboard faults were fixed on the way (a window one cycle too long, and a completion dropped as late after its request's timeout that was still expected in order).
+| The Cpl ring accounting checker `lbn_cpl_acct_chk` has not been shown to catch an abort that keeps no header of its reservation | A copy of the RTL in which the tracker gives the whole reservation back at the abort's push made only the tracker's own `a_keep_header` fire in `lq_ring_limit` and `cpl_timeout` and 14 more cases, never `a_cpl_entry_counted`. The tests take each abort within the few cycles the release needs to reach the credit manager, so a header given back too early still looks counted there. No test holds the abort take back for longer. The checker's credit rule did fire first on the earlier design's UR take (`lq_ring_limit` and `lq_flood_small_ring` on those sources). |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
 | The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4, and an EGR_RING_CPL below 193 headers or 256 slots, is refused, but the sum of a store's rings and a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
