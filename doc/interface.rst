@@ -338,8 +338,9 @@ controller has header and data credits for it, so a class without credits never
 blocks the other classes, with one exception. A completion from the far die
 without RO or IDO waits while an earlier posted TLP of its port waits for P
 credits, as the ordering rules require. Locally made completions (UR and
-Completer Abort) are not bound by the ordering rules and do not wait for
-posted TLPs.
+Completer Abort) wait for no posted TLP and may pass completions of other
+requests. They never pass an earlier completion of their own request (same
+requester ID and tag), which may itself wait behind posted TLPs.
 
 TLP types and classes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -495,7 +496,10 @@ support 10-bit tags. A completion that crosses the link back is matched on tag
 and requester ID, its tag is restored to the original value, and it leaves the
 original host port. The tracker counts the remaining byte count over split
 completions; the entry ends with the completion that carries the last bytes or
-with any completion whose status is not Successful Completion.
+with any completion whose status is not Successful Completion. An entry
+whose request ends with a Completer Abort is given to a new request only once
+the egress has taken that abort, and it does not count toward the NP header
+credits until then.
 
 The tracker holds 512 entries per host, but fewer requests may be on the link
 at once, because an NP is sent only when the requester's egress completion
@@ -507,24 +511,45 @@ data slots of its worst-case completions (64-byte read completion boundary,
 16-byte slots). For a memory read of L DW at DW offset a = Addr[5:2] in its
 64-byte block, n = floor((a + L + 15) / 16), S = ceil(L / 4) when n = 1, and
 S = (4 - floor(a / 4)) + floor(((a + L - 1) mod 16) / 4) + 1 + 4 x (n - 2)
-when n > 1. A credit is given only while at least one header entry of the ring
-is free. An NP with n = 1 is sent without a header check, because its only
-entry was taken with its credit. An NP with n > 1 is sent only if at least two
-header entries stay free after it. Every entry of the ring can therefore be in
-use.
+when n > 1. A read that is forwarded ends within its 4 KB page, so n is at
+most 64 and S at most 256.
+
+A header entry of the ring is free when it holds no completion, is not
+counted for a locally made completion, and is not taken by an NP header
+credit or a sent NP. A locally made completion (UR or Completer Abort) is held
+outside the ring, but for these rules it occupies one header entry of the ring
+from the cycle the egress takes it until it is sent or dropped. A request that
+ends with a Completer Abort keeps one header entry of its reservation until
+the egress takes the abort, if it still holds one. The three rules are:
+
+* The initial NP header credits are given at link-up without a check.
+* A later NP header credit is given only while at least 66 header entries of
+  the ring are free, so 65 stay free after it. These are the 64 completions of
+  the largest read and one more entry.
+* An NP with n = 1 is sent without a header check, because its only entry was
+  taken with its credit. An NP with n > 1 is sent only if at least two header
+  entries stay free after it, that is while n + 1 are free. Every NP is sent
+  only while S data slots are free.
+
+Because the registers refuse an EGR_RING_CPL below 193 header entries and 256
+data slots (register reference, Address map), a read of any size at the head
+of the host's NP ring can be sent once no completion waits in the ring and no
+read is outstanding, whatever credits the host keeps.
 
 With the egress completion ring at H header entries and D data slots, no
 completion waiting in it, and R entries held at ingress (NPs queued but not
-sent, plus NP header credits the host has not used), a host never has more
-than N reads of one size sent and outstanding::
+sent, plus NP header credits the host has not used), a host that sends reads of
+one size has no more than N of them sent and outstanding::
 
-   N = min(512 - R, floor((H - R) / n), floor(D / S))
+   N = min(512 - R, N_H, floor(D / S))
 
-While a read is queued, sending stops only when the next read does not fit,
-that is when n > 1 and fewer than n + 1 header entries are free, or when fewer
-than S data slots are free. A host that is limited by header entries therefore
-reaches N, or N - 1 when n > 1 and exactly n entries stay free because no
-further credit can be given.
+For n = 1, N_H = H - 65 - R, and a host that uses every credit it is given
+reaches N, because such reads leave the free count as it is and later credits
+stop at 65. For n > 1, sending stops when fewer than n + 1 header entries are
+free or fewer than S data slots are free, and N_H lies between
+ceil((H - R - 65) / n) and floor((H - R - 2) / n). Where in that band a host
+stops depends on how many of its reads were queued when the last credit was
+given.
 
 With the reset ring sizes (H = 544, D = 704) and R = 0:
 
@@ -538,7 +563,7 @@ With the reset ring sizes (H = 544, D = 704) and R = 0:
    * - 4 bytes
      - 1
      - 1
-     - 512
+     - 479
    * - 64 bytes, 64-byte aligned
      - 1
      - 4
@@ -547,6 +572,9 @@ With the reset ring sizes (H = 544, D = 704) and R = 0:
      - 2
      - 5
      - 140
+
+A host can use all 512 tracker entries for reads of one completion only with
+EGR_RING_CPL.HDR of at least 577.
 
 Each host has a completion timeout T, programmed in units of 512 core cycles
 (960 ns), from 11 (10 us) to 66667 (64 ms). The timeout runs from the cycle the
@@ -581,15 +609,22 @@ one scan period, that is 512 x (T + 1) cycles after the request's header was
 taken at that port, provided the port is idle (offering neither a header nor a
 data beat) with a completion header credit available in at least one cycle of
 the last 192 cycles before that bound. A cycle in which a completion from the
-far die waits behind a posted TLP that waits for P credits counts as occupied.
+far die waits behind a posted TLP that waits for P credits counts as occupied
+for the bound of completions from the far die. A Completer Abort that follows
+an earlier completion of its own request is offered no earlier than that
+completion, and the cycles in which that completion waits for P credits in
+this way count as occupied for that abort but for no other locally made
+completion.
 A port that stays occupied with earlier TLPs through those cycles holds the
 completion back like any other completion queued behind them. For an NP with
 data both times count from its last data beat.
 
 Completer Aborts leave the tracker at one per cycle while the egress takes
-aborts (``eg_trk_ca_ready`` high, which holds when no TLP from the link and no
-completion generated by the ingress is written into that host's egress store) and
-no completion for the same host is being looked up. The allocation bucket of
+aborts and no completion for the same host is being looked up. The egress
+takes an abort or a UR (``eg_trk_ca_ready`` and ``eg_ing_ur_ready``) in any
+cycle in which no header from the link is written into that host's egress
+store and the egress has room for another local completion, and the two are
+taken in turn when both wait. The allocation bucket of
 a request is the half pass of the timeout scan (64 cycles) in which its
 tracker entry was allocated. Among the Completer Aborts of a host that wait to
 be sent, the tracker takes the one of the oldest bucket, and an abort already
@@ -597,7 +632,8 @@ taken is never overtaken. Aborts of one bucket are taken in the order in
 which their timeouts were decided, and those decided in the same cycle in the
 order of their entry index. At the port, an abort therefore never leaves after
 an abort of a newer bucket that was still waiting when its own timeout was
-decided. The abort of a far-host loss or link reset is ordered with the
+decided, except an abort that waits behind an earlier completion of its own
+request. The abort of a far-host loss or link reset is ordered with the
 oldest bucket that has an abort owed. The order holds while the aborts owed
 by a host span fewer than 8 buckets. Beyond that every abort still leaves
 exactly once, in an order that is not specified. An abort with none owed

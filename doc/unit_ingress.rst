@@ -212,10 +212,13 @@ NP header credits follow the promise count ``ing_cm_np_promised``, which is
 the number of NP header credits released and not yet used. It starts at the NP
 initial credit. One more NP header credit is released only when promised + 1
 is no more than each of the free tracker entries, the free NP header entries of
-the store, and ``cm_ing_cpl_hdr_free`` + promised. A committed NP uses its
+the store, and ``cm_ing_cpl_hdr_free`` + promised. The credit manager
+leaves the read spare of the interface specification (Tags and completion
+tracking) out of ``cm_ing_cpl_hdr_free``. A committed NP uses its
 promise at the tracker allocation edge. A dropped NP, and an NP that a flush
-cuts off, keeps it until its UR or Completer Abort enters the egress, which
-then holds the egress Cpl header, or until that completion is discarded. An NP
+cuts off, keeps it until its UR or Completer Abort enters the egress, where
+it then counts as one header entry of the egress Cpl ring, or until that
+completion is discarded. An NP
 that gets no completion gives its promise back at once. This is a discontinued
 NP, a cut-off NP whose owed beat carries discontinue or ends after a
 discard, and a cut-off NP whose beat is still owed when the local host goes
@@ -648,7 +651,10 @@ pop and order rules against a shadow of the posted count, write and commit
 space, read latency, port readiness in reset and while closed, tracker
 allocation and tag rewrite, the promise count and the backing of every NP
 header credit, the credit hold, and a single source and free room for every
-local completion. For the partition, ``lbn_ingress_chk`` asserts that no
+local completion. An NP that the arbiter pops as a discard
+(``rd_pop_discard``, formed in ``lbn_d2d`` from the pop and ``arb_pk_discard``)
+is exempt from the order rule, and the checker asserts that such a pop is of
+the NP ring. For the partition, ``lbn_ingress_chk`` asserts that no
 partition is chosen while ``host_link_up`` is high, that the apply comes
 exactly in the cycle after a choice made with the link down, the store empty
 and no store write, that the store is then given the ``cfg_ring`` of the

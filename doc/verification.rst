@@ -109,6 +109,13 @@ model discards the TLP, header included, reports it to the scoreboard as
 discontinued, and returns its header credit and the data credits of its whole
 Length after the usual release delay.
 
+A hot reset with ``host_link_up`` held high leaves the adapter's egress credit
+counts as they are, so the model still returns every credit it owes. This
+includes the credits of the TLPs it had taken when the reset began and those
+whose data the reset cut off, which it returns for the whole Length. A
+link-down or a core reset clears the counts on both sides, and the owed
+credits are dropped.
+
 A received NP is answered from a memory model after a programmable delay.
 Memory reads are split at a programmable completion boundary (64 bytes by
 default). IO and configuration reads return one DW, writes get a completion
@@ -116,6 +123,12 @@ without data, and atomics return the operand size. A controller can be made
 silent, can hold its completions until released and can hold its egress
 credits. It can also keep the completions that a far host loss would drop, so
 that a test offers them later.
+
+When ``host_far_hot_reset`` rises, the model drops every completion it still
+owes for NPs taken before the rise, in every test mode and including those
+queued behind posted requests, and it answers no NP taken while the signal is
+high. Completions already committed to the port are still offered, because the
+adapter takes and drops them until ``host_far_link_up`` rises.
 
 Reference model
 ---------------
@@ -174,6 +187,11 @@ must be one that it may pass:
 Egress order is the order of header transfers, because the header of one TLP
 may be transferred before the payload of the one before it. A TLP ended with
 discontinue is placed in that order by its header as well.
+
+An older pending NP whose request may have timed out, and an older pending
+completion whose request may have timed out by the time the matched TLP's
+header was offered, are skipped. The tracker may drop such a completion as
+late, and the request's Completer Abort then removes it from the list.
 
 A TLP ended with discontinue at a port must match an expected TLP by header
 and by the payload it carried so far. It is accepted only when the expected TLP
@@ -248,8 +266,151 @@ whose entry into the store waits for its last beat, 64 cycles are added because
 the scoreboard does not pair ingress data beats with headers. The host model
 records the cycles in which its egress port offers neither a header nor a data
 beat. A completion offered after the deadline is an error when the port was
-idle in any of the last 192 cycles before it, and is otherwise counted as held
-by the port, as the specification's port condition allows.
+idle with a Cpl header credit in any of the last 192 cycles before it, and is
+otherwise counted as held by the port, as the specification's port condition
+allows. For a completion from the far die, and for a local completion whose
+request had a far completion offered within that window, an idle cycle counts
+only when the controller also had Cpl data credits for the largest completion
+and no posted TLP expected at the port was short of P credits. With
+``+verbose`` every answer offered after its deadline is followed by the port
+state of each cycle from 199 cycles before the deadline up to the offer.
+
+Local completion tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/cases/top_tests_localq.txt`` and
+``top_tests_lqedge.txt`` hold P credits at die A so that completions from die
+B wait behind posted writes, and check that URs and Completer Aborts pass them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``lq_behind_held_cpl``
+     - Die A host 1 gives 2 P header credits and no more. A read answered by
+       die B's controller behind four writes waits at die A. A read that is
+       never answered and a read across 4 KB must get their abort and UR by
+       the deadline while P credits are held. After the credits return, the
+       writes and then the CplD, each once. Also on lbn_d2d_minimal.
+   * - ``lq_same_request``
+     - A 256-byte read answered by two CplDs, of which only the first is sent,
+       behind held writes, and a later read across 4 KB. The UR must come
+       while P credits are held, the abort (byte count 128) only after the
+       first CplD.
+   * - ``lq_abort_passes_other``
+     - An abort and a UR must pass two held CplDs of other reads.
+   * - ``lq_entry_reuse``
+     - Die A's Cpl ring of the host is set to 585 headers (P ring 23) by a
+       hot reset, so that 40 later reads still get NP credits while 480 CplDs
+       wait in it. 480 reads keep most tracker entries in use and their CplDs
+       wait behind held writes. 40 later reads that die B never answers must get their
+       aborts by the deadline, at least one on a link tag whose earlier CplD
+       still waits.
+   * - ``lq_flood``, ``lq_flood_small_ring``
+     - 40 reads across 4 KB and 40 timeouts while Cpl and P credits are held.
+       Each must be answered within 1,024 cycles of the Cpl credit return,
+       with P credits still held. The second runs with EGR_RING_CPL.HDR 193,
+       the smallest value the registers take.
+   * - ``cpl_ring_smallest``
+     - A write of 34 headers to EGR_RING_CPL of die A's host must get PSLVERR
+       and leave the reset value, and a quiesce and a hot reset follow. The
+       host keeps its 32 initial NP credits and sends a 32-DW read at a
+       64-byte boundary and a 16-DW read at DW offset 3 (two completions
+       each). Both must end with their data from die B by their deadline,
+       not with a Completer Abort.
+   * - ``cpl_ring_later_credits``
+     - Die A's host gets ingress rings of 32, 64 and 32 headers (P, NP, Cpl)
+       and EGR_RING_CPL.HDR 193. With die B holding its completions, the
+       host sends 100 one-DW reads and keeps every later NP credit. It must
+       then hold exactly 193 - 65 - 100 = 28 credits. A 4 KB read at a 4 KB
+       boundary must reach die B within 5,000 cycles while the 100 reads are
+       outstanding, and once die B answers, it and a 16-DW read at DW offset
+       1 must end with their data by their deadlines.
+   * - ``lq_host_down_parked``, ``lq_link_down_parked``,
+       ``lq_far_down_parked``
+     - An abort parked behind its own request's CplD when the local host goes
+       down (hot reset, link-down) or the far host is lost. No old completion
+       may reach the host after it returns, every other read ends exactly once.
+       The ``+lq_keep_link`` case keeps ``host_link_up`` high through the hot
+       reset.
+   * - ``lq_storm``
+     - Random reads of 1 to 4 completions, writes, unanswered reads and reads
+       across 4 KB on all eight ports for 200,000 cycles with P and Cpl
+       credit holds switched at random, checked by the scoreboard.
+   * - ``lq_ring_limit``
+     - EGR_RING_CPL.HDR 193 to 200. Die A's controller gives 1 to 4 Cpl header
+       credits and returns none for 3,000 to 5,000 cycles. It sends 16 reads
+       of 4 to 8 completions that die B answers, then more 8 DW reads across
+       4 KB than the ring has later NP credits for, then a mix of such reads
+       and 4-byte reads that die B never answers (CPL_TIMEOUT 11 to 50, test
+       time base). Every cycle, the NP credits the controller holds plus the
+       completions its open requests can still bring must not exceed the
+       ring, and must reach the ring size less 10. Every request must end
+       once, every read across 4 KB with a UR, and TIMEOUT_COUNT must match
+       the aborts the scoreboard accepted.
+
+``lbn_cpl_acct_chk`` is bound to the top level. It checks for each host that
+the credit manager's inputs count every Cpl header entry in use or spoken for,
+and that no NP header credit and no NP with n > 1 leaves while the entries
+spoken for would exceed the ring. It rebuilds the entries spoken for from the
+units' own counts in the cycle of each move (see Receive side, Reservation).
+
+``lbn_egress_local_tb`` checks the local completion unit against its own model
+of the Cpl ring and of each tracker entry with directed cases and 60,000
+random cycles. ``lbn_egress_local_answered_tb`` runs its case of entries
+handed to new requests only after their aborts were taken, as the tracker
+does, with the new requests answered before the old completions pop.
+
+Completion ring tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tests/cases/top_tests_ring.txt`` check the Cpl ring
+accounting of one host of die A, picked by the seed, with the completion
+timeout on the test time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``ring_local_behind_held``
+     - Die A's controller gives 2 P header credits and 32 P data credits and
+       returns no P credit. A read answered by die B waits behind two of four
+       writes held at die A, which die B's controller sends just ahead of the
+       answer so that it arrives before the shortest timeout. A read that die
+       B never answers (CPL_TIMEOUT 11 to 50) and an 8-DW read across 4 KB must be offered their abort and UR
+       by the abort's deadline while P credits are held, each once. After the
+       return, the writes come before the CplD. Seed 1 sends 4-byte reads and
+       32-byte writes, the other seeds vary the held read and the writes.
+   * - ``ring_min_read``
+     - EGR_RING_CPL writes with HDR 34, HDR 192 and DATA 252 must be refused
+       with ``pslverr`` and leave the register unchanged. At HDR 193 and DATA
+       256 the controller sends one read at a time and keeps its other NP
+       credits: reads of two completions (32 DW at a 64-byte boundary, 16 DW
+       at each DW offset 1 to 15), a 4 KB read at a 4 KB boundary and reads
+       of one completion must each end with all their data by the deadline.
+       The round runs again with ING_RING_NP.HDR 126, the most that the
+       ingress store holds beside one-entry P and Cpl rings, after the
+       controller has collected every later NP credit the adapter gives.
+   * - ``ring_np_credit``
+     - EGR_RING_CPL.HDR 193 to 200. The controller gives 1 to 4 Cpl header
+       credits and returns none for 3,000 to 5,000 cycles, while it sends 100
+       to 200 NPs: 8-DW reads across 4 KB, 4-byte reads that die B never
+       answers and reads of one to four completions that die B answers. The
+       controller stops presenting NPs early enough that every deadline
+       passes while the credits are held, and once the backlog has left it
+       sends the rest with at most eight open at a time. In
+       every cycle the unused NP credits and the header entries held by the
+       host's requests, counted from the ports, must not pass the ring. A
+       request holds one entry from its credit until it is sent and n entries
+       less the completions taken after that, a UR one entry until it is
+       taken, and a request that ends with an abort is counted only up to
+       its earliest timeout. Every request must end once (UR, abort, or all
+       its data or an abort for the answered reads), and TIMEOUT_COUNT must
+       match the aborts.
 
 Tests
 -----
@@ -277,8 +438,11 @@ end the scoreboard must be empty after a drain timeout.
        5% and their order must hold. Host 0 then drains.
    * - ``np_2048``
      - 520 reads of one DW per host of die A while die B holds its
-       completions. Exactly 512 per host must reach die B, with unique tags,
-       before the completions are released.
+       completions. A hot reset first sets die A's egress Cpl ring to 577
+       headers and its egress P ring to 31 on every host, because later NP
+       credits reach every tracker entry only from 577 headers. Exactly 512
+       per host must reach die B, with unique tags, before the completions
+       are released.
    * - ``np_2048_mixed``
      - Reads of one size and offset per host of die A (4 bytes, 64 bytes
        aligned, 64 bytes one DW past a 64-byte boundary, 32 bytes at DW 12)
@@ -286,14 +450,17 @@ end the scoreboard must be empty after a drain timeout.
        reads at die B, the reads accepted at die A and not sent, and the NP
        header credits die A's host still holds must fit the reset ring sizes
        and the tracker, and a host with a read still queued must have too
-       little room left for it. Once the completions are released every read
-       must complete without a UR.
+       little room left for it. A host with none queued and reads still to
+       send must have its tracker full or no more than the 65 headers of the
+       read spare free. Once the completions are released every read must
+       complete without a UR.
    * - ``np_2048_sizes``
      - 520 reads per host of die A while die B holds its completions, each of
        1 to 4 DW at a DW offset that keeps it inside one 16-byte slot of its
        64-byte block (one completion, one slot), through 32-bit and 64-bit
-       headers. By the capacity rule every host must reach exactly 512 reads
-       at die B, 2,048 in all, and the held entries must fit the ring and
+       headers, with die A's Cpl ring at 577 headers as in ``np_2048``. By
+       the capacity rule every host must reach exactly 512 reads at die B,
+       2,048 in all, and the held entries must fit the ring and
        the tracker as in ``np_2048_mixed``. Every read must then complete
        without a UR.
    * - ``stray_cpl``
@@ -807,8 +974,9 @@ about one core cycle at the receiver.
      - Die B is silent on all four hosts. Die A has a timeout of 11 units on
        the real time base, EXPIRED_LIMIT 1023 and ports that take every
        completion at once. Die A's ingress rings are set to 16, 96 and 16
-       headers (P, NP, Cpl) and die B's egress NP and Cpl rings to 256 and 320
-       headers, applied by a hot reset of die A's four hosts, so that a host's
+       headers (P, NP, Cpl), die A's egress P and Cpl rings to 31 and 577
+       headers and die B's egress NP and Cpl rings to 256 and 320 headers,
+       applied by a hot reset of die A's four hosts, so that a host's
        reads enter at the rate of its port rather than that of the NP link
        credits. Completed warm-up reads (128 for host 1, 256 for host 2, 384
        for host 3) then move each host's next free tracker entry. Each host

@@ -45,6 +45,10 @@ module lbn_tlp_store_core
     output logic       [NumClasses-1:0] rd_next_eligible,
     output hdr_entry_t [NumClasses-1:0] rd_next,
     input  logic       [NumClasses-1:0] rd_pop,
+    // the NP pop drops an expired request, read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                        rd_pop_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // data slots of each head in the next cycle, without and with its pop
     output logic [NumClasses-1:0][DataSlotsW-1:0] rd_hold_slots,
@@ -199,7 +203,7 @@ module lbn_tlp_store_core
           ido: wr_hdr.ido,
           ido_hash: wr_hdr.ido_hash,
           trk_idx: wr_hdr.trk_idx,
-          trk_gen: wr_hdr.trk_gen,
+          trk_live: wr_hdr.trk_live,
           local_cpl: wr_hdr.local_cpl
       };
   assign ram_rd_entry = hdr_entry_t'(hdr_ram_rd_data);

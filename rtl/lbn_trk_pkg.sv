@@ -91,9 +91,17 @@ package lbn_trk_pkg;
     logic [TrkIdxW-1:0] idx;
   } trk_discard_t;
 
+  // an entry whose push waited for its abort's take
   typedef struct packed {
-    logic     gen;
-    tlp_hdr_t hdr;
+    logic               gen;
+    logic [TrkIdxW-1:0] idx;
+  } trk_return_t;
+
+  typedef struct packed {
+    logic               gen;
+    logic [TrkIdxW-1:0] idx;
+    logic               follows;
+    tlp_hdr_t           hdr;
   } trk_ca_t;
 
   // true when bucket a was allocated before bucket b, both within the span

@@ -139,6 +139,48 @@ module lbn_tb_host
     if (!ctl.ing_cred_infinite_data[cls]) ctl.ing_cred_data[cls] -= slots;
   endfunction
 
+  function automatic bit cpl_credit_ready();
+    return ctl.egr_cred_hdr_init[CLASS_CPL] == 0 || egr_hdr_avail[CLASS_CPL] > 0;
+  endfunction
+
+  // room for the largest completion with data
+  function automatic bit cpl_data_ready();
+    return ctl.egr_cred_data_init[CLASS_CPL] == 0 ||
+        egr_data_avail[CLASS_CPL] >= data_units(MaxPayloadDw);
+  endfunction
+
+  // a posted TLP for this port lacks P credits, so far completions may wait behind it
+  function automatic bit posted_blocked();
+    int slots;
+    bit hdr_short = ctl.egr_cred_hdr_init[CLASS_P] != 0 && egr_hdr_avail[CLASS_P] < 1;
+    bit data_short = ctl.egr_cred_data_init[CLASS_P] != 0 &&
+        egr_data_avail[CLASS_P] < data_units(MaxPayloadDw);
+    if (!hdr_short && !data_short) return 0;
+    slots = sb.posted_slots(DIE, HOST);
+    if (slots < 0) return 0;
+    return hdr_short || egr_data_avail[CLASS_P] < slots;
+  endfunction
+
+  function automatic int port_state();
+    int state = 0;
+    int cls = tlp_class_of(egr_hdr);
+    state[0] = egr_hdr_valid;
+    state[1] = egr_hdr_ready;
+    state[2] = egr_data_valid;
+    state[3] = egr_data_ready;
+    state[4] = cpl_credit_ready();
+    state[5] = cpl_data_ready();
+    state[6] = posted_blocked();
+    state[7] = ctl.hold_class[CLASS_P] || ctl.hold_credits;
+    state[8] = ctl.hold_class[CLASS_CPL] || ctl.hold_credits;
+    if (egr_hdr_valid)
+      state[10:9] = (cls == CLASS_P) ? 2'd0 : (cls == CLASS_NP) ? 2'd1 : (cls == CLASS_CPL) ? 2'd2 : 2'd3;
+    state[11] = verbose && sb.cpl_behind_posted(DIE, HOST);
+    state[19:12] = 8'((egr_hdr_avail[CLASS_P] > 255) ? 255 : egr_hdr_avail[CLASS_P]);
+    state[27:20] = 8'((egr_data_avail[CLASS_P] > 255) ? 255 : egr_data_avail[CLASS_P]);
+    return state;
+  endfunction
+
   // commit one tlp to the port, tags of requests assigned here
   function automatic bit try_commit(input lbn_tb_tlp tlp);
     if (!ing_credit_ok(tlp)) return 0;
@@ -178,6 +220,7 @@ module lbn_tb_host
     cpl.hdr = hdr;
     cpl.die = DIE;
     cpl.host = HOST;
+    cpl.owed = 1;
     for (int i = 0; i < length_dw; i++) cpl.payload.push_back(memory_dw(dw_addr + 64'(4 * i)));
     return cpl;
   endfunction
@@ -267,7 +310,10 @@ module lbn_tb_host
     releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
                        hdr_has_data(obs.hdr) ? data_units(obs.payload.size()) : 0});
 
-    if (cls == CLASS_NP && !ctl.silent) answer(obs.hdr);
+    if (cls == CLASS_NP && !ctl.silent && !far_hot_reset &&
+        !(is_mrd(obs.hdr) && ctl.unanswered_percent > 0 && chance(ctl.unanswered_percent)) &&
+        !(is_mrd(obs.hdr) && ctl.unanswered_pages.exists(longint'(hdr_addr(obs.hdr) >> 12))))
+      answer(obs.hdr);
   endfunction
 
   function automatic void egress_beats();
@@ -328,8 +374,10 @@ module lbn_tb_host
     while (egr_order.size() > 0 && egr_order[0].complete) egress_done(egr_order.pop_front());
   endfunction
 
-  // requests not yet taken go back to the controller, everything else at the port is lost
-  function automatic void port_reset();
+  // Requests not yet taken go back to the controller, everything else at the port is lost. A
+  // hot reset with the link up keeps the adapter's egress credit counts, so the credits owed for
+  // every TLP the port had taken are still returned, those cut off by the reset included.
+  function automatic void port_reset(input bit keep_credits = 0);
     for (int i = hdr_pending.size() - 1; i >= 0; i--) begin
       automatic lbn_tb_tlp tlp = hdr_pending[i];
       if (is_cpl(tlp.hdr)) continue;
@@ -351,6 +399,15 @@ module lbn_tb_host
           data_pending[0].uid
       );
     if (ctl.egr_open != 0) ctl.egr_reset_open++;
+    if (keep_credits) begin
+      foreach (egr_order[i]) begin
+        automatic int cls = tlp_class_of(egr_order[i].hdr);
+        if (cls < 0) continue;
+        releases.push_back('{cycle + longint'(ctl.cred_release_delay), cls, 1,
+                           hdr_has_data(egr_order[i].hdr) ?
+                           data_units(hdr_length_dw(egr_order[i].hdr)) : 0});
+      end
+    end
     hdr_pending.delete();
     data_pending.delete();
     data_beat = 0;
@@ -366,11 +423,24 @@ module lbn_tb_host
     egr_beat_held = 0;
     ctl.egr_open = 0;
     hdr_valid_seen = 0;
-    releases.delete();
-    for (int c = 0; c < NumClasses; c++) begin
-      release_hdr[c]  = 0;
-      release_data[c] = 0;
+    if (!keep_credits) begin
+      releases.delete();
+      for (int c = 0; c < NumClasses; c++) begin
+        release_hdr[c]  = 0;
+        release_data[c] = 0;
+      end
     end
+  endfunction
+
+  // The far host's hot reset ends every request this function took before it. Completions
+  // already committed to the port stay, because the adapter takes and drops them until
+  // host_far_link_up rises.
+  function automatic void far_reset_cpls();
+    if (ctl.keep_cpls) foreach (cpl_queue[i]) ctl.kept_cpls.push_back(cpl_queue[i]);
+    cpl_queue.delete();
+    cpl_due.delete();
+    for (int i = ctl.send_queue.size() - 1; i >= 0; i--)
+      if (ctl.send_queue[i].owed) ctl.send_queue.delete(i);
   endfunction
 
   time previous_edge = 0;
@@ -379,6 +449,11 @@ module lbn_tb_host
     cycle++;
     ctl.cycle = cycle;
     if (!egr_hdr_valid && !egr_data_valid) ctl.note_idle($time, previous_edge);
+    if (!egr_hdr_valid && !egr_data_valid && cpl_credit_ready()) begin
+      ctl.open_spans.note($time, previous_edge);
+      if (!posted_blocked() && cpl_data_ready()) ctl.clear_spans.note($time, previous_edge);
+    end
+    ctl.trace($time, port_state());
     previous_edge = $time;
 
     // nothing transfers while the core is in reset
@@ -451,6 +526,7 @@ module lbn_tb_host
     end else if (ing_data_valid && ing_data_ready) begin
       data_beat++;
       if (data_beat == data_pending[0].data_beats()) begin
+        data_pending[0].last_beat_time = $time;
         if (data_pending[0].abandon) ctl.ing_abandoned++;
         void'(data_pending.pop_front());
         data_beat = 0;
@@ -489,6 +565,7 @@ module lbn_tb_host
       cpl_queue.delete();
       cpl_due.delete();
     end
+    if (far_hot_reset && !far_hot_reset_q) far_reset_cpls();
     if ((far_link_up && !far_link_up_q) || !rst_n) far_window = 0;
     if (far_link_up && !far_link_up_q && rst_n) begin
       tunnel_seen = 1;
@@ -570,17 +647,33 @@ module lbn_tb_host
     // the port still transfers in the cycle the controller enters hot reset
     if ((ctl.hot_reset && !hot_reset_q) ||
         (ctl.reset_on_link_down && !ctl.link_up && link_up_q && !ctl.hot_reset)) begin
-      port_reset();
+      port_reset(ctl.hot_reset && ctl.link_up && link_up_q);
       sb.host_reset(DIE, HOST);
+    end
+
+    // the adapter clears its egress credit counts when the link goes down
+    if (ctl.hot_reset && !ctl.link_up && link_up_q) begin
+      releases.delete();
+      for (int c = 0; c < NumClasses; c++) begin
+        release_hdr[c]  = 0;
+        release_data[c] = 0;
+      end
     end
     hot_reset_q = ctl.hot_reset;
     link_up_q   = ctl.link_up;
 
     // egress credit release
-    while (!ctl.hold_credits && releases.size() > 0 && releases[0].due <= cycle) begin
-      automatic release_t item = releases.pop_front();
-      release_hdr[item.cls] += item.hdr;
-      release_data[item.cls] += item.data;
+    if (!ctl.hold_credits) begin
+      for (int i = 0; i < releases.size() && releases[i].due <= cycle;) begin
+        automatic release_t item = releases[i];
+        if (ctl.hold_class[item.cls]) begin
+          i++;
+          continue;
+        end
+        release_hdr[item.cls] += item.hdr;
+        release_data[item.cls] += item.data;
+        releases.delete(i);
+      end
     end
     for (int c = 0; c < NumClasses; c++) begin
       automatic int data_step = (release_data[c] > 63) ? 63 : release_data[c];

@@ -223,6 +223,7 @@ package lbn_tb_pkg;
     int die;
     int host;
     time ingress_time;
+    time last_beat_time;
     time egress_valid_time;
     bit complete = 0;
 
@@ -236,6 +237,9 @@ package lbn_tb_pkg;
 
     // ingress, offered while host_far_link_up was low, so it belongs to a lost tunnel
     bit stale = 0;
+
+    // ingress, a completion this controller owes for an NP it took
+    bit owed = 0;
 
     // egress, the adapter ended it with discontinue
     bit cut = 0;
@@ -301,6 +305,31 @@ package lbn_tb_pkg;
     endfunction
   endclass
 
+  // edge times of cycles with a given port condition, as intervals
+  class lbn_tb_spans;
+    time from_edge[$];
+    time to_edge[$];
+
+    function void note(input time now, input time previous_edge);
+      if (to_edge.size() > 0 && to_edge[$] == previous_edge) begin
+        to_edge[$] = now;
+      end else begin
+        from_edge.push_back(now);
+        to_edge.push_back(now);
+      end
+      while (to_edge.size() > 100_000) begin
+        void'(from_edge.pop_front());
+        void'(to_edge.pop_front());
+      end
+    endfunction
+
+    function bit between(input time first, input time last);
+      for (int i = to_edge.size() - 1; i >= 0 && to_edge[i] >= first; i--)
+      if (from_edge[i] <= last) return 1;
+      return 0;
+    endfunction
+  endclass
+
   // knobs and statistics of one host controller model
   class lbn_tb_host_ctl;
     int die;
@@ -317,6 +346,12 @@ package lbn_tb_pkg;
     bit silent = 0;
     bit hold_completions = 0;
     bit hold_credits = 0;
+    // egress credit returns held for single classes
+    bit hold_class[NumClasses] = '{default: 0};
+    // share of memory reads that this completer never answers, in percent
+    int unanswered_percent = 0;
+    // memory reads into these 4 KB pages, by page number, are never answered
+    bit unanswered_pages[longint];
     bit hold_requests = 0;
     bit link_up = 0;
     bit hot_reset = 0;
@@ -403,6 +438,60 @@ package lbn_tb_pkg;
         void'(idle_from.pop_front());
         void'(idle_to.pop_front());
       end
+    endfunction
+
+    // idle cycles with a Cpl header credit, for the deadline of local completions, and those of
+    // them with Cpl data credits for any completion and no posted TLP waiting for P credits,
+    // for the deadline of far completions
+    lbn_tb_spans open_spans = new();
+    lbn_tb_spans clear_spans = new();
+
+    // egress port state of the last cycles, printed with a late answer
+    localparam int TraceDepth = 8192;
+    int trace_state[TraceDepth];
+    time trace_edge[TraceDepth];
+    longint trace_count = 0;
+
+    function void trace(input time now, input int state);
+      trace_state[trace_count % TraceDepth] = state;
+      trace_edge[trace_count % TraceDepth] = now;
+      trace_count++;
+    endfunction
+
+    // runs of equal state between two edge times, in cycles relative to the edge mark
+    function void trace_print(input time first, input time last, input time mark,
+                              input int period);
+      longint start = (trace_count > TraceDepth) ? trace_count - TraceDepth : 0;
+      longint run_from = -1;
+      for (longint i = start; i <= trace_count; i++) begin
+        bit in_range = i < trace_count && trace_edge[i % TraceDepth] >= first &&
+            trace_edge[i % TraceDepth] <= last;
+        if (run_from >= 0 && (!in_range || trace_state[i % TraceDepth] !=
+                                          trace_state[run_from % TraceDepth])) begin
+          $display("  %0d..%0d %s",
+                   longint'(trace_edge[run_from % TraceDepth] - mark) / period,
+                   longint'(trace_edge[(i - 1) % TraceDepth] - mark) / period,
+                   trace_text(trace_state[run_from % TraceDepth]));
+          run_from = -1;
+        end
+        if (in_range && run_from < 0) run_from = i;
+      end
+    endfunction
+
+    function string trace_text(input int state);
+      string offer[4] = '{"P", "NP", "Cpl", "?"};
+      string text = "";
+      if (state[0]) text = {text, "hdr ", offer[state[10:9]], state[1] ? " taken" : " held"};
+      else text = "no hdr";
+      if (state[2]) text = {text, state[3] ? ", beat taken" : ", beat held"};
+      text = {text, state[4] ? ", Cpl hdr credit" : ", no Cpl hdr credit"};
+      if (!state[5]) text = {text, ", Cpl data short"};
+      if (state[6]) text = {text, ", posted short of P credits"};
+      if (state[11]) text = {text, ", far Cpl expected behind a posted TLP"};
+      text = {text, $sformatf(", P credits %0d/%0d", state[19:12], state[27:20])};
+      if (state[7]) text = {text, ", P returns held"};
+      if (state[8]) text = {text, ", Cpl returns held"};
+      return text;
     endfunction
 
     function bit idle_between(input time first, input time last);

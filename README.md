@@ -29,6 +29,10 @@ tracks 2,048 non-posted requests for completion timeout.
   dropped requests.
 - Per-host ingress and egress stores with P/NP/Cpl rings, PCIe ordering with
   relaxed ordering and ID-based ordering.
+- Locally made completions (UR and Completer Abort) wait in queues of their own
+  beside the egress store and pass completions of other requests that posted
+  ordering holds. An abort waits only behind an earlier completion of its own
+  request.
 - Cut-through forwarding: a TLP with data is granted once its header and first
   beat are stored and is offered at the far port once its first beat arrives.
   A paused TLP continues in later beats behind continuation prefixes, and a
@@ -51,7 +55,8 @@ tracks 2,048 non-posted requests for completion timeout.
   keeps completions behind posted writes. During a far host loss the ingress
   takes and drops what the controller presents, so nothing of the lost tunnel
   crosses after the re-initialization. Ring partitions without header entries or
-  with a data ring that is 0 or not a multiple of 4 are refused.
+  with a data ring that is 0 or not a multiple of 4, and an egress Cpl ring below
+  193 headers or 256 slots, are refused.
 - Build options that remove lane repair, the firewall, ID-based ordering and
   relaxed ordering (`rtl/lbn_d2d_*.f`).
 
@@ -123,11 +128,12 @@ measured.
 
 ## Measured results
 
-Figures from the runs of this landing and of the previous one. This landing
-changes the design only by a tracker generation field in the header store
-entry, which is written as zero, so the top-level and throughput figures of
-the previous landing's runs stand where no rerun is named. Each figure names
-the make target that measured it.
+Figures from the runs of this landing and of the previous ones. This landing
+moves the locally made completions out of the egress Cpl ring into queues of
+their own. The top-level figures below come from the `make test` run of a clean
+clone before landing, on these sources, where the table says so, and from
+earlier landings where it names them. Each figure names the make target that
+measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -210,20 +216,20 @@ the reason seen in the last run, and runs in `make test` without failing it.
 |---|---|
 | `cpl_timeout_max` (the 64 ms end of the timeout range, on the test time base) and `perf_error_burst` are the longest tests | `cpl_timeout_max` took 624 s and `perf_error_burst` 539 s in the rerun before landing, with other jobs on the machine, against the runner's 1,200 s wall-clock limit. In the full `make test` run before landing both ran into that limit, because the tracker checker then marked the owed scan operations in a loop over every entry, which also took the tracker unit testbench to 1,193 s. The checker now uses word operations, and the tracker unit testbench took 338 s in the rerun. |
 | `lbn_cpl_tracker_stray_tb` fails: the completion deadline (timeout plus one scan period) can be missed when a host receives a dropped completion in nearly every beat, even with the requester's port idle in the last 192 cycles | Lookups of dropped completions take priority over the tracker's scan operations, so with a stray completion in every beat none of 128 aborts of host 0 leaves during 3,584 strays, and all leave late, by up to 354 cycles. Answering lookups that cannot match beside the pipeline was reviewed and is not built, because its verdict must come from a flop and so needs the lookup's tag from the deframer one cycle ahead. The tracker now serves the aborts of a host by the half pass in which their requests were allocated, in four abort queues, with the operations that send no abort in a queue of their own. `lbn_cpl_tracker_deadline_tb` (255 timeouts of host 0 sharing a timestamp, a 64-cycle hold) then has no abort late, with 97 cycles to spare, where decision order left 29 late by up to 29 cycles. The deadline case of `lbn_cpl_tracker_tb` (all 2,048 entries timing out in one pass, a 64-cycle hold on one host and a stray completion every 48 cycles) meets the target of 512 x T + 288 cycles with 81 cycles to spare. `cpl_deadline_full` (all 2,048 entries timing out, ports taking everything) met the deadline in decision order and has not been run in bucket order. |
-| A locally made Completer Abort or UR still waits behind a completion from the far die that waits for a posted TLP held for P credits, so it can miss the completion deadline while the controller gives no P credits | Local completions are no longer held by posted ordering, but they keep their place among the completions of their host in one ring, because that keeps an abort behind the earlier completions of its own request. The interface counts a cycle in which a far completion waits behind such a posted TLP as occupied for the deadline. Letting the local completion pass needs a queue of its own ordered by requester ID and tag, which is not built (design review, H12). No test covers the case. |
-| A local completion can be written into a full egress Cpl ring at a small EGR_RING_CPL.HDR while the controller gives no completion credits | A top-level case not yet in the repository (EGR_RING_CPL.HDR 34, malformed NPs and reads that are never answered, Cpl credits held) fired the egress store checker `a_commit_space` on die A host 0 about 300 cycles into the requests, on the default and minimal builds. The accounting hole was not traced. A Cpl ring overrun can corrupt completions of that host. |
 | `make formal` proves the replay property without a bound, but the tracker's exactly-once job is a bounded check, its end-bound task does not reach the sweep bound, and the job is longer than the one-hour limit of `dv/formal/run.sh` | `make formal` runs the five default tasks of the tracker job two processes at a time: at-most-one end and no late delivery to depth 14, the timeout window to depth 13, the covers to depth 24, the unreached covers to depth 15 and the end bound to depth 28. The end-bound constants were rederived for the abort-queue push one cycle after the visit (24 cycles, 20 in test mode, and 27 cycles after a far-host loss or link reset), and the end-bound task now passes at depth 28 with `smtbmc --syn --nopresat bitwuzla` in 2,902 s of wall time at a load average of 18 to 24. Depth 28 reaches the end bound of requests allocated in the first two steps after reset (six in test mode), but the sweep bound can fail no earlier than step 30, so it is not checked. A run to depth 31 took 27 minutes for step 27 and was stopped in step 28. The at-most-one-end task now runs with `smtbmc --nopresat bitwuzla` and passed in 857 s of wall time at a load average of 6 to 14 (851 s of process time, against 1,438 s before, when it took about 83 minutes of wall time at a load average of 30 to 50). The window, cover and unreached tasks took about 47, 12 and 25 minutes of wall time on this tracker at that higher load and were not run again, so from these single-task runs the job is expected to stay above the one-hour limit and a 20-minute CI slot on 2 cores. The harness holds the invariants for k-induction of the at-most-one-end task, and the task `induct` runs that proof outside `make formal`. Its base case passes at depth 6, its induction step still fails, last in the scan stamp invariants, and its scan queue group still describes the tracker with one decision queue beside the side queue. The harness reads some of the tracker's internal signals, so a tracker that renames them needs the harness changed. |
 | The 90% coverage goal is not met, and `make coverage` and `make formal` are not run by CI | The goal is 90% of the line and branch points of every design file and a nonzero count on every cover point of the test plan. `make coverage COVER_TOP=1 VJOBS=2 JOBS=2` built the 17 unit testbenches and the default and `lbn_d2d_minimal` top-level testbenches and ran the unit cases, and the 25 top-level cases that `dv/coverage/top_tests.txt` then held ran on the same binaries (`cpl_timeout_max` needed 2,590 s, above the 2,400 s limit, on the loaded machine). The six cases added to the list since (`hot_reset_replay_late` is new) run only on the rebuild with the fixed host-loop points. With all the data merged by `dv/coverage/report.sh`, the design files reach 98.1% (2,555 of 2,604 points), and every file except `lbn_mgmt.sv` (88.6%) is at 90% or more. Its missing points need a link loss while the management channel is busy, which no test makes yet. 40 of the 41 cover points are reached. The five host state cover points added since (a down in DOWN, in the far drain, in the far acknowledge, while the link trains, and a crossed down) were counted in `lbn_host_state_tb` only, where each is reached. The host-loop points of the first build compared every host with host 0 (`$past` in that loop, as Verilator 5.052 builds it), so they were dropped from its data and measured on a rebuild with registers instead, where 15 of the 16 are reached. `c_hot_reset_replay` stays at zero because its register sampled the monitor's count on the edge that updates it, although `hot_reset_replay_late` saw 6 host 1 TLPs replayed during the hot reset. Its fix has only been linted. Coverage and formal join CI once the feature set is complete. |
-| A host limited by completion header entries reaches N or, for reads of more than one completion, N - 1 outstanding reads (interface, Tags and completion tracking) | NP header credits are given while one header entry of the egress Cpl ring is free, and a read of n > 1 completions is sent only while n + 1 are free, so n free entries can stay unused. |
-| At the smallest EGR_RING_CPL.HDR that the register rules allow (the initial NP header credit plus 2), a read of more than one completion can wait for ever | With every NP header credit given or used, queued NPs and unused credits hold all but two header entries of the requester's egress Cpl ring, and a read of n > 1 completions needs n + 1 free. A scratch top-level case, not kept in the repository, with EGR_RING_CPL.HDR 34, 32 NP credits and two-completion reads sent none of them. Such reads make progress only when EGR_RING_CPL.HDR is at least ING_RING_NP.HDR plus the largest completion count in use plus 1. Neither the register rule nor the send check was changed. |
+| A host stops within a band of outstanding reads of more than one completion, and at the reset ring sizes reaches 479 reads of one completion instead of its 512 tracker entries (interface, Tags and completion tracking) | Later NP header credits stop when 65 header entries of the egress Cpl ring would stay free, the spare for a 4 KB read, and each read sent after the last credit takes its further entries, so where a host stops depends on how many reads were queued then. Reads of one completion reach all 512 entries only with EGR_RING_CPL.HDR of at least 577, which needs a smaller egress P or NP ring to fit the store. |
+| A Completer Abort can wait behind a completion of the previous request of its tracker entry when its own matched completion was dropped before its header was written | A completion matched by the tracker but dropped before its header was written into the egress store (a link reset) leaves the record of the entry's earlier request in place, so its request's abort can wait behind that request's completion. No top-level test reaches it (design review, Local completion queue change). |
+| A tracker entry whose request ended with a Completer Abort returns to the free list only when the egress takes the abort | The egress finds the completion an abort must follow by the entry index, so the entry is not reused before the take. While far headers are written into the host's egress store in every cycle, or its local queue is full, such entries are not counted free and hold back NP header credits. |
+| `lq_storm` fails on seeds 1 to 6 (random reads, writes, unanswered reads and reads across 4 KB on every port with P and Cpl credit holds switched at random) | Between 227 and 368 answers per seed, far completions and local completions alike, are offered up to 926 cycles past the deadline of Interface, Tags and completion tracking, every one after a random Cpl or P credit hold ends. While the egress drains the backlog of the hold the port is idle in one-cycle gaps between headers and in gaps of up to 7 cycles between data beats, with Cpl and P credits available, and the specification counts such cycles as idle, so under its present wording these are design faults. The port trace cannot tell a gap between TLPs from one inside a TLP whose data is still arriving. If a port that is draining a backlog was meant to count as occupied, the wording is what must change. In 3 to 33 misses per seed the only idle cycle with credits is the first cycle after a credit return, and the specification does not say from which cycle a returned credit counts as available. Two scoreboard faults were fixed on the way (a window one cycle too long, and a completion dropped as late after its request's timeout that was still expected in order).
+| The Cpl ring accounting checker `lbn_cpl_acct_chk` has not been shown to catch an abort that keeps no header of its reservation | A copy of the RTL in which the tracker gives the whole reservation back at the abort's push made only the tracker's own `a_keep_header` fire in `lq_ring_limit` and `cpl_timeout` and 14 more cases, never `a_cpl_entry_counted`. The tests take each abort within the few cycles the release needs to reach the credit manager, so a header given back too early still looks counted there. No test holds the abort take back for longer. The checker's credit rule did fire first on the earlier design's UR take (`lq_ring_limit` and `lq_flood_small_ring` on those sources). |
 | A tracker entry that ended goes back to the free list at its next scan visit, up to 128 cycles later | Slightly fewer usable entries under heavy read traffic. |
-| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4 is refused, but the sum of a store's rings, a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD, and an egress Cpl header ring smaller than the NP header credit plus 2 are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. The Cpl header rule is stated against the committed NP ring, and whether it also holds against the NP ring still in use after a quiesce was not checked. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
+| The registers check each ring partition alone, not the rules that span registers | A ring write with HDR 0 or DATA 0 or not a multiple of 4, and an EGR_RING_CPL below 193 headers or 256 slots, is refused, but the sum of a store's rings and a P or Cpl data ring smaller than one TLP of MAX_PAYLOAD are accepted. The register reference states these rules for software. A ring below them stalls its host or, for the sum, overruns the store. While a link-up is held for popped TLPs, the ingress unit testbench leaves out its check that the NP promise fits the free NP ring. The ingress checker tests the promise only when an NP credit is given (`a_promise_backed`), which did not fire in the held link-ups of `lbn_ingress_tb`, and no rule for the promise during the hold is written. |
 | The quiesce model does not cover the crossed host down, the drain after a flagged DOWN_ACK or a QUIESCE kept during the finish step | These were fixed in the RTL and have unit tests in `lbn_host_state_tb`. |
 | The quiesce model is cut down to stay under five minutes, and only its run without hot resets shows the quiesce deadlock by liveness | The longest run, with host 1 live, takes up to 161 s at a load average of 19 to 23. In the runs with hot resets the quiesce deadlock of a controller that keeps completions behind posted writes is caught only by an invariant on the P credit hold, because a hot reset always ends the wait, and the old protocol passes their liveness properties. The run without hot resets fails both liveness properties on the old protocol, but it leaves out the hot reset and every cover that only a hot reset reaches. The deadlock check cannot fail, because a credit update can always be sent. The run with host 1 live checks the liveness of host 0, and host 1 has no liveness property of its own. All runs send the stray completion only in the drained round and have no reads from die A or writes from die B, so that direction of the P hold is checked only in `lbn_host_state_tb`. An NP still in the ingress when ANSWERED is sent costs one more round, and between two quiesces P credits are released for one cycle in UP. |
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | A read that the controller presents during a far host loss can be left to `host_far_hot_reset` instead of a Completer Abort, and then ends later than the completion deadline | From a far host loss until `host_far_link_up` rises the ingress takes and drops what the controller presents. A read taken early in the drain gets one Completer Abort before the reset. A read taken in the drain's last cycle, after its timer, with the reset high or after a local down gets no completion and is ended by the reset, which can come up to 2 x DRAIN_TIME + 1 cycles after the loss plus the wait for an open TLP. No register rule keeps DRAIN_TIME below the controller's completion timeout (design review, H43). Headers held behind 511 owed data tails are dropped after the window without an abort, and the two-die scoreboard would expect them forwarded, but no test reaches that case. The scoreboard takes a TLP offered while the far host is lost as optional and does not wait for the completion of such an NP, so a missing abort is caught only by the loss window tests (`farloss_*`, `np_window_end`), which check every NP of the window themselves. The ingress ready flop now sees the drain timer compare and the class of the presented header, which the full-size synthesis of these sources measures (Implementation, Results). |
-| `host_storm` seed 3 fails: die B host 3 receives a CplD with the right tag but the lower address, TC and NS of another request, and the expected completion never arrives | A reading of the log and the testbench points to the controller model, not the design: die A host 3's model answers NPs that it took during the far drain even after its `host_far_hot_reset` rose (it drops owed completions at that rise only in one test mode), so it sends a completion of a request that the reset ended. Die B had reused the tracker entry for a new request with the same requester ID, so the stale completion matched it. The fix (the model drops every owed completion when `host_far_hot_reset` rises) has not been made or run. The other five seeds and both seeds on `lbn_d2d_minimal` pass. |
 | The core clock misses 533 MHz in the full top by 107.5 ps between registers and 5.8 ps at the ports with the sign-off constraints (last run, on the previous landing's final sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9 and -107.5 ps in the four runs with the sign-off constraints, the last two on nearly the same sources): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would pass the 120-minute limit | The `.ci/run` before this landing took 3,067 s on 8 cores (51.1 minutes) beside a synthesis run, with 21,849 s of processor time, and the one before the previous landing 2,030 s with 12,902 s on a quieter machine, both above the half-hour aim, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
