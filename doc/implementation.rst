@@ -278,7 +278,70 @@ a port budget.
 Full top
 ~~~~~~~~
 
-``make synth`` on ``lbn_d2d`` ran on this landing's sources with the far-loss
+``make synth`` on ``lbn_d2d`` ran on the RTL of this landing (local completion
+queues, read spare, Cpl ring minimum, free after the abort take) on 24
+December 2026 from 02:43 to 04:03 UTC, 80 minutes beside the ``.ci/run``
+before landing. A run at the start of that work, on the local completion
+queues alone, took 50 minutes and gave -226.6 ps WC internal (same tracker
+path), -21.9 ps WC port, 1,488,092 cells and 322,298 um2.
+
+.. list-table:: Full top after synthesis (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,533,555
+   * - ``fakeregfile_128x64`` macros
+     - 456
+   * - ``fakeram7_256x256`` macros
+     - 2
+   * - Area, total
+     - 328,072 um2
+
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+   :header-rows: 1
+
+   * - Clock
+     - WC internal
+     - WC port
+     - WC crossing
+     - BC internal
+     - BC port
+     - BC crossing
+   * - ``clk_core``
+     - -180.0
+     - -117.0
+     - 1101.0
+     - 862.3
+     - 594.2
+     - 1500.9
+   * - ``clk_tx``
+     - 968.5
+     - 1431.9
+     - 1192.9
+     - 1482.6
+     - 1498.2
+     - 1548.9
+   * - ``clk_rx``
+     - 729.3
+     - 1414.8
+     - 1691.1
+     - 1359.7
+     - 1434.4
+     - 1791.9
+
+``clk_core`` misses at WC on the same tracker path as every run (stage-1
+entry index ``p1_idx_q`` of tracker host 0 into its reservation totals) and
+at the port from ``psel`` into the host event counters. The 160 macros more
+than the previous landing come from the RAMs of the local completion queues.
+Every crossing meets its bound, and the worst BC hold slack is -16.3 ps on the
+ingress header tile write data, as before.
+
+Full top, previous landing before its hot reset tail repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on ``lbn_d2d`` ran on the previous landing's sources with the far-loss
 window, the port path changes of the egress and the register file and the
 host state checker additions, before the hot reset tail repair of the ingress
 (design review, H46), which was merged after the run started and was not
@@ -286,7 +349,7 @@ synthesized. It ran on 23 December 2026 from 07:49 to 08:46 UTC, 57 minutes
 beside the test run before landing and three test builds (load average 13 to
 32). Yosys took 51 minutes (1,994 s of CPU) and the run peaked at 5.5 GB.
 
-.. list-table:: Full top after synthesis (``make synth``, this landing)
+.. list-table:: Full top after synthesis (``make synth``, previous landing)
    :header-rows: 1
 
    * - Figure
@@ -300,7 +363,7 @@ beside the test run before landing and three test builds (load average 13 to
    * - Area, total
      - 268,451 um2
 
-.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, this landing)
+.. list-table:: Post-synthesis slack of the full top in ps (``make synth``, previous landing)
    :header-rows: 1
 
    * - Clock

@@ -99,20 +99,20 @@ platform's cell models. These run outside CI.
 
 The table gives the wall and processor time of each step of `.ci/run` in a clean
 clone with an empty HOME on 8 cores, on the sources of this landing (only
-documents changed after it). A full-size synthesis ran beside it for its first
-31 minutes, and top-level builds of a development branch before that.
+documents changed after it). A full-size synthesis ran beside it for its whole
+length.
 
 | Step | Wall time | Processor time (user) | Run |
 |---|---|---|---|
-| `make lint` | 31 s | 176 s | `.ci/run` before landing |
-| `make elab` | 81 s | 491 s | same |
-| `make test` | 2,827 s | 20,536 s | same, 166 passed and 2 listed known failures |
-| `make mutants` | 128 s | 643 s | same, 30 killed, 0 survived, 6 retired rows not run |
-| all steps | 3,067 s | 21,849 s | same |
+| `make lint` | 24 s | 135 s | `.ci/run` before landing |
+| `make elab` | 69 s | 410 s | same |
+| `make test` | 2,673 s | 18,543 s | same, 200 passed and 7 listed known failures |
+| `make mutants` | 256 s | 1,209 s | same, 38 killed, 0 survived, 6 retired rows not run |
+| all steps | 3,025 s | about 20,300 s | same |
 
-Within `make test` the default top-level build took 925 s of wall time and
-2,275 s of processor time, and each of the five option builds about 2,200 s of
-wall and 2,150 s of processor time, at about 1.7 GB each, with the compiler
+Within `make test` the default top-level build took 645 s of wall time and
+1,444 s of processor time, and each of the five option builds about 1,590 s of
+wall and 1,510 s of processor time, at about 2.0 GB each, with the compiler
 cache of the empty HOME. The run before the
 previous landing took 2,030 s and 12,902 s of processor time on a quieter
 machine. On 2 cores 21,849 s of processor time alone would take at least 182
@@ -129,11 +129,13 @@ measured.
 ## Measured results
 
 Figures from the runs of this landing and of the previous ones. This landing
-moves the locally made completions out of the egress Cpl ring into queues of
-their own. The top-level figures below come from the `make test` run of a clean
-clone before landing, on these sources, where the table says so, and from
-earlier landings where it names them. Each figure names the make target that
-measured it.
+holds locally made completions in queues of their own beside the egress store,
+keeps a read spare of 65 Cpl header entries free of later NP credits, refuses
+an egress Cpl ring below 193 headers or 256 slots, and returns a tracker entry
+whose request was aborted only when the egress takes the abort. The top-level
+figures below come from the `make test` run of a clean clone before landing, on
+these sources, where the table says so, and from earlier landings where they
+are named. Each figure names the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -161,6 +163,7 @@ measured it.
 | functional cell models against the platform's cell models, every cell and the `lbn_phy_tx` netlist, random stimulus | every output equal in every cycle | met (202 cells over 20,000 cycles, `lbn_phy_tx` over 5,000 cycles, also with the cells expanded and in Verilator, no difference) | `make gls-cells UNIT=lbn_phy_tx` |
 | gate-level reset check, full top's netlist | every control output known after reset | not run: Icarus passed the 6 GB limit (6,660 MB) 51 s in, while compiling the netlist | `make gls UNIT=lbn_d2d` |
 | `smoke` top-level test on the full top's netlist, both dies | pass, as `top_smoke_1` | not run: the Verilator build of the 1,327,609-cell netlist passed the 8 GB limit (8,378 MB) after 339 s, before writing C++ | `make gls-smoke` |
+| full-size synthesis, run time and worst setup slack at the slow corner, this landing's sources, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 80 min beside the `.ci/run` before landing (missed the hour). Core -180.0 ps internal (tracker host stage-1 entry index into its reservation totals), -117.0 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +968.5 ps, receive word +729.3 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis, 1,533,555 cells, 456 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 328,072 um2. A run at the start of the work on the local completion queues alone took 50 min: core -226.6 ps internal (same tracker path), -21.9 ps port, 1,488,092 cells, 322,298 um2 | `make synth` |
 | full-size synthesis, run time and worst setup slack at the slow corner, the previous landing before its hot reset tail repair, with crossing bounds, clock uncertainty, port drive and load | within an hour, 0 ps or more | 57 min beside the test run before landing. Core -189.9 ps internal (tracker host stage-1 entry index into its free list RAM count), -63.7 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +841.0 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
 | same, final sources of the previous landing, rerun at the start of this session | within an hour, 0 ps or more | 51 min beside test builds. Core -107.5 ps internal (tracker host stage-1 entry index into its reservation totals), -5.8 ps port (`psel` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +968.5 ps, receive word +704.9 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis, 1,403,283 cells, 296 `fakeregfile_128x64` and 2 `fakeram7_256x256` macros, 267,736 um2 | `make synth` |
 | same, final sources of the previous landing | within an hour, 0 ps or more | 44.5 min beside eight test builds. Core -183.1 ps internal (tracker host stage-1 entry index into its free list read pointer), -19.1 ps port (`paddr` into the host event counters), every crossing met (worst +1,101.0 ps), transmit word +979.4 ps, receive word +685.6 ps, BC hold -16.3 ps left to hold repair after clock tree synthesis | `make synth` |
@@ -230,6 +233,6 @@ the reason seen in the last run, and runs in `make test` without failing it.
 | A flit FIFO side reopens 15 to 20 cycles later after a reset of one domain, and the pointer clear after a reset rests on timing margins of 1.3 to 3 ns | Each side is reset by its own domain and learns of the other side's reset through a catcher and a synchronizer, with a busy handshake before it reopens. The margins, which depend on the 533 and 500 MHz clocks, are written out in the wrapper notes. The "NAK during a replay" cover point of `lbn_link_tx_tb` is sensitive to this timing. A half-written flit that a late-resolving synchronizer could let through (design review, H26) is prevented by holding the published pointer through the reset, which simulation cannot show. |
 | The host state checker follows a local down in every state, but does not require an owed HOST_DOWN to be sent in the end | Its assertions check what an owed HOST_DOWN forbids (HOST_UP, DOWN_ACK and a return to UP), and `lbn_host_state_tb` and the repair tests check that their downs end in an exchange. A down in the cycle in which HOST_DOWN or DOWN_ACK is sent, a flagged DOWN_ACK is received or the far host is declared lost need not owe HOST_DOWN. The egress flush is required from a down after HOST_UP was sent, not while HOST_UP still waits in the output register. A down while HOST_UP was never sent still owes nothing and flushes nothing. Its cover points of a down in DOWN, in the far drain, in the far acknowledge and during training have been counted in `lbn_host_state_tb` only. |
 | A read that the controller presents during a far host loss can be left to `host_far_hot_reset` instead of a Completer Abort, and then ends later than the completion deadline | From a far host loss until `host_far_link_up` rises the ingress takes and drops what the controller presents. A read taken early in the drain gets one Completer Abort before the reset. A read taken in the drain's last cycle, after its timer, with the reset high or after a local down gets no completion and is ended by the reset, which can come up to 2 x DRAIN_TIME + 1 cycles after the loss plus the wait for an open TLP. No register rule keeps DRAIN_TIME below the controller's completion timeout (design review, H43). Headers held behind 511 owed data tails are dropped after the window without an abort, and the two-die scoreboard would expect them forwarded, but no test reaches that case. The scoreboard takes a TLP offered while the far host is lost as optional and does not wait for the completion of such an NP, so a missing abort is caught only by the loss window tests (`farloss_*`, `np_window_end`), which check every NP of the window themselves. The ingress ready flop now sees the drain timer compare and the class of the presented header, which the full-size synthesis of these sources measures (Implementation, Results). |
-| The core clock misses 533 MHz in the full top by 107.5 ps between registers and 5.8 ps at the ports with the sign-off constraints (last run, on the previous landing's final sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9 and -107.5 ps in the four runs with the sign-off constraints, the last two on nearly the same sources): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
+| The core clock misses 533 MHz in the full top by 180.0 ps between registers and 117.0 ps at the ports with the sign-off constraints (last run, on this landing's sources), after two full attempts at the tracker path | Between registers the same tracker path fails in every run (best figure -69.3 ps without uncertainty, -154.8, -183.1, -189.9, -107.5, -226.6 and -180.0 ps in the runs with the sign-off constraints): in each tracker host the stage-1 entry index decides the entry's release through its index decode and state read, which feeds the reservation totals and the free list's read pointer and RAM count in the same cycle. At the ports the `host_hot_reset` path into the egress Cpl queue (-97.0 ps) and the `paddr` path into the host event counters (-49.1 and -19.1 ps) are gone after the port path change, and `psel` now reaches the host event counters through the access grant, the decode and the write strobes (-63.7 ps, and -117.0 ps on this landing's sources, where the register file also checks the Cpl ring minimum on a write; the path was not examined further). Every clock crossing meets its bound and both word clocks meet. Failing endpoints were not counted. Implementation, Results, Full top. |
 | A NAK started by a corrupted flit stays outstanding until the next expected DATA flit arrives, so while the far die sends no DATA flit a later lost DATA flit raises no new NAK and is resent only by the far die's replay timer | Seen in `nak_in_replay`, where die A counted 24 CRC errors and one NAK event because die B sent no DATA flit. It follows the flit format's NAK rule and costs one replay timer period, 512 cycles, per such loss. |
 | The full CI run is above the half-hour aim on 8 cores, and on 2 cores it would pass the 120-minute limit | The `.ci/run` before this landing took 3,067 s on 8 cores (51.1 minutes) beside a synthesis run, with 21,849 s of processor time, and the one before the previous landing 2,030 s with 12,902 s on a quieter machine, both above the half-hour aim, and would take longer with coverage and formal added (see CI steps). The six top-level builds are the largest cost, and their size comes from the way Verilator 5.052 generates code rather than from the design. A flat build of `lbn_top_tb` generates 216 files and 173.7 MB of C++: 83.1 MB for the testbench module, because every call of a testbench task or function is inlined where it is made (`fill_payload` 2,443 times, `wait_core` 2,162 times, `apb_access` 243 times), 45.7 MB for the eight tracker hosts, whose code is generated once per instance, and 37.4 MB for the two dies. The verilation of that build took 172 s of processor time at a load average of 30 to 50, and its compile had finished 47 of 216 files after 70 minutes, so it was stopped and the processor time of a whole top-level build was not measured again. Three ways out were tried and none is in the build. A control file cannot stop task inlining (Verilator 5.052 rejects `no_inline` for tasks), so the `/*verilator no_inline_task*/` metacomment would have to go into the testbench sources, and there Verilator refuses it (IMPURE) on every module-level task that reads a module variable, which covers `wait_core`, `apb_access` and nearly every test task. Keeping the testbench units out of line saves 1.3% of the C++ only. A tracker host made a hierarchical block compiles to a model of 6.7 MB, whose C++ is the same in the default and the `lbn_d2d_minimal` build except for two small files. Through the ccache of the default build its compile in the minimal build hit 34 of 36 files and took 8.3 s of processor time instead of 191 s. But with `--hierarchical`, and with either `lbn_trk_host` or `lbn_cpl_tracker` named as the block in a control file, the parent model still contained the 45.7 MB of tracker hosts, so the block was not used and the change was not kept. `make test` now prints the wall and processor time of every top-level build and the sum over all builds, and `.ci/run` the wall and processor time of every step. |
